@@ -1,0 +1,150 @@
+#!/usr/bin/env python3
+import argparse
+import importlib.util
+import os
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DV = ROOT / "dv"
+
+
+def read_filelist(path):
+    sources = []
+    for line in (ROOT / path).read_text().splitlines():
+        line = line.split("//")[0].split("#")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f ") or line.startswith("-F "):
+            sources += read_filelist(line[3:].strip())
+            continue
+        if line.startswith("+") or line.startswith("-"):
+            continue
+        sources.append(str(ROOT / line))
+    return sources
+
+
+def discover():
+    suites = []
+    for suite_file in sorted(DV.glob("*/suite.py")):
+        spec = importlib.util.spec_from_file_location(f"suite_{suite_file.parent.name}", suite_file)
+        module = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(module)
+        for suite in module.SUITES:
+            suite = dict(suite)
+            suite.setdefault("test_dir", str(suite_file.parent))
+            suite.setdefault("parameters", {})
+            suite.setdefault("seeds", [1])
+            suite.setdefault("known_failures", [])
+            suite.setdefault("slow", False)
+            suite.setdefault("build_args", [])
+            suite.setdefault("random_init", True)
+            suites.append(suite)
+    return suites
+
+
+def read_results(xml_path):
+    results = {}
+    tree = ElementTree.parse(xml_path)
+    for case in tree.iter("testcase"):
+        failed = case.find("failure") is not None or case.find("error") is not None
+        skipped = case.find("skipped") is not None
+        results[case.get("name")] = "skipped" if skipped else ("fail" if failed else "pass")
+    return results
+
+
+def run_suite(suite, simulator, coverage, seed_override):
+    from cocotb_tools.runner import get_runner
+
+    name = suite["name"]
+    build_dir = ROOT / "build" / ("cov_" if coverage else "") / simulator / name
+    sources = read_filelist(suite["filelist"])
+    build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+                  "--x-initial", "unique", "-O2", "--build-jobs", "4"]
+    if coverage:
+        build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+    build_args += suite["build_args"]
+    runner = get_runner(simulator)
+    runner.build(sources=sources, hdl_toplevel=suite["toplevel"], parameters=suite["parameters"],
+                 build_args=build_args, build_dir=build_dir, timescale=("1ns", "1ps"),
+                 always=False, log_file=build_dir / "build.log")
+    outcome = {}
+    seeds = [seed_override] if seed_override is not None else suite["seeds"]
+    for seed in seeds:
+        plusargs = []
+        if suite["random_init"]:
+            plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        xml = build_dir / f"results_{seed}.xml"
+        if xml.exists():
+            xml.unlink()
+        env = {"PYTHONPATH": os.pathsep.join([str(DV), str(DV / "model"), suite["test_dir"]])}
+        runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"],
+                    test_dir=suite["test_dir"], build_dir=build_dir, seed=seed, plusargs=plusargs,
+                    extra_env=env, results_xml=str(xml), log_file=build_dir / f"test_{seed}.log")
+        if not xml.exists():
+            outcome[f"<no results, seed {seed}>"] = "fail"
+            continue
+        results = read_results(xml)
+        if not results:
+            outcome[f"<no tests ran, seed {seed}>"] = "fail"
+        for test, status in results.items():
+            outcome[f"{test}[seed {seed}]"] = status
+    return outcome
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("suites", nargs="*")
+    parser.add_argument("--list", action="store_true")
+    parser.add_argument("--sim", default="verilator")
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--slow", action="store_true", help="also run suites marked slow")
+    parser.add_argument("--seed", type=int)
+    args = parser.parse_args()
+
+    suites = discover()
+    if args.list:
+        for suite in suites:
+            print(suite["name"], "(slow)" if suite["slow"] else "")
+        return 0
+    if args.suites:
+        known = {suite["name"] for suite in suites}
+        missing = set(args.suites) - known
+        if missing:
+            print(f"unknown suites: {sorted(missing)}")
+            return 2
+        suites = [suite for suite in suites if suite["name"] in args.suites]
+    elif not args.slow:
+        suites = [suite for suite in suites if not suite["slow"]]
+
+    failures = []
+    expected = []
+    for suite in suites:
+        start = time.time()
+        try:
+            outcome = run_suite(suite, args.sim, args.coverage, args.seed)
+        except Exception as error:
+            outcome = {f"<suite error: {error}>": "fail"}
+        for test, status in outcome.items():
+            base = test.split("[")[0]
+            tag = f"{suite['name']}::{test}"
+            if status == "fail" and base in suite["known_failures"]:
+                expected.append(tag)
+            elif status == "fail":
+                failures.append(tag)
+            elif status == "pass" and base in suite["known_failures"]:
+                print(f"note: {tag} passes but is listed as a known failure")
+        passed = sum(1 for status in outcome.values() if status == "pass")
+        print(f"suite {suite['name']}: {passed}/{len(outcome)} passed in {time.time() - start:.0f} s")
+
+    for tag in expected:
+        print(f"known failure (listed in doc/known_issues.rst): {tag}")
+    for tag in failures:
+        print(f"FAILED: {tag}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
