@@ -11,9 +11,12 @@ ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
 
 
+RTL_ROOT = Path(os.environ.get("YSR_RTL_ROOT", str(ROOT)))
+
+
 def read_filelist(path):
     sources = []
-    for line in (ROOT / path).read_text().splitlines():
+    for line in (RTL_ROOT / path).read_text().splitlines():
         line = line.split("//")[0].split("#")[0].strip()
         if not line:
             continue
@@ -22,7 +25,7 @@ def read_filelist(path):
             continue
         if line.startswith("+") or line.startswith("-"):
             continue
-        sources.append(str(ROOT / line))
+        sources.append(str(RTL_ROOT / line))
     return sources
 
 
@@ -55,11 +58,11 @@ def read_results(xml_path):
     return results
 
 
-def run_suite(suite, simulator, coverage, seed_override):
+def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
     from cocotb_tools.runner import get_runner
 
     name = suite["name"]
-    build_dir = ROOT / "build" / ("cov_" if coverage else "") / simulator / name
+    build_dir = build_root / (("cov_" if coverage else "") + simulator) / name
     sources = read_filelist(suite["filelist"])
     build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                   "--x-initial", "unique", "-O2", "--build-jobs", "4"]
@@ -67,9 +70,12 @@ def run_suite(suite, simulator, coverage, seed_override):
         build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
     build_args += suite["build_args"]
     runner = get_runner(simulator)
-    runner.build(sources=sources, hdl_toplevel=suite["toplevel"], parameters=suite["parameters"],
-                 build_args=build_args, build_dir=build_dir, timescale=("1ns", "1ps"),
-                 always=False, log_file=build_dir / "build.log")
+    try:
+        runner.build(sources=sources, hdl_toplevel=suite["toplevel"], parameters=suite["parameters"],
+                     build_args=build_args, build_dir=build_dir, timescale=("1ns", "1ps"),
+                     always=False, log_file=build_dir / "build.log")
+    except Exception as error:
+        return {f"<build failed: {error}>": "build"}
     outcome = {}
     seeds = [seed_override] if seed_override is not None else suite["seeds"]
     for seed in seeds:
@@ -80,7 +86,7 @@ def run_suite(suite, simulator, coverage, seed_override):
         if xml.exists():
             xml.unlink()
         env = {"PYTHONPATH": os.pathsep.join([str(DV), str(DV / "model"), suite["test_dir"]])}
-        runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"],
+        runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"], testcase=testcase,
                     test_dir=suite["test_dir"], build_dir=build_dir, seed=seed, plusargs=plusargs,
                     extra_env=env, results_xml=str(xml), log_file=build_dir / f"test_{seed}.log")
         if not xml.exists():
@@ -102,6 +108,8 @@ def main():
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--slow", action="store_true", help="also run suites marked slow")
     parser.add_argument("--seed", type=int)
+    parser.add_argument("--testcase")
+    parser.add_argument("--build-root", default=str(ROOT / "build"))
     args = parser.parse_args()
 
     suites = discover()
@@ -121,16 +129,20 @@ def main():
 
     failures = []
     expected = []
+    build_failures = []
     for suite in suites:
         start = time.time()
         try:
-            outcome = run_suite(suite, args.sim, args.coverage, args.seed)
+            outcome = run_suite(suite, args.sim, args.coverage, args.seed, Path(args.build_root),
+                                args.testcase)
         except Exception as error:
             outcome = {f"<suite error: {error}>": "fail"}
         for test, status in outcome.items():
             base = test.split("[")[0]
             tag = f"{suite['name']}::{test}"
-            if status == "fail" and base in suite["known_failures"]:
+            if status == "build":
+                build_failures.append(tag)
+            elif status == "fail" and base in suite["known_failures"]:
                 expected.append(tag)
             elif status == "fail":
                 failures.append(tag)
@@ -143,6 +155,10 @@ def main():
         print(f"known failure (listed in doc/known_issues.rst): {tag}")
     for tag in failures:
         print(f"FAILED: {tag}")
+    for tag in build_failures:
+        print(f"BUILD FAILED: {tag}")
+    if build_failures:
+        return 3
     return 1 if failures else 0
 
 

@@ -1,0 +1,55 @@
+PYTHON ?= python3
+BUILD ?= build
+
+include tools/flow.mk
+
+# shipped builds, as top:filelist
+BUILDS = ysr_top:rtl/ysr_top.f
+
+.PHONY: all ci lint test elab model mutants mutants-draw synth coverage formal pnr regs clean
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	$(PYTHON) scripts/gen_regs.py --check
+	@set -e; for build in $(BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "lint $$top"; \
+	  verilator --lint-only -Wall --top-module $$top lint/waivers.vlt -f $$list; \
+	  slang -q --top $$top -f $$list; \
+	done
+
+test:
+	$(PYTHON) dv/run.py
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for build in $(BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "elab $$top"; \
+	  $(MAKE) --no-print-directory gate-lint TOP=$$top LIST=$$list; \
+	done
+
+gate-lint:
+	$(call gate_lint,$(TOP),$(LIST),$(BUILD)/elab/$(TOP).log)
+
+model:
+	$(MAKE) -C model
+
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+regs:
+	$(PYTHON) scripts/gen_regs.py
+
+synth:
+	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)
+
+coverage formal pnr:
+	@echo "$@: not built yet, see doc/known_issues.rst"; exit 1
+
+clean:
+	rm -rf $(BUILD)
