@@ -12,20 +12,39 @@ module ysr_ram_1r1w #(
     input  logic [Width-1:0] wdata
 );
 
-  logic [Width-1:0] mem[Depth];
+`ifdef SYNTHESIS
+  if (Depth * Width > 4096) begin : g_macro
+    ysr_sram_1r1w_tiles #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_tiles (
+        .clk  (clk),
+        .re   (re),
+        .raddr(raddr),
+        .rdata(rdata),
+        .we   (we),
+        .waddr(waddr),
+        .wdata(wdata)
+    );
+  end else begin : g_flops
+`endif
+    logic [Width-1:0] mem[Depth];
 
-  // a read of the address written in the same cycle returns the old word
-  always_ff @(posedge clk) begin
-    if (re) begin
-      rdata <= mem[raddr];
+    // a read of the address written in the same cycle returns the old word
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rdata <= mem[raddr];
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (we) begin
-      mem[waddr] <= wdata;
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
     end
+`ifdef SYNTHESIS
   end
+`endif
 
 `ifndef SYNTHESIS
   read_in_range :

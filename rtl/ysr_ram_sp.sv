@@ -11,18 +11,35 @@ module ysr_ram_sp #(
     output logic [Width-1:0] rdata
 );
 
-  // behavioural array; arrays above 4,096 bits map to SRAM macros at synthesis
-  logic [Width-1:0] mem[Depth];
+`ifdef SYNTHESIS
+  if (Depth * Width > 4096) begin : g_macro
+    ysr_sram_sp_tiles #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_tiles (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+  end else begin : g_flops
+`endif
+    logic [Width-1:0] mem[Depth];
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
+          rdata <= mem[addr];
+        end
       end
     end
+`ifdef SYNTHESIS
   end
+`endif
 
 `ifndef SYNTHESIS
   addr_in_range :
