@@ -1,6 +1,6 @@
 # tool bindings of the flow; the Makefile at the root includes this file and never names a tool itself
 
-GATE_LINT = gatesyn lint --rules chip --no-latches
+GATE_LINT = gatesyn lint --rules chip --no-latches --ours syn/macro_cells.sv --empty-blackboxes
 SYNTH = gatesyn
 SYNTH_THREADS ?= 8
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -8,7 +8,7 @@ ASAP7_SLOW_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/*RVT_SS*.lib*))
 
 # gate-level lint: latches, loops, undriven and multiply driven nets are refused
 define gate_lint
-	$(GATE_LINT) --top $(1) -f $(2) > $(3) 2>&1 || (cat $(3); exit 1)
+	$(GATE_LINT) --top $(1) -f $(2) -f rtl/macros.f > $(3) 2>&1 || (cat $(3); exit 1)
 	@grep -q "^generated-by: gatesyn" $(3) || (echo "elab: no verdict in $(3)"; exit 1)
 endef
 
