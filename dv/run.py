@@ -85,7 +85,11 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
         xml = build_dir / f"results_{seed}.xml"
         if xml.exists():
             xml.unlink()
-        env = {"PYTHONPATH": os.pathsep.join([str(DV), str(DV / "model"), suite["test_dir"]])}
+        # the runner hands its own sys.path to the simulator as PYTHONPATH
+        for path in (suite["test_dir"], str(DV / "model"), str(DV)):
+            if path not in sys.path:
+                sys.path.insert(0, path)
+        env = {}
         runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"], testcase=testcase,
                     test_dir=suite["test_dir"], build_dir=build_dir, seed=seed, plusargs=plusargs,
                     extra_env=env, results_xml=str(xml), log_file=build_dir / f"test_{seed}.log")
@@ -133,7 +137,7 @@ def main():
     for suite in suites:
         start = time.time()
         try:
-            outcome = run_suite(suite, args.sim, args.coverage, args.seed, Path(args.build_root),
+            outcome = run_suite(suite, args.sim, args.coverage, args.seed, Path(args.build_root).resolve(),
                                 args.testcase)
         except Exception as error:
             outcome = {f"<suite error: {error}>": "fail"}
