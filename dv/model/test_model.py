@@ -1,0 +1,326 @@
+import math
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from ysr_model import acq, memory, svd  # noqa: E402
+
+
+def small_config(**changes):
+    cfg = acq.AcqConfig(channels=32, samples=128, cols=16, rows=16, grid_x0=-120, grid_z0=200, grid_dx=15,
+                        grid_dz=13, elem_x0=-250, elem_pitch=16, fnum=40, demod_step=3000, sum_shift=1,
+                        out_shift=2,
+                        angles=[acq.AngleEntry(0, 0, 0), acq.AngleEntry(1500, -37, 5), acq.AngleEntry(-1500, 37, -5)],
+                        window=[65535 - 900 * k for k in range(64)])
+    for name, value in changes.items():
+        setattr(cfg, name, value)
+    return cfg
+
+
+def scalar_lane(cfg, entry, column, row, lane):
+    x = cfg.grid_x0 + column * cfg.grid_dx
+    z = cfg.grid_z0 + row * cfg.grid_dz
+    xe = cfg.elem_x0 + lane * cfg.elem_pitch
+    receive = (math.isqrt(4 * ((x - xe) ** 2 + z * z)) + 1) // 2
+    transmit = entry.origin + column * entry.dcol + row * entry.drow
+    delay = receive + (transmit >> 4)
+    sample, frac = delay >> 4, delay & 15
+    valid = lane < cfg.channels and delay >= 0 and sample + 1 <= cfg.samples - 1
+    gain = (cfg.fnum << 20) // z
+    index = (abs(x - xe) * gain) >> 18
+    weight = cfg.window[index] if index < 64 and valid else 0
+    phase = ((delay * cfg.demod_step) % 65536) >> 6
+    return dict(receive=receive, delay=delay, sample=sample, frac=frac, valid=valid, index=index, weight=weight,
+                phase=phase)
+
+
+def scalar_pixel(rf, cfg, entry, column, row):
+    total_re = total_im = 0
+    for lane in range(cfg.channels):
+        control = scalar_lane(cfg, entry, column, row, lane)
+        if not control["valid"]:
+            continue
+        n, f = control["sample"], control["frac"]
+        vi = int(rf[lane, n, 0]) * (16 - f) + int(rf[lane, n + 1, 0]) * f
+        vq = int(rf[lane, n, 1]) * (16 - f) + int(rf[lane, n + 1, 1]) * f
+        angle = 2 * math.pi * control["phase"] / 1024
+        sin = round(32767 * math.sin(angle))
+        cos = round(32767 * math.sin(2 * math.pi * ((control["phase"] + 256) % 1024) / 1024))
+        wc = (control["weight"] * cos) >> 16
+        ws = (control["weight"] * sin) >> 16
+        total_re += (vi * wc - vq * ws) >> 15
+        total_im += (vi * ws + vq * wc) >> 15
+    return total_re, total_im
+
+
+# tables and walk
+
+def test_sine_table():
+    assert acq.SIN[0] == 0 and acq.SIN[256] == 32767 and acq.SIN[768] == -32767
+    assert acq.COS[0] == 32767 and acq.COS[256] == 0
+    assert np.all(acq.COS == acq.SIN[(np.arange(1024) + 256) % 1024])
+    assert np.max(np.abs(acq.SIN - 32767 * np.sin(2 * np.pi * np.arange(1024) / 1024))) <= 0.5
+
+
+def test_walk_order():
+    cfg = small_config(cols=24, rows=5)
+    column, row = acq.walk_order(cfg)
+    expected = [(8 * g + k, j) for g in range(3) for j in range(5) for k in range(8)]
+    assert list(zip(column.tolist(), row.tolist())) == expected
+    assert np.array_equal(acq.walk_position(cfg, column, row), np.arange(cfg.pixels))
+
+
+def test_config_checks():
+    assert acq.config_errors(small_config()) == []
+    assert acq.config_errors(small_config(cols=12))
+    assert acq.config_errors(small_config(cols=8, rows=7))
+    assert acq.config_errors(small_config(grid_dx=32))
+    assert acq.config_errors(small_config(channels=24))
+
+
+# geometry against scalar code
+
+def test_lane_controls_match_scalar():
+    cfg = small_config()
+    for entry in cfg.angles:
+        control = acq.lane_controls(cfg, entry)
+        column, row = acq.walk_order(cfg)
+        for position in range(0, cfg.pixels, 7):
+            for lane in range(0, acq.LANES, 5):
+                expected = scalar_lane(cfg, entry, int(column[position]), int(row[position]), lane)
+                for name, value in expected.items():
+                    assert control[name][position, lane] == value, (name, position, lane)
+
+
+def test_receive_distance_against_float():
+    cfg = small_config(grid_x0=-30000, grid_z0=16, grid_dx=31, grid_dz=31, cols=64, rows=16, elem_pitch=255,
+                       elem_x0=-20000)
+    receive = acq.receive_distance(cfg)
+    x, z = acq.pixel_positions(cfg)
+    exact = np.hypot(x[:, None] - acq.element_positions(cfg)[None, :], z[:, None])
+    assert np.all(np.abs(receive - exact) <= 0.5 + 1e-9)
+    ties = np.abs(np.abs(receive - exact) - 0.5) < 1e-9
+    assert np.all(receive[ties] > exact[ties])
+
+
+def test_reciprocal_and_index_against_float():
+    cfg = small_config(fnum=255, grid_z0=16, rows=64, cols=8, grid_dz=31)
+    control = acq.lane_controls(cfg, cfg.angles[0])
+    _, z = acq.pixel_positions(cfg)
+    assert np.all(control["gain"] == np.floor((1 << 20) * 255 / z))
+
+
+def test_invalid_lanes_are_zero():
+    cfg = small_config(samples=20)
+    control = acq.lane_controls(cfg, cfg.angles[0])
+    assert np.all(control["weight"][~control["valid"]] == 0)
+    assert not control["valid"][:, cfg.channels:].any()
+    assert (~control["valid"][:, :cfg.channels]).any()
+
+
+def test_beamform_matches_scalar():
+    cfg = small_config()
+    rng = np.random.default_rng(7)
+    for entry in cfg.angles:
+        rf = acq.random_rf(cfg, rng, 30000)
+        tree = acq.beamform_firing(rf, cfg, entry)
+        column, row = acq.walk_order(cfg)
+        for position in range(0, cfg.pixels, 11):
+            expected = scalar_pixel(rf, cfg, entry, int(column[position]), int(row[position]))
+            assert tuple(tree[position]) == expected
+
+
+def test_delays_beyond_samples_contribute_nothing():
+    cfg = small_config(samples=16)
+    rng = np.random.default_rng(3)
+    rf = acq.random_rf(cfg, rng)
+    tree = acq.beamform_firing(rf, cfg, cfg.angles[0])
+    control = acq.lane_controls(cfg, cfg.angles[0], cfg.channels)
+    silent = ~control["valid"].any(axis=1)
+    assert silent.any()
+    assert np.all(tree[silent] == 0)
+
+
+def test_compound_saturation():
+    cfg = small_config(sum_shift=0, out_shift=0)
+    big = np.full((cfg.pixels, 2), (1 << 23) - 10, dtype=np.int64)
+    assert np.all(acq.compound_group([big, big], cfg) == 32767)
+    assert np.all(acq.compound_group([big, big, -big], cfg) == 9)
+    cfg.out_shift = 8
+    assert np.all(acq.compound_group([big, big], cfg) == ((1 << 23) - 1) >> 8)
+    small = np.full((cfg.pixels, 2), -5, dtype=np.int64)
+    cfg.sum_shift, cfg.out_shift = 1, 0
+    assert np.all(acq.compound_group([small], cfg) == -3)
+
+
+def test_point_target_focuses():
+    cfg = small_config(demod_step=0, window=[65535] * 64, sum_shift=0, out_shift=0, samples=160)
+    column, row = 8, 9
+    x = cfg.grid_x0 + column * cfg.grid_dx
+    z = cfg.grid_z0 + row * cfg.grid_dz
+    for entry in cfg.angles:
+        rf = acq.point_target_rf(cfg, entry, [(x, z, 3000.0)])
+        tree = acq.beamform_firing(rf, cfg, entry)
+        magnitude = np.hypot(tree[:, 0], tree[:, 1])
+        peak = int(np.argmax(magnitude))
+        assert peak == acq.walk_position(cfg, column, row)
+
+
+def test_speed():
+    cfg = small_config()
+    rng = np.random.default_rng(0)
+    rfs = [acq.random_rf(cfg, rng) for _ in cfg.angles]
+    start = time.perf_counter()
+    acq.acquire_group(rfs, cfg)
+    assert time.perf_counter() - start < 0.5
+
+
+# rf beats and frames
+
+def test_rf_beat_layout():
+    cfg = small_config(channels=32, samples=3)
+    rf = np.zeros((32, 3, 2), dtype=np.int64)
+    rf[17, 2, 0] = -2
+    rf[17, 2, 1] = 5
+    beats = acq.rf_beats(rf, cfg)
+    assert len(beats) == acq.beat_count(cfg) == 6
+    assert beats[5] == ((5 << 16) | 0xFFFE) << 32
+    assert all(beat == 0 for beat in beats[:5])
+    rng = np.random.default_rng(5)
+    rf = acq.random_rf(cfg, rng, 32767)
+    assert np.array_equal(acq.rf_from_beats(acq.rf_beats(rf, cfg), cfg), rf)
+    assert acq.rf_user(5, 9) == 0x59
+
+
+def test_frame_packing():
+    rng = np.random.default_rng(2)
+    frame = rng.integers(-32768, 32768, size=(72, 2))
+    data = memory.pack_frame(frame)
+    assert len(data) == memory.frame_bytes(72) == 512
+    assert memory.frame_padding_clear(data, 72)
+    assert np.array_equal(memory.unpack_frame(data, 72), frame)
+    word = int.from_bytes(data[4:8], "little")
+    assert word == (frame[1, 0] & 0xFFFF) | ((frame[1, 1] & 0xFFFF) << 16)
+    beats = memory.frame_beats(frame)
+    assert len(beats) == 8
+    assert beats[1] & 0xFFFFFFFF == int.from_bytes(data[64:68], "little")
+    assert memory.frame_bytes(256) == 1024 and memory.frame_bytes(65) == 512
+
+
+def test_image_packing():
+    power = np.linspace(0, 1e9, 100).astype(np.float32)
+    data = memory.pack_image(power)
+    assert len(data) == memory.image_bytes(100)
+    assert np.array_equal(memory.unpack_image(data, 100), power)
+
+
+# descriptors
+
+def test_descriptor_words():
+    descriptor = memory.Descriptor(req_count=0x1100, address=0x2000, irq=True, branch=memory.branch_word(0x350, 3))
+    data = descriptor.to_bytes()
+    assert data[0:4] == (0x1100 | 1 << 28).to_bytes(4, "little")
+    assert int.from_bytes(data[8:12], "little") == 0x353
+    assert memory.Descriptor.from_bytes(data) == descriptor
+    status = memory.parse_status(0x0100_0100)
+    assert status.res_count == 0x100 and status.complete and not status.drop_before and not status.gap
+    assert memory.parse_status(0x0600_0000).drop_before
+    with pytest.raises(ValueError):
+        memory.branch_word(0x358, 1)
+
+
+def test_program_builder():
+    buffers = memory.ring_buffers(0x10000, 256, 5, 2)
+    program = memory.build_program(buffers, [0x1000, 0x1400], [3, 2])
+    assert program.command_pointer == 0x1003
+    assert sorted(program.image) == [0x1000, 0x1010, 0x1020, 0x1400, 0x1410]
+    last_of_first = memory.Descriptor.from_bytes(program.image[0x1020])
+    assert last_of_first.branch == 0x1402
+    assert memory.Descriptor.from_bytes(program.image[0x1000]).branch == 0
+    assert memory.Descriptor.from_bytes(program.image[0x1410]).branch == 0
+    assert memory.Descriptor.from_bytes(program.image[0x1010]).address == 0x10000 + 2048
+    branch_address, branch = memory.append_block(program, 0x1800, memory.ring_buffers(0x20000, 256, 1, 2))
+    assert branch_address == 0x1418 and branch == 0x1801
+    assert memory.Descriptor.from_bytes(program.image[0x1410]).branch == 0x1801
+    assert memory.frame_address(buffers, 2, 256, 3) == 0x10000 + 2048 + 1024
+    assert memory.frame_address(buffers, 2, 256, 10) is None
+
+
+# svd reference
+
+def test_gram_exact():
+    rng = np.random.default_rng(11)
+    frames = rng.integers(-32768, 32768, size=(8, 128, 2))
+    gram_re, gram_im = svd.gram(frames)
+    x = frames[..., 0].T.astype(object) + 0
+    y = frames[..., 1].T.astype(object) + 0
+    for i, j in [(0, 0), (1, 5), (7, 2)]:
+        re = sum(x[p, i] * x[p, j] + y[p, i] * y[p, j] for p in range(128))
+        im = sum(x[p, i] * y[p, j] - y[p, i] * x[p, j] for p in range(128))
+        assert (gram_re[i, j], gram_im[i, j]) == (re, im)
+    assert svd.is_hermitian(gram_re, gram_im)
+    complex_frames = (frames[..., 0] + 1j * frames[..., 1]).T
+    assert np.allclose(gram_re + 1j * gram_im, complex_frames.conj().T @ complex_frames)
+
+
+def test_gram_range():
+    frames = np.full((2, 32768, 2), -32768, dtype=np.int64)
+    gram_re, _ = svd.gram(frames)
+    assert gram_re[0, 0] == 2 * 32768 * 32768 * 32768
+    assert gram_re[0, 0] < 1 << 47
+
+
+def test_power_doppler_eigh_matches_svd():
+    rng = np.random.default_rng(4)
+    frames = svd.synthetic_ensemble(256, 16, rng)
+    by_eigh = svd.power_doppler_reference(frames, 2, 16, "eigh")
+    by_svd = svd.power_doppler_reference(frames, 2, 16, "svd")
+    assert svd.nrmse_db(by_eigh, by_svd) < -80
+
+
+def test_power_doppler_full_range_is_energy():
+    rng = np.random.default_rng(9)
+    frames = rng.integers(-1000, 1000, size=(8, 64, 2))
+    power = svd.power_doppler_reference(frames, 0, 8)
+    energy = np.sum(frames.astype(np.float64) ** 2, axis=(0, 2))
+    assert np.allclose(power, energy)
+
+
+def test_power_doppler_rank_one_clutter():
+    rng = np.random.default_rng(8)
+    spatial = rng.integers(-3000, 3000, size=(64, 2))
+    frames = np.stack([spatial] * 8)
+    values, _ = svd.eigen_decomposition(frames)
+    assert values[0] > 0 and np.all(np.abs(values[1:]) < 1e-6 * values[0])
+    assert np.max(svd.power_doppler_reference(frames, 1, 8)) < 1e-6 * np.max(np.sum(spatial ** 2.0, axis=1))
+
+
+def test_power_doppler_zero_ensemble():
+    frames = np.zeros((8, 64, 2), dtype=np.int64)
+    assert np.all(svd.power_doppler_reference(frames, 1, 8) == 0)
+    assert svd.nrmse_db(np.zeros(64), np.zeros(64)) == float("-inf")
+
+
+def test_quantized_coefficients_stay_below_target():
+    rng = np.random.default_rng(12)
+    frames = svd.synthetic_ensemble(256, 32, rng)
+    reference = svd.power_doppler_reference(frames, 2, 32)
+    quantized = svd.power_doppler_quantized(frames, 2, 32)
+    assert svd.nrmse_db(quantized, reference) < -50
+
+
+def test_nrmse():
+    reference = np.ones(100)
+    assert abs(svd.nrmse_db(reference * 1.01, reference) + 40) < 1e-9
+    assert svd.nrmse_db(np.full(100, np.inf), reference) == float("inf")
+
+
+def test_fp32_flush():
+    bits = np.array([0x00000001, 0x00800000, 0x3F800000], dtype=np.uint32)
+    values = svd.fp32_from_bits(bits)
+    assert values[0] == 0 and values[1] > 0 and values[2] == 1.0

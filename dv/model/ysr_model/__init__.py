@@ -1,0 +1,3 @@
+from . import acq, memory, svd
+
+__all__ = ["acq", "memory", "svd"]
