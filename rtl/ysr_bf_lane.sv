@@ -1,0 +1,209 @@
+module ysr_bf_lane
+  import ysr_pkg::*;
+(
+    input  logic                       clk,
+    input  lane_ctl_t                  ctl,
+    input  iq16_t                      sample_even,
+    input  iq16_t                      sample_odd,
+    output logic signed [LaneSumW-1:0] out_i,
+    output logic signed [LaneSumW-1:0] out_q
+);
+
+  localparam int unsigned PhasorW = 16;
+  localparam int unsigned DiffW = SampleDataW + 1;
+  localparam int unsigned SplitW = 10;
+  localparam int unsigned HighW = InterpW - SplitW;
+  localparam int unsigned HighProductW = HighW + PhasorW;
+  localparam int unsigned LowProductW = SplitW + 1 + PhasorW;
+  localparam int unsigned ProductW = InterpW + PhasorW;
+  localparam int unsigned RotateShift = 15;
+  localparam int unsigned QuarterTurn = 256;
+
+  typedef struct packed {
+    logic valid;
+    logic odd_sample;
+    logic [DelayFracW-1:0] frac;
+  } lane_state_t;
+
+  // stage 1: control registered
+  lane_ctl_t ctl_s1;
+
+  always_ff @(posedge clk) begin
+    ctl_s1 <= ctl;
+  end
+
+  // stage 2: quarter-wave fold
+  logic [PhaseW-1:0] cos_phase;
+  logic [8:0] sin_index_s2;
+  logic [8:0] cos_index_s2;
+  logic sin_negate_s2;
+  logic cos_negate_s2;
+  logic [ApodW-1:0] weight_s2;
+  lane_state_t state_s2;
+
+  function automatic logic [8:0] fold_index(logic [8:0] phase);
+    return phase[8] ? 9'(QuarterTurn) - {1'b0, phase[7:0]} : {1'b0, phase[7:0]};
+  endfunction
+
+  assign cos_phase = ctl_s1.phase + PhaseW'(QuarterTurn);
+
+  always_ff @(posedge clk) begin
+    sin_index_s2 <= fold_index(ctl_s1.phase[8:0]);
+    cos_index_s2 <= fold_index(cos_phase[8:0]);
+    sin_negate_s2 <= ctl_s1.phase[9];
+    cos_negate_s2 <= cos_phase[9];
+    weight_s2 <= ctl_s1.weight;
+    state_s2 <= '{valid: ctl_s1.valid, odd_sample: ctl_s1.sample[0], frac: ctl_s1.frac};
+  end
+
+  // stage 3: table lookup, samples registered
+  logic signed [PhasorW-1:0] sin_rom;
+  logic signed [PhasorW-1:0] cos_rom;
+  logic signed [PhasorW-1:0] sin_s3;
+  logic signed [PhasorW-1:0] cos_s3;
+  logic [ApodW-1:0] weight_s3;
+  iq16_t even_s3;
+  iq16_t odd_s3;
+  lane_state_t state_s3;
+
+  ysr_sine_rom u_sin_rom (
+      .index(sin_index_s2),
+      .value(sin_rom)
+  );
+
+  ysr_sine_rom u_cos_rom (
+      .index(cos_index_s2),
+      .value(cos_rom)
+  );
+
+  always_ff @(posedge clk) begin
+    sin_s3 <= sin_negate_s2 ? -sin_rom : sin_rom;
+    cos_s3 <= cos_negate_s2 ? -cos_rom : cos_rom;
+    weight_s3 <= weight_s2;
+    even_s3 <= sample_even;
+    odd_s3 <= sample_odd;
+    state_s3 <= state_s2;
+  end
+
+  // stage 4: weighted phasor, sample pair s[n], s[n+1] and their difference
+  // the low halves are dropped by the floor shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [2*PhasorW-1:0] weighted_cos;
+  logic signed [2*PhasorW-1:0] weighted_sin;
+  /* verilator lint_on UNUSEDSIGNAL */
+  iq16_t near_sample;
+  iq16_t far_sample;
+  logic signed [SampleDataW-1:0] base_i_s4;
+  logic signed [SampleDataW-1:0] base_q_s4;
+  logic signed [DiffW-1:0] diff_i_s4;
+  logic signed [DiffW-1:0] diff_q_s4;
+  logic signed [PhasorW-1:0] wc_s4;
+  logic signed [PhasorW-1:0] ws_s4;
+  logic [DelayFracW-1:0] frac_s4;
+  logic valid_s4;
+
+  assign weighted_cos = $signed({1'b0, weight_s3}) * cos_s3;
+  assign weighted_sin = $signed({1'b0, weight_s3}) * sin_s3;
+  assign near_sample  = state_s3.odd_sample ? odd_s3 : even_s3;
+  assign far_sample   = state_s3.odd_sample ? even_s3 : odd_s3;
+
+  always_ff @(posedge clk) begin
+    base_i_s4 <= near_sample.i;
+    base_q_s4 <= near_sample.q;
+    diff_i_s4 <= DiffW'(far_sample.i) - DiffW'(near_sample.i);
+    diff_q_s4 <= DiffW'(far_sample.q) - DiffW'(near_sample.q);
+    wc_s4 <= weighted_cos[2*PhasorW-1-:PhasorW];
+    ws_s4 <= weighted_sin[2*PhasorW-1-:PhasorW];
+    frac_s4 <= state_s3.frac;
+    valid_s4 <= state_s3.valid;
+  end
+
+  // stage 5: interpolation, v = 16 s[n] + f (s[n+1] - s[n])
+  logic signed [InterpW-1:0] interp_i_s5;
+  logic signed [InterpW-1:0] interp_q_s5;
+  logic signed [PhasorW-1:0] wc_s5;
+  logic signed [PhasorW-1:0] ws_s5;
+  logic valid_s5;
+
+  function automatic logic signed [InterpW-1:0] interpolate(logic signed [SampleDataW-1:0] base,
+                                                            logic signed [DiffW-1:0] diff,
+                                                            logic [DelayFracW-1:0] frac);
+    logic signed [InterpW-1:0] scaled_base;
+    logic signed [InterpW-1:0] step;
+    scaled_base = InterpW'(base) <<< DelayFracW;
+    step = InterpW'(diff) * $signed({1'b0, frac});
+    return scaled_base + step;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    interp_i_s5 <= interpolate(base_i_s4, diff_i_s4, frac_s4);
+    interp_q_s5 <= interpolate(base_q_s4, diff_q_s4, frac_s4);
+    wc_s5 <= wc_s4;
+    ws_s5 <= ws_s4;
+    valid_s5 <= valid_s4;
+  end
+
+  // stage 6: rotation partial products, 20x16 split into 10-bit halves
+  logic signed [HighProductW-1:0] high_ic_s6;
+  logic signed [HighProductW-1:0] high_qs_s6;
+  logic signed [HighProductW-1:0] high_is_s6;
+  logic signed [HighProductW-1:0] high_qc_s6;
+  logic signed [LowProductW-1:0] low_ic_s6;
+  logic signed [LowProductW-1:0] low_qs_s6;
+  logic signed [LowProductW-1:0] low_is_s6;
+  logic signed [LowProductW-1:0] low_qc_s6;
+  logic valid_s6;
+
+  function automatic logic signed [HighProductW-1:0] high_product(logic signed [HighW-1:0] value,
+                                                                  logic signed [PhasorW-1:0] coef);
+    return HighProductW'(value) * HighProductW'(coef);
+  endfunction
+
+  function automatic logic signed [LowProductW-1:0] low_product(logic [SplitW-1:0] value,
+                                                                logic signed [PhasorW-1:0] coef);
+    return $signed({1'b0, value}) * LowProductW'(coef);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    high_ic_s6 <= high_product(interp_i_s5[InterpW-1-:HighW], wc_s5);
+    high_qs_s6 <= high_product(interp_q_s5[InterpW-1-:HighW], ws_s5);
+    high_is_s6 <= high_product(interp_i_s5[InterpW-1-:HighW], ws_s5);
+    high_qc_s6 <= high_product(interp_q_s5[InterpW-1-:HighW], wc_s5);
+    low_ic_s6  <= low_product(interp_i_s5[SplitW-1:0], wc_s5);
+    low_qs_s6  <= low_product(interp_q_s5[SplitW-1:0], ws_s5);
+    low_is_s6  <= low_product(interp_i_s5[SplitW-1:0], ws_s5);
+    low_qc_s6  <= low_product(interp_q_s5[SplitW-1:0], wc_s5);
+    valid_s6   <= valid_s5;
+  end
+
+  // stage 7: high and low halves of re and im
+  logic signed [HighProductW:0] high_re_s7;
+  logic signed [HighProductW:0] high_im_s7;
+  logic signed [LowProductW:0] low_re_s7;
+  logic signed [LowProductW:0] low_im_s7;
+  logic valid_s7;
+
+  always_ff @(posedge clk) begin
+    high_re_s7 <= (HighProductW + 1)'(high_ic_s6) - (HighProductW + 1)'(high_qs_s6);
+    high_im_s7 <= (HighProductW + 1)'(high_is_s6) + (HighProductW + 1)'(high_qc_s6);
+    low_re_s7  <= (LowProductW + 1)'(low_ic_s6) - (LowProductW + 1)'(low_qs_s6);
+    low_im_s7  <= (LowProductW + 1)'(low_is_s6) + (LowProductW + 1)'(low_qc_s6);
+    valid_s7   <= valid_s6;
+  end
+
+  // stage 8: recombine, scale, drop invalid lanes
+  // bits below the scale shift are discarded
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ProductW:0] full_re;
+  logic signed [ProductW:0] full_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign full_re = ((ProductW + 1)'(high_re_s7) <<< SplitW) + (ProductW + 1)'(low_re_s7);
+  assign full_im = ((ProductW + 1)'(high_im_s7) <<< SplitW) + (ProductW + 1)'(low_im_s7);
+
+  always_ff @(posedge clk) begin
+    out_i <= valid_s7 ? full_re[RotateShift+:LaneSumW] : '0;
+    out_q <= valid_s7 ? full_im[RotateShift+:LaneSumW] : '0;
+  end
+
+endmodule
