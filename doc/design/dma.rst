@@ -1,0 +1,303 @@
+DMA context engine
+==================
+
+ysr_dma runs the two descriptor programs of every context, writes compound frames and power Doppler images
+to host memory, reads frames back as tiles for the SVD engine, and is the block's only AXI4 master. Every
+unit inside it serves all contexts, and all per-context state sits in small tables indexed by context, so a
+context that dies or stalls holds nothing that another context needs. The behaviour seen at the ports is
+given in the interface chapter on descriptor programs and host memory.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - module
+     - job
+   * - ysr_dma
+     - frame size per context, dead state and kill reporting, response routing by traffic class, busy
+   * - ysr_dma_program
+     - block fetch, prefetch, head buffer, end of program, wake and CommandPtr readback of the 16 programs
+   * - ysr_dma_frame
+     - frame intake, ring buffer fill, frame records, completion, frame table, frame events, ring releases
+   * - ysr_dma_image
+     - image intake, one image per buffer, image records, completion, abort
+   * - ysr_dma_burst
+     - packs a beat stream into 256-byte write bursts, used by the frame and image paths
+   * - ysr_dma_status
+     - status word queue, narrow status writes, interrupt causes after the write response
+   * - ysr_dma_tile
+     - frame table lookup, tile read issue, read data by ID, flushed completions, gap tracking
+   * - ysr_dma_axi
+     - round-robin arbitration per context, outstanding limits, window check, W ordering, R and B registers
+   * - ysr_dma_window
+     - two-stage range check of one request against its context's window
+   * - ysr_dma_pkg
+     - request, response, buffer and status types shared by these modules
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - port
+     - dir
+     - type
+     - use
+   * - clk, rst_n
+     - in
+     - logic
+     - rst_n is active low and asynchronous
+   * - m_axi_req, m_axi_rsp
+     - out, in
+     - axi_req_t, axi_rsp_t (type parameters)
+     - AXI4 master
+   * - frame_valid, frame_ready, frame_beat
+     - in, out, in
+     - frame_beat_t
+     - compound frames, one context per frame, last on the final beat. A frame with drop set is discarded
+       and counts as a dropped frame for drop-before and gap-before, without a release or a count.
+   * - image_valid, image_ready, image_beat
+     - in, out, in
+     - image_beat_t
+     - power Doppler images, 16 pixels per beat, last on the final beat
+   * - image_start_valid, image_start_ctx
+     - in
+     - logic, ctx_t
+     - one-cycle pulse before the job's projection tile reads. It clears the context's gap tracking.
+   * - image_abort_valid, image_abort_ctx
+     - in
+     - logic, ctx_t
+     - one-cycle pulse that ends the context's open image. No further beat of that image may follow.
+   * - tile_req_valid, tile_req_ready, tile_req
+     - in, out, in
+     - tile_req_t
+     - one 256-byte read at frame_table[ctx][ring_index] + 256 * tile
+   * - tile_rsp_valid, tile_rsp
+     - out
+     - tile_rsp_t
+     - four beats per read (beat 0 to 3), or one flushed response with beat 3. Never stalled.
+   * - frame_event_valid, frame_event_ready, frame_event
+     - out, in, out
+     - frame_event_t
+     - one event per written frame
+   * - ring_release_valid, ring_release
+     - out
+     - ring_release_t
+     - one-cycle pulse, count frames returned to the firing scheduler
+   * - kill_valid, kill_ctx, kill_event
+     - out
+     - logic, ctx_t, event_e
+     - one-cycle pulse per kill, to the registers and the SVD scheduler
+   * - run, dead, run_set, wake
+     - in
+     - [Contexts-1:0]
+     - context control from the registers, run_set and wake are pulses
+   * - ring_cmdptr, image_cmdptr
+     - in
+     - [31:0] per context
+     - program starts
+   * - window_base, window_limit
+     - in
+     - [31:0] per context
+     - address window
+   * - read_limit, write_limit
+     - in
+     - [4:0] per context
+     - BUS_LIMITS fields
+   * - ring_frames
+     - in
+     - [RingCountW-1:0] per context
+     - RING_FRAMES
+   * - grid_cols, grid_rows
+     - in
+     - [GridDimW-1:0] per context
+     - grid size, for the frame and image size
+   * - frames_written, frames_dropped, images_written, images_dropped
+     - out
+     - [Contexts-1:0]
+     - counter increment pulses
+   * - irq_image_done, irq_frame_dropped, irq_image_dropped
+     - out
+     - [Contexts-1:0]
+     - interrupt cause pulses
+   * - busy
+     - out
+     - [Contexts-1:0]
+     - the context holds work or an outstanding transaction
+   * - ring_cmdptr_rb, image_cmdptr_rb
+     - out
+     - [31:0] per context
+     - CommandPtr readback
+
+Per-context inputs are unpacked arrays [Contexts]. Every ready and valid output is low while rst_n is low.
+
+Programs
+--------
+
+Each of the 16 programs keeps a slot for one block, a head register that holds its current buffer, the
+branch word of the slot's block, its last block's final descriptor address, a wake flag and a re-read state.
+Descriptors of the slot are kept in four prefetch banks (ysr_ram_1r1w, 32 words of 42 bits each), one
+descriptor per bank and row, so that a 512-bit read beat writes its four descriptors in one cycle. A
+round-robin arbiter over the programs grants descriptor reads, with at most one read in flight per context,
+and a second arbiter loads the next descriptor of a ready slot into an empty head. Loading the last
+descriptor of a block frees the slot, and a nonzero branch starts the prefetch of the next block into it at
+once. A zero branch marks the block as the last one. A set wake flag then starts a one-beat re-read of the
+branch word, and the flag is cleared when that read is granted, so a wake that arrives during the read is
+kept.
+
+A block fetch is split in stage A, which computes the aligned beat address, the beat count and the 4 KB
+split, and stage B, which presents one or two bursts to the arbiter. The read data passes one register stage
+before it is written into the banks. Descriptor checks are made on the way into the banks and raised when
+the descriptor is loaded into the head.
+
+Frame and image paths
+---------------------
+
+The frame intake decides a frame on the cycle after its first beat appears, from the context's head buffer,
+its fill offset and the frame size. A written frame gets a record (ring index, address, gap-before, status
+due, descriptor address, drop-before) in a four-entry queue of its context. The burst packer gathers four
+beats, requests a 256-byte burst and counts the bursts of the frame, and the record is closed with that count
+at the frame's last beat. Write responses of the frame class are counted per context. A record completes
+when it is closed and its context has counted as many responses as its bursts, and a round-robin arbiter
+completes one record per cycle. Completion writes the frame table, loads the frame event and, for the last
+frame of a buffer, the status request. The frame table is one ysr_ram_1r1w of Contexts x RING_FRAMES words
+of 25 bits (8 x 512 at full size, 102 kbit), written at completion and read by the tile path.
+
+The image path has the same intake and packer with a two-entry record queue per context. The head buffer is
+retired at the image's last beat, so an aborted image leaves it in place.
+
+Status writes and interrupts
+----------------------------
+
+Status requests of the two paths enter a four-entry queue with alternating priority. A status write is
+issued with AWSIZE 2 and its strobe on the word's four bytes. Issued status writes are remembered per
+context in a four-entry queue, and the write response pops it and raises image-done and IMAGES_WRITTEN.
+
+Tiles
+-----
+
+A tile request reads the frame table in its first cycle, forms the burst address in the second, and is
+offered to the read arbiter in the third. An issued read pushes its tag and row into a 16-entry queue of its
+context. Read data of the tile class is matched to the head of its context's queue, with a beat counter per
+context, and a last beat pops the queue. Because responses of one ID return in order and each context has
+its own queue, interleaved read data of different contexts needs no reordering. The response register adds
+one cycle, so a beat reaches tile_rsp two cycles after it arrives on the bus.
+
+On a kill the context's queue is emptied at one flushed response per cycle, and a request of a dead context
+in the last stage is flushed too. While a flush is waiting the read data channel is held (rready low), so
+only a beat already registered can delay the flush, and the bound of the interface chapter follows.
+
+Bus interface
+-------------
+
+Two read sources (descriptors, tiles) and three write sources (status, frame, image) present one request
+each with its context. A request is eligible when its context is below its outstanding limit, or is dead. An
+eight-way round-robin arbiter picks a context, and the lowest eligible source of that context wins. The
+winner goes through the window stage and is then issued, or dropped if it violates the window or its context
+is dead. A dropped write still takes its place in the W order queue, which then drains the source's beats
+without sending them. Outstanding counts rise at the grant and fall at the drop or the response, so the
+limit is exact and covers the requests inside the window stage. AR, AW and W leave from registers, and R and
+B are registered on entry.
+
+Kill and dead state
+-------------------
+
+The top collects kill requests from the window checks, error responses and program checks. The first one of
+a live context sets its dead state in the next cycle and queues one kill report. The same cycle's rising
+edge of dead is the kill pulse that every unit uses to drop its records, flush its queues and switch its
+intake to discard. Dead also follows the registers' dead bit, so a kill raised elsewhere in the block stops
+this engine the same way. Run set clears the engine's own kill once the registers' dead bit is clear.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - path
+     - cycles, without contention
+   * - tile request accepted to AR valid, bus idle
+     - 5
+   * - R beat on the bus to tile_rsp_valid
+     - 2
+   * - last write response of a frame to frame_event_valid
+     - 3
+   * - frame or image first beat to first beat accepted
+     - 2
+
+Assertions
+----------
+
+Each module ends with its assertions. They cover request stability on AR, AW, W and the internal request ports, no burst
+across 4 KB, outstanding counts within their limits, record and queue bounds, one descriptor read per
+context, read data only for an outstanding tile read, flushed completions only for dead contexts, ring
+indices within the ring, one context per frame and per image, and the block's handshakes low in reset.
+
+Verification
+------------
+
+The unit testbench is dv/dma (cocotb with pyuvm on Verilator, run by ``python3 dv/run.py dma``). Host memory
+is a cocotbext-axi AxiRamWrite for the write channels with random backpressure and injected write errors,
+and a read responder of the testbench that interleaves bursts of different IDs at random with random
+latency and injected read errors on chosen address ranges. A bus monitor checks every request against its
+window and the 4 KB rule, counts outstanding requests per context, checks the handshakes in reset, and pairs
+write responses with their requests. Expected values come from a model of the descriptor programs written
+from the interface description (dv/dma/dma_model.py). Every test starts from a random initial state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - checks
+   * - test_buffer_fill
+     - frames across buffers and blocks, statuses, irq, end of program, drops, releases, status after data
+   * - test_end_and_wake
+     - ended program drops, appended block found after wake, drop-before and gap-before, readback
+   * - test_wake_stale_ring, test_wake_stale_image
+     - wake after a stale prefetch, for each program
+   * - test_wake_both_programs
+     - one wake serves a waiting ring program and an image program holding a stale block
+   * - test_window_violations
+     - EvtWindow on descriptor, frame, image and tile requests, nothing outside the window is issued
+   * - test_bus_error_read
+     - EvtDescriptorRead, EvtDataRead in mid-burst, flushed completions, readback of the failed block
+   * - test_bus_error_write
+     - EvtDataWrite in mid-burst, discard at full rate, releases, EvtStatusWrite
+   * - test_kill_flush_bound
+     - 20 tile reads in flight flushed within 20 cycles of the kill output, later requests within 3 cycles
+   * - test_kill_two_contexts
+     - two contexts killed a cycle apart, all 18 tile reads flushed within 38 cycles of the first kill output
+   * - test_outstanding_limits
+     - BUS_LIMITS reads and writes per context
+   * - test_frame_table_and_tiles
+     - frame events, frame table and tile data bit-exact, two contexts with interleaved read data
+   * - test_gap_flag
+     - N = 8, H = 4, each ensemble filtered once written. A drop after frame 9 flags ensembles 1 and 2 and
+       not 0 or 3. A drop before frame 8 flags ensemble 1 only, because frame 8 is the first of ensemble 2.
+   * - test_image_program
+     - one image per buffer, undersized buffer, ended program, residue, counters, image readback
+   * - test_run_clear_mid_frame
+     - run cleared during a frame, busy falls, readback
+   * - test_reset_mid_traffic
+     - reset with a frame, tile reads and bus responses in flight, a frame in the first cycle after reset,
+       then frames and tile reads as normal
+   * - test_program_error
+     - a buffer that does not hold whole frames
+   * - test_image_abort
+     - an aborted image writes no status and leaves its buffer to the next image
+   * - test_flagged_frame
+     - a frame with drop set is discarded and recorded as drop-before
+   * - test_round_robin
+     - descriptor reads of eight starting contexts, write bursts of two busy contexts alternate
+   * - test_random_traffic
+     - three contexts with frames, images and tile reads at once, checked against the model
+
+A status word cannot leave the window once its descriptor was fetched, so the status class has no window
+test. DECERR takes the same path as SLVERR (bit 1 of the response) and is not injected separately.

@@ -1,0 +1,254 @@
+Descriptor programs and host memory
+===================================
+
+Every context owns two descriptor programs in host memory. The ring program receives the context's compound
+frames in buffer-fill mode, and the image program receives one power Doppler image per buffer. The engine
+fetches the programs, writes frames, images and status words, reads frames back as tiles for the SVD engine,
+and checks every bus request against the context's address window. The descriptor model follows the
+"1394 OpenHCI DMA Overview", sections Packet Descriptors and Common Context Registers. Its bus packet formats
+and status codes are not used.
+
+Descriptors
+-----------
+
+A descriptor is 16 bytes, four little-endian 32-bit words, and is 16-byte aligned. A block is Z consecutive
+descriptors (1 to 8). Every descriptor of a block describes a buffer, and the last one also carries the
+branch to the next block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - word
+     - bits
+     - field
+   * - w0
+     - 23:0
+     - req_count, the buffer size in bytes, a nonzero multiple of 256
+   * - w0
+     - 28
+     - irq, which raises the image-done cause of the context once the buffer's status has been written
+   * - w0
+     - 31:29, 27:24
+     - zero
+   * - w1
+     - 31:0
+     - buffer address, 256-byte aligned
+   * - w2
+     - 31:4, 3:0
+     - branch, the next block address in 16-byte units and its Z, read in the last descriptor of a block
+       only. Z = 0 ends the program.
+   * - w3
+     - 31:0
+     - status, written by the engine
+
+A descriptor with a nonzero reserved bit in w0, a req_count of zero or not a multiple of 256, or a buffer
+address that is not 256-byte aligned is a program error. So is a branch or a start pointer with Z above 8.
+The error is raised when the descriptor becomes the program's current buffer, or when the branch is followed.
+
+.. list-table:: Status word (w3)
+   :header-rows: 1
+   :widths: 14 86
+
+   * - bits
+     - field
+   * - 23:0
+     - res_count, bytes of the buffer left unused
+   * - 24
+     - complete, set when the buffer holds its frames or its image
+   * - 25
+     - drop-before, set when this program dropped a frame or an image since its previous status word
+   * - 26
+     - gap (images only), set when a frame of the ensemble after the first was preceded by a dropped frame
+   * - 31:27
+     - zero
+
+CommandPtr is {block address [31:4], Z [3:0]}. RING_CMDPTR and IMAGE_CMDPTR give the first block when run is
+set. While the context is inactive they read back the program's position, which is the block that holds
+its current buffer, or the branch word of its last block (Z = 0) once the last buffer of the program has
+been retired. After a kill they read the block in which the error occurred. That is the block being fetched
+for a descriptor read error, the block of the faulty descriptor or branch for a program error, and otherwise
+the block of the current buffer.
+
+Ring program
+------------
+
+A frame occupies frame_bytes = 256 * ceil(P / 64) bytes for a grid of P pixels, in walk order, 4 bytes per
+pixel. A ring buffer must hold a whole number of frames. Frames fill the current buffer in order from its
+start. When a buffer is full its status is written (res_count 0, complete) and the next descriptor becomes
+current. A frame that would not fit in the space left is a program error.
+
+Frames are numbered when they are written, starting at 0 when run is set, and the ring index of frame n is
+n mod RING_FRAMES. A dropped frame takes no number. After the last write response of a frame the engine
+records the frame's address and a gap-before bit in the frame table entry of its ring index, sends a frame
+event {ctx, ring index} to the SVD engine, and counts the frame in FRAMES_WRITTEN.
+
+A frame is dropped when the ring program has no current buffer and either has ended or run is clear. A
+dropped frame is counted in FRAMES_DROPPED, raises the frame-dropped cause, returns its ring frame to the
+firing scheduler (ring release {ctx, 1}), sets drop-before in the program's next status word and sets
+gap-before in the frame table entry of the next frame written. A frame that arrives while a descriptor fetch
+is in flight waits for it.
+
+Image program
+-------------
+
+An image has the same size as a frame of the context's grid. Each image takes the current buffer of the
+image program. If the buffer is at least image-sized, the image is written from the buffer's start and the
+status is res_count = req_count - image bytes, complete, drop-before and gap. If the buffer is smaller, the
+image is dropped and the buffer is retired with res_count = req_count and complete clear. If the program has
+no current buffer and has ended or run is clear, the image is dropped. A dropped image is counted in
+IMAGES_DROPPED and raises the image-dropped cause. An image is counted in IMAGES_WRITTEN, and raises
+image-done if w0.irq is set, when the write response of its status has arrived.
+
+The gap bit of an image is set when any tile read of that context with a row other than 0, issued after the
+image start of the job, found gap-before set in the frame table. Row 0 is the ensemble's first frame, so a
+drop just before the first frame does not flag the image. With an ensemble of N frames and hop H, a drop
+before frame f flags the ensembles whose frames after the first include f (for N = 200, H = 100 and a drop
+after frame 249, ensembles 1 and 2 but not 0).
+
+An image that the SVD engine abandons after some of its beats ends at the abort. Its beats stay in memory,
+no status is written, and the same buffer receives the next image.
+
+End of program and wake
+-----------------------
+
+The engine fetches a block with one read burst of its Z descriptors (two bursts where the block crosses a 4 KB
+line). When the last descriptor of a block becomes the current buffer the engine follows the branch. A
+nonzero Z starts the fetch of the next block at once, so the next block is prefetched while the last buffer
+of the current one fills. A branch with Z = 0 makes that block the program's last block, and the program ends
+when its last buffer is retired. The context keeps run set and the program waits.
+
+A write of WAKE sets a sticky wake flag in both programs of the context. A program clears its own flag when
+it re-reads the branch word of its last block, which it does as soon as it has a last block and a set flag,
+whether it is waiting or still filling that block's last buffer. If the branch now has a nonzero Z, the new
+block is fetched and the program continues. If it is still zero, the program keeps waiting until the next
+wake. A block appended after the engine has prefetched a stale branch is therefore found after one wake, and
+one wake serves both programs. A program started with Z = 0 has no last block and ignores wake until run is
+set again.
+
+Ordering
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - event
+     - happens only after
+   * - status write of a buffer
+     - the write responses of all data written into that buffer
+   * - image-done cause, IMAGES_WRITTEN
+     - the write response of the image's status
+   * - frame table entry, frame event, FRAMES_WRITTEN
+     - the write responses of all bursts of that frame
+   * - frame events of one context
+     - the frame events of its earlier frames (ring order)
+   * - status words of one program
+     - the status words of its earlier buffers
+
+Bus use
+-------
+
+The AXI ID is {ctx[2:0], class[2:0]} with the classes 0 descriptor, 1 status, 2 frame, 3 tile and 4 image.
+Read responses of one ID return in order and responses of different IDs may interleave at any beat. Frames,
+images and tiles move in 256-byte bursts of four 512-bit beats, descriptor blocks in bursts of up to three
+beats, and status words as single 4-byte writes (AWSIZE 2). No burst crosses a 4 KB line. Bursts are INCR,
+AxCACHE is 0011 and AxPROT is 000.
+
+BUS_LIMITS.READS and BUS_LIMITS.WRITES bound the requests of a context that have been issued and not answered.
+A limit of 0 acts as 1, and a read limit above 16 acts as 16. Read requests and write requests are each
+arbitrated round robin between contexts, so a context at its limit or with a slow stream never holds the bus
+for another.
+
+Every request is compared with the context's window before it is issued. It must satisfy
+WINDOW_BASE <= address and address + bytes <= WINDOW_LIMIT, where bytes is the whole burst. Descriptor reads
+are aligned down to 64 bytes, which cannot leave a 256-byte aligned window that holds the block. A status
+word lies inside its descriptor, so a program that was fetched cannot write a status outside the window.
+
+Errors and kill
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - code
+     - event
+     - cause
+   * - 0x01
+     - EvtDescriptorRead
+     - error response (SLVERR or DECERR) to a descriptor read
+   * - 0x02
+     - EvtDataRead
+     - error response to a tile read
+   * - 0x03
+     - EvtDataWrite
+     - error response to a frame or image write
+   * - 0x04
+     - EvtStatusWrite
+     - error response to a status write
+   * - 0x05
+     - EvtWindow
+     - a request outside the window, on any traffic class. The request is not issued.
+   * - 0x06
+     - EvtProgram
+     - a malformed descriptor or branch, or a ring buffer that does not hold whole frames
+
+The first of these events kills the context. Dead is set with the event code, and the kill is reported once
+to the register block and to the SVD scheduler. Later events of a dead context are not reported. From then
+on the engine issues no request for the context, absorbs the responses still due, and finishes its pending
+work locally:
+
+* Every tile read of the context that has not delivered all four beats completes with one tile response
+  with flushed = 1, beat = 3, zero data and the read's tag and row. A read that had delivered some beats
+  also ends this way. For one context these responses are all out within 20 cycles of the kill output, and
+  each further context killed at the same time adds up to 18 cycles. A tile request of a dead context
+  accepted later completes the same way, 3 cycles after it is accepted when no earlier flush is waiting.
+* Frames and images of the context are accepted at one beat per cycle, with one idle cycle at the start of
+  each frame or image, and discarded. A frame in progress is cut off, and every frame of the context that
+  was numbered but not yet announced by a frame event is returned in a ring release.
+* Status words, frame events and interrupt causes that were still waiting are dropped.
+
+Busy falls once the context holds no work and no outstanding bus transaction. Dead is cleared by software.
+Setting run again restarts both programs from their CommandPtr.
+
+Reset
+-----
+
+Reset clears every program, record, queue and count of the engine, and its handshakes stay low while rst_n is
+low. The memory system is reset with the block, so no response to a request issued before the reset arrives
+after it. Programs start again only when run is set.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - case
+     - outcome
+   * - wake while the block fetch of a program is in flight
+     - the flag stays set. If the fetched block turns out to be a last block, its branch is re-read as soon
+       as its last descriptor becomes current.
+   * - wake while a branch re-read is in flight
+     - the flag is set again and the branch is read once more after the first read returns with Z = 0
+   * - wake with the ring program waiting and the image program inside a block with a stale branch
+     - the ring program re-reads at once, the image program when the last descriptor of its block becomes
+       current. Each clears only its own flag.
+   * - frame while the next block is being fetched
+     - the frame waits for the fetch and is then written or dropped as the block decides
+   * - run cleared in the middle of a frame
+     - the frame is written and completes normally. No new descriptor fetch starts while run is clear, and a
+       frame that then finds no current buffer is dropped.
+   * - kill during a frame or image drain
+     - bursts not yet issued are dropped, the rest of the stream is accepted and discarded, nothing waits on
+       the bus
+   * - kill with tile reads outstanding
+     - all complete as flushed within the bound above. Their bus data, when it arrives, is discarded.
+   * - error response and window violation of one context in the same cycle
+     - one kill is reported. Its code is the first present in the order read window, write window, read
+       error response, write error response, program error.
+   * - run set while the context is still active
+     - both programs restart from their CommandPtr and frame numbering restarts at 0. Frames already in flight
+       complete under their earlier ring indices.

@@ -1,0 +1,138 @@
+"""Reference behaviour of the descriptor programs, written from the interface description."""
+
+COMPLETE = 1 << 24
+DROP_BEFORE = 1 << 25
+GAP = 1 << 26
+
+
+def status_word(residue, complete, drop_before, gap=False):
+    return residue | (COMPLETE if complete else 0) | (DROP_BEFORE if drop_before else 0) | (GAP if gap else 0)
+
+
+class Program:
+    """One descriptor program. read_word reads host memory at the moment the hardware would."""
+
+    def __init__(self, read_word, cmdptr):
+        self.read_word = read_word
+        self.wake_flag = False
+        self.buffers = []
+        self.waiting = False
+        self.last_block = None
+        self.drop_before = False
+        self._enter(cmdptr & ~0xF, cmdptr & 0xF)
+
+    def _enter(self, address, z):
+        if z == 0:
+            self.waiting = True
+            return
+        block = []
+        for index in range(z):
+            descriptor = address + 16 * index
+            block.append(dict(desc=descriptor, count=self.read_word(descriptor) & 0xFFFFFF,
+                              irq=(self.read_word(descriptor) >> 28) & 1, data=self.read_word(descriptor + 4)))
+        branch = self.read_word(address + 16 * (z - 1) + 8)
+        self.buffers.extend(block)
+        self.pending_branch = (address, z, branch)
+        self._follow()
+
+    def _follow(self):
+        # the branch is followed when the block's last descriptor becomes the current buffer
+        if len(self.buffers) != 1 or self.pending_branch is None:
+            return
+        address, z, branch = self.pending_branch
+        self.pending_branch = None
+        if branch & 0xF:
+            self._enter(branch & ~0xF, branch & 0xF)
+        else:
+            self.last_block = (address, z)
+            self._reread_if_woken()
+
+    def _reread_if_woken(self):
+        if self.last_block is not None and self.wake_flag:
+            self.wake_flag = False
+            address, z = self.last_block
+            branch = self.read_word(address + 16 * (z - 1) + 8)
+            if branch & 0xF:
+                self.last_block = None
+                self._enter(branch & ~0xF, branch & 0xF)
+
+    def wake(self):
+        self.wake_flag = True
+        if not self.buffers or len(self.buffers) == 1 and self.pending_branch is None:
+            self._reread_if_woken()
+
+    def current(self):
+        return self.buffers[0] if self.buffers else None
+
+    def retire(self):
+        self.buffers.pop(0)
+        self._follow()
+        if not self.buffers:
+            self._reread_if_woken()
+
+
+class RingModel:
+    def __init__(self, program, tiles, ring_frames):
+        self.program = program
+        self.frame_bytes = tiles * 256
+        self.ring_frames = ring_frames
+        self.fill = 0
+        self.number = 0
+        self.gap_pending = False
+        self.frames = []
+        self.statuses = {}
+        self.drops = 0
+
+    def frame(self):
+        """Returns the written frame (address, ring index, gap) or None if dropped."""
+        buffer = self.program.current()
+        if buffer is None:
+            self.drops += 1
+            self.gap_pending = True
+            self.program.drop_before = True
+            return None
+        address = buffer["data"] + self.fill
+        entry = dict(address=address, ring_index=self.number % self.ring_frames, gap=self.gap_pending,
+                     number=self.number)
+        self.number += 1
+        self.gap_pending = False
+        self.fill += self.frame_bytes
+        if self.fill == buffer["count"]:
+            self.statuses[buffer["desc"]] = status_word(0, True, self.program.drop_before)
+            self.program.drop_before = False
+            self.fill = 0
+            self.program.retire()
+        self.frames.append(entry)
+        return entry
+
+
+class ImageModel:
+    def __init__(self, program, tiles):
+        self.program = program
+        self.image_bytes = tiles * 256
+        self.statuses = {}
+        self.drops = 0
+        self.written = []
+
+    def image(self, gap):
+        buffer = self.program.current()
+        if buffer is None:
+            self.drops += 1
+            self.program.drop_before = True
+            return None
+        if buffer["count"] < self.image_bytes:
+            self.statuses[buffer["desc"]] = status_word(buffer["count"], False, self.program.drop_before)
+            self.program.drop_before = True
+            self.drops += 1
+            self.program.retire()
+            return None
+        self.statuses[buffer["desc"]] = status_word(buffer["count"] - self.image_bytes, True,
+                                                    self.program.drop_before, gap)
+        self.program.drop_before = False
+        self.program.retire()
+        self.written.append(buffer["data"])
+        return buffer["data"]
+
+
+def ensemble_gap(gap_by_number, first, frames):
+    return any(gap_by_number.get(number, False) for number in range(first + 1, first + frames))

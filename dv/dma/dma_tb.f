@@ -1,0 +1,2 @@
+-f rtl/dma.f
+dv/dma/ysr_dma_tb.sv

@@ -1,0 +1,4 @@
+SUITES = [
+    dict(name="dma", toplevel="ysr_dma_tb", filelist="dv/dma/dma_tb.f", test_module="test_dma",
+         seeds=[1, 2], timeout_minutes=15),
+]

@@ -1,0 +1,459 @@
+module ysr_dma
+  import ysr_pkg::*;
+  import ysr_dma_pkg::*;
+#(
+    parameter ysr_pkg::ysr_cfg_t Cfg = ysr_pkg::YsrDefaultCfg,
+    parameter type axi_req_t = ysr_pkg::axi_req_t,
+    parameter type axi_rsp_t = ysr_pkg::axi_rsp_t,
+    localparam int unsigned Contexts = Cfg.num_contexts,
+    localparam int unsigned CtxIndexW = clog2_min1(Contexts),
+    localparam int unsigned Programs = ProgramKinds * Contexts,
+    localparam int unsigned RingIndexW = clog2_min1(Cfg.ring_frames),
+    localparam int unsigned TableAddrW = CtxIndexW + RingIndexW
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    output axi_req_t                       m_axi_req,
+    input  axi_rsp_t                       m_axi_rsp,
+    input  logic                           frame_valid,
+    output logic                           frame_ready,
+    input  frame_beat_t                    frame_beat,
+    input  logic                           image_valid,
+    output logic                           image_ready,
+    input  image_beat_t                    image_beat,
+    input  logic                           image_start_valid,
+    input  ctx_t                           image_start_ctx,
+    input  logic                           image_abort_valid,
+    input  ctx_t                           image_abort_ctx,
+    input  logic                           tile_req_valid,
+    output logic                           tile_req_ready,
+    input  tile_req_t                      tile_req,
+    output logic                           tile_rsp_valid,
+    output tile_rsp_t                      tile_rsp,
+    output logic                           frame_event_valid,
+    input  logic                           frame_event_ready,
+    output frame_event_t                   frame_event,
+    output logic                           ring_release_valid,
+    output ring_release_t                  ring_release,
+    output logic                           kill_valid,
+    output ctx_t                           kill_ctx,
+    output event_e                         kill_event,
+    input  logic          [  Contexts-1:0] run,
+    input  logic          [  Contexts-1:0] dead,
+    input  logic          [  Contexts-1:0] run_set,
+    input  logic          [  Contexts-1:0] wake,
+    input  logic          [  AxiAddrW-1:0] ring_cmdptr       [Contexts],
+    input  logic          [  AxiAddrW-1:0] image_cmdptr      [Contexts],
+    input  logic          [  AxiAddrW-1:0] window_base       [Contexts],
+    input  logic          [  AxiAddrW-1:0] window_limit      [Contexts],
+    input  logic          [    LimitW-1:0] read_limit        [Contexts],
+    input  logic          [    LimitW-1:0] write_limit       [Contexts],
+    input  logic          [RingCountW-1:0] ring_frames       [Contexts],
+    input  logic          [  GridDimW-1:0] grid_cols         [Contexts],
+    input  logic          [  GridDimW-1:0] grid_rows         [Contexts],
+    output logic          [  Contexts-1:0] frames_written,
+    output logic          [  Contexts-1:0] frames_dropped,
+    output logic          [  Contexts-1:0] images_written,
+    output logic          [  Contexts-1:0] images_dropped,
+    output logic          [  Contexts-1:0] irq_image_done,
+    output logic          [  Contexts-1:0] irq_frame_dropped,
+    output logic          [  Contexts-1:0] irq_image_dropped,
+    output logic          [  Contexts-1:0] busy,
+    output logic          [  AxiAddrW-1:0] ring_cmdptr_rb    [Contexts],
+    output logic          [  AxiAddrW-1:0] image_cmdptr_rb   [Contexts]
+);
+
+  localparam int unsigned ReadSources = 2;
+  localparam int unsigned WriteSources = 3;
+  localparam int unsigned ReadProgram = 0;
+  localparam int unsigned ReadTile = 1;
+  localparam int unsigned WriteStatus = 0;
+  localparam int unsigned WriteFrame = 1;
+  localparam int unsigned WriteImage = 2;
+
+  // frame size in 256-byte tiles
+  logic [2*GridDimW-1:0] pixels[Contexts];
+  logic [TilesW-1:0] frame_tiles[Contexts];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        pixels[c] <= '0;
+        frame_tiles[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        pixels[c] <= grid_cols[c] * grid_rows[c];
+        frame_tiles[c] <= TilesW'(({1'b0, pixels[c]} + (2 * GridDimW + 1)'(Cfg.tile_pixels - 1)) >>
+                                  $clog2(
+            Cfg.tile_pixels
+        ));
+      end
+    end
+  end
+
+  // dead state and kill events
+  logic [Contexts-1:0] killed;
+  logic [Contexts-1:0] dead_q;
+  logic [Contexts-1:0] dead_seen;
+  logic [Contexts-1:0] kill_pulse;
+  logic [Contexts-1:0] kill_pending;
+  event_e kill_code[Contexts];
+  logic [Contexts-1:0] kill_hit;
+  event_e kill_hit_code[Contexts];
+  logic [KillPorts-1:0] bus_kill_valid;
+  kill_t bus_kill[KillPorts];
+  logic [Contexts-1:0] program_error;
+  logic [Contexts-1:0] ring_error;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      kill_hit[c] = program_error[c] || ring_error[c];
+      kill_hit_code[c] = EvtProgram;
+      for (int k = KillPorts - 1; k >= 0; k--) begin
+        if (bus_kill_valid[k] && (bus_kill[k].ctx == ctx_t'(c))) begin
+          kill_hit[c] = 1'b1;
+          kill_hit_code[c] = bus_kill[k].code;
+        end
+      end
+    end
+  end
+
+  logic kill_any;
+  logic [CtxIndexW-1:0] kill_index;
+
+  always_comb begin
+    kill_any   = 1'b0;
+    kill_index = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (kill_pending[c]) begin
+        kill_any   = 1'b1;
+        kill_index = CtxIndexW'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      killed <= '0;
+      dead_q <= '0;
+      dead_seen <= '0;
+      kill_pending <= '0;
+      for (int c = 0; c < Contexts; c++) begin
+        kill_code[c] <= EvtNone;
+      end
+      kill_valid <= 1'b0;
+      kill_ctx   <= '0;
+      kill_event <= EvtNone;
+    end else begin
+      dead_seen  <= dead_q;
+      kill_valid <= kill_any;
+      if (kill_any) begin
+        kill_ctx   <= ctx_t'(kill_index);
+        kill_event <= kill_code[kill_index];
+      end
+      for (int c = 0; c < Contexts; c++) begin
+        if (kill_any && (kill_index == CtxIndexW'(c))) begin
+          kill_pending[c] <= 1'b0;
+        end
+        if (kill_hit[c] && !dead_q[c]) begin
+          killed[c] <= 1'b1;
+          kill_pending[c] <= 1'b1;
+          kill_code[c] <= kill_hit_code[c];
+          dead_q[c] <= 1'b1;
+        end else if (run_set[c] && !dead[c]) begin
+          killed[c] <= 1'b0;
+          dead_q[c] <= 1'b0;
+        end else begin
+          dead_q[c] <= dead[c] || killed[c];
+        end
+      end
+    end
+  end
+
+  assign kill_pulse = dead_q & ~dead_seen;
+
+  // units
+  logic [Contexts-1:0] program_busy;
+  logic [Contexts-1:0] frame_busy;
+  logic [Contexts-1:0] image_busy;
+  logic [Contexts-1:0] tile_busy;
+  logic [Contexts-1:0] status_busy;
+  logic [Contexts-1:0] bus_busy;
+  logic [Programs-1:0] head_valid;
+  buffer_t head[Programs];
+  logic [Programs-1:0] head_pop;
+  logic [Programs-1:0] ended;
+  logic [Contexts-1:0] ring_head_valid;
+  logic [Contexts-1:0] image_head_valid;
+  buffer_t ring_head[Contexts];
+  buffer_t image_head[Contexts];
+  logic [Contexts-1:0] ring_ended;
+  logic [Contexts-1:0] image_ended;
+  logic [Contexts-1:0] ring_pop;
+  logic [Contexts-1:0] image_pop;
+  logic [Contexts-1:0] gap_seen;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      ring_head_valid[c] = head_valid[2*c+ProgramRing];
+      image_head_valid[c] = head_valid[2*c+ProgramImage];
+      ring_head[c] = head[2*c+ProgramRing];
+      image_head[c] = head[2*c+ProgramImage];
+      ring_ended[c] = ended[2*c+ProgramRing];
+      image_ended[c] = ended[2*c+ProgramImage];
+      head_pop[2*c+ProgramRing] = ring_pop[c];
+      head_pop[2*c+ProgramImage] = image_pop[c];
+    end
+  end
+
+  logic [ReadSources-1:0] rd_valid;
+  logic [ReadSources-1:0] rd_ready;
+  dma_req_t rd_req[ReadSources];
+  logic [WriteSources-1:0] wr_valid;
+  logic [WriteSources-1:0] wr_ready;
+  dma_req_t wr_req[WriteSources];
+  logic [WriteSources-1:0] wr_data_valid;
+  axi_w_t wr_data[WriteSources];
+  logic [WriteSources-1:0] wr_pop;
+  logic r_valid;
+  dma_rsp_t r_info;
+  logic [AxiDataW-1:0] r_data;
+  logic r_hold;
+  logic b_valid;
+  dma_rsp_t b_info;
+
+  ysr_dma_axi #(
+      .Cfg         (Cfg),
+      .axi_req_t   (axi_req_t),
+      .axi_rsp_t   (axi_rsp_t),
+      .ReadSources (ReadSources),
+      .WriteSources(WriteSources)
+  ) u_axi (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_req    (m_axi_req),
+      .m_axi_rsp    (m_axi_rsp),
+      .rd_valid     (rd_valid),
+      .rd_ready     (rd_ready),
+      .rd_req       (rd_req),
+      .wr_valid     (wr_valid),
+      .wr_ready     (wr_ready),
+      .wr_req       (wr_req),
+      .wr_data_valid(wr_data_valid),
+      .wr_data      (wr_data),
+      .wr_pop       (wr_pop),
+      .dead         (dead_q),
+      .window_base  (window_base),
+      .window_limit (window_limit),
+      .read_limit   (read_limit),
+      .write_limit  (write_limit),
+      .r_hold       (r_hold),
+      .r_valid      (r_valid),
+      .r_info       (r_info),
+      .r_data       (r_data),
+      .b_valid      (b_valid),
+      .b_info       (b_info),
+      .kill_valid   (bus_kill_valid),
+      .kill         (bus_kill),
+      .outstanding  (bus_busy)
+  );
+
+  ysr_dma_program #(
+      .Cfg(Cfg)
+  ) u_program (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .dead           (dead_q),
+      .kill           (kill_pulse),
+      .run_set        (run_set),
+      .wake           (wake),
+      .ring_cmdptr    (ring_cmdptr),
+      .image_cmdptr   (image_cmdptr),
+      .rd_valid       (rd_valid[ReadProgram]),
+      .rd_ready       (rd_ready[ReadProgram]),
+      .rd_req         (rd_req[ReadProgram]),
+      .r_valid        (r_valid && (r_info.cls == TcDescriptor) && !r_info.error),
+      .r_ctx          (r_info.ctx),
+      .r_data         (r_data),
+      .head_valid     (head_valid),
+      .head           (head),
+      .head_pop       (head_pop),
+      .ended          (ended),
+      .program_error  (program_error),
+      .ring_cmdptr_rb (ring_cmdptr_rb),
+      .image_cmdptr_rb(image_cmdptr_rb),
+      .busy           (program_busy)
+  );
+
+  logic table_read;
+  logic [TableAddrW-1:0] table_read_addr;
+  frame_entry_t table_read_entry;
+  logic frame_status_valid;
+  logic frame_status_ready;
+  status_req_t frame_status;
+  logic image_status_valid;
+  logic image_status_ready;
+  status_req_t image_status;
+
+  ysr_dma_frame #(
+      .Cfg(Cfg)
+  ) u_frame (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frame_valid     (frame_valid),
+      .frame_ready     (frame_ready),
+      .frame_beat      (frame_beat),
+      .run             (run),
+      .dead            (dead_q),
+      .kill            (kill_pulse),
+      .run_set         (run_set),
+      .ring_frames     (ring_frames),
+      .frame_tiles     (frame_tiles),
+      .head_valid      (ring_head_valid),
+      .head            (ring_head),
+      .program_ended   (ring_ended),
+      .head_pop        (ring_pop),
+      .wr_valid        (wr_valid[WriteFrame]),
+      .wr_ready        (wr_ready[WriteFrame]),
+      .wr_req          (wr_req[WriteFrame]),
+      .data_valid      (wr_data_valid[WriteFrame]),
+      .data            (wr_data[WriteFrame]),
+      .data_pop        (wr_pop[WriteFrame]),
+      .b_valid         (b_valid && (b_info.cls == TcFrame)),
+      .b_ctx           (b_info.ctx),
+      .table_read      (table_read),
+      .table_read_addr (table_read_addr),
+      .table_read_entry(table_read_entry),
+      .event_valid     (frame_event_valid),
+      .event_ready     (frame_event_ready),
+      .frame_event     (frame_event),
+      .release_valid   (ring_release_valid),
+      .ring_release    (ring_release),
+      .status_valid    (frame_status_valid),
+      .status_ready    (frame_status_ready),
+      .status          (frame_status),
+      .program_error   (ring_error),
+      .frames_written  (frames_written),
+      .frames_dropped  (frames_dropped),
+      .busy            (frame_busy)
+  );
+
+  ysr_dma_image #(
+      .Cfg(Cfg)
+  ) u_image (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .image_valid   (image_valid),
+      .image_ready   (image_ready),
+      .image_beat    (image_beat),
+      .abort_valid   (image_abort_valid),
+      .abort_ctx     (image_abort_ctx),
+      .run           (run),
+      .dead          (dead_q),
+      .kill          (kill_pulse),
+      .run_set       (run_set),
+      .frame_tiles   (frame_tiles),
+      .gap_seen      (gap_seen),
+      .head_valid    (image_head_valid),
+      .head          (image_head),
+      .program_ended (image_ended),
+      .head_pop      (image_pop),
+      .wr_valid      (wr_valid[WriteImage]),
+      .wr_ready      (wr_ready[WriteImage]),
+      .wr_req        (wr_req[WriteImage]),
+      .data_valid    (wr_data_valid[WriteImage]),
+      .data          (wr_data[WriteImage]),
+      .data_pop      (wr_pop[WriteImage]),
+      .b_valid       (b_valid && (b_info.cls == TcImage)),
+      .b_ctx         (b_info.ctx),
+      .status_valid  (image_status_valid),
+      .status_ready  (image_status_ready),
+      .status        (image_status),
+      .images_dropped(images_dropped),
+      .busy          (image_busy)
+  );
+
+  ysr_dma_status #(
+      .Cfg(Cfg)
+  ) u_status (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_valid   (frame_status_valid),
+      .frame_ready   (frame_status_ready),
+      .frame_status  (frame_status),
+      .image_valid   (image_status_valid),
+      .image_ready   (image_status_ready),
+      .image_status  (image_status),
+      .dead          (dead_q),
+      .kill          (kill_pulse),
+      .wr_valid      (wr_valid[WriteStatus]),
+      .wr_ready      (wr_ready[WriteStatus]),
+      .wr_req        (wr_req[WriteStatus]),
+      .data_valid    (wr_data_valid[WriteStatus]),
+      .data          (wr_data[WriteStatus]),
+      .data_pop      (wr_pop[WriteStatus]),
+      .b_valid       (b_valid),
+      .b_info        (b_info),
+      .image_done    (irq_image_done),
+      .images_written(images_written),
+      .busy          (status_busy)
+  );
+
+  ysr_dma_tile #(
+      .Cfg(Cfg)
+  ) u_tile (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tile_req_valid  (tile_req_valid),
+      .tile_req_ready  (tile_req_ready),
+      .tile_req        (tile_req),
+      .start_valid     (image_start_valid),
+      .start_ctx       (image_start_ctx),
+      .dead            (dead_q),
+      .kill            (kill_pulse),
+      .table_read      (table_read),
+      .table_read_addr (table_read_addr),
+      .table_read_entry(table_read_entry),
+      .rd_valid        (rd_valid[ReadTile]),
+      .rd_ready        (rd_ready[ReadTile]),
+      .rd_req          (rd_req[ReadTile]),
+      .r_valid         (r_valid && (r_info.cls == TcTile)),
+      .r_info          (r_info),
+      .r_data          (r_data),
+      .r_hold          (r_hold),
+      .tile_rsp_valid  (tile_rsp_valid),
+      .tile_rsp        (tile_rsp),
+      .gap_seen        (gap_seen),
+      .busy            (tile_busy)
+  );
+
+  assign irq_frame_dropped = frames_dropped;
+  assign irq_image_dropped = images_dropped;
+  assign busy = program_busy | frame_busy | image_busy | tile_busy | status_busy | bus_busy |
+      kill_pending;
+
+`ifndef SYNTHESIS
+  kill_once :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> kill_event != EvtNone)
+  else $error("ysr_dma: kill without an event code");
+
+  // checked only after a reset edge, because the flops hold random values before it
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge rst_n) begin
+    reset_seen <= 1'b1;
+  end
+
+  quiet_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !frame_ready && !image_ready && !tile_req_ready &&
+                   !tile_rsp_valid && !frame_event_valid && !ring_release_valid && !kill_valid &&
+                   !m_axi_req.ar_valid && !m_axi_req.aw_valid && !m_axi_req.w_valid &&
+                   !m_axi_req.r_ready && !m_axi_req.b_ready)
+  else $error("ysr_dma: handshake active in reset");
+`endif
+
+endmodule

@@ -1,0 +1,174 @@
+module ysr_dma_burst
+  import ysr_pkg::*;
+  import ysr_dma_pkg::*;
+#(
+    parameter traffic_class_e Class = TcFrame,
+    parameter int unsigned DataDepth = 8,
+    parameter int unsigned Contexts = 8
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       open,
+    input  ctx_t                       open_ctx,
+    input  logic     [      PageW-1:0] open_page,
+    input  logic                       beat_valid,
+    output logic                       beat_ready,
+    input  logic     [   AxiDataW-1:0] beat_data,
+    input  logic                       beat_last,
+    input  logic                       abort,
+    output logic                       close_valid,
+    output ctx_t                       close_ctx,
+    output logic     [BurstCountW-1:0] close_bursts,
+    output logic                       wr_valid,
+    input  logic                       wr_ready,
+    output dma_req_t                   wr_req,
+    output logic                       data_valid,
+    output axi_w_t                     data,
+    input  logic                       data_pop,
+    output logic                       active,
+    output logic     [   Contexts-1:0] holding
+);
+
+  logic [PageW-1:0] page;
+  logic [1:0] partial;
+  logic [BurstCountW-1:0] bursts;
+  logic abort_pending;
+  logic beat_take;
+  logic burst_end;
+  logic request_push;
+  logic request_ready;
+  dma_req_t request;
+  logic data_ready;
+  logic [AxiDataW-1:0] data_head;
+  logic flush_now;
+  ctx_t active_ctx;
+
+  assign beat_ready = rst_n && active && !abort_pending && data_ready && request_ready;
+  assign beat_take = beat_valid && beat_ready;
+  assign burst_end = beat_take && ((partial == 2'd3) || beat_last);
+  assign flush_now = abort_pending && request_ready;
+  assign request_push = burst_end || (flush_now && (partial != '0));
+
+  always_comb begin
+    request = '0;
+    request.ctx = active_ctx;
+    request.cls = Class;
+    request.addr = {page, 8'h00};
+    request.len = burst_end ? 8'(partial) : 8'(partial - 1'b1);
+    request.size = BeatSize;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      active_ctx <= '0;
+      page <= '0;
+      partial <= '0;
+      bursts <= '0;
+      abort_pending <= 1'b0;
+      close_valid <= 1'b0;
+      close_ctx <= '0;
+      close_bursts <= '0;
+    end else begin
+      close_valid <= 1'b0;
+
+      if (open) begin
+        active <= 1'b1;
+        active_ctx <= open_ctx;
+        page <= open_page;
+        partial <= '0;
+        bursts <= '0;
+      end else if (flush_now) begin
+        abort_pending <= 1'b0;
+        active <= 1'b0;
+        partial <= '0;
+        close_valid <= 1'b1;
+        close_ctx <= active_ctx;
+        close_bursts <= bursts + BurstCountW'(partial != '0);
+      end else if (beat_take) begin
+        partial <= burst_end ? '0 : partial + 1'b1;
+        if (burst_end) begin
+          page   <= page + 1'b1;
+          bursts <= bursts + 1'b1;
+        end
+        if (beat_last) begin
+          active <= 1'b0;
+          close_valid <= 1'b1;
+          close_ctx <= active_ctx;
+          close_bursts <= bursts + 1'b1;
+        end
+      end else if (abort && active) begin
+        abort_pending <= 1'b1;
+      end
+    end
+  end
+
+  ysr_fifo #(
+      .T    (dma_req_t),
+      .Depth(2)
+  ) u_requests (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (request_push),
+      .in_ready (request_ready),
+      .in_data  (request),
+      .out_valid(wr_valid),
+      .out_ready(wr_ready),
+      .out_data (wr_req),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  ysr_fifo #(
+      .T    (logic [AxiDataW-1:0]),
+      .Depth(DataDepth)
+  ) u_data (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_take),
+      .in_ready (data_ready),
+      .in_data  (beat_data),
+      .out_valid(data_valid),
+      .out_ready(data_pop),
+      .out_data (data_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign data = '{data: data_head, strb: '1, last: 1'b0};
+
+  // queued requests per context
+  logic [1:0] queued[Contexts];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        queued[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        queued[c] <= queued[c] + 2'(request_push && (request.ctx == ctx_t'(c)))
+            - 2'(wr_valid && wr_ready && (wr_req.ctx == ctx_t'(c)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      holding[c] = (queued[c] != '0) || (active && (active_ctx == ctx_t'(c)));
+    end
+  end
+
+`ifndef SYNTHESIS
+  open_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) open |-> !active && !abort_pending)
+  else $error("ysr_dma_burst: object opened while another is open");
+
+  no_abort_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !beat_take)
+  else $error("ysr_dma_burst: abort in the cycle of a beat");
+`endif
+
+endmodule

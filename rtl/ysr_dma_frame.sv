@@ -1,0 +1,481 @@
+module ysr_dma_frame
+  import ysr_pkg::*;
+  import ysr_dma_pkg::*;
+#(
+    parameter ysr_pkg::ysr_cfg_t Cfg = ysr_pkg::YsrDefaultCfg,
+    localparam int unsigned Contexts = Cfg.num_contexts,
+    localparam int unsigned CtxIndexW = clog2_min1(Contexts),
+    localparam int unsigned RingIndexW = clog2_min1(Cfg.ring_frames),
+    localparam int unsigned TableAddrW = CtxIndexW + RingIndexW
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           frame_valid,
+    output logic                           frame_ready,
+    input  frame_beat_t                    frame_beat,
+    input  logic          [  Contexts-1:0] run,
+    input  logic          [  Contexts-1:0] dead,
+    input  logic          [  Contexts-1:0] kill,
+    input  logic          [  Contexts-1:0] run_set,
+    input  logic          [RingCountW-1:0] ring_frames     [Contexts],
+    input  logic          [    TilesW-1:0] frame_tiles     [Contexts],
+    input  logic          [  Contexts-1:0] head_valid,
+    input  buffer_t                        head            [Contexts],
+    input  logic          [  Contexts-1:0] program_ended,
+    output logic          [  Contexts-1:0] head_pop,
+    output logic                           wr_valid,
+    input  logic                           wr_ready,
+    output dma_req_t                       wr_req,
+    output logic                           data_valid,
+    output axi_w_t                         data,
+    input  logic                           data_pop,
+    input  logic                           b_valid,
+    input  ctx_t                           b_ctx,
+    input  logic                           table_read,
+    input  logic          [TableAddrW-1:0] table_read_addr,
+    output frame_entry_t                   table_read_entry,
+    output logic                           event_valid,
+    input  logic                           event_ready,
+    output frame_event_t                   frame_event,
+    output logic                           release_valid,
+    output ring_release_t                  ring_release,
+    output logic                           status_valid,
+    input  logic                           status_ready,
+    output status_req_t                    status,
+    output logic          [  Contexts-1:0] program_error,
+    output logic          [  Contexts-1:0] frames_written,
+    output logic          [  Contexts-1:0] frames_dropped,
+    output logic          [  Contexts-1:0] busy
+);
+
+  localparam int unsigned RecordDepth = 4;
+  localparam int unsigned RecordPtrW = 2;
+
+  typedef struct packed {
+    logic [RingW-1:0] ring_index;
+    logic [PageW-1:0] page;
+    logic gap;
+    logic closed;
+    logic [BurstCountW-1:0] bursts;
+    logic status_due;
+    logic [DescAddrW-1:0] desc;
+    logic irq;
+    logic drop_before;
+  } frame_record_t;
+
+  typedef enum logic [1:0] {
+    IntakeIdle,
+    IntakeDecide,
+    IntakeWrite,
+    IntakeDiscard
+  } intake_e;
+
+  intake_e intake;
+  ctx_t current;
+  logic current_flagged;
+  logic [RecordPtrW-1:0] current_slot;
+  logic [CtxIndexW-1:0] cur;
+
+  frame_record_t records[Contexts][RecordDepth];
+  logic [RecordPtrW-1:0] record_head[Contexts];
+  logic [RecordPtrW-1:0] record_tail[Contexts];
+  logic [RecordPtrW:0] record_count[Contexts];
+  logic [BurstCountW:0] responses[Contexts];
+  logic [RingW-1:0] ring_next[Contexts];
+  logic [CountW-1:0] fill[Contexts];
+  logic [Contexts-1:0] gap_pending;
+  logic [Contexts-1:0] drop_pending;
+  logic [RingCountW-1:0] release_pending[Contexts];
+
+  // burst assembly
+  logic burst_open;
+  logic [PageW-1:0] burst_page;
+  logic burst_beat_valid;
+  logic burst_beat_ready;
+  logic burst_abort;
+  logic close_valid;
+  ctx_t close_ctx;
+  logic [BurstCountW-1:0] close_bursts;
+  logic burst_active;
+  logic [Contexts-1:0] burst_holding;
+
+  ysr_dma_burst #(
+      .Class   (TcFrame),
+      .DataDepth(8),
+      .Contexts(Contexts)
+  ) u_burst (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .open        (burst_open),
+      .open_ctx    (current),
+      .open_page   (burst_page),
+      .beat_valid  (burst_beat_valid),
+      .beat_ready  (burst_beat_ready),
+      .beat_data   (frame_beat.data),
+      .beat_last   (frame_beat.last),
+      .abort       (burst_abort),
+      .close_valid (close_valid),
+      .close_ctx   (close_ctx),
+      .close_bursts(close_bursts),
+      .wr_valid    (wr_valid),
+      .wr_ready    (wr_ready),
+      .wr_req      (wr_req),
+      .data_valid  (data_valid),
+      .data        (data),
+      .data_pop    (data_pop),
+      .active      (burst_active),
+      .holding     (burst_holding)
+  );
+
+  // frame start decision
+  logic [CountW:0] fill_sum;
+  logic fits;
+  logic room;
+  logic decide_write;
+  logic decide_error;
+  logic decide_drop;
+  logic decide_dead;
+  logic decide_flagged;
+  logic decide_discard;
+  logic last_of_buffer;
+  logic beat_take;
+
+  assign cur = current[CtxIndexW-1:0];
+  assign fill_sum = {1'b0, fill[cur]} + (CountW + 1)'(frame_tiles[cur]);
+  assign fits = (frame_tiles[cur] != '0) && (fill_sum <= {1'b0, head[cur].count});
+  assign last_of_buffer = (fill_sum == {1'b0, head[cur].count});
+  assign room = (32'(record_count[cur]) < RecordDepth) && !burst_active;
+
+  always_comb begin
+    decide_write = 1'b0;
+    decide_error = 1'b0;
+    decide_drop = 1'b0;
+    decide_dead = 1'b0;
+    decide_flagged = 1'b0;
+    if (intake == IntakeDecide) begin
+      if (current_flagged) begin
+        decide_flagged = 1'b1;
+      end else if (dead[cur]) begin
+        decide_dead = 1'b1;
+      end else if (head_valid[cur]) begin
+        decide_write = room && fits;
+        decide_error = room && !fits;
+      end else if (program_ended[cur] || !run[cur]) begin
+        decide_drop = 1'b1;
+      end
+    end
+  end
+
+  assign decide_discard = decide_flagged || decide_dead || decide_drop || decide_error;
+  assign burst_open = decide_write;
+  assign burst_page = head[cur].page + PageW'(fill[cur]);
+  assign burst_beat_valid = frame_valid && (intake == IntakeWrite) && !dead[cur];
+  assign burst_abort = (intake == IntakeWrite) && dead[cur];
+
+  always_comb begin
+    unique case (intake)
+      IntakeDecide: frame_ready = decide_discard;
+      IntakeWrite: frame_ready = dead[cur] || burst_beat_ready;
+      IntakeDiscard: frame_ready = 1'b1;
+      default: frame_ready = 1'b0;
+    endcase
+  end
+
+  assign beat_take = frame_valid && frame_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake <= IntakeIdle;
+      current <= '0;
+      current_flagged <= 1'b0;
+      current_slot <= '0;
+    end else begin
+      unique case (intake)
+        IntakeIdle: begin
+          if (frame_valid) begin
+            intake <= IntakeDecide;
+            current <= frame_beat.ctx;
+            current_flagged <= frame_beat.drop;
+          end
+        end
+        IntakeDecide: begin
+          if (decide_write) begin
+            intake <= IntakeWrite;
+            current_slot <= record_tail[cur];
+          end else if (beat_take) begin
+            intake <= frame_beat.last ? IntakeIdle : IntakeDiscard;
+          end
+        end
+        IntakeWrite: begin
+          if (beat_take && frame_beat.last) begin
+            intake <= IntakeIdle;
+          end else if (dead[cur]) begin
+            intake <= IntakeDiscard;
+          end
+        end
+        default: begin
+          if (beat_take && frame_beat.last) begin
+            intake <= IntakeIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // completion in response order
+  logic [Contexts-1:0] complete_ready;
+  // the arbiter's index output is used instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Contexts-1:0] complete_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CtxIndexW-1:0] complete_index;
+  logic complete_valid;
+  logic outputs_free;
+  /* verilator lint_off UNUSEDSIGNAL */
+  frame_record_t done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign outputs_free = (!event_valid || event_ready) && (!status_valid || status_ready);
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      complete_ready[c] = (record_count[c] != '0) && records[c][record_head[c]].closed &&
+          (responses[c] >= (BurstCountW + 1)'(records[c][record_head[c]].bursts)) &&
+          !dead[c] && outputs_free;
+    end
+  end
+
+  ysr_rr_arb #(
+      .N(Contexts)
+  ) u_complete_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (complete_ready),
+      .advance    (complete_valid),
+      .grant      (complete_grant),
+      .grant_index(complete_index),
+      .grant_valid(complete_valid)
+  );
+
+  assign done = records[complete_index][record_head[complete_index]];
+
+  ysr_ram_1r1w #(
+      .Depth(Contexts << RingIndexW),
+      .Width($bits(frame_entry_t))
+  ) u_table (
+      .clk  (clk),
+      .re   (table_read),
+      .raddr(table_read_addr),
+      .rdata(table_read_entry),
+      .we   (complete_valid),
+      .waddr({complete_index, done.ring_index[RingIndexW-1:0]}),
+      .wdata({done.gap, done.page})
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid <= 1'b0;
+      frame_event <= '0;
+      status_valid <= 1'b0;
+      status <= '0;
+    end else begin
+      if (event_ready) begin
+        event_valid <= 1'b0;
+      end
+      if (status_ready) begin
+        status_valid <= 1'b0;
+      end
+      if (complete_valid) begin
+        event_valid <= 1'b1;
+        frame_event <= '{ctx: ctx_t'(complete_index), ring_index: done.ring_index};
+        if (done.status_due) begin
+          status_valid <= 1'b1;
+          status <= '{
+              ctx: ctx_t'(complete_index),
+              desc: done.desc,
+              word: status_word('0, 1'b1, done.drop_before, 1'b0),
+              irq: done.irq,
+              image: 1'b0
+          };
+        end
+      end
+    end
+  end
+
+  // per-context state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        record_head[c] <= '0;
+        record_tail[c] <= '0;
+        record_count[c] <= '0;
+        responses[c] <= '0;
+        ring_next[c] <= '0;
+        fill[c] <= '0;
+      end
+      gap_pending  <= '0;
+      drop_pending <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (kill[c]) begin
+          record_head[c] <= '0;
+          record_tail[c] <= '0;
+          record_count[c] <= '0;
+          responses[c] <= '0;
+        end else begin
+          if (decide_write && (cur == CtxIndexW'(c))) begin
+            record_tail[c] <= record_tail[c] + 1'b1;
+          end
+          if (complete_valid && (complete_index == CtxIndexW'(c))) begin
+            record_head[c] <= record_head[c] + 1'b1;
+          end
+          record_count[c] <= record_count[c]
+              + (RecordPtrW + 1)'(decide_write && (cur == CtxIndexW'(c)))
+              - (RecordPtrW + 1)'(complete_valid && (complete_index == CtxIndexW'(c)));
+          responses[c] <= responses[c]
+              + (BurstCountW + 1)'(b_valid && (b_ctx == ctx_t'(c)) && !dead[c])
+              - ((complete_valid && (complete_index == CtxIndexW'(c))) ?
+                 (BurstCountW + 1)'(done.bursts) : '0);
+        end
+
+        if (run_set[c]) begin
+          ring_next[c] <= '0;
+          fill[c] <= '0;
+          gap_pending[c] <= 1'b0;
+          drop_pending[c] <= 1'b0;
+        end else if (cur == CtxIndexW'(c)) begin
+          if (decide_write) begin
+            ring_next[c] <= (RingCountW'(ring_next[c]) + 1'b1 >= ring_frames[c]) ? '0 :
+                ring_next[c] + 1'b1;
+            fill[c] <= last_of_buffer ? '0 : fill_sum[CountW-1:0];
+            gap_pending[c] <= 1'b0;
+            if (last_of_buffer) begin
+              drop_pending[c] <= 1'b0;
+            end
+          end
+          if (decide_drop || decide_flagged) begin
+            gap_pending[c]  <= 1'b1;
+            drop_pending[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide_write) begin
+      records[cur][record_tail[cur]] <= '{
+          ring_index: ring_next[cur],
+          page: burst_page,
+          gap: gap_pending[cur],
+          closed: 1'b0,
+          bursts: '0,
+          status_due: last_of_buffer,
+          desc: head[cur].desc,
+          irq: head[cur].irq,
+          drop_before: drop_pending[cur]
+      };
+    end
+    if (close_valid) begin
+      records[close_ctx[CtxIndexW-1:0]][current_slot].closed <= 1'b1;
+      records[close_ctx[CtxIndexW-1:0]][current_slot].bursts <= close_bursts;
+    end
+  end
+
+  always_comb begin
+    head_pop = '0;
+    program_error = '0;
+    frames_dropped = '0;
+    frames_written = '0;
+    head_pop[cur] = decide_write && last_of_buffer;
+    program_error[cur] = decide_error;
+    frames_dropped[cur] = decide_drop;
+    frames_written[complete_index] = complete_valid;
+  end
+
+  // ring frames handed back, one context per cycle
+  logic [RingCountW-1:0] release_add[Contexts];
+  logic [CtxIndexW-1:0] release_index;
+  logic release_any;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      release_add[c] = '0;
+      if (kill[c]) begin
+        release_add[c] = RingCountW'(record_count[c]);
+      end
+      if ((cur == CtxIndexW'(c)) && (decide_drop || decide_dead || decide_error)) begin
+        release_add[c] = release_add[c] + 1'b1;
+      end
+    end
+    release_any   = 1'b0;
+    release_index = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (release_pending[c] != '0) begin
+        release_any   = 1'b1;
+        release_index = CtxIndexW'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        release_pending[c] <= '0;
+      end
+      release_valid <= 1'b0;
+      ring_release  <= '0;
+    end else begin
+      release_valid <= release_any;
+      if (release_any) begin
+        ring_release <= '{ctx: ctx_t'(release_index), count: release_pending[release_index]};
+      end
+      for (int c = 0; c < Contexts; c++) begin
+        if (release_any && (release_index == CtxIndexW'(c))) begin
+          release_pending[c] <= release_add[c];
+        end else begin
+          release_pending[c] <= release_pending[c] + release_add[c];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      busy[c] = (record_count[c] != '0) || (release_pending[c] != '0) || burst_holding[c] ||
+          ((intake != IntakeIdle) && (cur == CtxIndexW'(c)));
+    end
+  end
+
+`ifndef SYNTHESIS
+  one_context_per_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_valid && (intake != IntakeIdle) |-> frame_beat.ctx == current)
+  else $error("ysr_dma_frame: context changed inside a frame");
+
+  stream_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_valid && !frame_ready |=> frame_valid && $stable(
+      frame_beat
+  ))
+  else $error("ysr_dma_frame: beat withdrawn");
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_records
+    records_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(record_count[c]) <= RecordDepth)
+    else $error("ysr_dma_frame: record overflow on context %0d", c);
+  end
+
+  ring_index_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_valid |-> RingCountW'(frame_event.ring_index) < ring_frames[frame_event.ctx[CtxIndexW-1:0]])
+  else $error("ysr_dma_frame: ring index beyond the ring");
+
+  close_matches_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid && !dead[close_ctx[CtxIndexW-1:0]] |-> close_ctx == current)
+  else $error("ysr_dma_frame: burst closed for another context");
+
+`endif
+
+endmodule

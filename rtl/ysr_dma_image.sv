@@ -1,0 +1,362 @@
+module ysr_dma_image
+  import ysr_pkg::*;
+  import ysr_dma_pkg::*;
+#(
+    parameter ysr_pkg::ysr_cfg_t Cfg = ysr_pkg::YsrDefaultCfg,
+    localparam int unsigned Contexts = Cfg.num_contexts,
+    localparam int unsigned CtxIndexW = clog2_min1(Contexts)
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       image_valid,
+    output logic                       image_ready,
+    input  image_beat_t                image_beat,
+    input  logic                       abort_valid,
+    input  ctx_t                       abort_ctx,
+    input  logic        [Contexts-1:0] run,
+    input  logic        [Contexts-1:0] dead,
+    input  logic        [Contexts-1:0] kill,
+    input  logic        [Contexts-1:0] run_set,
+    input  logic        [  TilesW-1:0] frame_tiles   [Contexts],
+    input  logic        [Contexts-1:0] gap_seen,
+    input  logic        [Contexts-1:0] head_valid,
+    input  buffer_t                    head          [Contexts],
+    input  logic        [Contexts-1:0] program_ended,
+    output logic        [Contexts-1:0] head_pop,
+    output logic                       wr_valid,
+    input  logic                       wr_ready,
+    output dma_req_t                   wr_req,
+    output logic                       data_valid,
+    output axi_w_t                     data,
+    input  logic                       data_pop,
+    input  logic                       b_valid,
+    input  ctx_t                       b_ctx,
+    output logic                       status_valid,
+    input  logic                       status_ready,
+    output status_req_t                status,
+    output logic        [Contexts-1:0] images_dropped,
+    output logic        [Contexts-1:0] busy
+);
+
+  localparam int unsigned RecordDepth = 2;
+  localparam int unsigned RecordPtrW = 1;
+
+  typedef struct packed {
+    logic [DescAddrW-1:0] desc;
+    logic irq;
+    logic [CountW-1:0] residue;
+    logic drop_before;
+    logic gap;
+    logic undersized;
+    logic aborted;
+    logic closed;
+    logic [BurstCountW-1:0] bursts;
+  } image_record_t;
+
+  typedef enum logic [1:0] {
+    IntakeIdle,
+    IntakeDecide,
+    IntakeWrite,
+    IntakeDiscard
+  } intake_e;
+
+  intake_e intake;
+  ctx_t current;
+  logic [RecordPtrW-1:0] current_slot;
+  logic [CtxIndexW-1:0] cur;
+
+  image_record_t records[Contexts][RecordDepth];
+  logic [RecordPtrW-1:0] record_head[Contexts];
+  logic [RecordPtrW-1:0] record_tail[Contexts];
+  logic [RecordPtrW:0] record_count[Contexts];
+  logic [BurstCountW:0] responses[Contexts];
+  logic [Contexts-1:0] drop_pending;
+
+  // burst assembly
+  logic burst_open;
+  logic burst_beat_valid;
+  logic burst_beat_ready;
+  logic burst_abort;
+  logic close_valid;
+  ctx_t close_ctx;
+  logic [BurstCountW-1:0] close_bursts;
+  logic burst_active;
+  logic [Contexts-1:0] burst_holding;
+
+  ysr_dma_burst #(
+      .Class   (TcImage),
+      .DataDepth(8),
+      .Contexts(Contexts)
+  ) u_burst (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .open        (burst_open),
+      .open_ctx    (current),
+      .open_page   (head[cur].page),
+      .beat_valid  (burst_beat_valid),
+      .beat_ready  (burst_beat_ready),
+      .beat_data   (image_beat.data),
+      .beat_last   (image_beat.last),
+      .abort       (burst_abort),
+      .close_valid (close_valid),
+      .close_ctx   (close_ctx),
+      .close_bursts(close_bursts),
+      .wr_valid    (wr_valid),
+      .wr_ready    (wr_ready),
+      .wr_req      (wr_req),
+      .data_valid  (data_valid),
+      .data        (data),
+      .data_pop    (data_pop),
+      .active      (burst_active),
+      .holding     (burst_holding)
+  );
+
+  // image start decision
+  logic room;
+  logic undersized;
+  logic abort_hit;
+  logic decide_write;
+  logic decide_small;
+  logic decide_drop;
+  logic decide_dead;
+  logic decide_discard;
+  logic beat_take;
+  logic [CountW-1:0] residue;
+
+  assign cur = current[CtxIndexW-1:0];
+  assign room = (32'(record_count[cur]) < RecordDepth) && !burst_active;
+  assign undersized = (frame_tiles[cur] == '0) || ({4'd0, frame_tiles[cur]} > head[cur].count);
+  assign residue = head[cur].count - CountW'(frame_tiles[cur]);
+  assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle);
+
+  always_comb begin
+    decide_write = 1'b0;
+    decide_small = 1'b0;
+    decide_drop  = 1'b0;
+    decide_dead  = 1'b0;
+    if ((intake == IntakeDecide) && !abort_hit) begin
+      if (dead[cur]) begin
+        decide_dead = 1'b1;
+      end else if (head_valid[cur]) begin
+        decide_write = room && !undersized;
+        decide_small = room && undersized;
+      end else if (program_ended[cur] || !run[cur]) begin
+        decide_drop = 1'b1;
+      end
+    end
+  end
+
+  assign decide_discard = decide_dead || decide_small || decide_drop;
+  assign burst_open = decide_write;
+  assign burst_beat_valid = image_valid && (intake == IntakeWrite) && !dead[cur] && !abort_hit;
+  assign burst_abort = (intake == IntakeWrite) && (dead[cur] || abort_hit);
+
+  always_comb begin
+    unique case (intake)
+      IntakeDecide: image_ready = decide_discard;
+      IntakeWrite: image_ready = !abort_hit && (dead[cur] || burst_beat_ready);
+      IntakeDiscard: image_ready = !abort_hit;
+      default: image_ready = 1'b0;
+    endcase
+  end
+
+  assign beat_take = image_valid && image_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake <= IntakeIdle;
+      current <= '0;
+      current_slot <= '0;
+    end else begin
+      unique case (intake)
+        IntakeIdle: begin
+          if (image_valid) begin
+            intake  <= IntakeDecide;
+            current <= image_beat.ctx;
+          end
+        end
+        IntakeDecide: begin
+          if (abort_hit) begin
+            intake <= IntakeIdle;
+          end else if (decide_write) begin
+            intake <= IntakeWrite;
+            current_slot <= record_tail[cur];
+          end else if (beat_take) begin
+            intake <= image_beat.last ? IntakeIdle : IntakeDiscard;
+          end
+        end
+        IntakeWrite: begin
+          if (abort_hit || (beat_take && image_beat.last)) begin
+            intake <= IntakeIdle;
+          end else if (dead[cur]) begin
+            intake <= IntakeDiscard;
+          end
+        end
+        default: begin
+          if (abort_hit || (beat_take && image_beat.last)) begin
+            intake <= IntakeIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // completion
+  logic [Contexts-1:0] complete_ready;
+  // the arbiter's index output is used instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Contexts-1:0] complete_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CtxIndexW-1:0] complete_index;
+  logic complete_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  image_record_t done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      complete_ready[c] = (record_count[c] != '0) && records[c][record_head[c]].closed &&
+          (responses[c] >= (BurstCountW + 1)'(records[c][record_head[c]].bursts)) &&
+          !dead[c] && (!status_valid || status_ready);
+    end
+  end
+
+  ysr_rr_arb #(
+      .N(Contexts)
+  ) u_complete_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (complete_ready),
+      .advance    (complete_valid),
+      .grant      (complete_grant),
+      .grant_index(complete_index),
+      .grant_valid(complete_valid)
+  );
+
+  assign done = records[complete_index][record_head[complete_index]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_valid <= 1'b0;
+      status <= '0;
+    end else begin
+      if (status_ready) begin
+        status_valid <= 1'b0;
+      end
+      if (complete_valid && !done.aborted) begin
+        status_valid <= 1'b1;
+        status <= '{
+            ctx: ctx_t'(complete_index),
+            desc: done.desc,
+            word: status_word(done.residue, !done.undersized, done.drop_before, done.gap),
+            irq: done.irq && !done.undersized,
+            image: !done.undersized
+        };
+      end
+    end
+  end
+
+  // per-context state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        record_head[c] <= '0;
+        record_tail[c] <= '0;
+        record_count[c] <= '0;
+        responses[c] <= '0;
+      end
+      drop_pending <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (kill[c]) begin
+          record_head[c] <= '0;
+          record_tail[c] <= '0;
+          record_count[c] <= '0;
+          responses[c] <= '0;
+        end else begin
+          if ((decide_write || decide_small) && (cur == CtxIndexW'(c))) begin
+            record_tail[c] <= record_tail[c] + 1'b1;
+          end
+          if (complete_valid && (complete_index == CtxIndexW'(c))) begin
+            record_head[c] <= record_head[c] + 1'b1;
+          end
+          record_count[c] <= record_count[c]
+              + (RecordPtrW + 1)'((decide_write || decide_small) && (cur == CtxIndexW'(c)))
+              - (RecordPtrW + 1)'(complete_valid && (complete_index == CtxIndexW'(c)));
+          responses[c] <= responses[c]
+              + (BurstCountW + 1)'(b_valid && (b_ctx == ctx_t'(c)) && !dead[c])
+              - ((complete_valid && (complete_index == CtxIndexW'(c))) ?
+                 (BurstCountW + 1)'(done.bursts) : '0);
+        end
+
+        if (run_set[c]) begin
+          drop_pending[c] <= 1'b0;
+        end else if (cur == CtxIndexW'(c)) begin
+          if (decide_write) begin
+            drop_pending[c] <= 1'b0;
+          end
+          if (decide_small || decide_drop) begin
+            drop_pending[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide_write || decide_small) begin
+      records[cur][record_tail[cur]] <= '{
+          desc: head[cur].desc,
+          irq: head[cur].irq,
+          residue: decide_small ? head[cur].count : residue,
+          drop_before: drop_pending[cur],
+          gap: 1'b0,
+          undersized: decide_small,
+          aborted: 1'b0,
+          closed: decide_small,
+          bursts: '0
+      };
+    end
+    if ((intake == IntakeWrite) && beat_take && image_beat.last) begin
+      records[cur][current_slot].gap <= gap_seen[cur];
+    end
+    if ((intake == IntakeWrite) && abort_hit) begin
+      records[cur][current_slot].aborted <= 1'b1;
+    end
+    if (close_valid) begin
+      records[close_ctx[CtxIndexW-1:0]][current_slot].closed <= 1'b1;
+      records[close_ctx[CtxIndexW-1:0]][current_slot].bursts <= close_bursts;
+    end
+  end
+
+  // the buffer of an aborted image is kept for the next image
+  always_comb begin
+    head_pop = '0;
+    images_dropped = '0;
+    head_pop[cur] = decide_small ||
+        ((intake == IntakeWrite) && beat_take && image_beat.last && !dead[cur]);
+    images_dropped[cur] = decide_small || decide_drop;
+  end
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      busy[c] = (record_count[c] != '0) || burst_holding[c] ||
+          ((intake != IntakeIdle) && (cur == CtxIndexW'(c)));
+    end
+  end
+
+`ifndef SYNTHESIS
+  one_context_per_image :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      image_valid && (intake != IntakeIdle) && !abort_hit |-> image_beat.ctx == current)
+  else $error("ysr_dma_image: context changed inside an image");
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_records
+    records_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(record_count[c]) <= RecordDepth)
+    else $error("ysr_dma_image: record overflow on context %0d", c);
+  end
+
+`endif
+
+endmodule

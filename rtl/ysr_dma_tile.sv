@@ -1,0 +1,283 @@
+module ysr_dma_tile
+  import ysr_pkg::*;
+  import ysr_dma_pkg::*;
+#(
+    parameter ysr_pkg::ysr_cfg_t Cfg = ysr_pkg::YsrDefaultCfg,
+    localparam int unsigned Contexts = Cfg.num_contexts,
+    localparam int unsigned CtxIndexW = clog2_min1(Contexts),
+    localparam int unsigned RingIndexW = clog2_min1(Cfg.ring_frames),
+    localparam int unsigned TableAddrW = CtxIndexW + RingIndexW
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          tile_req_valid,
+    output logic                          tile_req_ready,
+    input  tile_req_t                     tile_req,
+    input  logic                          start_valid,
+    input  ctx_t                          start_ctx,
+    input  logic         [  Contexts-1:0] dead,
+    input  logic         [  Contexts-1:0] kill,
+    output logic                          table_read,
+    output logic         [TableAddrW-1:0] table_read_addr,
+    input  frame_entry_t                  table_read_entry,
+    output logic                          rd_valid,
+    input  logic                          rd_ready,
+    output dma_req_t                      rd_req,
+    input  logic                          r_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_rsp_t                      r_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [  AxiDataW-1:0] r_data,
+    output logic                          r_hold,
+    output logic                          tile_rsp_valid,
+    output tile_rsp_t                     tile_rsp,
+    output logic         [  Contexts-1:0] gap_seen,
+    output logic         [  Contexts-1:0] busy
+);
+
+  localparam int unsigned TagPtrW = $clog2(TileTagDepth);
+
+  typedef struct packed {
+    logic [JobTagW-1:0] tag;
+    logic [FrameW-1:0]  row;
+  } tag_entry_t;
+
+  // frame table lookup
+  logic s1_valid;
+  tile_req_t s1_req;
+  logic s1_move;
+  logic s2_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  tile_req_t s2_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PageW-1:0] s2_page;
+  logic s2_move;
+  logic [CtxIndexW-1:0] s1_ctx;
+  logic [CtxIndexW-1:0] s2_ctx;
+  logic take;
+
+  assign s1_ctx = s1_req.ctx[CtxIndexW-1:0];
+  assign s2_ctx = s2_req.ctx[CtxIndexW-1:0];
+  assign s1_move = s1_valid && (!s2_valid || s2_move);
+  assign tile_req_ready = rst_n && (!s1_valid || s1_move);
+  assign take = tile_req_valid && tile_req_ready;
+  assign table_read = take;
+  assign table_read_addr = {tile_req.ctx[CtxIndexW-1:0], tile_req.ring_index[RingIndexW-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      if (take) begin
+        s1_valid <= 1'b1;
+      end else if (s1_move) begin
+        s1_valid <= 1'b0;
+      end
+      if (s1_move) begin
+        s2_valid <= 1'b1;
+      end else if (s2_move) begin
+        s2_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      s1_req <= tile_req;
+    end
+    if (s1_move) begin
+      s2_req  <= s1_req;
+      s2_page <= table_read_entry.page + PageW'(s1_req.tile);
+    end
+  end
+
+  // gap of the frames after the first, per image
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_seen <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (start_valid && (start_ctx == ctx_t'(c))) begin
+          gap_seen[c] <= 1'b0;
+        end else if (s1_move && (s1_ctx == CtxIndexW'(c)) && (s1_req.row != '0) &&
+                     table_read_entry.gap) begin
+          gap_seen[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // issue
+  tag_entry_t tags[Contexts][TileTagDepth];
+  logic [TagPtrW-1:0] tag_head[Contexts];
+  logic [TagPtrW-1:0] tag_tail[Contexts];
+  logic [TagPtrW:0] tag_count[Contexts];
+  logic [1:0] beat_count[Contexts];
+  logic [Contexts-1:0] flushing;
+  logic push;
+
+  assign rd_valid = s2_valid && !dead[s2_ctx] && (32'(tag_count[s2_ctx]) < TileTagDepth);
+  assign push = rd_valid && rd_ready;
+
+  always_comb begin
+    rd_req = '0;
+    rd_req.ctx = s2_req.ctx;
+    rd_req.cls = TcTile;
+    rd_req.addr = {s2_page, 8'h00};
+    rd_req.len = 8'(TileBeats - 1);
+    rd_req.size = BeatSize;
+  end
+
+  // responses, data before flushes
+  logic [CtxIndexW-1:0] r_ctx;
+  logic forward;
+  logic [CtxIndexW-1:0] flush_index;
+  logic flush_fifo;
+  logic flush_stage;
+  logic [Contexts-1:0] pop;
+  tag_entry_t forward_entry;
+  tag_entry_t flush_entry;
+
+  assign r_ctx = r_info.ctx[CtxIndexW-1:0];
+  assign forward = r_valid && !r_info.error && !dead[r_ctx] && (tag_count[r_ctx] != '0);
+  assign forward_entry = tags[r_ctx][tag_head[r_ctx]];
+
+  always_comb begin
+    flush_fifo  = 1'b0;
+    flush_index = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (flushing[c] && (tag_count[c] != '0)) begin
+        flush_fifo  = !forward;
+        flush_index = CtxIndexW'(c);
+      end
+    end
+  end
+
+  assign flush_entry = tags[flush_index][tag_head[flush_index]];
+  assign flush_stage = s2_valid && dead[s2_ctx] && !forward && !flush_fifo;
+  assign s2_move = push || flush_stage;
+  assign r_hold = (|(flushing & ~tag_empty())) || (s2_valid && dead[s2_ctx]);
+
+  function automatic logic [Contexts-1:0] tag_empty();
+    logic [Contexts-1:0] empty;
+    for (int c = 0; c < Contexts; c++) begin
+      empty[c] = (tag_count[c] == '0);
+    end
+    return empty;
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      pop[c] = (forward && r_info.last && (r_ctx == CtxIndexW'(c))) ||
+          (flush_fifo && (flush_index == CtxIndexW'(c)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        tag_head[c]   <= '0;
+        tag_tail[c]   <= '0;
+        tag_count[c]  <= '0;
+        beat_count[c] <= '0;
+      end
+      flushing <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (push && (s2_ctx == CtxIndexW'(c))) begin
+          tag_tail[c] <= tag_tail[c] + 1'b1;
+        end
+        if (pop[c]) begin
+          tag_head[c] <= tag_head[c] + 1'b1;
+        end
+        tag_count[c] <= tag_count[c] + (TagPtrW + 1)'(push && (s2_ctx == CtxIndexW'(c)))
+            - (TagPtrW + 1)'(pop[c]);
+        if (kill[c]) begin
+          beat_count[c] <= '0;
+          flushing[c]   <= 1'b1;
+        end else begin
+          if (forward && (r_ctx == CtxIndexW'(c))) begin
+            beat_count[c] <= r_info.last ? '0 : beat_count[c] + 1'b1;
+          end
+          if (flushing[c] && ((tag_count[c] == '0) ||
+                              ((tag_count[c] == (TagPtrW + 1)'(1)) && pop[c]))) begin
+            flushing[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      tags[s2_ctx][tag_tail[s2_ctx]] <= '{tag: s2_req.tag, row: s2_req.row};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_rsp_valid <= 1'b0;
+    end else begin
+      tile_rsp_valid <= forward || flush_fifo || flush_stage;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward) begin
+      tile_rsp <= '{
+          tag: forward_entry.tag,
+          row: forward_entry.row,
+          beat: beat_count[r_ctx],
+          flushed: 1'b0,
+          data: r_data
+      };
+    end else if (flush_fifo) begin
+      tile_rsp <= '{
+          tag: flush_entry.tag,
+          row: flush_entry.row,
+          beat: 2'(TileBeats - 1),
+          flushed: 1'b1,
+          data: '0
+      };
+    end else if (flush_stage) begin
+      tile_rsp <= '{
+          tag: s2_req.tag,
+          row: s2_req.row,
+          beat: 2'(TileBeats - 1),
+          flushed: 1'b1,
+          data: '0
+      };
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      busy[c] = (tag_count[c] != '0) || flushing[c] ||
+          (s1_valid && (s1_ctx == CtxIndexW'(c))) || (s2_valid && (s2_ctx == CtxIndexW'(c)));
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < Contexts; c++) begin : g_tags
+    tags_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(tag_count[c]) <= TileTagDepth)
+    else $error("ysr_dma_tile: tag overflow on context %0d", c);
+  end
+
+  request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |=> $stable(rd_req))
+  else $error("ysr_dma_tile: read request changed while waiting");
+
+  flush_only_when_dead :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_fifo |-> dead[flush_index])
+  else $error("ysr_dma_tile: flushed completion for a live context");
+
+  data_has_a_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid && !r_info.error && !dead[r_ctx] |-> tag_count[r_ctx] != '0)
+  else $error("ysr_dma_tile: read data without an outstanding read");
+
+`endif
+
+endmodule

@@ -1,0 +1,75 @@
+module ysr_dma_window
+  import ysr_pkg::*;
+  import ysr_dma_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    in_valid,
+    output logic                    in_ready,
+    input  dma_req_t                in_req,
+    input  logic     [AxiAddrW-1:0] base,
+    input  logic     [AxiAddrW-1:0] limit,
+    output logic                    out_valid,
+    input  logic                    out_ready,
+    output dma_req_t                out_req,
+    output logic                    out_violation
+);
+
+  logic stage_valid;
+  logic stage_ready;
+  dma_req_t stage_req;
+  logic [AxiAddrW:0] stage_end;
+  logic [AxiAddrW-1:0] stage_base;
+  logic [AxiAddrW-1:0] stage_limit;
+  logic [BytesW-1:0] in_bytes;
+
+  assign in_bytes = BytesW'((BytesW'(in_req.len) + 1'b1) << in_req.size);
+  assign stage_ready = !out_valid || out_ready;
+  assign in_ready = rst_n && (!stage_valid || stage_ready);
+
+  // end address
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else if (in_valid && in_ready) begin
+      stage_valid <= 1'b1;
+    end else if (stage_ready) begin
+      stage_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      stage_req   <= in_req;
+      stage_end   <= {1'b0, in_req.addr} + (AxiAddrW + 1)'(in_bytes);
+      stage_base  <= base;
+      stage_limit <= limit;
+    end
+  end
+
+  // range compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else if (stage_ready) begin
+      out_valid <= stage_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_ready && stage_valid) begin
+      out_req <= stage_req;
+      out_violation <= (stage_req.addr < stage_base) || (stage_end > {1'b0, stage_limit});
+    end
+  end
+
+`ifndef SYNTHESIS
+  hold_until_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_req
+  ))
+  else $error("ysr_dma_window: request changed while waiting");
+`endif
+
+endmodule
