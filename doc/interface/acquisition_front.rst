@@ -1,0 +1,161 @@
+Firing grants and channel data
+==============================
+
+The acquisition path starts at the firing-credit scheduler, which grants firings to the receive board, and at
+the RF ingress, which takes the board's channel data and pairs every packet with the grant it belongs to. A
+granted firing owns one of three RF slots from its grant until the beamformer has read it, so the channel
+data stream never backs up. Each grant, lost or not, becomes exactly one firing token for the delay
+generator, and tokens keep the order of the grants.
+
+Compound groups and their order
+-------------------------------
+
+A compound group is one firing of a context at each of its angles, granted in angle order 0 to ANGLES - 1.
+Groups are granted one after another and never interleave. The scheduler chooses the next group by deficit
+round robin over the contexts while the current group is still being granted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - quantity
+     - definition
+   * - cost of a group
+     - COLS x ROWS x ANGLES of the context, in pixel-firings
+   * - quantum of a context
+     - WEIGHT.ACQ x QUANTUM
+   * - eligible context
+     - RUN set, DEAD clear, at least one free ring frame, and a nonzero cost
+
+A pointer visits the eligible contexts in the order 0, 1, ..., 7, 0. A visited context has its quantum added
+to its deficit counter and is admitted as long as its deficit is at least the cost, with the cost subtracted
+at every admission. The pointer then moves on and the deficit is kept. The deficit of a context that is not
+eligible is held at zero. Over many groups of backlogged contexts, each context therefore receives pixel-firings
+in proportion to WEIGHT.ACQ, whatever its grid and angle count. The quantum should be at least the largest
+group cost divided by the smallest weight, or a group needs several rounds of visits before its admission.
+
+Admission reserves one frame of the context's ring. The free count of the ring is loaded from RING_FRAMES
+when run is set, falls by one at every admission, and rises by the count of every ring release that the
+compound accumulator, the DMA engine and the SVD job scheduler report for the context. A context whose ring
+has no free frame is not eligible, and the other contexts go on. Run must only be set while the context
+holds no ring frame.
+
+Fire port
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 8 60
+
+   * - signal
+     - direction
+     - width
+     - description
+   * - fire_valid
+     - out
+     - 1
+     - a grant is presented
+   * - fire_ready
+     - in
+     - 1
+     - the sequencer takes the grant
+   * - fire_ctx
+     - out
+     - 3
+     - context of the firing
+   * - fire_angle
+     - out
+     - 4
+     - angle of the firing
+
+A grant is presented only while an RF slot credit is free, and the credit is taken when the grant is first
+presented. Once asserted, ``fire_valid`` and the grant stay unchanged until ``fire_ready`` is high. At most
+three firings own slots at any time. If a context dies while part of an admitted group has not been
+presented, the rest of its angles are not granted. The ingress issues empty broken tokens for them, so that
+every opened group is also closed.
+
+Channel data stream
+-------------------
+
+The AXI4-Stream slave is 512 bits wide. TUSER bits 6:4 carry the context and bits 3:0 the angle. TREADY is
+low while the block is in reset and in the first cycle after it, and high at all other times, so the board
+is never stalled.
+
+A firing of C channels and S samples is C/16 x S beats, sample-major. Beat b holds channel group
+b mod (C/16) of sample b / (C/16), and its 32-bit lane k is channel 16 x group + k, with I in the low 16
+bits and Q in the high 16 bits.
+
+A packet starts at the first beat after the previous packet ended, or at a beat whose TUSER differs from the
+previous beat's. A packet ends at whichever of these comes first:
+
+* a beat with TLAST set,
+* a beat whose TUSER differs from the packet's (this beat starts the next packet),
+* the beat that brings it to its expected count of C/16 x S beats of its TUSER context.
+
+Packets are paired with grants by TUSER, never by arrival order. A grant is outstanding from the cycle after
+its fire handshake, and a packet whose first beat is transferred in that cycle or later can take it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - case
+     - outcome
+   * - first beat matches an outstanding grant of its context and angle
+     - the packet takes the oldest such grant; older outstanding grants of the same context are retired as
+       lost, and grants of other contexts are untouched
+   * - no outstanding grant matches
+     - the packet is discarded and counted against its TUSER context; no grant is consumed
+   * - the count is reached on a beat with TLAST
+     - the firing is complete and its token is full
+   * - TLAST or a TUSER change before the count
+     - short packet, discarded; its grant is retired
+   * - the count is reached on a beat without TLAST
+     - overlong packet, discarded; its grant is retired, and the beats that follow form a packet of their
+       own, which normally matches nothing and is discarded too
+   * - no first beat within FIRE_TIMEOUT cycles of the grant
+     - the grant is retired as lost; ``slot_release`` is asserted FIRE_TIMEOUT + 2 cycles after the cycle
+       of its issue record
+   * - a started packet receives no beat for FIRE_TIMEOUT cycles
+     - the grant is retired as lost, with ``slot_release`` FIRE_TIMEOUT + 3 cycles after the last beat;
+       the packet stays open without a grant, so its late beats are dropped until it ends by the rules
+       above or receives no beat for another FIRE_TIMEOUT cycles
+   * - the context is dead
+     - its grants stay outstanding; a packet that matches one is dropped and the grant is retired, or the
+       grant times out
+
+No beat past a packet's count is written. A retired grant returns its slot credit to the scheduler at once
+and yields an empty token with the broken flag set.
+
+Firing tokens
+-------------
+
+The ingress sends one token per issue record, in issue order, on a valid/ready port. A token is full when
+its firing's packet was complete, and its slot then holds the firing's data. It is empty with the broken
+flag set when the firing was lost, discarded, dropped for a dead context, or skipped by the scheduler after
+a kill. The flags first and last mark the group's angles 0 and ANGLES - 1. A full token is presented no
+earlier than three cycles after its last beat, when every beat of the firing is in the store. The slot of a
+full token is returned by the delay generator after its last read, and the slot of an empty token was
+already returned by the ingress.
+
+Counters
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - register
+     - counts
+   * - PIXEL_FIRINGS
+     - COLS x ROWS for every grant taken by the board
+   * - GROUP_WAIT_MAX
+     - the longest run of cycles that the context was eligible without an admission, ended by an admission;
+       the count restarts whenever the context stops being eligible, and saturates at 2^32 - 1
+   * - PACKETS_DISCARDED
+     - packets with no matching grant, short packets, overlong packets and packets ended by a TUSER
+       change, of a context that is not dead (a packet with no matching grant is counted even then)
+   * - FIRINGS_LOST
+     - grants retired without a full token, of a context that is not dead
+
+A short or overlong packet counts once in each of PACKETS_DISCARDED and FIRINGS_LOST.
