@@ -10,6 +10,8 @@ module ysr_bf_lane
 );
 
   localparam int unsigned PhasorW = 16;
+  localparam int unsigned MagnitudeW = PhasorW - 1;
+  localparam int unsigned WeightedW = 2 * PhasorW;
   localparam int unsigned DiffW = SampleDataW + 1;
   localparam int unsigned SplitW = 10;
   localparam int unsigned HighW = InterpW - SplitW;
@@ -56,15 +58,21 @@ module ysr_bf_lane
     state_s2 <= '{valid: ctl_s1.valid, odd_sample: ctl_s1.sample[0], frac: ctl_s1.frac};
   end
 
-  // stage 3: table lookup, samples registered
+  // stage 3: table lookup, samples registered as the pair s[n], s[n+1]
+  // the table holds magnitudes, so its sign bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PhasorW-1:0] sin_rom;
   logic signed [PhasorW-1:0] cos_rom;
-  logic signed [PhasorW-1:0] sin_s3;
-  logic signed [PhasorW-1:0] cos_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MagnitudeW-1:0] sin_s3;
+  logic [MagnitudeW-1:0] cos_s3;
+  logic sin_negate_s3;
+  logic cos_negate_s3;
   logic [ApodW-1:0] weight_s3;
-  iq16_t even_s3;
-  iq16_t odd_s3;
-  lane_state_t state_s3;
+  iq16_t near_s3;
+  iq16_t far_s3;
+  logic [DelayFracW-1:0] frac_s3;
+  logic valid_s3;
 
   ysr_sine_rom u_sin_rom (
       .index(sin_index_s2),
@@ -77,22 +85,24 @@ module ysr_bf_lane
   );
 
   always_ff @(posedge clk) begin
-    sin_s3 <= sin_negate_s2 ? -sin_rom : sin_rom;
-    cos_s3 <= cos_negate_s2 ? -cos_rom : cos_rom;
+    sin_s3 <= sin_rom[MagnitudeW-1:0];
+    cos_s3 <= cos_rom[MagnitudeW-1:0];
+    sin_negate_s3 <= sin_negate_s2;
+    cos_negate_s3 <= cos_negate_s2;
     weight_s3 <= weight_s2;
-    even_s3 <= sample_even;
-    odd_s3 <= sample_odd;
-    state_s3 <= state_s2;
+    near_s3 <= state_s2.odd_sample ? sample_odd : sample_even;
+    far_s3 <= state_s2.odd_sample ? sample_even : sample_odd;
+    frac_s3 <= state_s2.frac;
+    valid_s3 <= state_s2.valid;
   end
 
-  // stage 4: weighted phasor, sample pair s[n], s[n+1] and their difference
-  // the low halves are dropped by the floor shift
+  // stage 4: weighted phasor, s[n+1] - s[n]
+  // floor(-P / 2^16) equals ~((P - 1) >>> 16), so the table sign is applied after the product by a
+  // decrement and XOR gates rather than by a negation behind the table
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [2*PhasorW-1:0] weighted_cos;
-  logic signed [2*PhasorW-1:0] weighted_sin;
+  logic [WeightedW-1:0] weighted_cos;
+  logic [WeightedW-1:0] weighted_sin;
   /* verilator lint_on UNUSEDSIGNAL */
-  iq16_t near_sample;
-  iq16_t far_sample;
   logic signed [SampleDataW-1:0] base_i_s4;
   logic signed [SampleDataW-1:0] base_q_s4;
   logic signed [DiffW-1:0] diff_i_s4;
@@ -102,20 +112,18 @@ module ysr_bf_lane
   logic [DelayFracW-1:0] frac_s4;
   logic valid_s4;
 
-  assign weighted_cos = $signed({1'b0, weight_s3}) * cos_s3;
-  assign weighted_sin = $signed({1'b0, weight_s3}) * sin_s3;
-  assign near_sample  = state_s3.odd_sample ? odd_s3 : even_s3;
-  assign far_sample   = state_s3.odd_sample ? even_s3 : odd_s3;
+  assign weighted_cos = WeightedW'(weight_s3) * WeightedW'(cos_s3) - WeightedW'(cos_negate_s3);
+  assign weighted_sin = WeightedW'(weight_s3) * WeightedW'(sin_s3) - WeightedW'(sin_negate_s3);
 
   always_ff @(posedge clk) begin
-    base_i_s4 <= near_sample.i;
-    base_q_s4 <= near_sample.q;
-    diff_i_s4 <= DiffW'(far_sample.i) - DiffW'(near_sample.i);
-    diff_q_s4 <= DiffW'(far_sample.q) - DiffW'(near_sample.q);
-    wc_s4 <= weighted_cos[2*PhasorW-1-:PhasorW];
-    ws_s4 <= weighted_sin[2*PhasorW-1-:PhasorW];
-    frac_s4 <= state_s3.frac;
-    valid_s4 <= state_s3.valid;
+    base_i_s4 <= near_s3.i;
+    base_q_s4 <= near_s3.q;
+    diff_i_s4 <= DiffW'(far_s3.i) - DiffW'(near_s3.i);
+    diff_q_s4 <= DiffW'(far_s3.q) - DiffW'(near_s3.q);
+    wc_s4 <= weighted_cos[WeightedW-1-:PhasorW] ^ {PhasorW{cos_negate_s3}};
+    ws_s4 <= weighted_sin[WeightedW-1-:PhasorW] ^ {PhasorW{sin_negate_s3}};
+    frac_s4 <= frac_s3;
+    valid_s4 <= valid_s3;
   end
 
   // stage 5: interpolation, v = 16 s[n] + f (s[n+1] - s[n])
