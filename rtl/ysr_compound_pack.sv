@@ -140,7 +140,7 @@ module ysr_compound_pack
     end
   end
 
-  ysr_fifo #(
+  ysr_compound_fifo #(
       .T(frame_beat_t),
       .Depth(Depth)
   ) u_fifo (

@@ -104,7 +104,12 @@ A beat collects pixels by position mod 16 and is pushed when slot 15 or the fram
 pixel in slot 0 clears the rest of the beat, so the unused slots of a final partial beat are zero. After the
 last pixel, 3 - (floor(p_last / 16) mod 4) zero beats follow, and the final beat of the frame carries last.
 
-The output FIFO (ysr_fifo) has Cfg.out_fifo_depth entries. pixel_hold is a register that is set while fewer
+The output FIFO (ysr_compound_fifo) has Cfg.out_fifo_depth entries of 517 bits. They are kept in a
+one-read, one-write RAM (ysr_ram_1r1w), because at full size the FIFO holds 33,088 bits, far above the 4,096 bits
+that are built from registers. Three head registers (a ysr_fifo) are filled ahead from the RAM, so the head
+beat is held steady while frame_ready is low and a beat can leave every cycle. A beat pushed in cycle t is
+offered to the DMA engine in cycle t + 3 at the earliest. The entry count covers the RAM, the read in flight
+and the head registers. pixel_hold is a register that is set while fewer
 than HoldSpareBeats (8) entries are free, counting owed pad beats and the beat pushed in the same cycle as
 taken. After pixel_hold rises, at most BfPipeMax (48) pixels still arrive, and with the hold register and the
 six pipeline registers before the FIFO at most 55 pixels are still to be packed. 55 consecutive pixels complete at most 7 beats
@@ -130,6 +135,9 @@ Assertions
      - groups do not overlap and every token belongs to an open group
    * - never_refused, pads_before_next_frame
      - the output FIFO accepts every beat, and pad beats leave before the next frame's beats
+   * - head_never_full, count_within_depth
+     - a word read from the FIFO RAM always finds a free head register, and the entry count stays within the
+       depth
 
 Verification
 ------------
