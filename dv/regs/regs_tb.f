@@ -1,0 +1,2 @@
+-f rtl/regs.f
+dv/regs/ysr_regs_tb.sv

@@ -1,0 +1,99 @@
+package ysr_regs_pkg;
+
+  import ysr_pkg::*;
+  import ysr_regmap_pkg::*;
+
+  // configuration words 0x008 to 0x04c, in offset order
+  localparam int unsigned CfgWords = 18;
+  localparam int unsigned IdxRingCmdptr = 0;
+  localparam int unsigned IdxImageCmdptr = 1;
+  localparam int unsigned IdxWeight = 2;
+  localparam int unsigned IdxWindowBase = 3;
+  localparam int unsigned IdxWindowLimit = 4;
+  localparam int unsigned IdxBusLimits = 5;
+  localparam int unsigned IdxChannels = 6;
+  localparam int unsigned IdxGrid = 7;
+  localparam int unsigned IdxGridOrigin = 8;
+  localparam int unsigned IdxGridStep = 9;
+  localparam int unsigned IdxElements = 10;
+  localparam int unsigned IdxDemod = 11;
+  localparam int unsigned IdxRingFrames = 12;
+  localparam int unsigned IdxEnsemble = 13;
+  localparam int unsigned IdxCutoff = 14;
+  localparam int unsigned IdxThreshold = 15;
+  localparam int unsigned IdxTolerance = 16;
+  localparam int unsigned IdxSweeps = 17;
+
+  localparam logic [31:0] CfgMask[CfgWords] = '{
+      32'hffff_ffff,
+      32'hffff_ffff,
+      32'h0000_ffff,
+      32'hffff_ff00,
+      32'hffff_ff00,
+      32'h0000_1f1f,
+      32'h03ff_00ff,
+      32'h01ff_01ff,
+      32'hffff_ffff,
+      32'h001f_1f1f,
+      32'hffff_ffff,
+      32'h00f7_ffff,
+      32'h0000_03ff,
+      32'h01ff_01ff,
+      32'h01ff_01ff,
+      32'hffff_ffff,
+      32'hffff_ffff,
+      32'h0000_001f
+  };
+
+  localparam logic [31:0] CfgReset[CfgWords] = '{
+      CtxRingCmdptrReset,
+      CtxImageCmdptrReset,
+      CtxWeightReset,
+      CtxWindowBaseReset,
+      CtxWindowLimitReset,
+      CtxBusLimitsReset,
+      CtxChannelsReset,
+      CtxGridReset,
+      CtxGridOriginReset,
+      CtxGridStepReset,
+      CtxElementsReset,
+      CtxDemodReset,
+      CtxRingFramesReset,
+      CtxEnsembleReset,
+      CtxCutoffReset,
+      CtxJacobiThresholdReset,
+      CtxJacobiToleranceReset,
+      CtxJacobiSweepsReset
+  };
+
+  // context control word
+  localparam int unsigned RunBit = 15;
+  localparam int unsigned WakeBit = 12;
+  localparam int unsigned DeadBit = 11;
+  localparam int unsigned ActiveBit = 10;
+
+  // interrupt cause bits raised here
+  localparam int unsigned CauseDead = 3;
+  localparam int unsigned CauseRefused = 6;
+  localparam int unsigned CauseStopped = 7;
+
+  // refuse cause bits
+  localparam int unsigned RefuseW = 9;
+  localparam int unsigned RefuseRing = 0;
+  localparam int unsigned RefuseHop = 1;
+  localparam int unsigned RefuseSize = 2;
+  localparam int unsigned RefuseCutoff = 3;
+  localparam int unsigned RefuseWindow = 4;
+  localparam int unsigned RefuseGridMin = 5;
+  localparam int unsigned RefuseGeometry = 6;
+  localparam int unsigned RefuseDead = 7;
+  localparam int unsigned RefuseActive = 8;
+
+  // counters 0x080 to 0x0a4, then GROUP_WAIT_MAX from the scheduler
+  localparam int unsigned IdxPixelFirings = 7;
+
+  localparam int unsigned CauseW = 8;
+  localparam int unsigned CountPulses = 10;
+  localparam int unsigned PixelProductW = 2 * GridDimW;
+
+endpackage
