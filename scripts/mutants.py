@@ -55,6 +55,9 @@ def split_target(text):
 def candidate(text):
     if SKIP.match(text) or "assert" in text or "$error" in text:
         return None
+    # reset branches and loop headers give faults that no design survives, so they are not drawn
+    if "rst_n" in text or re.match(r"\s*for\s*\(", text):
+        return None
     span = split_target(text)
     if span is None:
         return None
