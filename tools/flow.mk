@@ -13,3 +13,10 @@ define gate_lint
 endef
 
 SIM_TOOL_VERSION = $(shell gatesyn --version 2>/dev/null | head -1)
+
+# the unit and top-level suites on the team simulator; the default goal stays the Makefile's
+flow_goal := $(.DEFAULT_GOAL)
+.PHONY: test-team-sim
+test-team-sim:
+	$(PYTHON) dv/run.py --sim poppy
+.DEFAULT_GOAL := $(flow_goal)
