@@ -58,7 +58,18 @@ def read_results(xml_path):
     return results
 
 
+def simulator_hook(simulator):
+    path = ROOT / "tools" / f"{simulator}_run.py"
+    spec = importlib.util.spec_from_file_location(f"{simulator}_run", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
 def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
+    if simulator != "verilator":
+        return simulator_hook(simulator).run_suite(sys.modules[__name__], suite, coverage, seed_override,
+                                                   build_root, testcase)
     from cocotb_tools.runner import get_runner
 
     name = suite["name"]
