@@ -1,0 +1,20 @@
+SUITES = [
+    dict(
+        name="delay_gen",
+        toplevel="ysr_delay_gen",
+        filelist="rtl/delay_gen.f",
+        test_module="test_delay_gen",
+        parameters={},
+        seeds=[1],
+        timeout_minutes=30,
+    ),
+    dict(
+        name="delay_recip",
+        toplevel="ysr_recip",
+        filelist="rtl/delay_gen.f",
+        test_module="test_delay_recip",
+        parameters={},
+        seeds=[1],
+        timeout_minutes=10,
+    ),
+]
