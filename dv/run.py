@@ -14,9 +14,14 @@ DV = ROOT / "dv"
 RTL_ROOT = Path(os.environ.get("YSR_RTL_ROOT", str(ROOT)))
 
 
+def locate(path):
+    # a mutant run points RTL_ROOT at a copy of rtl/; everything else stays in the checkout
+    return (RTL_ROOT if path.startswith("rtl/") else ROOT) / path
+
+
 def read_filelist(path):
     sources = []
-    for line in (RTL_ROOT / path).read_text().splitlines():
+    for line in locate(path).read_text().splitlines():
         line = line.split("//")[0].split("#")[0].strip()
         if not line:
             continue
@@ -25,7 +30,7 @@ def read_filelist(path):
             continue
         if line.startswith("+") or line.startswith("-"):
             continue
-        sources.append(str(RTL_ROOT / line))
+        sources.append(str(locate(line)))
     return sources
 
 
@@ -45,6 +50,12 @@ def discover():
             suite.setdefault("build_args", [])
             suite.setdefault("random_init", True)
             suites.append(suite)
+    # suites that build the same thing share one build folder
+    first_of = {}
+    for suite in suites:
+        key = (suite["toplevel"], suite["filelist"], repr(sorted(suite["parameters"].items())),
+               repr(suite["build_args"]), bool(suite.get("ports_only")))
+        suite["build_name"] = first_of.setdefault(key, suite["name"])
     return suites
 
 
@@ -73,15 +84,24 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
     from cocotb_tools.runner import get_runner
 
     name = suite["name"]
-    build_dir = build_root / (("cov_" if coverage else "") + simulator) / name
-    sources = read_filelist(suite["filelist"])
+    build_dir = build_root / (("cov_" if coverage else "") + simulator) / suite["build_name"]
     build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                   "--x-initial", "unique", "-O2", "--build-jobs", "4"]
     if coverage:
         build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
     build_args += suite["build_args"]
     runner = get_runner(simulator)
+    if suite.get("ports_only"):
+        # the symbol table of every signal makes a large build compile for many minutes; the tests touch ports only
+        full_command = runner._build_command
+
+        def ports_command():
+            return [sum([["--public-depth", "1"] if word == "--public-flat-rw" else [word] for word in command], [])
+                    if "--public-flat-rw" in command else command for command in full_command()]
+
+        runner._build_command = ports_command
     try:
+        sources = read_filelist(suite["filelist"])
         runner.build(sources=sources, hdl_toplevel=suite["toplevel"], parameters=suite["parameters"],
                      build_args=build_args, build_dir=build_dir, timescale=("1ns", "1ps"),
                      always=False, log_file=build_dir / "build.log")
@@ -93,7 +113,7 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
         plusargs = []
         if suite["random_init"]:
             plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-        xml = build_dir / f"results_{seed}.xml"
+        xml = build_dir / f"results_{name}_{seed}.xml"
         if xml.exists():
             xml.unlink()
         # the runner hands its own sys.path to the simulator as PYTHONPATH
@@ -103,7 +123,7 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
         env = {}
         runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"], testcase=testcase,
                     test_dir=suite["test_dir"], build_dir=build_dir, seed=seed, plusargs=plusargs,
-                    extra_env=env, results_xml=str(xml), log_file=build_dir / f"test_{seed}.log")
+                    extra_env=env, results_xml=str(xml), log_file=build_dir / f"test_{name}_{seed}.log")
         if not xml.exists():
             outcome[f"<no results, seed {seed}>"] = "fail"
             continue
