@@ -134,6 +134,25 @@ class BrokenGroups(CompoundTest):
 
 
 @pyuvm.test()
+class PhasePerGroup(CompoundTest):
+    """each group keeps its own cycle phase, also one that opens on an empty firing"""
+
+    def groups(self):
+        groups = []
+        for parity, empty_first in [(0, False), (1, True), (0, True), (1, False), (0, False)]:
+            group = random_group(self.rng, ctx=int(self.rng.integers(8)), pixels=64, angles=3)
+            group.parity = parity
+            if empty_first:
+                group.firings[0] = Firing()
+            groups.append(group)
+        return groups
+
+    def extra_check(self, checked):
+        assert checked == 3
+        assert len(self.env.releases.releases) == 2
+
+
+@pyuvm.test()
 class OddGapRespected(CompoundTest):
     """a firing asked for two cycles after the previous one ends waits for the next even cycle"""
 
