@@ -1,0 +1,310 @@
+import json
+import os
+import struct
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
+
+import jacobi_ref
+
+MASK48 = (1 << 48) - 1
+WATCHDOG_CYCLES = 3_000_000
+# data of a request driven in cycle t is present in cycle t + 2, seen after the next edge
+STORE_READ_LATENCY = 2
+DEFAULT_TOLERANCE = 0x33D6BF95
+
+
+def fp32(value):
+    return struct.unpack("<I", struct.pack("<f", np.float32(value)))[0]
+
+
+def from_fp32(bits):
+    return float(struct.unpack("<f", struct.pack("<I", bits & 0xFFFFFFFF))[0])
+
+
+def complex_from_word(word):
+    return from_fp32(word & 0xFFFFFFFF) + 1j * from_fp32((word >> 32) & 0xFFFFFFFF)
+
+
+class EigenBench:
+    """Drives the Gram, job and projection ports of ysr_eigensolver."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.clock_started = False
+
+    async def start(self):
+        """Clock once, then reset with every input idle."""
+        dut = self.dut
+        if not self.clock_started:
+            cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+            cocotb.start_soon(self._count())
+            self.clock_started = True
+        for name in ["start_valid", "kill", "abandon", "g_rd_valid", "g_wr_valid", "p_rd_valid", "p_diag_valid"]:
+            getattr(dut, name).value = 0
+        for name in ["start_size", "start_threshold", "start_tolerance", "start_sweep_limit", "g_rd_row", "g_rd_col",
+                     "g_wr_row", "g_wr_col", "g_wr_mask", "p_rd_row", "p_rd_col_a", "p_rd_col_b", "p_diag_index"]:
+            getattr(dut, name).value = 0
+        dut.g_wr_data[0].value = 0
+        dut.g_wr_data[1].value = 0
+        dut.rst_n.value = 0
+        for _ in range(5):
+            await FallingEdge(dut.clk)
+            assert int(dut.start_ready.value) == 0, "start_ready high in reset"
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def load_gram(self, g_re, g_im, size):
+        dut = self.dut
+        for row in range(0, size, 2):
+            for col in range(row, size):
+                words = []
+                for offset in range(2):
+                    i = row + offset
+                    if i < size:
+                        words.append(((g_im[i][col] & MASK48) << 48) | (g_re[i][col] & MASK48))
+                    else:
+                        words.append(0)
+                dut.g_wr_valid.value = 1
+                dut.g_wr_row.value = row
+                dut.g_wr_col.value = col
+                dut.g_wr_mask.value = 3 if row + 1 < size else 1
+                dut.g_wr_data[0].value = words[0]
+                dut.g_wr_data[1].value = words[1]
+                await FallingEdge(dut.clk)
+        dut.g_wr_valid.value = 0
+
+    async def read_gram(self, requests):
+        """Back-to-back reads; the words of each request are checked at exactly the port latency."""
+        dut = self.dut
+        lag = STORE_READ_LATENCY - 1
+        words = []
+        for index in range(len(requests) + lag):
+            if index < len(requests):
+                dut.g_rd_valid.value = 1
+                dut.g_rd_row.value = requests[index][0]
+                dut.g_rd_col.value = requests[index][1]
+            else:
+                dut.g_rd_valid.value = 0
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if index >= lag:
+                words.append([int(dut.g_rd_data[half].value) for half in range(2)])
+            await FallingEdge(dut.clk)
+        dut.g_rd_valid.value = 0
+        return words
+
+    async def run(self, size, threshold=0.0, tolerance=DEFAULT_TOLERANCE, sweep_limit=8, kill_after=None,
+                  abandon_after=None):
+        dut = self.dut
+        dut.start_size.value = size
+        dut.start_threshold.value = fp32(threshold)
+        dut.start_tolerance.value = tolerance if isinstance(tolerance, int) else fp32(tolerance)
+        dut.start_sweep_limit.value = sweep_limit
+        dut.start_valid.value = 1
+        while not int(dut.start_ready.value):
+            await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.start_valid.value = 0
+        begin = self.cycle
+        result = {}
+        while True:
+            if kill_after is not None and self.cycle - begin == kill_after:
+                dut.kill.value = 1
+            elif abandon_after is not None and self.cycle - begin == abandon_after:
+                dut.abandon.value = 1
+            else:
+                dut.kill.value = 0
+                dut.abandon.value = 0
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.done.value):
+                result = dict(kind="done", sweeps=int(dut.done_sweeps.value), offdiag=int(dut.done_offdiag.value))
+            elif int(dut.stopped.value):
+                result = dict(kind="stopped")
+            if result:
+                result["cycles"] = self.cycle - begin
+                result["stat_cycles"] = int(dut.stat_cycles.value)
+                result["steps"] = int(dut.stat_steps.value)
+                result["skips"] = int(dut.stat_skips.value)
+                result["equal"] = int(dut.stat_equal.value)
+                break
+            assert self.cycle - begin < WATCHDOG_CYCLES, "watchdog: no done within the cycle limit"
+            await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.kill.value = 0
+        dut.abandon.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        assert int(dut.busy.value) == 0
+        return result
+
+    async def read_results(self, size):
+        dut = self.dut
+        diag = []
+        lag = STORE_READ_LATENCY - 1
+        for index in range(size + lag):
+            if index < size:
+                dut.p_diag_valid.value = 1
+                dut.p_diag_index.value = index
+            else:
+                dut.p_diag_valid.value = 0
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if index >= lag:
+                diag.append(from_fp32(int(dut.p_diag.value)))
+            await FallingEdge(dut.clk)
+        dut.p_diag_valid.value = 0
+        vectors = np.zeros((size, size), dtype=complex)
+        copies = np.zeros((size, size), dtype=complex)
+        requests = [(t, k) for t in range(size) for k in range(size)]
+        for index in range(len(requests) + lag):
+            if index < len(requests):
+                t, k = requests[index]
+                dut.p_rd_valid.value = 1
+                dut.p_rd_row.value = t
+                dut.p_rd_col_a.value = k
+                dut.p_rd_col_b.value = (k + 1) % size
+            else:
+                dut.p_rd_valid.value = 0
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if index >= lag:
+                t, k = requests[index - lag]
+                vectors[t, k] = complex_from_word(int(dut.p_rd_a.value))
+                copies[t, (k + 1) % size] = complex_from_word(int(dut.p_rd_b.value))
+            await FallingEdge(dut.clk)
+        dut.p_rd_valid.value = 0
+        if not np.array_equal(vectors, copies):
+            bad = np.argwhere(vectors != copies)
+            self.dut._log.error("copy mismatch at %s: %s vs %s", bad[:4].tolist(), vectors[tuple(bad[0])],
+                                copies[tuple(bad[0])])
+        assert np.array_equal(vectors, copies), "second projection read differs from the first"
+        return np.array(diag), vectors
+
+
+def check_decomposition(dut, matrix, diag, vectors, sweeps, offdiag):
+    size = matrix.shape[0]
+    padded = size + (size % 2)
+    values, _, singular = jacobi_ref.eigen_reference(matrix)
+    norm = float(singular[0]) if size else 0.0
+    trace = float(np.real(np.trace(matrix)))
+    roundoff = jacobi_ref.SWEEP_FACTOR * max(sweeps, 1) * padded * jacobi_ref.UNIT_ROUNDOFF
+    # Gershgorin: what is left off the diagonal moves an eigenvalue by at most the row sum
+    residual_allowance = padded * offdiag
+
+    orthogonality = float(np.abs(vectors.conj().T @ vectors - np.eye(size)).max())
+    if os.environ.get("JACOBI_DUMP"):
+        dut._log.info("V =\n%s\ndiag = %s", np.array2string(vectors, precision=3, max_line_width=250), diag)
+    eigen_error = float(np.abs(np.sort(diag) - np.sort(values)).max())
+    trace_error = abs(float(np.sum(diag)) - trace)
+    residual = float(np.abs(matrix @ vectors - vectors * diag[None, :]).max()) if size else 0.0
+    dut._log.info("size %d sweeps %d: orthogonality %.3g, eigenvalue error %.3g of %.3g, trace error %.3g, "
+                  "residual %.3g (roundoff bound %.3g)", size, sweeps, orthogonality, eigen_error, norm,
+                  trace_error, residual, roundoff)
+    assert orthogonality <= roundoff, f"V not orthonormal: {orthogonality} > {roundoff}"
+    assert eigen_error <= roundoff * norm + residual_allowance, f"eigenvalue error {eigen_error}"
+    assert trace_error <= roundoff * trace + 1e-30, f"trace not preserved: {trace_error}"
+    assert residual <= roundoff * norm * 2 + residual_allowance + 1e-30, f"residual {residual}"
+    # singular values of the Hermitian Gram matrix are its eigenvalues
+    assert np.allclose(np.sort(np.abs(values))[::-1], singular, rtol=1e-9, atol=1e-6 * max(norm, 1.0))
+
+
+def record(name, size, result):
+    folder = os.environ.get("JACOBI_RECORD_DIR")
+    if not folder:
+        return
+    with open(os.path.join(folder, "jacobi_cycles.jsonl"), "a") as handle:
+        handle.write(json.dumps(dict(test=name, size=size, **result)) + "\n")
+
+
+class EigenAgent(uvm_component):
+    """Owns the port driver of the eigensolver."""
+
+    def build_phase(self):
+        self.bench = EigenBench(ConfigDB().get(self, "", "DUT"))
+
+
+class Scoreboard(uvm_component):
+    """Checks results against float64 references and records cycle counts."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.checked = 0
+
+    def decomposition(self, matrix, diag, vectors, sweeps, offdiag):
+        check_decomposition(self.dut, matrix, diag, vectors, sweeps, offdiag)
+        self.checked += 1
+
+
+class JacobiEnv(uvm_env):
+    def build_phase(self):
+        self.agent = EigenAgent("agent", self)
+        self.scoreboard = Scoreboard("scoreboard", self)
+
+
+class JacobiTest(uvm_test):
+    """Base test: one clock and reset, then the scenario of the subclass."""
+
+    seed = 1
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        ConfigDB().set(None, "*", "DUT", self.dut)
+        self.env = JacobiEnv("env", self)
+        self.rng = np.random.default_rng(self.seed)
+
+    @property
+    def bench(self):
+        return self.env.agent.bench
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.bench.start()
+        await self.scenario()
+        assert self.env.scoreboard.checked > 0 or self.checks_own_results, "no result was checked"
+        self.drop_objection()
+
+    checks_own_results = False
+
+    async def scenario(self):
+        raise NotImplementedError
+
+    async def solve_case(self, size, kind, pixels=64, threshold=0.0, tolerance=DEFAULT_TOLERANCE, sweep_limit=8,
+                         name="case"):
+        dut = self.dut
+        bench = self.bench
+        await bench.start()
+        re, im = jacobi_ref.ensemble(self.rng, pixels, size, kind)
+        g_re, g_im = jacobi_ref.gram(re, im)
+        matrix = jacobi_ref.as_complex(g_re, g_im)
+        await bench.load_gram(g_re, g_im, size)
+        result = await bench.run(size, threshold=threshold, tolerance=tolerance, sweep_limit=sweep_limit)
+        assert result["kind"] == "done"
+        diag, vectors = await bench.read_results(size)
+        tolerance_value = from_fp32(tolerance) if isinstance(tolerance, int) else float(np.float32(tolerance))
+        offdiag = from_fp32(result["offdiag"])
+        self.env.scoreboard.decomposition(matrix, diag, vectors, result["sweeps"], offdiag)
+        trace = float(np.real(np.trace(matrix)))
+        assert 1 <= result["sweeps"] <= sweep_limit
+        if result["sweeps"] < sweep_limit:
+            assert offdiag == 0.0 or offdiag < tolerance_value * trace * (1 + 1e-6), "stopped above the tolerance"
+        padded = size + (size % 2)
+        assert result["steps"] == result["sweeps"] * padded
+        per_sweep = result["stat_cycles"] / result["sweeps"]
+        dut._log.info("%s: %d sweeps, %d skips, %d equal-diagonal rotations, %d cycles, %.0f per sweep, "
+                      "%.1f per step, off-diagonal %.3g", name, result["sweeps"], result["skips"], result["equal"],
+                      result["stat_cycles"], per_sweep, per_sweep / padded, offdiag)
+        record(name, size, result)
+        return matrix, result

@@ -1,0 +1,186 @@
+import numpy as np
+import pyuvm
+
+import jacobi_ref
+from jacobi_env import DEFAULT_TOLERANCE, MASK48, JacobiTest, from_fp32
+
+
+@pyuvm.test()
+class GramPortRoundTrip(JacobiTest):
+    """Gram writes of (i, j) and (i + 1, j) read back at the port latency"""
+
+    checks_own_results = True
+
+    async def scenario(self):
+        size = 10
+        g_re = [[int(self.rng.integers(-(1 << 47), 1 << 47)) for _ in range(size)] for _ in range(size)]
+        g_im = [[int(self.rng.integers(-(1 << 47), 1 << 47)) for _ in range(size)] for _ in range(size)]
+        await self.bench.load_gram(g_re, g_im, size)
+        requests = [(row, col) for row in range(0, size, 2) for col in range(row, size)]
+        answers = await self.bench.read_gram(requests)
+        for (row, col), words in zip(requests, answers):
+            for offset in range(2):
+                i = row + offset
+                if i < size:
+                    want = ((g_im[i][col] & MASK48) << 48) | (g_re[i][col] & MASK48)
+                    assert words[offset] == want, f"gram entry ({i},{col})"
+
+
+@pyuvm.test()
+class RandomEnsembles(JacobiTest):
+    """random 16+16-bit ensembles, even and odd sizes"""
+
+    seed = 11
+
+    async def scenario(self):
+        for size in (8, 13, 16):
+            await self.solve_case(size, "random", name=f"random_{size}")
+
+
+@pyuvm.test()
+class RandomEnsemble32(JacobiTest):
+    """the largest size in CI, where diagonal write-backs share cycles with V items"""
+
+    seed = 12
+
+    async def scenario(self):
+        await self.solve_case(32, "random", pixels=96, name="random_32")
+
+
+@pyuvm.test()
+class RepeatedEigenvalues(JacobiTest):
+    """equal diagonals give exact 45-degree rotations; rank one gives a repeated zero eigenvalue"""
+
+    seed = 13
+
+    async def scenario(self):
+        _, result = await self.solve_case(8, "rank_one", name="rank_one_8")
+        # every diagonal is equal in the first step, so its four rotations are exact 45-degree rotations
+        assert result["equal"] >= 4
+        _, result = await self.solve_case(12, "permuted", name="permuted_12")
+        assert result["equal"] >= 6
+
+
+@pyuvm.test()
+class AllZeroEnsemble(JacobiTest):
+    """all-zero Gram matrix: every pair skipped, one sweep, identity eigenvectors"""
+
+    seed = 14
+
+    async def scenario(self):
+        size = 9
+        _, result = await self.solve_case(size, "zero", name="zero_9")
+        padded = size + 1
+        assert result["sweeps"] == 1
+        assert result["offdiag"] == 0
+        assert result["skips"] == padded * (padded - 1) // 2
+
+
+@pyuvm.test()
+class DiagonalGram(JacobiTest):
+    """frames on disjoint pixels: already diagonal, every pair skipped"""
+
+    seed = 15
+
+    async def scenario(self):
+        size = 10
+        _, result = await self.solve_case(size, "orthogonal", name="diagonal_10")
+        assert result["sweeps"] == 1
+        assert result["skips"] == size * (size - 1) // 2
+
+
+@pyuvm.test()
+class Clutter50dB(JacobiTest):
+    """rank-one clutter 50 dB above random blood"""
+
+    seed = 16
+
+    async def scenario(self):
+        await self.solve_case(16, "clutter", pixels=128, name="clutter_16")
+
+
+@pyuvm.test()
+class ThresholdAndTolerance(JacobiTest):
+    """sweeps and skips against a float64 model of the ordering, skip and stop rules"""
+
+    seed = 17
+
+    async def scenario(self):
+        size = 12
+        re, im = jacobi_ref.ensemble(self.rng, 64, size, "random")
+        g_re, g_im = jacobi_ref.gram(re, im)
+        matrix = jacobi_ref.as_complex(g_re, g_im)
+        threshold = 1e-6
+        tolerance = 1e-4
+        model_sweeps, model_skips, _ = jacobi_ref.odd_even_model(matrix, threshold, tolerance, 8)
+        await self.bench.load_gram(g_re, g_im, size)
+        result = await self.bench.run(size, threshold=threshold, tolerance=tolerance, sweep_limit=8)
+        self.dut._log.info("model %d sweeps %d skips, design %d sweeps %d skips", model_sweeps, model_skips,
+                           result["sweeps"], result["skips"])
+        assert abs(result["sweeps"] - model_sweeps) <= 1
+        assert result["skips"] > 0
+        padded = size + (size % 2)
+        assert abs(result["skips"] - model_skips) <= padded * (padded - 1) // 2, "skips differ by more than a sweep"
+        diag, vectors = await self.bench.read_results(size)
+        self.env.scoreboard.decomposition(matrix, diag, vectors, result["sweeps"], from_fp32(result["offdiag"]))
+        values = np.linalg.eigvalsh(matrix)
+        trace = float(np.real(np.trace(matrix)))
+        # skipped pairs leave up to threshold x trace off the diagonal
+        assert np.abs(np.sort(diag) - values).max() <= size * max(threshold, tolerance) * trace
+
+
+@pyuvm.test()
+class SkippedPairsKeepTheirElement(JacobiTest):
+    """a threshold above every off-diagonal element skips all pairs and leaves A as it was"""
+
+    seed = 21
+    checks_own_results = True
+
+    async def scenario(self):
+        size = 8
+        re, im = jacobi_ref.ensemble(self.rng, 64, size, "random")
+        g_re, g_im = jacobi_ref.gram(re, im)
+        matrix = jacobi_ref.as_complex(g_re, g_im)
+        await self.bench.load_gram(g_re, g_im, size)
+        result = await self.bench.run(size, threshold=1.0, tolerance=1e-7, sweep_limit=2)
+        assert result["sweeps"] == 2
+        assert result["skips"] == 2 * size * (size - 1) // 2
+        diag, vectors = await self.bench.read_results(size)
+        assert np.array_equal(vectors, np.eye(size))
+        assert np.allclose(diag, np.real(np.diag(matrix)), rtol=2 ** -23, atol=0)
+
+
+@pyuvm.test()
+class SweepLimitReached(JacobiTest):
+    """tolerance zero runs to the sweep limit"""
+
+    seed = 18
+
+    async def scenario(self):
+        _, result = await self.solve_case(8, "random", tolerance=0.0, sweep_limit=3, name="limit_8")
+        assert result["sweeps"] == 3
+
+
+@pyuvm.test()
+class KillAndAbandon(JacobiTest):
+    """kill stops within a few cycles, abandon at a step boundary, and the next job is correct"""
+
+    seed = 19
+
+    async def scenario(self):
+        size = 8
+        re, im = jacobi_ref.ensemble(self.rng, 64, size, "random")
+        g_re, g_im = jacobi_ref.gram(re, im)
+        await self.bench.load_gram(g_re, g_im, size)
+        result = await self.bench.run(size, kill_after=500)
+        assert result["kind"] == "stopped"
+        assert result["cycles"] <= 500 + 4, "kill took more than a few cycles"
+        await self.bench.load_gram(g_re, g_im, size)
+        result = await self.bench.run(size, abandon_after=300)
+        assert result["kind"] == "stopped"
+        matrix = jacobi_ref.as_complex(g_re, g_im)
+        await self.bench.load_gram(g_re, g_im, size)
+        result = await self.bench.run(size)
+        assert result["kind"] == "done"
+        diag, vectors = await self.bench.read_results(size)
+        self.env.scoreboard.decomposition(matrix, diag, vectors, result["sweeps"], from_fp32(result["offdiag"]))
