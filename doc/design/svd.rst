@@ -1,0 +1,194 @@
+Gram accumulator, power Doppler and SVD scheduler
+=================================================
+
+The SVD engine is built around one MAC array that serves two phases of a job. In the Gram phase it forms the exact Gram matrix of the ensemble, and in the projection phase it projects every pixel onto the selected eigenvectors. Between them the eigensolver (described with the Jacobi unit) works on the shared Gram/eigenvector store. The scheduler (ysr_svd_sched) chooses the jobs and sequences their phases, and ysr_svd connects the units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ysr_svd
+     - wrapper: scheduler, Gram unit, eigensolver with store, power Doppler unit
+   * - ysr_svd_sched
+     - ready ensembles, virtual time, phase sequencing, ring release
+   * - ysr_min_tree
+     - pipelined least-value search over the contexts
+   * - ysr_gram
+     - tile sequencing for both phases, Gram read-modify-write, coefficient requests
+   * - ysr_tile_fetch
+     - tile requests, return assembly, outstanding reads per tag
+   * - ysr_tile_buffer
+     - two halves of 256 rows x 2,048 bits behind ysr_ram_sp
+   * - ysr_mac_array
+     - 64 pixels x 2 operand sets of complex multiply, two 64-input adder trees, 128 accumulators
+   * - ysr_pd
+     - power Doppler unit: ranking, coefficient supply, power
+   * - ysr_pd_rank
+     - eigenvalue ranking and the list of selected columns
+   * - ysr_coef_convert
+     - FP32 to 24-bit fixed point, 2^22 = 1.0, round to nearest even, saturating
+   * - ysr_pd_power
+     - two projection banks, four FP32 power lanes, output tile
+   * - ysr_svd_pkg
+     - settings struct, widths and fixed latencies of the unit
+
+Tile fetch and buffer
+---------------------
+
+A tile is read as one request per frame (256 bytes, four beats). The fetcher fills one half of the tile buffer while the compute side reads the other. It may start the requests of tile t+1 as soon as the half that held tile t-1 has been released by the compute side, so the fetch of the next tile overlaps the use of the current one. Returns of the running job's tag are assembled in a three-beat staging register and written as one 2,048-bit row on the fourth beat, because the SRAM macros have no write mask. A half is marked full one cycle after its last row is written, so the compute side never reads a row in the cycle it is written. Returns of any other tag are counted and dropped, and flushed returns are counted and not written.
+
+Outstanding requests are counted per tag (16 counters) and mapped to contexts through a tag-to-context table written at issue. This gives the per-context read counts that hold a context busy after its job was aborted, and it lets the scheduler refuse to reuse a tag that still has reads in flight.
+
+MAC array
+---------
+
+Every cell multiplies a 16+16-bit pixel by a 24+24-bit operand. Each real 16x24 product is split into a 16x16 product of the low operand bits and a 16x8 product of the high bits in stage 1, which are shifted and added in stage 2. Stage 3 forms the complex result: conj(h) x in Gram mode and x c in projection mode. The operand registers and the multiplier stages load only when their stage holds data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - Gram mode
+     - projection mode
+   * - 0
+     - tile row j, held rows i and i+1
+     - tile row t, coefficients of columns a and b
+   * - 1, 2
+     - partial products, products (40 bits)
+     - same
+   * - 3
+     - conj(h) x (33 bits used)
+     - x c (41 bits)
+   * - 4 to 9
+     - two 64-input adder trees, one level per stage
+     - accumulation over t (48 bits, written at stage 4)
+
+Gram phase
+----------
+
+For every tile and every even i, rows i and i+1 are read into the held registers (two cycles), then rows j = i to N-1 are streamed, one per cycle. The two tree sums are the contributions of the tile to entries (i, j) and (i+1, j). The store read is issued nine cycles after the tile buffer read, its data arrives with the tree sums two cycles later, and the sum is written back one cycle after that. The first tile writes without reading. Entry (i+1, i) lies below the diagonal and is masked, as is row i+1 when N is odd. Consecutive entries of a stream differ, and a tile takes at least 16 cycles, so no read can meet a write of the same entry still in flight. The accumulation is exact: with 16-bit pixels a tile contributes less than 2^38 and a frame of 32,768 pixels less than 2^47.
+
+A tile takes N(N+2)/4 + N cycles for even N, about N^2/4, which is the N(N+1)/2 entries over 128 complex MACs per cycle, times 2 for the two operand sets.
+
+Ranking and selection
+---------------------
+
+The eigenvalues are read through the store's diagonal port in groups of 16 candidates. For a group the 16 candidate values are loaded, then every diagonal entry m is read once and compared with all 16 candidates in parallel. The rank of candidate k counts the entries greater than it, and an equal entry with a lower index. FP32 values are compared as integers after mapping the sign (negative values inverted, positive values with the top bit set, zero and subnormals as +0). Afterwards the candidates whose rank is in [lo, hi) are appended to the selected-column list, one per cycle. A group takes N + 38 cycles, so the whole ranking takes ceil(N/16)(N + 38) cycles (4,400 at N = 256).
+
+Projection and power
+--------------------
+
+For every tile, the selected columns are taken in pairs, and each pair is one pass over the frames t = 0 to N-1. The Gram unit requests the coefficients of (pair, t) and reads tile row t four cycles later. The coefficient supply looks up the two columns in the selected list, reads V[t][a] and V[t][b] from the store, converts them to 24-bit fixed point and zeroes a column past the end of the list. The coefficients arrive five cycles after the request, together with the tile row. An empty selection makes one pass with zero coefficients.
+
+At the end of a pass the 128 accumulators are copied into one of two projection banks in the power unit, and the next pass starts at once. The Gram unit holds a credit per bank. Four power lanes drain a bank in 16 cycles. Each lane converts the four 48-bit parts of one pixel to FP32 (with the exponent lowered by 22), squares them, adds the four squares and adds the result into the pixel's FP32 power. The first pass of a tile adds into zero. The accumulator add of a pixel happens every 16 cycles at most, well beyond the three-cycle add latency. When the last pass of a tile has been written, the 64 powers move to the output registers, which stream four beats, and the next tile's first pass cannot start draining before that move.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - latency (cycles)
+   * - coefficient request to coefficient
+     - 5 (CoefLatency)
+   * - tile row read to tree sums
+     - 11
+   * - tile row read to accumulators complete
+     - 6
+   * - bank drain start to power written
+     - 17
+
+The projection phase takes, per tile, ceil(K/2) passes of N cycles for K selected columns, so the full image costs about P N K / 128 cycles. The power lanes keep up while N is at least 16. For N = 8 every pass waits for the 16-cycle drain.
+
+Scheduler
+---------
+
+Per context the scheduler keeps the ready-ensemble count, the frames to go until the next ensemble is ready, the held and owed frame counts, the ring index and frame number of the next ensemble, and a 48-bit virtual time. A frame event of a running context adds a held frame and counts down the frames to go. When that count reaches zero, the ready count increments and the count restarts at H (it starts at N after run set). A job start decrements the ready count and advances the ring index by H modulo RING_FRAMES. Releases are added into a per-context owed count and issued one context per cycle.
+
+Virtual time. The stride per served cycle, round(65536 / weight), comes from a 256-entry constant table, so the per-cycle charge is a 48-bit add and no divider is needed. The charge of the running job is applied in the cycle after the job ends. Two pipelined least-value trees (three stages for eight contexts) run over the virtual times: one over the contexts that may be selected, one over the backlogged contexts whose lift is not pending. The scheduler takes one action per cycle, in this priority:
+
+1. Charge the job that just ended.
+2. Lift every pending context to the least backlogged value if below it.
+3. Subtract the least backlogged value from every context (clamped at 0).
+4. Start a job for the least selectable context.
+
+Actions 2 to 4 wait until the trees have settled on the current values, which takes four cycles after any change of a value or of the backlogged set. The selected context is checked again against the current state before its job starts.
+
+Bound. A context is selected only while it has the least value, so after its job its value exceeds the least value by at most the charge of one job. A lifted value is never above the least value, and retained values only fall under the subtraction. After the subtraction every value is therefore at most the largest job charge. A full-size job (N = 256, P = 32,768, 31 sweeps) takes fewer than 2^26 cycles and the largest stride is 2^16, so every value is below 2^42. Values are kept in 48 bits and the charge saturates.
+
+Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the next tile boundary of the Gram or projection phase and at once in the other phases. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
+
+Budget
+------
+
+The budget below counts cycles of the engine per job. Tile fetch latency is hidden except for the first tile of each phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - cycles
+     - N = 200, P = 20,480, K = 199
+   * - Gram
+     - T (N(N+2)/4 + N) with T = P/64 tiles
+     - 3.3 M
+   * - eigensolver
+     - see the Jacobi unit
+     - 5.1 M (10 sweeps)
+   * - ranking
+     - ceil(N/16)(N + 38)
+     - 3,100
+   * - projection
+     - T ceil(K/2) N
+     - 6.4 M
+
+Measured results
+----------------
+
+The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight contexts) with a random-latency tile port, a frame source that respects the ring, and an image sink with random backpressure. The Gram matrix of every completed job is compared entry by entry with the reference model, and every image with a float64 reference computed from the SVD of the ensemble. The suites are run by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - figure
+     - measured
+     - target
+     - suite and test
+   * - image NRMSE, 50 dB clutter-to-blood ratio, N = 8 and 16, 128 pixels
+     - -68.2 dB worst of 6 images
+     - at most -50 dB
+     - svd, GramAndImageTest
+   * - image NRMSE, rank-one clutter with lo = 2, repeated top eigenvalue
+     - -71.5 dB worst
+     - at most -50 dB
+     - svd, CornerTest
+   * - all-zero ensemble, empty selection
+     - every power exactly 0
+     - 0
+     - svd, CornerTest
+   * - SVD cycles served, weights 1:2:4:8, 330 jobs (N = 8, H = 4, 8x8 grid, sweep limit 2)
+     - 0.0667, 0.1335, 0.2667, 0.5332
+     - 1/15, 2/15, 4/15, 8/15 within 5%
+     - svd_fairness, FairnessTest
+   * - share of a weight-1 context that runs dry after each job, against weight 8
+     - 0.1147
+     - 1/9 within 25%
+     - svd_fairness, IntermittentTest
+   * - jobs of two weight-1 contexts in the 20 jobs after one restarts
+     - 10 and 10
+     - equal within 2
+     - svd, RestartTest
+   * - next job after a kill in mid-tile, with 20 stale beats arriving during it
+     - Gram exact, NRMSE -61.6 dB
+     - exact, at most -50 dB
+     - svd, KillTest
+   * - run clear in the Gram phase
+     - no image, all held frames released, restart at frame 0
+     - as specified
+     - svd, RunClearTest
+   * - run clear and kill in the projection phase
+     - image aborted after 4 and 2 beats, no beat after the abort, frames released
+     - as specified
+     - svd, ProjectionAbortTest
+
+The Gram and projection datapaths are also tested alone at full size (suite svd_gram): exact Gram entries for N = 4, 5 and 8 with random and extreme pixels, and exact projection accumulators against integer sums.

@@ -1,0 +1,278 @@
+import random
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "svd"))
+
+import cocotb  # noqa: E402
+import numpy as np  # noqa: E402
+from cocotb.clock import Clock  # noqa: E402
+from cocotb.triggers import FallingEdge, Timer  # noqa: E402
+
+from svd_models import (COEF_BITS, GRAM_BITS, TilePort, gram_exact, pack_pair, signed,  # noqa: E402
+                        unpack_pair)
+
+MODE_GRAM = 0
+MODE_PROJECT = 1
+COEF_LATENCY = 5
+STORE_LATENCY = 2
+
+
+class GramStore:
+    """Gram port of the store: two entries per read, two masked entries per write."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.entries = {}
+        self.reads = []
+        self.writes = []
+
+    def value(self, row, col):
+        if (row, col) not in self.entries:
+            # stale contents of an earlier job
+            return (self.rng.getrandbits(40) - (1 << 39), self.rng.getrandbits(40) - (1 << 39))
+        return self.entries[(row, col)]
+
+    def drive(self, cycle):
+        while self.reads and self.reads[0][0] < cycle:
+            self.reads.pop(0)
+        if self.reads and self.reads[0][0] == cycle:
+            _, row, col = self.reads.pop(0)
+            for k in range(2):
+                re, im = self.value(row + k, col)
+                self.dut.g_rd_data[k].value = pack_pair(re, im, GRAM_BITS)
+
+    def sample(self, cycle):
+        if int(self.dut.g_rd_valid.value):
+            self.reads.append((cycle + STORE_LATENCY, int(self.dut.g_rd_row.value), int(self.dut.g_rd_col.value)))
+        if int(self.dut.g_wr_valid.value):
+            row = int(self.dut.g_wr_row.value)
+            col = int(self.dut.g_wr_col.value)
+            mask = int(self.dut.g_wr_mask.value)
+            for k in range(2):
+                if mask >> k & 1:
+                    self.entries[(row + k, col)] = unpack_pair(int(self.dut.g_wr_data[k].value), GRAM_BITS)
+                    self.writes.append((row + k, col))
+
+
+class CoefSupply:
+    def __init__(self, dut, table):
+        self.dut = dut
+        self.table = table
+        self.due = []
+
+    def drive(self, cycle):
+        if self.due and self.due[0][0] == cycle:
+            _, values = self.due.pop(0)
+            for s in range(2):
+                self.dut.coef[s].value = pack_pair(values[s][0], values[s][1], COEF_BITS)
+
+    def sample(self, cycle):
+        if int(self.dut.coef_req_valid.value):
+            pair = int(self.dut.coef_req_pair.value)
+            row = int(self.dut.coef_req_row.value)
+            self.due.append((cycle + COEF_LATENCY, [self.table(pair, 2 * pair + s, row) for s in range(2)]))
+
+
+class ProjSink:
+    def __init__(self, dut, rng, free_delay):
+        self.dut = dut
+        self.rng = rng
+        self.free_delay = free_delay
+        self.results = []
+        self.frees = []
+        self.held = 0
+
+    def drive(self, cycle):
+        free = int(bool(self.frees) and self.frees[0] <= cycle)
+        if free:
+            self.frees.pop(0)
+        self.dut.proj_bank_free.value = free
+
+    def sample(self, cycle):
+        if int(self.dut.proj_valid.value):
+            values = [[unpack_pair(int(self.dut.proj_acc[s][p].value), GRAM_BITS) for p in range(64)]
+                      for s in range(2)]
+            self.results.append(dict(first=int(self.dut.proj_first_pass.value),
+                                     last=int(self.dut.proj_last_pass.value),
+                                     last_tile=int(self.dut.proj_last_tile.value), values=values))
+            start = max([cycle] + self.frees)
+            self.frees.append(start + self.rng.randint(*self.free_delay))
+
+
+async def run_cycles(dut, models, until, limit):
+    cycle = 0
+    while cycle < limit:
+        await FallingEdge(dut.clk)
+        for model in models:
+            model.drive(cycle)
+        await Timer(1, unit="ns")
+        for model in models:
+            model.sample(cycle)
+        cycle += 1
+        if until(cycle):
+            return cycle
+    for name in ("state_q", "tile_q", "outer_q", "inner_q", "half_full", "u_fetch.issuing_q", "u_fetch.issue_tile_q",
+                 "u_fetch.recv_tile_q", "u_fetch.recv_rows_q", "u_fetch.half_busy_q", "u_fetch.accepting_q"):
+        handle = dut
+        for part in name.split("."):
+            handle = getattr(handle, part)
+        dut._log.info(f"{name} = {handle.value}")
+    raise AssertionError(f"cycle watchdog: no completion within {limit} cycles")
+
+
+async def reset(dut):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    for name in ("start", "cancel", "tile_req_ready", "tile_rsp_valid", "proj_bank_free"):
+        getattr(dut, name).value = 0
+    dut.tile_rsp.value = 0
+    dut.mode.value = 0
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+
+
+def make_frames(rng, count, pixels, scale=32767):
+    frames = []
+    for _ in range(count):
+        frame = np.array([[rng.randint(-scale - 1, scale), rng.randint(-scale - 1, scale)]
+                          for _ in range(pixels)], dtype=np.int64)
+        frames.append(frame)
+    return frames
+
+
+async def start_job(dut, mode, ctx, tag, base, ring, frames, tiles, pairs=1):
+    await FallingEdge(dut.clk)
+    dut.mode.value = mode
+    dut.job_ctx.value = ctx
+    dut.job_tag.value = tag
+    dut.ring_base.value = base
+    dut.ring_frames.value = ring
+    dut.frames.value = frames
+    dut.tiles.value = tiles
+    dut.pairs.value = pairs
+    dut.tile_req_ready.value = 0
+    dut.tile_rsp_valid.value = 0
+    dut.start.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+
+
+async def gram_job(dut, rng, count, tiles, ring=24, base=20, tag=3, ctx=5):
+    port = TilePort(dut, rng)
+    store = GramStore(dut, rng)
+    pixels = tiles * 64
+    frames = make_frames(rng, count, pixels)
+    for t in range(count):
+        port.frames[(ctx, (base + t) % ring)] = frames[t]
+    done = {"seen": False}
+
+    class DoneWatch:
+        def drive(self, cycle):
+            pass
+
+        def sample(self, cycle):
+            if int(dut.done.value):
+                done["seen"] = True
+
+    await start_job(dut, MODE_GRAM, ctx, tag, base, ring, count, tiles)
+    await run_cycles(dut, [port, store, DoneWatch()], lambda c: done["seen"], 200_000)
+    expected_re, expected_im = gram_exact(frames)
+    for i in range(count):
+        for j in range(count):
+            if j < i:
+                assert (i, j) not in store.entries, f"entry ({i},{j}) below the diagonal written"
+                continue
+            got = store.entries.get((i, j))
+            assert got == (int(expected_re[i, j]), int(expected_im[i, j])), f"G[{i}][{j}] {got}"
+    for i in range(count):
+        assert store.entries[(i, i)][1] == 0
+    assert all(req["ctx"] == ctx and req["tag"] == tag for req in port.accepted)
+    assert len(port.accepted) == count * tiles
+    return store
+
+
+@cocotb.test()
+async def gram_exact_small(dut):
+    rng = random.Random(1)
+    await reset(dut)
+    await gram_job(dut, rng, count=8, tiles=2)
+    await gram_job(dut, rng, count=8, tiles=2)
+    await gram_job(dut, rng, count=5, tiles=3, tag=4)
+
+
+@cocotb.test()
+async def gram_exact_full_scale(dut):
+    # extreme pixel values: -32768 squared and summed over 256 pixels stays exact
+    rng = random.Random(2)
+    await reset(dut)
+    port = TilePort(dut, rng, ready_rate=1.0, latency=(2, 3), beat_rate=1.0)
+    store = GramStore(dut, rng)
+    count, tiles = 4, 4
+    frames = [np.full((tiles * 64, 2), -32768, dtype=np.int64) for _ in range(count)]
+    frames[1][:, 1] = 32767
+    for t in range(count):
+        port.frames[(0, t)] = frames[t]
+    done = {"seen": False}
+
+    class DoneWatch:
+        def drive(self, cycle):
+            pass
+
+        def sample(self, cycle):
+            done["seen"] |= bool(int(dut.done.value))
+
+    await start_job(dut, MODE_GRAM, 0, 1, 0, 16, count, tiles)
+    await run_cycles(dut, [port, store, DoneWatch()], lambda c: done["seen"], 100_000)
+    expected_re, expected_im = gram_exact(frames)
+    for i in range(count):
+        for j in range(i, count):
+            assert store.entries[(i, j)] == (int(expected_re[i, j]), int(expected_im[i, j]))
+
+
+@cocotb.test()
+async def projection_exact(dut):
+    rng = random.Random(3)
+    await reset(dut)
+    count, tiles, selected = 8, 2, 5
+    pairs = (selected + 1) // 2
+    port = TilePort(dut, rng)
+    sink = ProjSink(dut, rng, (8, 30))
+    frames = make_frames(rng, count, tiles * 64)
+    ring, base, ctx = 16, 9, 2
+    for t in range(count):
+        port.frames[(ctx, (base + t) % ring)] = frames[t]
+    limit = (1 << 23) - 1
+    coef = {(col, t): (rng.randint(-limit, limit), rng.randint(-limit, limit))
+            for col in range(2 * pairs) for t in range(count)}
+
+    def table(pair, col, t):
+        return coef[(col, t)] if col < selected else (0, 0)
+
+    supply = CoefSupply(dut, table)
+    await start_job(dut, MODE_PROJECT, ctx, 7, base, ring, count, tiles, pairs)
+    await run_cycles(dut, [port, supply, sink], lambda c: len(sink.results) == tiles * pairs, 100_000)
+
+    for tile in range(tiles):
+        block = np.stack([f[tile * 64:(tile + 1) * 64] for f in frames], axis=1)
+        for pair in range(pairs):
+            result = sink.results[tile * pairs + pair]
+            assert result["first"] == int(pair == 0)
+            assert result["last"] == int(pair == pairs - 1)
+            assert result["last_tile"] == int(tile == tiles - 1)
+            for s in range(2):
+                col = 2 * pair + s
+                for p in range(64):
+                    re = im = 0
+                    for t in range(count):
+                        xr, xi = int(block[p, t, 0]), int(block[p, t, 1])
+                        cr, ci = table(pair, col, t)
+                        re += xr * cr - xi * ci
+                        im += xr * ci + xi * cr
+                    assert result["values"][s][p] == (signed(re, 48), signed(im, 48)), \
+                        f"tile {tile} pair {pair} set {s} pixel {p}"
+

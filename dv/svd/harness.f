@@ -1,0 +1,2 @@
+-f rtl/svd.f
+dv/svd/ysr_svd_harness.sv

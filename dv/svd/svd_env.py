@@ -1,0 +1,415 @@
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, First, Timer
+from cocotb.utils import get_sim_time
+from pyuvm import uvm_component, uvm_env
+
+from svd_models import GRAM_BITS, TilePort, unpack_pair
+from ysr_model import svd as svd_model
+
+CONTEXTS = 8
+CLOCK_NS = 10
+FP_TOLERANCE = 0x33D6BF95
+ACQ_ROWS_LSB = 102
+ACQ_COLS_LSB = 111
+
+
+def svd_cfg_value(frames, hop, lo, hi, threshold=0, tolerance=FP_TOLERANCE, sweeps=12):
+    value = frames
+    for field, width in ((hop, 9), (lo, 9), (hi, 9), (threshold, 32), (tolerance, 32), (sweeps, 5)):
+        value = (value << width) | (field & ((1 << width) - 1))
+    return value
+
+
+def acq_cfg_value(cols, rows):
+    return (cols << ACQ_COLS_LSB) | (rows << ACQ_ROWS_LSB)
+
+
+class ContextSetup:
+    def __init__(self, ctx, frames=8, hop=4, lo=1, hi=8, cols=8, rows=8, ring=16, weight=1, sweeps=12,
+                 threshold=0, tolerance=FP_TOLERANCE):
+        self.ctx = ctx
+        self.frames = frames
+        self.hop = hop
+        self.lo = lo
+        self.hi = hi
+        self.cols = cols
+        self.rows = rows
+        self.ring = ring
+        self.weight = weight
+        self.sweeps = sweeps
+        self.threshold = threshold
+        self.tolerance = tolerance
+
+    @property
+    def pixels(self):
+        return self.cols * self.rows
+
+    @property
+    def tiles(self):
+        return (self.pixels + 63) // 64
+
+
+class FrameSource(uvm_component):
+    """Writes frames into each context's ring in ring order and signals them; ring credits come back as releases."""
+
+    def __init__(self, name, parent, dut, port, control, rng):
+        super().__init__(name, parent)
+        self.dut = dut
+        self.port = port
+        self.control = control
+        self.rng = rng
+        self.setups = {}
+        self.generators = {}
+        self.frames = {}
+        self.written = {}
+        self.released = {}
+        self.start_index = {}
+        self.next_due = {}
+        self.period = {}
+        self.limit = {}
+        self.ahead = {}
+        self.last_event = None
+        self.release_log = []
+
+    def configure(self, setup, generator, period=0, limit=None, ahead=None):
+        ctx = setup.ctx
+        self.setups[ctx] = setup
+        self.generators[ctx] = generator
+        self.frames[ctx] = []
+        self.written[ctx] = 0
+        self.released[ctx] = 0
+        self.start_index[ctx] = self.rng.randrange(setup.ring)
+        self.next_due[ctx] = 0
+        self.period[ctx] = period
+        self.limit[ctx] = limit
+        self.ahead[ctx] = ahead or setup.ring
+
+    def stop(self, ctx):
+        self.setups.pop(ctx, None)
+
+    def held(self, ctx):
+        return self.written.get(ctx, 0) - self.released.get(ctx, 0)
+
+    def drive(self, cycle):
+        event = None
+        candidates = [ctx for ctx in self.setups
+                      if (self.control.run >> ctx) & 1 and self.held(ctx) < self.ahead[ctx] and cycle >= self.next_due[ctx]
+                      and (self.limit[ctx] is None or self.written[ctx] < self.limit[ctx])]
+        if candidates:
+            ctx = self.rng.choice(candidates)
+            setup = self.setups[ctx]
+            number = self.written[ctx]
+            if number >= len(self.frames[ctx]):
+                self.frames[ctx].extend(self.generators[ctx](ctx))
+            ring_index = (self.start_index[ctx] + number) % setup.ring
+            frame = np.zeros((setup.tiles * 64, 2), dtype=np.int64)
+            frame[:setup.pixels] = self.frames[ctx][number]
+            self.port.frames[(ctx, ring_index)] = frame
+            self.written[ctx] += 1
+            self.next_due[ctx] = cycle + self.period[ctx]
+            event = (ctx << 9) | ring_index
+        if event is not None or self.last_event is not None:
+            self.dut.frame_valid.value = int(event is not None)
+            self.dut.frame_event.value = event or 0
+        self.last_event = event
+
+    def sample(self, cycle):
+        if int(self.dut.release_valid.value):
+            value = int(self.dut.release_data.value)
+            ctx = value >> 10
+            count = value & 0x3FF
+            self.released[ctx] = self.released.get(ctx, 0) + count
+            self.release_log.append((cycle, ctx, count))
+            assert count > 0
+            assert self.released[ctx] <= self.written.get(ctx, 0), f"context {ctx} released frames it never wrote"
+
+
+class ImageSink(uvm_component):
+    def __init__(self, name, parent, dut, rng, ready_rate=0.8):
+        super().__init__(name, parent)
+        self.dut = dut
+        self.rng = rng
+        self.ready_rate = ready_rate
+        self.ready = 0
+        self.open = {}
+        self.images = []
+        self.aborted = []
+        self.starts = []
+
+    def drive(self, cycle):
+        self.ready = int(self.rng.random() < self.ready_rate)
+        self.dut.image_ready.value = self.ready
+
+    def sample(self, cycle):
+        if int(self.dut.image_start_valid.value):
+            ctx = int(self.dut.image_start_ctx.value)
+            frame = int(self.dut.image_start_frame.value)
+            assert ctx not in self.open, "image started while another of the context is open"
+            self.open[ctx] = dict(ctx=ctx, frame=frame, beats=[], start=cycle)
+            self.starts.append((ctx, frame))
+        if int(self.dut.image_abort_valid.value):
+            ctx = int(self.dut.image_abort_ctx.value)
+            self.aborted.append(self.open.pop(ctx, dict(ctx=ctx)))
+        if int(self.dut.image_valid.value) and self.ready:
+            value = int(self.dut.image_beat.value)
+            last = value & 1
+            data = (value >> 1) & ((1 << 512) - 1)
+            ctx = value >> 513
+            assert ctx in self.open, f"image beat of context {ctx} without a start"
+            image = self.open[ctx]
+            image["beats"].append(data)
+            if last:
+                words = []
+                for beat in image["beats"]:
+                    words.extend((beat >> (32 * k)) & 0xFFFFFFFF for k in range(16))
+                image["power"] = np.array(words, dtype=np.uint32).view(np.float32)
+                image["end"] = cycle
+                self.images.append(self.open.pop(ctx))
+
+
+class GramMonitor(uvm_component):
+    """Watches the Gram port of the store; the last write of an entry in a job is its final value."""
+
+    def __init__(self, name, parent, dut):
+        super().__init__(name, parent)
+        self.dut = dut
+        self.gram = dut.u_svd.u_gram
+        self.sched = dut.u_svd.u_sched
+        self.current = None
+        self.jobs = []
+
+    def drive(self, cycle):
+        pass
+
+    def sample(self, cycle):
+        if int(self.sched.gram_start.value) and int(self.sched.gram_mode.value) == 0:
+            self.current = dict(ctx=int(self.sched.job_ctx.value), entries={}, low_writes=0, done=False,
+                                start=cycle)
+            self.jobs.append(self.current)
+        if self.current is not None and int(self.gram.g_wr_valid.value):
+            row = int(self.gram.g_wr_row.value)
+            col = int(self.gram.g_wr_col.value)
+            mask = int(self.gram.g_wr_mask.value)
+            for k in range(2):
+                if mask >> k & 1:
+                    if row + k > col:
+                        self.current["low_writes"] += 1
+                    self.current["entries"][(row + k, col)] = unpack_pair(int(self.gram.g_wr_data[k].value),
+                                                                         GRAM_BITS)
+        if self.current is not None and int(self.gram.done.value) and int(self.sched.gram_mode.value) == 0:
+            self.current["done"] = True
+            self.current["end"] = cycle
+
+
+class JobMonitor(uvm_component):
+    def __init__(self, name, parent, dut):
+        super().__init__(name, parent)
+        self.dut = dut
+        self.cycles = [0] * CONTEXTS
+        self.jobs = [0] * CONTEXTS
+        self.results = []
+        self.busy_cycles = 0
+        self.order = []
+
+    def drive(self, cycle):
+        pass
+
+    def skip(self, cycles, served):
+        # cycles passed while a job ran in the eigensolver, counted for its context
+        for ctx in range(CONTEXTS):
+            if served >> ctx & 1:
+                self.cycles[ctx] += cycles
+        self.busy_cycles += cycles if served else 0
+
+    def sample(self, cycle):
+        served = int(self.dut.cycle_served.value)
+        done = int(self.dut.job_completed.value)
+        for ctx in range(CONTEXTS):
+            if served >> ctx & 1:
+                self.cycles[ctx] += 1
+            if done >> ctx & 1:
+                self.jobs[ctx] += 1
+                self.order.append(ctx)
+        self.busy_cycles += int(self.dut.engine_busy.value)
+        if int(self.dut.result_valid.value):
+            self.results.append((int(self.dut.result_ctx.value), int(self.dut.result_sweeps.value),
+                                 int(self.dut.result_offdiag.value)))
+
+
+class Control(uvm_component):
+    """Run, dead, run set and clear pulses and kill events, as the registers and the DMA present them."""
+
+    def __init__(self, name, parent, dut):
+        super().__init__(name, parent)
+        self.dut = dut
+        self.run = 0
+        self.dead = 0
+        self.pulses = []
+        self.last = None
+
+    def set_run(self, ctx):
+        self.pulses.append(("run_set", ctx))
+
+    def clear_run(self, ctx):
+        self.pulses.append(("run_clear", ctx))
+
+    def kill(self, ctx):
+        self.pulses.append(("kill", ctx))
+
+    def drive(self, cycle):
+        run_set = run_clear = 0
+        kill = None
+        if self.pulses:
+            kind, ctx = self.pulses.pop(0)
+            if kind == "run_set":
+                run_set = 1 << ctx
+                self.run |= 1 << ctx
+            elif kind == "run_clear":
+                run_clear = 1 << ctx
+                self.run &= ~(1 << ctx)
+            else:
+                kill = ctx
+                self.dead |= 1 << ctx
+        values = (self.run, self.dead, run_set, run_clear, kill)
+        if values != self.last:
+            self.dut.run.value = self.run
+            self.dut.dead.value = self.dead
+            self.dut.run_set.value = run_set
+            self.dut.run_clear.value = run_clear
+            self.dut.kill_valid.value = int(kill is not None)
+            self.dut.kill_ctx.value = kill or 0
+            self.dut.kill_event.value = 2 if kill is not None else 0
+            self.last = values
+
+    def sample(self, cycle):
+        pass
+
+
+class SvdEnv(uvm_env):
+    def __init__(self, name, parent, dut, seed):
+        super().__init__(name, parent)
+        self.dut = dut
+        self.seed = seed
+
+    def build_phase(self):
+        self.rng = random.Random(self.seed)
+        self.port = TilePort(self.dut, self.rng)
+        self.control = Control("control", self, self.dut)
+        self.source = FrameSource("source", self, self.dut, self.port, self.control, self.rng)
+        self.sink = ImageSink("sink", self, self.dut, self.rng)
+        self.gram = GramMonitor("gram", self, self.dut)
+        self.jobs = JobMonitor("jobs", self, self.dut)
+        self.models = [self.control, self.port, self.source, self.sink, self.gram, self.jobs]
+        self.cycle = 0
+        self.watchers = []
+
+    def configure(self, setup):
+        dut = self.dut
+        dut.svd_cfg[setup.ctx].value = svd_cfg_value(setup.frames, setup.hop, setup.lo, setup.hi, setup.threshold,
+                                                     setup.tolerance, setup.sweeps)
+        dut.acq_cfg[setup.ctx].value = acq_cfg_value(setup.cols, setup.rows)
+        dut.weight[setup.ctx].value = setup.weight
+        dut.ring_frames[setup.ctx].value = setup.ring
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        for ctx in range(CONTEXTS):
+            self.configure(ContextSetup(ctx))
+        for name in ("run", "dead", "run_set", "run_clear", "kill_valid", "kill_ctx", "kill_event", "frame_valid",
+                     "frame_event", "tile_req_ready", "tile_rsp_valid", "tile_rsp", "image_ready"):
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+            assert int(dut.tile_req_valid.value) == 0 and int(dut.image_valid.value) == 0
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+        self.time_origin = get_sim_time("ns") + CLOCK_NS
+        self.cycle = 0
+
+    def idle_span(self):
+        # cycles that can pass without the models: only the eigensolver works, nothing is due on any port
+        sched = self.dut.u_svd.u_sched
+        if self.watchers or self.control.pulses or self.port.queue or self.port.extra:
+            return 0
+        if int(sched.phase_q.value) != 3 or int(self.dut.release_valid.value):
+            return 0
+        span = 256
+        for ctx in self.source.setups:
+            if not (self.control.run >> ctx) & 1 or self.source.held(ctx) >= self.source.ahead[ctx]:
+                continue
+            if self.source.limit[ctx] is not None and self.source.written[ctx] >= self.source.limit[ctx]:
+                continue
+            span = min(span, self.source.next_due[ctx] - self.cycle)
+        return span if span > 2 else 0
+
+    async def run_until(self, done, limit, name="run"):
+        start = self.cycle
+        sched = self.dut.u_svd.u_sched
+        while self.cycle - start < limit:
+            span = self.idle_span()
+            if span:
+                served = int(self.dut.cycle_served.value)
+                await First(ClockCycles(self.dut.clk, span), sched.phase_q.value_change)
+            await FallingEdge(self.dut.clk)
+            now = int(round((get_sim_time("ns") - self.time_origin) / CLOCK_NS))
+            skipped = now - self.cycle
+            assert skipped == 0 or span, "testbench lost a cycle"
+            if skipped:
+                self.jobs.skip(skipped, served)
+                self.cycle = now
+            for model in self.models:
+                model.drive(self.cycle)
+            await Timer(1, unit="ns")
+            for model in self.models:
+                model.sample(self.cycle)
+            for watcher in self.watchers:
+                watcher(self.cycle)
+            self.cycle += 1
+            if done():
+                return self.cycle - start
+        sched = self.dut.u_svd.u_sched
+        self.dut._log.info(f"watchdog state: phase {sched.phase_q.value} ctx {sched.job_ctx.value} "
+                           f"images {len(self.sink.images)} jobs {self.jobs.jobs} written {self.source.written} "
+                           f"released {self.source.released} grams {len(self.gram.jobs)} "
+                           f"results {len(self.jobs.results)} ready {[int(sched.ready_q[c].value) for c in range(8)]}")
+        raise AssertionError(f"cycle watchdog: {name} did not finish within {limit} cycles")
+
+    # checks
+
+    def ensemble(self, ctx, first, size):
+        return np.stack(self.source.frames[ctx][first:first + size])
+
+    def check_gram(self, job, setup, first):
+        frames = self.ensemble(job["ctx"], first, setup.frames)
+        expected = svd_model.gram_upper(frames)
+        assert job["low_writes"] == 0, "entry below the diagonal written"
+        for (i, j), value in expected.items():
+            assert job["entries"].get((i, j)) == value, f"G[{i}][{j}] = {job['entries'].get((i, j))}, model {value}"
+        gram_re = np.zeros((setup.frames, setup.frames), dtype=np.int64)
+        gram_im = np.zeros_like(gram_re)
+        for (i, j), (re, im) in job["entries"].items():
+            gram_re[i, j], gram_im[i, j] = re, im
+            gram_re[j, i], gram_im[j, i] = re, -im
+        assert svd_model.is_hermitian(gram_re, gram_im)
+        assert all(gram_im[i, i] == 0 for i in range(setup.frames)), "diagonal not real"
+
+    def image_error(self, image, setup):
+        frames = self.ensemble(image["ctx"], image["frame"], setup.frames)
+        hi = min(setup.hi, setup.frames)
+        if setup.lo >= hi:
+            reference = np.zeros(setup.pixels)
+        else:
+            reference = svd_model.power_doppler_reference(frames, setup.lo, hi, "svd")
+        measured = image["power"][:setup.pixels].astype(np.float64)
+        padding = image["power"][setup.pixels:]
+        assert len(image["power"]) == setup.tiles * 64
+        assert np.all(padding == 0.0), "padding pixels carry power"
+        return svd_model.nrmse_db(measured, reference), reference, measured

@@ -1,0 +1,192 @@
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+for path in (HERE, HERE.parent / "model"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import numpy as np  # noqa: E402
+import pyuvm  # noqa: E402
+
+from svd_base import (NRMSE_LIMIT_DB, SHARE_TOLERANCE, SvdTest, rank_one, record, repeated,  # noqa: E402,F401
+                      synthetic, zeros)
+from svd_env import ContextSetup  # noqa: E402
+
+
+@pyuvm.test()
+class GramAndImageTest(SvdTest):
+    """Gram exact and Hermitian, power Doppler within the NRMSE target at 50 dB clutter-to-blood ratio."""
+
+    async def scenario(self):
+        setups = {0: ContextSetup(0, frames=16, hop=8, lo=2, hi=16, cols=16, rows=8, ring=32, sweeps=15),
+                  3: ContextSetup(3, frames=8, hop=4, lo=2, hi=8, cols=8, rows=16, ring=16, sweeps=15)}
+        for setup in setups.values():
+            await self.start_context(setup, synthetic(self.np_rng, setup), limit=setup.frames + 2 * setup.hop)
+        await self.env.run_until(lambda: len(self.env.sink.images) >= 6, 400_000, "six images")
+        self.check_grams(setups)
+        worst = self.check_images(setups, "gram_and_image")
+        record("svd_image_nrmse_50db", f"worst {worst:.1f} dB over {len(self.env.sink.images)} images "
+               f"(target <= {NRMSE_LIMIT_DB} dB)")
+        for ctx in setups:
+            starts = [frame for c, frame in self.env.sink.starts if c == ctx]
+            assert starts == [k * setups[ctx].hop for k in range(len(starts))], "ensembles out of order"
+        # every completed job released exactly its hop
+        for _, ctx, count in self.env.source.release_log:
+            assert count == setups[ctx].hop
+
+
+@pyuvm.test()
+class CornerTest(SvdTest):
+    """Rank-one clutter with the cutoff above the rank, all-zero ensembles, repeated eigenvalues."""
+
+    async def scenario(self):
+        setups = {1: ContextSetup(1, frames=8, hop=8, lo=2, hi=8, cols=8, rows=8, ring=16, sweeps=15),
+                  2: ContextSetup(2, frames=8, hop=8, lo=1, hi=8, cols=8, rows=8, ring=16),
+                  5: ContextSetup(5, frames=8, hop=8, lo=2, hi=8, cols=8, rows=16, ring=16, sweeps=15),
+                  6: ContextSetup(6, frames=8, hop=8, lo=8, hi=8, cols=8, rows=8, ring=16)}
+        await self.start_context(setups[1], rank_one(self.np_rng, setups[1]), limit=8)
+        await self.start_context(setups[2], zeros(setups[2]), limit=8)
+        await self.start_context(setups[5], repeated(self.np_rng, setups[5]), limit=8)
+        await self.start_context(setups[6], synthetic(self.np_rng, setups[6]), limit=8)
+        await self.env.run_until(lambda: len(self.env.sink.images) >= 4, 300_000, "corner images")
+        self.check_grams(setups)
+        for image in self.env.sink.images:
+            if image["ctx"] == 6:
+                assert np.all(image["power"] == 0.0), "an empty selection gave power"
+        worst = self.check_images({c: s for c, s in setups.items()}, "corner")
+        record("svd_corner_nrmse", f"worst {worst:.1f} dB (rank one above cutoff, zeros, repeated, empty)")
+
+
+@pyuvm.test()
+class KillTest(SvdTest):
+    """Kill in mid-tile: stale returns of the old tag are dropped and the next job's results are unharmed."""
+
+    async def scenario(self):
+        victim = ContextSetup(2, frames=8, hop=4, lo=1, hi=8, cols=16, rows=16, ring=16, sweeps=15)
+        other = ContextSetup(5, frames=8, hop=4, lo=2, hi=8, cols=8, rows=16, ring=16, sweeps=15)
+        await self.start_context(victim, synthetic(self.np_rng, victim), limit=8)
+        await self.env.run_until(lambda: len(self.env.port.accepted) >= 3 and self.env.port.outstanding() > 0,
+                                 50_000, "victim tile reads")
+        sched = self.dut.u_svd.u_sched
+        assert int(sched.job_ctx.value) == 2 and int(sched.job_active.value) == 1
+        old_tag = int(sched.job_tag.value)
+        late = self.env.port.outstanding(2)
+        assert late > 0
+        self.env.port.delay(2, 600)
+        self.env.control.kill(2)
+        await self.start_context(other, synthetic(self.np_rng, other), limit=8)
+        # the killed job's reads come back while the next job fills the same tile halves
+        seen = {"stale": 0, "during": 0, "busy_checks": 0}
+
+        def watch(cycle):
+            if self.env.port.outstanding(2) > 0 and not self.env.control.pulses:
+                assert (int(self.dut.busy.value) >> 2) & 1, "killed context idle with reads outstanding"
+                seen["busy_checks"] += 1
+            if int(self.dut.tile_rsp_valid.value):
+                value = int(self.dut.tile_rsp.value)
+                if value >> 523 == old_tag:
+                    seen["stale"] += 1
+                    if int(sched.job_active.value) and int(sched.job_ctx.value) == 5:
+                        seen["during"] += 1
+        self.env.watchers.append(watch)
+        await self.env.run_until(lambda: len(self.env.sink.images) >= 1, 200_000, "next job")
+        self.env.watchers.clear()
+        assert seen["during"] > 0, "no stale return met the next job"
+        assert seen["busy_checks"] > 0
+        assert all(image["ctx"] == 5 for image in self.env.sink.images), "the killed job wrote an image"
+        self.check_grams({2: victim, 5: other})
+        worst = self.check_images({5: other}, "kill")
+        self.env.control.clear_run(2)
+        await self.env.run_until(lambda: (int(self.dut.busy.value) >> 2) & 1 == 0 and
+                                 self.env.source.held(2) == 0, 20_000, "victim release")
+        record("svd_kill_mid_tile", f"{seen['during']} stale beats during the next job dropped, next job NRMSE "
+               f"{worst:.1f} dB, victim frames all released")
+
+
+@pyuvm.test()
+class RunClearTest(SvdTest):
+    """Run cleared in mid-job: the job is abandoned at a tile boundary, held frames released, restart at 0."""
+
+    async def scenario(self):
+        target = ContextSetup(1, frames=8, hop=4, lo=1, hi=8, cols=16, rows=16, ring=16, sweeps=15)
+        other = ContextSetup(6, frames=8, hop=4, lo=2, hi=8, cols=8, rows=8, ring=16, sweeps=15)
+        await self.start_context(target, synthetic(self.np_rng, target), limit=12)
+        await self.start_context(other, synthetic(self.np_rng, other), limit=12)
+        sched = self.dut.u_svd.u_sched
+        await self.env.run_until(lambda: int(sched.job_active.value) == 1 and int(sched.job_ctx.value) == 1 and
+                                 int(sched.phase_q.value) == 2 and len(self.env.port.accepted) > 4,
+                                 100_000, "target in Gram phase")
+        self.env.control.clear_run(1)
+        self.env.source.stop(1)
+        await self.env.run_until(lambda: (int(self.dut.busy.value) >> 1) & 1 == 0, 50_000, "target idle")
+        assert self.env.source.held(1) == 0, "frames still held after run clear"
+        assert self.env.port.outstanding() == 0 or all(q["ctx"] != 1 for q in self.env.port.queue)
+        assert not any(image["ctx"] == 1 for image in self.env.sink.images)
+        # restart from ensemble 0 with new frames
+        restart = ContextSetup(1, frames=8, hop=4, lo=1, hi=8, cols=8, rows=8, ring=16, sweeps=15)
+        self.env.source.frames[1] = []
+        await self.start_context(restart, synthetic(self.np_rng, restart), limit=8)
+        await self.env.run_until(lambda: any(image["ctx"] == 1 for image in self.env.sink.images) and
+                                 sum(1 for image in self.env.sink.images if image["ctx"] == 6) >= 2,
+                                 300_000, "restart")
+        first = [image for image in self.env.sink.images if image["ctx"] == 1][0]
+        assert first["frame"] == 0
+        worst = self.check_images({1: restart, 6: other}, "run_clear")
+        record("svd_run_clear_mid_job", f"abandoned, released, restarted at frame 0; worst {worst:.1f} dB")
+
+
+@pyuvm.test()
+class RestartTest(SvdTest):
+    """A context whose run is set again starts at the least virtual time and earns no credit while stopped."""
+
+    async def scenario(self):
+        first = ContextSetup(0, frames=8, hop=4, lo=1, hi=8, cols=8, rows=8, ring=16, weight=1, sweeps=2)
+        second = ContextSetup(1, frames=8, hop=4, lo=1, hi=8, cols=8, rows=8, ring=16, weight=1, sweeps=2)
+        await self.start_context(first, zeros(first))
+        await self.start_context(second, zeros(second))
+        await self.env.run_until(lambda: self.env.jobs.jobs[1] >= 3, 200_000, "both running")
+        self.env.control.clear_run(1)
+        self.env.source.stop(1)
+        await self.env.run_until(lambda: (int(self.dut.busy.value) >> 1) & 1 == 0, 50_000, "second stopped")
+        stopped_at = self.env.jobs.jobs[0]
+        await self.env.run_until(lambda: self.env.jobs.jobs[0] >= stopped_at + 20, 400_000, "first alone")
+        before = list(self.env.jobs.jobs)
+        await self.start_context(second, zeros(second))
+        await self.env.run_until(lambda: sum(self.env.jobs.jobs) - sum(before) >= 20, 400_000, "after restart")
+        gained = [self.env.jobs.jobs[c] - before[c] for c in (0, 1)]
+        record("svd_restart_share", f"20 jobs after the restart: first {gained[0]}, second {gained[1]}")
+        assert abs(gained[0] - gained[1]) <= 2, f"restarted context took {gained[1]} of 20 jobs"
+
+
+@pyuvm.test()
+class ProjectionAbortTest(SvdTest):
+    """Run clear and kill in the projection phase: the started image is aborted and the frames come back."""
+
+    async def scenario(self):
+        cleared = ContextSetup(3, frames=8, hop=4, lo=1, hi=8, cols=16, rows=16, ring=16, sweeps=15)
+        killed = ContextSetup(4, frames=8, hop=4, lo=1, hi=8, cols=16, rows=16, ring=16, sweeps=15)
+        sched = self.dut.u_svd.u_sched
+        outcomes = []
+        for setup, action in ((cleared, "clear"), (killed, "kill")):
+            ctx = setup.ctx
+            await self.start_context(setup, synthetic(self.np_rng, setup), limit=8)
+            await self.env.run_until(lambda: ctx in self.env.sink.open and len(self.env.sink.open[ctx]["beats"]) >= 1,
+                                     200_000, "image under way")
+            assert int(sched.phase_q.value) == 5
+            if action == "clear":
+                self.env.control.clear_run(ctx)
+            else:
+                self.env.control.kill(ctx)
+            self.env.source.stop(ctx)
+            await self.env.run_until(lambda: ctx not in self.env.sink.open, 20_000, "image abort")
+            if action == "kill":
+                self.env.control.clear_run(ctx)
+            await self.env.run_until(lambda: (int(self.dut.busy.value) >> ctx) & 1 == 0 and
+                                     self.env.source.held(ctx) == 0, 50_000, "context idle")
+            assert any(image.get("ctx") == ctx for image in self.env.sink.aborted), "no image abort"
+            assert not any(image["ctx"] == ctx for image in self.env.sink.images), "a complete image was written"
+            assert self.env.jobs.jobs[ctx] == 0
+            outcomes.append(f"{action}: image aborted after "
+                            f"{len([i for i in self.env.sink.aborted if i.get('ctx') == ctx][0]['beats'])} beats")
+        record("svd_projection_abort", ", ".join(outcomes) + ", frames released")

@@ -1,0 +1,29 @@
+rtl/ysr_pkg.sv
+rtl/ysr_svd_pkg.sv
+rtl/ysr_fp_seed_pkg.sv
+rtl/ysr_jacobi_pkg.sv
+rtl/ysr_ram_sp.sv
+rtl/ysr_ram_1r1w.sv
+rtl/ysr_sram_1r1w_tiles.sv
+rtl/ysr_fp_add.sv
+rtl/ysr_fp_mul.sv
+rtl/ysr_fp_recip.sv
+rtl/ysr_fp_rsqrt.sv
+rtl/ysr_fp_from_fixed.sv
+rtl/ysr_jacobi_lane.sv
+rtl/ysr_jacobi_param.sv
+rtl/ysr_jacobi_unit.sv
+rtl/ysr_jacobi.sv
+rtl/ysr_svd_store.sv
+rtl/ysr_eigensolver.sv
+rtl/ysr_min_tree.sv
+rtl/ysr_tile_fetch.sv
+rtl/ysr_tile_buffer.sv
+rtl/ysr_mac_array.sv
+rtl/ysr_gram.sv
+rtl/ysr_coef_convert.sv
+rtl/ysr_pd_rank.sv
+rtl/ysr_pd_power.sv
+rtl/ysr_pd.sv
+rtl/ysr_svd_sched.sv
+rtl/ysr_svd.sv

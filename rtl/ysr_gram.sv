@@ -1,0 +1,461 @@
+module ysr_gram
+  import ysr_pkg::*;
+  import ysr_svd_pkg::*;
+#(
+    parameter ysr_pkg::ysr_cfg_t Cfg = ysr_pkg::YsrDefaultCfg,
+    parameter type tile_req_t = ysr_pkg::tile_req_t,
+    parameter type tile_rsp_t = ysr_pkg::tile_rsp_t,
+    localparam int unsigned Contexts = Cfg.num_contexts,
+    localparam int unsigned Pixels = Cfg.tile_pixels,
+    localparam int unsigned RowW = Pixels * 32,
+    localparam int unsigned RowAddrW = $clog2(Cfg.max_frames)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // job and phase control
+    input  logic                         start,
+    input  gram_mode_e                   mode,
+    input  logic                         cancel,
+    input  ctx_t                         job_ctx,
+    input  logic       [    JobTagW-1:0] job_tag,
+    input  logic       [      RingW-1:0] ring_base,
+    input  logic       [ RingCountW-1:0] ring_frames,
+    input  logic       [FrameCountW-1:0] frames,
+    input  logic       [ TileCountW-1:0] tiles,
+    input  logic       [     FrameW-1:0] pairs,
+    output logic                         done,
+    output logic                         tile_done,
+
+    // DMA tile port
+    output logic                     tile_req_valid,
+    input  logic                     tile_req_ready,
+    output tile_req_t                tile_req,
+    input  logic                     tile_rsp_valid,
+    input  tile_rsp_t                tile_rsp,
+    output logic      [Contexts-1:0] reads_pending,
+    output logic      [TagCount-1:0] tag_pending,
+
+    // store Gram port
+    output logic                     g_rd_valid,
+    output logic        [FrameW-1:0] g_rd_row,
+    output logic        [FrameW-1:0] g_rd_col,
+    input  gram_entry_t              g_rd_data [2],
+    output logic                     g_wr_valid,
+    output logic        [FrameW-1:0] g_wr_row,
+    output logic        [FrameW-1:0] g_wr_col,
+    output logic        [       1:0] g_wr_mask,
+    output gram_entry_t              g_wr_data [2],
+
+    // coefficient supply
+    output logic               coef_req_valid,
+    output logic  [FrameW-1:0] coef_req_pair,
+    output logic  [FrameW-1:0] coef_req_row,
+    input  coef_t              coef          [2],
+
+    // projection results, one bank per pass
+    output logic      proj_valid,
+    output logic      proj_first_pass,
+    output logic      proj_last_pass,
+    output logic      proj_last_tile,
+    output proj_acc_t proj_acc       [2][Pixels],
+    input  logic      proj_bank_free
+);
+
+  localparam int unsigned MacSumLatency = 10;
+  localparam int unsigned MacAccLatency = 5;
+  localparam int unsigned StoreReadTap = 1 + MacSumLatency - GramReadLatency;
+  localparam int unsigned SumTap = 1 + MacSumLatency;
+  localparam int unsigned TileReadTap = CoefLatency - 1;
+  localparam int unsigned AccTap = CoefLatency + MacAccLatency;
+  localparam int unsigned PipeDepth = (SumTap > AccTap) ? SumTap : AccTap;
+  localparam int unsigned MinTileCycles = 16;
+  localparam int unsigned PeriodW = $clog2(MinTileCycles + 1);
+
+  typedef struct packed {
+    logic valid;
+    logic [FrameW-1:0] outer;
+    logic [FrameW-1:0] inner;
+    logic mask_low;
+    logic first_tile;
+    logic first;
+    logic last;
+    logic first_pass;
+    logic last_pass;
+    logic last_tile;
+  } side_t;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StWait,
+    StLoadHeld0,
+    StLoadHeld1,
+    StStream,
+    StTail,
+    StDrain
+  } state_e;
+
+  state_e                       state_q;
+  gram_mode_e                   mode_q;
+  logic       [ TileCountW-1:0] tile_q;
+  logic       [FrameCountW-1:0] outer_q;
+  logic       [FrameCountW-1:0] inner_q;
+  logic       [    PeriodW-1:0] period_q;
+  logic       [            1:0] credits_q;
+  logic       [            1:0] half_full;
+  logic       [            1:0] half_release;
+  logic                         half;
+  logic                         last_inner;
+  logic                         outer_has_pair;
+  logic                         pass_credit;
+  side_t                        issue;
+  side_t                        pipe           [PipeDepth+1];
+  logic                         pipe_busy;
+  logic                         reads_behind;
+  logic                         held_load      [          2];
+
+  assign half = tile_q[0];
+  assign last_inner = (inner_q + 1'b1 == frames);
+  assign outer_has_pair = (outer_q + 1'b1 < frames);
+  assign pass_credit = (inner_q != '0) || (credits_q != '0);
+
+  // issue record of this cycle
+  always_comb begin
+    issue = '0;
+    issue.outer = FrameW'(outer_q);
+    issue.inner = FrameW'(inner_q);
+    issue.mask_low = outer_has_pair && (inner_q != outer_q);
+    issue.first_tile = (tile_q == '0);
+    issue.first = (inner_q == '0);
+    issue.last = last_inner;
+    issue.first_pass = (outer_q == '0);
+    issue.last_pass = (outer_q + 1'b1 == FrameCountW'(pairs));
+    issue.last_tile = (tile_q + 1'b1 == tiles);
+    if (state_q == StStream) begin
+      issue.valid = (mode_q == ModeGram) || pass_credit;
+    end
+  end
+
+  always_comb begin
+    pipe_busy = 1'b0;
+    reads_behind = 1'b0;
+    for (int k = 1; k <= PipeDepth; k++) begin
+      pipe_busy |= pipe[k].valid;
+      if (k < TileReadTap) begin
+        reads_behind |= pipe[k].valid;
+      end
+    end
+  end
+
+  assign held_load[0] = (state_q == StLoadHeld0);
+  assign held_load[1] = (state_q == StLoadHeld1) && outer_has_pair;
+
+  // sequencing of one tile: Gram loads two held rows and streams the rest, projection streams
+  // every frame once per pair of selected columns
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= StIdle;
+      mode_q <= ModeGram;
+      tile_q <= '0;
+      outer_q <= '0;
+      inner_q <= '0;
+      period_q <= '0;
+      credits_q <= '0;
+      done <= 1'b0;
+      tile_done <= 1'b0;
+      half_release <= '0;
+    end else begin
+      done <= 1'b0;
+      tile_done <= 1'b0;
+      half_release <= '0;
+
+      if (period_q != PeriodW'(MinTileCycles)) begin
+        period_q <= period_q + 1'b1;
+      end
+
+      if (proj_bank_free && !(issue.valid && issue.first && mode_q == ModeProject)) begin
+        credits_q <= credits_q + 1'b1;
+      end else if (!proj_bank_free && issue.valid && issue.first && mode_q == ModeProject) begin
+        credits_q <= credits_q - 1'b1;
+      end
+
+      if (cancel) begin
+        state_q <= StIdle;
+      end else if (start) begin
+        state_q <= StWait;
+        mode_q <= mode;
+        tile_q <= '0;
+        credits_q <= 2'd2;
+        period_q <= PeriodW'(MinTileCycles);
+      end else begin
+        unique case (state_q)
+          StIdle: ;
+          StWait: begin
+            if (half_full[half] && (mode_q == ModeProject || period_q == PeriodW'(MinTileCycles))) begin
+              outer_q  <= '0;
+              inner_q  <= '0;
+              period_q <= '0;
+              state_q  <= (mode_q == ModeGram) ? StLoadHeld0 : StStream;
+            end
+          end
+          StLoadHeld0: state_q <= StLoadHeld1;
+          StLoadHeld1: begin
+            inner_q <= outer_q;
+            state_q <= StStream;
+          end
+          StStream: begin
+            if (issue.valid) begin
+              inner_q <= inner_q + 1'b1;
+              if (last_inner) begin
+                if (mode_q == ModeGram && outer_q + FrameCountW'(2) < frames) begin
+                  outer_q <= outer_q + FrameCountW'(2);
+                  state_q <= StLoadHeld0;
+                end else if (mode_q == ModeProject && !issue.last_pass) begin
+                  outer_q <= outer_q + 1'b1;
+                  inner_q <= '0;
+                end else begin
+                  state_q <= StTail;
+                end
+              end
+            end
+          end
+          StTail: begin
+            // the projection reads the tile a few cycles behind its coefficient requests
+            if (mode_q == ModeGram || !reads_behind) begin
+              half_release[half] <= 1'b1;
+              tile_done <= 1'b1;
+              tile_q <= tile_q + 1'b1;
+              state_q <= (tile_q + 1'b1 == tiles) ? StDrain : StWait;
+            end
+          end
+          StDrain: begin
+            if (!pipe_busy) begin
+              done <= 1'b1;
+              state_q <= StIdle;
+            end
+          end
+          default: state_q <= StIdle;
+        endcase
+      end
+    end
+  end
+
+  // side pipeline
+  assign pipe[0] = issue;
+  for (genvar k = 1; k <= PipeDepth; k++) begin : g_pipe
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pipe[k] <= '0;
+      end else if (cancel) begin
+        pipe[k] <= '0;
+      end else begin
+        pipe[k] <= pipe[k-1];
+      end
+    end
+  end
+
+  // tile fetch and buffer
+  logic                wr_valid;
+  logic                wr_half;
+  logic [RowAddrW-1:0] wr_row;
+  logic [    RowW-1:0] wr_data;
+  logic                rd_valid;
+  logic [RowAddrW-1:0] rd_row;
+  logic [    RowW-1:0] rd_data;
+
+  ysr_tile_fetch #(
+      .Cfg(Cfg),
+      .tile_req_t(tile_req_t),
+      .tile_rsp_t(tile_rsp_t)
+  ) u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .cancel(cancel),
+      .job_ctx(job_ctx),
+      .job_tag(job_tag),
+      .ring_base(ring_base),
+      .ring_frames(ring_frames),
+      .frames(frames),
+      .tiles(tiles),
+      .tile_req_valid(tile_req_valid),
+      .tile_req_ready(tile_req_ready),
+      .tile_req(tile_req),
+      .tile_rsp_valid(tile_rsp_valid),
+      .tile_rsp(tile_rsp),
+      .wr_valid(wr_valid),
+      .wr_half(wr_half),
+      .wr_row(wr_row),
+      .wr_data(wr_data),
+      .half_full(half_full),
+      .half_release(half_release),
+      .reads_pending(reads_pending),
+      .tag_pending(tag_pending)
+  );
+
+  always_comb begin
+    if (mode_q == ModeGram) begin
+      rd_valid = pipe[0].valid || held_load[0] || held_load[1];
+      rd_row   = RowAddrW'(pipe[0].inner);
+      if (held_load[0]) begin
+        rd_row = RowAddrW'(outer_q);
+      end else if (held_load[1]) begin
+        rd_row = RowAddrW'(outer_q + 1'b1);
+      end
+    end else begin
+      rd_valid = pipe[TileReadTap].valid;
+      rd_row   = RowAddrW'(pipe[TileReadTap].inner);
+    end
+  end
+
+  ysr_tile_buffer #(
+      .Cfg(Cfg)
+  ) u_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(wr_valid),
+      .wr_half(wr_half),
+      .wr_row(wr_row),
+      .wr_data(wr_data),
+      .rd_valid(rd_valid),
+      .rd_half(half),
+      .rd_row(rd_row),
+      .rd_data(rd_data)
+  );
+
+  // held rows for Gram mode; row i+1 past the last frame is zero
+  iq16_t row[Pixels];
+  iq16_t held_q[2][Pixels];
+  logic held_capture_q[2];
+  logic held_zero_q;
+
+  for (genvar p = 0; p < Pixels; p++) begin : g_row
+    assign row[p] = rd_data[32*p+:32];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_capture_q[0] <= 1'b0;
+      held_capture_q[1] <= 1'b0;
+      held_zero_q <= 1'b0;
+    end else begin
+      held_capture_q[0] <= held_load[0];
+      held_capture_q[1] <= held_load[1];
+      held_zero_q <= (state_q == StLoadHeld1) && !outer_has_pair;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Pixels; p++) begin
+      if (held_capture_q[0]) begin
+        held_q[0][p] <= row[p];
+      end
+      if (held_capture_q[1]) begin
+        held_q[1][p] <= row[p];
+      end else if (held_zero_q) begin
+        held_q[1][p] <= '0;
+      end
+    end
+  end
+
+  // MAC array
+  logic                    mac_valid;
+  logic                    mac_first;
+  logic                    sum_valid;
+  logic signed [GramW-1:0] sum_re    [2];
+  logic signed [GramW-1:0] sum_im    [2];
+
+  assign mac_valid = (mode_q == ModeGram) ? pipe[1].valid : pipe[CoefLatency].valid;
+  assign mac_first = pipe[CoefLatency].first;
+
+  ysr_mac_array #(
+      .Cfg(Cfg)
+  ) u_mac (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(mac_valid),
+      .mode(mode_q),
+      .in_first(mac_first),
+      .row(row),
+      .held(held_q),
+      .coef(coef),
+      .sum_valid(sum_valid),
+      .sum_re(sum_re),
+      .sum_im(sum_im),
+      .acc(proj_acc)
+  );
+
+  // Gram read-modify-write: the first tile writes, later tiles add
+  // each tap reads only the fields it needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  side_t store_side;
+  side_t sum_side;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign store_side = pipe[StoreReadTap];
+  assign sum_side   = pipe[SumTap];
+
+  assign g_rd_valid = (mode_q == ModeGram) && store_side.valid && !store_side.first_tile;
+  assign g_rd_row   = store_side.outer;
+  assign g_rd_col   = store_side.inner;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g_wr_valid <= 1'b0;
+    end else begin
+      g_wr_valid <= (mode_q == ModeGram) && sum_side.valid && !cancel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    g_wr_row  <= sum_side.outer;
+    g_wr_col  <= sum_side.inner;
+    g_wr_mask <= {sum_side.mask_low, 1'b1};
+    for (int s = 0; s < 2; s++) begin
+      if (sum_side.first_tile) begin
+        g_wr_data[s].re <= sum_re[s];
+        g_wr_data[s].im <= sum_im[s];
+      end else begin
+        g_wr_data[s].re <= g_rd_data[s].re + sum_re[s];
+        g_wr_data[s].im <= g_rd_data[s].im + sum_im[s];
+      end
+    end
+  end
+
+  // coefficient requests lead the tile reads
+  assign coef_req_valid = (mode_q == ModeProject) && issue.valid;
+  assign coef_req_pair  = issue.outer;
+  assign coef_req_row   = issue.inner;
+
+  // a pass hands its accumulators over when its last frame is in
+  /* verilator lint_off UNUSEDSIGNAL */
+  side_t acc_side;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign acc_side = pipe[AccTap];
+  assign proj_valid = (mode_q == ModeProject) && acc_side.valid && acc_side.last;
+  assign proj_first_pass = acc_side.first_pass;
+  assign proj_last_pass = acc_side.last_pass;
+  assign proj_last_tile = acc_side.last_tile;
+
+`ifndef SYNTHESIS
+  sum_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mode_q == ModeGram && sum_side.valid) |-> sum_valid);
+
+  credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credits_q <= 2'd2);
+
+  pass_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (coef_req_valid && issue.first) |-> credits_q != '0);
+
+  compute_reads_full_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == StStream && issue.valid) |-> half_full[half]);
+
+  gram_upper_triangle :
+  assert property (@(posedge clk) disable iff (!rst_n) g_wr_valid |-> g_wr_col >= g_wr_row);
+`endif
+
+endmodule

@@ -1,0 +1,342 @@
+module ysr_svd
+  import ysr_pkg::*;
+  import ysr_svd_pkg::*;
+#(
+    parameter ysr_pkg::ysr_cfg_t Cfg = ysr_pkg::YsrDefaultCfg,
+    parameter type tile_req_t = ysr_pkg::tile_req_t,
+    parameter type tile_rsp_t = ysr_pkg::tile_rsp_t,
+    parameter type image_beat_t = ysr_pkg::image_beat_t,
+    localparam int unsigned Contexts = Cfg.num_contexts
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // context state and settings
+    input logic     [  Contexts-1:0] run,
+    input logic     [  Contexts-1:0] dead,
+    input logic     [  Contexts-1:0] run_set,
+    input logic     [  Contexts-1:0] run_clear,
+    input svd_cfg_t                  svd_cfg    [Contexts],
+    input acq_cfg_t                  acq_cfg    [Contexts],
+    input logic     [   WeightW-1:0] weight     [Contexts],
+    input logic     [RingCountW-1:0] ring_frames[Contexts],
+    input logic                      kill_valid,
+    input ctx_t                      kill_ctx,
+    input event_e                    kill_event,
+
+    // DMA
+    input  logic                             frame_valid,
+    input  frame_event_t                     frame_event,
+    output logic                             release_valid,
+    output ring_release_t                    release_data,
+    output logic                             tile_req_valid,
+    input  logic                             tile_req_ready,
+    output tile_req_t                        tile_req,
+    input  logic                             tile_rsp_valid,
+    input  tile_rsp_t                        tile_rsp,
+    output logic                             image_valid,
+    input  logic                             image_ready,
+    output image_beat_t                      image_beat,
+    output logic                             image_start_valid,
+    output ctx_t                             image_start_ctx,
+    output logic          [FrameNumberW-1:0] image_start_frame,
+    output logic                             image_abort_valid,
+    output ctx_t                             image_abort_ctx,
+
+    // results and status
+    output logic                result_valid,
+    output ctx_t                result_ctx,
+    output logic [         4:0] result_sweeps,
+    output logic [   Fp32W-1:0] result_offdiag,
+    output logic [Contexts-1:0] busy,
+    output logic                engine_busy,
+    output logic [Contexts-1:0] cycle_served,
+    output logic [Contexts-1:0] job_completed
+);
+
+  localparam int unsigned Pixels = Cfg.tile_pixels;
+
+  // job description
+  ctx_t                         job_ctx;
+  logic       [    JobTagW-1:0] job_tag;
+  logic       [FrameCountW-1:0] job_frames;
+  logic       [FrameCountW-1:0] job_lo;
+  logic       [FrameCountW-1:0] job_hi;
+  logic       [      RingW-1:0] job_ring_base;
+  logic       [ RingCountW-1:0] job_ring_frames;
+  logic       [ TileCountW-1:0] job_tiles;
+  logic       [      Fp32W-1:0] job_threshold;
+  logic       [      Fp32W-1:0] job_tolerance;
+  logic       [            4:0] job_sweeps;
+
+  // phase control
+  logic                         unit_abort;
+  logic                         gram_start;
+  gram_mode_e                   gram_mode;
+  logic                         gram_done;
+  logic                         gram_tile_done;
+  logic                         jacobi_start_valid;
+  logic                         jacobi_start_ready;
+  logic                         jacobi_done;
+  logic       [            4:0] jacobi_sweeps;
+  logic       [      Fp32W-1:0] jacobi_offdiag;
+  logic                         rank_start;
+  logic                         rank_done;
+  logic                         image_done;
+  logic       [   Contexts-1:0] reads_pending;
+  logic       [   TagCount-1:0] tag_pending;
+
+  ysr_svd_sched #(
+      .Cfg(Cfg)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(run),
+      .dead(dead),
+      .run_set(run_set),
+      .run_clear(run_clear),
+      .svd_cfg(svd_cfg),
+      .acq_cfg(acq_cfg),
+      .weight(weight),
+      .ring_frames(ring_frames),
+      .kill_valid(kill_valid),
+      .kill_ctx(kill_ctx),
+      .frame_valid(frame_valid),
+      .frame_event(frame_event),
+      .release_valid(release_valid),
+      .release_data(release_data),
+      .job_ctx(job_ctx),
+      .job_tag(job_tag),
+      .job_frames(job_frames),
+      .job_lo(job_lo),
+      .job_hi(job_hi),
+      .job_ring_base(job_ring_base),
+      .job_ring_frames(job_ring_frames),
+      .job_tiles(job_tiles),
+      .job_threshold(job_threshold),
+      .job_tolerance(job_tolerance),
+      .job_sweeps(job_sweeps),
+      .unit_abort(unit_abort),
+      .gram_start(gram_start),
+      .gram_mode(gram_mode),
+      .gram_done(gram_done),
+      .gram_tile_done(gram_tile_done),
+      .jacobi_start_valid(jacobi_start_valid),
+      .jacobi_start_ready(jacobi_start_ready),
+      .jacobi_done(jacobi_done),
+      .jacobi_sweeps(jacobi_sweeps),
+      .jacobi_offdiag(jacobi_offdiag),
+      .rank_start(rank_start),
+      .rank_done(rank_done),
+      .image_done(image_done),
+      .reads_pending(reads_pending),
+      .tag_pending(tag_pending),
+      .image_start_valid(image_start_valid),
+      .image_start_ctx(image_start_ctx),
+      .image_start_frame(image_start_frame),
+      .image_abort_valid(image_abort_valid),
+      .image_abort_ctx(image_abort_ctx),
+      .busy(busy),
+      .engine_busy(engine_busy),
+      .cycle_served(cycle_served),
+      .job_completed(job_completed),
+      .result_valid(result_valid),
+      .result_ctx(result_ctx),
+      .result_sweeps(result_sweeps),
+      .result_offdiag(result_offdiag)
+  );
+
+  // Gram accumulator and projection MAC array
+  logic                     g_rd_valid;
+  logic        [FrameW-1:0] g_rd_row;
+  logic        [FrameW-1:0] g_rd_col;
+  gram_entry_t              g_rd_data       [2];
+  logic                     g_wr_valid;
+  logic        [FrameW-1:0] g_wr_row;
+  logic        [FrameW-1:0] g_wr_col;
+  logic        [       1:0] g_wr_mask;
+  gram_entry_t              g_wr_data       [2];
+  logic                     coef_req_valid;
+  logic        [FrameW-1:0] coef_req_pair;
+  logic        [FrameW-1:0] coef_req_row;
+  coef_t                    coef            [2];
+  logic                     proj_valid;
+  logic                     proj_first_pass;
+  logic                     proj_last_pass;
+  logic                     proj_last_tile;
+  proj_acc_t                proj_acc        [2] [Pixels];
+  logic                     proj_bank_free;
+  logic        [FrameW-1:0] pairs;
+
+  ysr_gram #(
+      .Cfg(Cfg),
+      .tile_req_t(tile_req_t),
+      .tile_rsp_t(tile_rsp_t)
+  ) u_gram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(gram_start),
+      .mode(gram_mode),
+      .cancel(unit_abort),
+      .job_ctx(job_ctx),
+      .job_tag(job_tag),
+      .ring_base(job_ring_base),
+      .ring_frames(job_ring_frames),
+      .frames(job_frames),
+      .tiles(job_tiles),
+      .pairs(pairs),
+      .done(gram_done),
+      .tile_done(gram_tile_done),
+      .tile_req_valid(tile_req_valid),
+      .tile_req_ready(tile_req_ready),
+      .tile_req(tile_req),
+      .tile_rsp_valid(tile_rsp_valid),
+      .tile_rsp(tile_rsp),
+      .reads_pending(reads_pending),
+      .tag_pending(tag_pending),
+      .g_rd_valid(g_rd_valid),
+      .g_rd_row(g_rd_row),
+      .g_rd_col(g_rd_col),
+      .g_rd_data(g_rd_data),
+      .g_wr_valid(g_wr_valid),
+      .g_wr_row(g_wr_row),
+      .g_wr_col(g_wr_col),
+      .g_wr_mask(g_wr_mask),
+      .g_wr_data(g_wr_data),
+      .coef_req_valid(coef_req_valid),
+      .coef_req_pair(coef_req_pair),
+      .coef_req_row(coef_req_row),
+      .coef(coef),
+      .proj_valid(proj_valid),
+      .proj_first_pass(proj_first_pass),
+      .proj_last_pass(proj_last_pass),
+      .proj_last_tile(proj_last_tile),
+      .proj_acc(proj_acc),
+      .proj_bank_free(proj_bank_free)
+  );
+
+  // eigensolver and its store
+  logic                p_rd_valid;
+  logic   [FrameW-1:0] p_rd_row;
+  logic   [FrameW-1:0] p_rd_col_a;
+  logic   [FrameW-1:0] p_rd_col_b;
+  cfp32_t              p_rd_a;
+  cfp32_t              p_rd_b;
+  logic                p_diag_valid;
+  logic   [FrameW-1:0] p_diag_index;
+  logic   [ Fp32W-1:0] p_diag;
+  logic                jacobi_stopped;
+  logic                jacobi_busy;
+  logic   [      31:0] stat_steps;
+  logic   [      31:0] stat_skips;
+  logic   [      31:0] stat_cycles;
+  logic   [      31:0] stat_equal;
+
+  ysr_eigensolver #(
+      .Cfg(Cfg)
+  ) u_eigen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_valid(jacobi_start_valid),
+      .start_ready(jacobi_start_ready),
+      .start_size(job_frames),
+      .start_threshold(job_threshold),
+      .start_tolerance(job_tolerance),
+      .start_sweep_limit(job_sweeps),
+      .kill(unit_abort),
+      .abandon(1'b0),
+      .done(jacobi_done),
+      .done_sweeps(jacobi_sweeps),
+      .done_offdiag(jacobi_offdiag),
+      .stopped(jacobi_stopped),
+      .busy(jacobi_busy),
+      .g_rd_valid(g_rd_valid),
+      .g_rd_row(g_rd_row),
+      .g_rd_col(g_rd_col),
+      .g_rd_data(g_rd_data),
+      .g_wr_valid(g_wr_valid),
+      .g_wr_row(g_wr_row),
+      .g_wr_col(g_wr_col),
+      .g_wr_mask(g_wr_mask),
+      .g_wr_data(g_wr_data),
+      .p_rd_valid(p_rd_valid),
+      .p_rd_row(p_rd_row),
+      .p_rd_col_a(p_rd_col_a),
+      .p_rd_col_b(p_rd_col_b),
+      .p_rd_a(p_rd_a),
+      .p_rd_b(p_rd_b),
+      .p_diag_valid(p_diag_valid),
+      .p_diag_index(p_diag_index),
+      .p_diag(p_diag),
+      .stat_steps(stat_steps),
+      .stat_skips(stat_skips),
+      .stat_cycles(stat_cycles),
+      .stat_equal(stat_equal)
+  );
+
+  // subspace selection and power Doppler
+  logic power_start;
+
+  assign power_start = gram_start && (gram_mode == ModeProject);
+
+  ysr_pd #(
+      .Cfg(Cfg)
+  ) u_pd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cancel(unit_abort),
+      .job_ctx(job_ctx),
+      .frames(job_frames),
+      .lo(job_lo),
+      .hi(job_hi),
+      .rank_start(rank_start),
+      .rank_done(rank_done),
+      .power_start(power_start),
+      .pairs(pairs),
+      .p_rd_valid(p_rd_valid),
+      .p_rd_row(p_rd_row),
+      .p_rd_col_a(p_rd_col_a),
+      .p_rd_col_b(p_rd_col_b),
+      .p_rd_a(p_rd_a),
+      .p_rd_b(p_rd_b),
+      .p_diag_valid(p_diag_valid),
+      .p_diag_index(p_diag_index),
+      .p_diag(p_diag),
+      .coef_req_valid(coef_req_valid),
+      .coef_req_pair(coef_req_pair),
+      .coef_req_row(coef_req_row),
+      .coef(coef),
+      .proj_valid(proj_valid),
+      .proj_first_pass(proj_first_pass),
+      .proj_last_pass(proj_last_pass),
+      .proj_last_tile(proj_last_tile),
+      .proj_acc(proj_acc),
+      .proj_bank_free(proj_bank_free),
+      .image_valid(image_valid),
+      .image_ready(image_ready),
+      .image_beat(image_beat),
+      .image_done(image_done)
+  );
+
+  // the kill code only matters to the registers
+  logic unused_inputs;
+  assign unused_inputs = ^{kill_event, jacobi_stopped, jacobi_busy, stat_steps, stat_skips, stat_cycles, stat_equal};
+
+`ifndef SYNTHESIS
+  tile_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_req_valid && !tile_req_ready && !unit_abort |=> tile_req_valid && $stable(
+      tile_req
+  ));
+
+  image_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      image_valid && !image_ready && !unit_abort |=> image_valid && $stable(
+      image_beat
+  ));
+
+  idle_while_reset :
+  assert property (@(posedge clk) !rst_n |-> !tile_req_valid && !image_valid && !release_valid);
+`endif
+
+endmodule

@@ -1,0 +1,59 @@
+package ysr_svd_pkg;
+
+  import ysr_pkg::*;
+
+  // per-context SVD settings as the registers present them
+  typedef struct packed {
+    logic [FrameCountW-1:0] frames;
+    logic [FrameCountW-1:0] hop;
+    logic [FrameCountW-1:0] lo;
+    logic [FrameCountW-1:0] hi;
+    logic [Fp32W-1:0] threshold;
+    logic [Fp32W-1:0] tolerance;
+    logic [4:0] sweeps;
+  } svd_cfg_t;
+
+  localparam int unsigned TileCountW = TileW + 1;
+  localparam int unsigned TagCount = 2 ** JobTagW;
+  localparam int unsigned FrameNumberW = 32;
+  localparam int unsigned VirtualTimeW = 48;
+  localparam int unsigned StrideW = 17;
+  localparam int unsigned GramReadLatency = 2;
+
+  // multiplier operand and product widths of the MAC array
+  localparam int unsigned PixelCompW = SampleDataW;
+  localparam int unsigned ProductW = PixelCompW + CoefW;
+  localparam int unsigned GramTermW = 2 * PixelCompW + 1;
+  localparam int unsigned GramTreeW = GramTermW + 6;
+  localparam int unsigned ProjTermW = ProductW + 1;
+  localparam int unsigned ProjAccW = GramW;
+
+  // cycles from a coefficient request to its converted coefficients
+  localparam int unsigned CoefLatency = 5;
+
+  // power lanes that drain one projection bank
+  localparam int unsigned PowerLanes = 4;
+
+  typedef struct packed {
+    logic signed [CoefW-1:0] im;
+    logic signed [CoefW-1:0] re;
+  } coef_t;
+
+  typedef struct packed {
+    logic signed [ProjAccW-1:0] im;
+    logic signed [ProjAccW-1:0] re;
+  } proj_acc_t;
+
+  typedef enum logic {
+    ModeGram = 1'b0,
+    ModeProject = 1'b1
+  } gram_mode_e;
+
+  // virtual time added per served cycle: round(2^16 / weight), weight 0 counts as 1
+  function automatic logic [StrideW-1:0] stride_of(int unsigned weight);
+    int unsigned divisor;
+    divisor = (weight == 0) ? 1 : weight;
+    return StrideW'((65536 + divisor / 2) / divisor);
+  endfunction
+
+endpackage
