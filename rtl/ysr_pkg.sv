@@ -31,6 +31,22 @@ package ysr_pkg;
     out_fifo_depth: 64
   };
 
+  // reduced build for top-level simulation; the run-time test sizes fit inside it
+  localparam ysr_cfg_t YsrSimCfg = '{
+    num_contexts: 8,
+    num_channels: 32,
+    num_samples: 384,
+    max_pixels: 4096,
+    max_angles: 16,
+    max_frames: 32,
+    ring_frames: 64,
+    rot_lanes: 16,
+    tile_pixels: 64,
+    rf_slots: 3,
+    column_interleave: 8,
+    out_fifo_depth: 64
+  };
+
   // field widths, fixed at full size so that reduced builds share every type
   localparam int unsigned CtxW = 3;
   localparam int unsigned AngleW = 4;
