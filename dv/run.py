@@ -86,7 +86,7 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
     name = suite["name"]
     build_dir = build_root / (("cov_" if coverage else "") + simulator) / suite["build_name"]
     build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                  "--x-initial", "unique", "-O2", "--build-jobs", "4"]
+                  "--x-initial", "unique", "-O2", "--build-jobs", str(os.cpu_count() or 4)]
     if coverage:
         build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
     build_args += suite["build_args"]
