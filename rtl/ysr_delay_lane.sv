@@ -296,8 +296,9 @@ module ysr_delay_lane
       ctl.frac   <= frac_q;
       ctl.phase  <= phase_q;
       ctl.weight <= (lane_valid && index_inside) ? weight_window[index] : '0;
-      even_addr  <= ReadAddrW'((sample_q + 1'b1) >> 1);
-      odd_addr   <= ReadAddrW'(sample_q >> 1);
+      // a lane outside the record reads word 0, so no array is addressed past its depth
+      even_addr  <= lane_valid ? ReadAddrW'((sample_q + 1'b1) >> 1) : '0;
+      odd_addr   <= lane_valid ? ReadAddrW'(sample_q >> 1) : '0;
     end
   end
 
