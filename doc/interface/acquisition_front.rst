@@ -12,7 +12,9 @@ Compound groups and their order
 
 A compound group is one firing of a context at each of its angles, granted in angle order 0 to ANGLES - 1.
 Groups are granted one after another and never interleave. The scheduler chooses the next group by deficit
-round robin over the contexts while the current group is still being granted.
+round robin over the contexts while the current group is still being granted. That choice is an admission, so
+when RUN of a context clears, up to two of its groups are still granted in full: the group being granted and
+the group already admitted behind it. No further group of the context is admitted.
 
 .. list-table::
    :header-rows: 1
@@ -126,6 +128,12 @@ its fire handshake, and a packet whose first beat is transferred in that cycle o
 
 No beat past a packet's count is written. A retired grant returns its slot credit to the scheduler at once
 and yields an empty token with the broken flag set.
+
+A context's shape is valid when CHANNELS is a nonzero multiple of 16 no larger than the build and SAMPLES is
+nonzero and no larger than the build. No packet of a context whose shape is not valid is written: a packet
+that matches one of its outstanding grants retires that grant, which counts in FIRINGS_LOST unless the
+context is dead, is not counted in PACKETS_DISCARDED, and has its beats dropped until it ends by the rules
+above.
 
 Firing tokens
 -------------
