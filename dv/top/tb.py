@@ -1,0 +1,450 @@
+import logging
+import os
+import random
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+for path in (HERE, HERE.parent / "model"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import cocotb  # noqa: E402
+import numpy as np  # noqa: E402
+from cocotb.clock import Clock  # noqa: E402
+from cocotb.triggers import ClockCycles, Timer  # noqa: E402
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db  # noqa: E402
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster  # noqa: E402
+from pyuvm import uvm_env, uvm_test  # noqa: E402
+
+from board import Board  # noqa: E402
+from host_memory import HostMemory  # noqa: E402
+from regmap import (ACTIVE_BIT, DEAD_BIT, EVENT_FIELD, REGMAP, RUN_BIT, WAKE_BIT)  # noqa: E402
+from scene import Scene  # noqa: E402
+from ysr_model import memory, svd  # noqa: E402
+
+CLOCK_NS = 2
+NRMSE_LIMIT_DB = -50.0
+AXI_OKAY = 0
+AXI_SLVERR = 2
+
+
+# coverage points
+
+@CoverPoint("top.firing.fault", xf=lambda grant: grant.fault or "none",
+            bins=["none", "short", "overlong", "misorder", "skip"])
+@CoverPoint("top.firing.angle", xf=lambda grant: grant.angle, bins=list(range(3)))
+@CoverPoint("top.firing.context", xf=lambda grant: grant.ctx, bins=list(range(8)))
+@CoverCross("top.firing.context_x_fault", items=["top.firing.context", "top.firing.fault"])
+def cover_grant(grant):
+    pass
+
+
+@CoverPoint("top.bus.class", xf=lambda request: (request.write, request.traffic_class),
+            bins=[(False, 0), (True, 1), (True, 2), (False, 3), (True, 4)])
+def cover_request(request):
+    pass
+
+
+@CoverPoint("top.context.event", xf=lambda event: event, bins=list(range(9)))
+def cover_event(event):
+    pass
+
+
+@CoverPoint("top.frame.outcome", xf=lambda outcome: outcome, bins=["exact", "dropped", "broken"])
+def cover_frame(outcome):
+    pass
+
+
+@CoverPoint("top.image.outcome", xf=lambda outcome: outcome, bins=["within", "zero", "stale_wake"])
+def cover_image(outcome):
+    pass
+
+
+@CoverPoint("top.scenario", xf=lambda name: name,
+            bins=["end_to_end", "backpressure", "reset_traffic", "first_cycle", "beyond_samples", "run_clear",
+                  "stale_wake", "window_kill", "write_error", "isolation_flood", "isolation_kill", "credits"])
+def cover_scenario(name):
+    pass
+
+
+# host
+
+class Host:
+    def __init__(self, dut, clock):
+        self.master = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), clock, dut.rst_n,
+                                    reset_active_level=False)
+        self.master.write_if.log.setLevel(logging.WARNING)
+        self.master.read_if.log.setLevel(logging.WARNING)
+
+    async def write(self, address, value, expect=AXI_OKAY):
+        response = await self.master.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little"))
+        if expect is not None and int(response.resp) != expect:
+            raise AssertionError(f"write {address:#06x} <= {value:#x}: response {int(response.resp)}, "
+                                 f"expected {expect}")
+        return int(response.resp)
+
+    async def read(self, address, expect=AXI_OKAY):
+        response = await self.master.read(address, 4)
+        if expect is not None and int(response.resp) != expect:
+            raise AssertionError(f"read {address:#06x}: response {int(response.resp)}, expected {expect}")
+        return int.from_bytes(response.data, "little")
+
+    async def write_global(self, name, value, **kwargs):
+        return await self.write(REGMAP.global_address(name), value, **kwargs)
+
+    async def read_global(self, name):
+        return await self.read(REGMAP.global_address(name))
+
+    async def write_context(self, ctx, name, value, **kwargs):
+        return await self.write(REGMAP.context_address(ctx, name), value, **kwargs)
+
+    async def read_context(self, ctx, name):
+        return await self.read(REGMAP.context_address(ctx, name))
+
+    async def control(self, ctx):
+        value = await self.read_context(ctx, "CONTROL_SET")
+        return dict(run=bool(value & RUN_BIT), active=bool(value & ACTIVE_BIT), dead=bool(value & DEAD_BIT),
+                    event=(value >> EVENT_FIELD.lsb) & ((1 << EVENT_FIELD.width) - 1), raw=value)
+
+    async def program(self, setup):
+        ctx = setup.ctx
+        cfg = setup.acq
+        regs = REGMAP.context
+        write = self.write_context
+        for index, entry in enumerate(cfg.angles):
+            for word, value in enumerate((entry.origin, entry.dcol, entry.drow)):
+                await self.write(REGMAP.table_address(ctx, "ANGLE", index, word), value & 0xFFFFFF)
+        for index, weight in enumerate(cfg.window):
+            await self.write(REGMAP.table_address(ctx, "WINDOW", index), weight)
+        await write(ctx, "CHANNELS", regs["CHANNELS"].pack(channels=cfg.channels, samples=cfg.samples))
+        await write(ctx, "GRID", regs["GRID"].pack(cols=cfg.cols, rows=cfg.rows))
+        await write(ctx, "GRID_ORIGIN", regs["GRID_ORIGIN"].pack(x0=cfg.grid_x0, z0=cfg.grid_z0))
+        await write(ctx, "GRID_STEP", regs["GRID_STEP"].pack(dx=cfg.grid_dx, dz=cfg.grid_dz,
+                                                             angles=cfg.angle_count))
+        await write(ctx, "ELEMENTS", regs["ELEMENTS"].pack(x0=cfg.elem_x0, pitch=cfg.elem_pitch, fnum=cfg.fnum))
+        await write(ctx, "DEMOD", regs["DEMOD"].pack(step=cfg.demod_step, sum_shift=cfg.sum_shift,
+                                                     out_shift=cfg.out_shift))
+        await write(ctx, "RING_FRAMES", setup.ring_frames)
+        await write(ctx, "ENSEMBLE", regs["ENSEMBLE"].pack(frames=setup.frames, hop=setup.hop))
+        await write(ctx, "CUTOFF", regs["CUTOFF"].pack(lo=setup.lo, hi=setup.hi))
+        await write(ctx, "JACOBI_THRESHOLD", setup.threshold)
+        await write(ctx, "JACOBI_TOLERANCE", setup.tolerance)
+        await write(ctx, "JACOBI_SWEEPS", setup.sweeps)
+        await write(ctx, "WINDOW_BASE", setup.base)
+        await write(ctx, "WINDOW_LIMIT", setup.limit)
+        await write(ctx, "BUS_LIMITS", regs["BUS_LIMITS"].pack(reads=setup.bus_reads, writes=setup.bus_writes))
+        await write(ctx, "RING_CMDPTR", setup.ring_program.command_pointer)
+        await write(ctx, "IMAGE_CMDPTR", setup.image_program.command_pointer)
+        await write(ctx, "WEIGHT", regs["WEIGHT"].pack(acq=setup.weight_acq, svd=setup.weight_svd))
+        await write(ctx, "IRQ_ENABLE", setup.irq_enable)
+
+    async def run(self, ctx):
+        await self.write_context(ctx, "CONTROL_SET", RUN_BIT)
+        refused = await self.read_context(ctx, "REFUSE_CAUSE")
+        state = await self.control(ctx)
+        if refused or not state["run"]:
+            raise AssertionError(f"run of context {ctx} refused: cause {refused:#x}, control {state['raw']:#x}")
+
+    async def stop(self, ctx):
+        await self.write_context(ctx, "CONTROL_CLEAR", RUN_BIT)
+
+    async def wake(self, ctx):
+        await self.write_context(ctx, "CONTROL_SET", WAKE_BIT)
+
+
+# environment
+
+class TopEnv(uvm_env):
+    def __init__(self, name, parent, dut):
+        super().__init__(name, parent)
+        self.dut = dut
+
+    def build_phase(self):
+        self.clock = self.dut.clk
+        self.board = Board("board", self, self.dut, self.clock)
+        self.memory = HostMemory("memory", self, self.dut, self.clock)
+
+    def connect_phase(self):
+        self.host = Host(self.dut, self.clock)
+
+
+class TopTest(uvm_test):
+    seed = 1
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.env = TopEnv("env", self, self.dut)
+        self.errors = []
+        self.setups = {}
+        self.scenes = {}
+        self.cycle_limit = 400_000
+        self.rng = random.Random(self.seed)
+
+    @property
+    def host(self):
+        return self.env.host
+
+    @property
+    def board(self):
+        return self.env.board
+
+    @property
+    def memory(self):
+        return self.env.memory
+
+    async def run_phase(self):
+        self.raise_objection()
+        try:
+            # a falling reset edge before the first clock edge, so that no flop or assertion starts from the
+            # random initial state of the ports
+            self._idle_inputs()
+            self.dut.rst_n.value = 1
+            await Timer(1, unit="ns")
+            self.dut.rst_n.value = 0
+            await Timer(1, unit="ns")
+            cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+            await self.reset()
+            self.board.start()
+            self.memory.start()
+            cocotb.start_soon(self._watchdog())
+            await self.scenario()
+        finally:
+            self.drop_objection()
+
+    def check_phase(self):
+        for request in self.memory.requests:
+            cover_request(request)
+        for grant in self.board.grants:
+            cover_grant(grant)
+        problems = self.errors + self.board.log_errors + self.memory.violations
+        coverage_db.export_to_yaml(filename=os.path.join(os.getcwd(), f"coverage_{type(self).__name__}.yml"))
+        if problems:
+            for problem in problems[:40]:
+                self.logger.error(problem)
+            raise AssertionError(f"{len(problems)} check failures, first: {problems[0]}")
+
+    async def scenario(self):
+        raise NotImplementedError
+
+    def _idle_inputs(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.fire_ready.value = 0
+        for name in ("s_axis_rf_tvalid", "s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid", "s_axil_bready",
+                     "s_axil_rready", "m_axi_awready", "m_axi_wready", "m_axi_bvalid", "m_axi_arready",
+                     "m_axi_rvalid"):
+            getattr(dut, name).value = 0
+
+    async def reset(self, cycles=8):
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.rst_n.value = 1
+        await ClockCycles(self.dut.clk, 4)
+
+    async def _watchdog(self):
+        await ClockCycles(self.dut.clk, self.cycle_limit)
+        raise AssertionError(f"cycle watchdog: test still running after {self.cycle_limit} cycles")
+
+    # setup helpers
+
+    def add_context(self, setup, scene=None):
+        scene = scene or Scene(self.seed, setup)
+        self.setups[setup.ctx] = setup
+        self.scenes[setup.ctx] = scene
+        self.board.scenes[setup.ctx] = scene
+        self.memory.windows[setup.ctx] = (setup.base, setup.limit)
+        self.load_programs(setup)
+        return scene
+
+    def load_programs(self, setup):
+        for program in (setup.ring_program, setup.image_program):
+            for address, data in program.writes():
+                self.memory.write_bytes(address, data)
+        for buffer in setup.ring + setup.images:
+            self.memory.write_bytes(buffer.address, bytes(buffer.req_count))
+            self.memory.forget(buffer.address, buffer.req_count)
+
+    async def start_context(self, setup, scene=None):
+        self.add_context(setup, scene)
+        await self.host.program(setup)
+        await self.host.run(setup.ctx)
+
+    async def wait_for(self, predicate, what, cycles=200_000, step=64):
+        waited = 0
+        while not await predicate():
+            if waited >= cycles:
+                raise AssertionError(f"watchdog: {what} not reached within {cycles} cycles")
+            await ClockCycles(self.dut.clk, step)
+            waited += step
+
+    # observation
+
+    def frames_written(self, setup):
+        count = 0
+        size = memory.frame_bytes(setup.pixels)
+        while True:
+            address = setup.frame_address(count)
+            if address is None or not self.memory.region_written(address, size):
+                return count
+            count += 1
+
+    def captured_frame(self, setup, number):
+        address = setup.frame_address(number)
+        data = self.memory.read_bytes(address, memory.frame_bytes(setup.pixels))
+        if not memory.frame_padding_clear(data, setup.pixels):
+            self.errors.append(f"context {setup.ctx} frame {number}: padding not zero")
+        if self.memory.region_rewritten(address, len(data)):
+            self.errors.append(f"context {setup.ctx} frame {number}: slot written more than once")
+        return memory.unpack_frame(data, setup.pixels)
+
+    def image_status(self, setup, number):
+        if number >= len(setup.images):
+            return None
+        address = setup.image_program.buffer_address(number) + 12
+        return memory.parse_status(self.memory.read_word(address))
+
+    def images_done(self, setup):
+        count = 0
+        while True:
+            status = self.image_status(setup, count)
+            if status is None or not status.complete:
+                return count
+            count += 1
+
+    async def wait_frames(self, setup, count, cycles=200_000):
+        async def enough():
+            return self.frames_written(setup) >= count
+
+        await self.wait_for(enough, f"{count} frames of context {setup.ctx}", cycles)
+
+    async def wait_images(self, setup, count, cycles=300_000):
+        async def enough():
+            return self.images_done(setup) >= count
+
+        await self.wait_for(enough, f"{count} images of context {setup.ctx}", cycles, step=256)
+
+    # checks
+
+    def check_frames(self, setup, allowed_skips=0, required=1):
+        # written frames must be the model frames of complete groups, in order, skipping only dropped groups
+        scene = self.scenes[setup.ctx]
+        count = self.frames_written(setup)
+        if count < required:
+            self.errors.append(f"context {setup.ctx}: {count} frames written, {required} required")
+        candidates = self.board.complete_groups(setup.ctx)
+        captured = []
+        position = 0
+        skips = 0
+        for number in range(count):
+            frame = self.captured_frame(setup, number)
+            captured.append(frame)
+            matched = False
+            while position < len(candidates):
+                group = candidates[position]
+                position += 1
+                expected = scene.frame(group)
+                if np.array_equal(frame, expected):
+                    matched = True
+                    cover_frame("exact")
+                    break
+                if skips >= allowed_skips:
+                    self.errors.append(self._frame_difference(setup, number, group, expected, frame))
+                    matched = True
+                    break
+                skips += 1
+                cover_frame("dropped")
+            if not matched:
+                self.errors.append(f"context {setup.ctx} frame {number}: no granted complete group left to match")
+        for grant in self.board.grants:
+            if grant.ctx == setup.ctx and grant.fault:
+                cover_frame("broken")
+        return captured
+
+    def _frame_difference(self, setup, number, group, expected, seen):
+        wrong = np.nonzero(np.any(expected != seen, axis=1))[0]
+        pixel = int(wrong[0])
+        return (f"context {setup.ctx} frame {number} (group {group}): {wrong.size} pixels differ, first at walk "
+                f"position {pixel}: expected {tuple(expected[pixel])}, seen {tuple(seen[pixel])}")
+
+    def check_images(self, setup, frames, required=1):
+        done = self.images_done(setup)
+        if done < required:
+            self.errors.append(f"context {setup.ctx}: {done} images written, {required} required")
+        results = []
+        for number in range(done):
+            start = number * setup.hop
+            if start + setup.frames > len(frames):
+                self.errors.append(f"context {setup.ctx} image {number}: written before its ensemble's frames")
+                continue
+            status = self.image_status(setup, number)
+            expected_rest = setup.images[number].req_count - memory.image_bytes(setup.pixels)
+            if status.res_count != expected_rest or status.reserved:
+                self.errors.append(f"context {setup.ctx} image {number}: status {status}")
+            data = self.memory.read_bytes(setup.images[number].address, memory.image_bytes(setup.pixels))
+            image = memory.unpack_image(data, setup.pixels)
+            if any(data[4 * setup.pixels:]):
+                self.errors.append(f"context {setup.ctx} image {number}: padding not zero")
+            ensemble = np.stack(frames[start:start + setup.frames])
+            reference = svd.power_doppler_reference(ensemble, setup.lo, setup.hi)
+            error = svd.nrmse_db(image, reference)
+            results.append(error)
+            if not np.any(reference):
+                cover_image("zero")
+                if np.any(image):
+                    self.errors.append(f"context {setup.ctx} image {number}: nonzero image of a zero ensemble")
+            elif error > NRMSE_LIMIT_DB:
+                self.errors.append(f"context {setup.ctx} image {number}: NRMSE {error:.1f} dB above "
+                                   f"{NRMSE_LIMIT_DB} dB")
+            else:
+                cover_image("within")
+        return results
+
+    def check_credits(self, contexts):
+        # as seen at the ports: grants in angle order, each answered once, at most three firings in flight
+        in_flight = 0
+        events = []
+        release = {}
+        for grant in self.board.grants:
+            if grant.end_cycle >= 0:
+                release[id(grant)] = grant.end_cycle
+            elif grant.fault == "skip":
+                release[id(grant)] = grant.cycle + self.board.fire_timeout
+        # a misordered packet takes the oldest open grant of its context at the angle it names, and retires the
+        # older grants of that context, its own included
+        for grant in self.board.grants:
+            if grant.fault != "misorder" or grant.start_cycle < 0:
+                continue
+            angles = max(self.board.configs(grant.ctx).angle_count, 2)
+            target = (grant.angle + 1) % angles
+            for other in self.board.grants:
+                if (other.ctx == grant.ctx and other.angle == target and other.cycle < grant.start_cycle
+                        and release.get(id(other), grant.end_cycle) >= grant.end_cycle and other is not grant):
+                    release[id(other)] = grant.end_cycle
+                    release[id(grant)] = min(release.get(id(grant), grant.end_cycle), grant.start_cycle)
+                    break
+        for grant in self.board.grants:
+            events.append((grant.cycle, 1))
+            if id(grant) in release:
+                events.append((release[id(grant)], -1))
+        for _, change in sorted(events, key=lambda item: (item[0], item[1])):
+            in_flight += change
+            if in_flight > 3:
+                self.errors.append(f"more than three firings granted and not yet delivered ({in_flight})")
+                break
+        for ctx in contexts:
+            setup = self.setups[ctx]
+            started = [g for g in self.board.grants if g.ctx == ctx and g.angle == 0]
+            images = self.images_done(setup)
+            if len(started) > setup.ring_frames + setup.hop * (images + 1):
+                self.errors.append(f"context {ctx}: {len(started)} groups granted with a ring of "
+                                   f"{setup.ring_frames} and {images} images")
+
+    async def check_counters(self, ctx, **expected):
+        for name, value in expected.items():
+            seen = await self.host.read_context(ctx, name.upper())
+            if callable(value):
+                if not value(seen):
+                    self.errors.append(f"context {ctx} {name.upper()} = {seen} fails its check")
+            elif seen != value:
+                self.errors.append(f"context {ctx} {name.upper()} = {seen}, expected {value}")

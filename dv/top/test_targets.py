@@ -1,0 +1,205 @@
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+from targets import (BUSY_TARGET, SHARE_TOLERANCE, START_LIMIT, SWITCH_LIMIT, TargetTest, group_cost, shares,
+                     small_acq, snapshot, steady_setup)
+
+ACQ_WEIGHTS = {0: 1, 1: 2, 2: 4, 3: 8}
+QUICK_START = 8
+
+
+@pyuvm.test()
+class BeamformerBusy(TargetTest):
+    window = 50_000
+
+    async def scenario(self):
+        self.cycle_limit = 700_000
+        self.board.max_start_delay = START_LIMIT
+        self.board.rng.seed(self.seed)
+        setups = {ctx: steady_setup(ctx, small_acq(16, 16, 3), frames=8, hop=4, ring_frames=16, sweeps=2)
+                  for ctx in range(8)}
+        cost = group_cost(setups[0])
+        await self.host.write_global("QUANTUM", cost)
+        await self.start_all(setups.values())
+
+        # rings filled and released at least once
+        async def filled():
+            for ctx, setup in setups.items():
+                if await self.host.read_context(ctx, "FRAMES_WRITTEN") < setup.ring_frames:
+                    return False
+                if await self.host.read_context(ctx, "JOBS_DONE") < 1:
+                    return False
+            return True
+
+        await self.wait_for(filled, "every ring filled and one job done in every context", 600_000, step=4096)
+        self.record(f"rings filled at board cycle {self.board.cycle}")
+
+        await self.clear_counters()
+        mark = len(self.board.grants)
+        await ClockCycles(self.dut.clk, self.window)
+        seen = await snapshot(self.host, setups)
+        busy = seen.bf_busy / seen.cycles
+        groups = seen.bf_busy / cost
+        idle = (seen.cycles - seen.bf_busy) / groups if groups else float("inf")
+        self.record(f"BF_BUSY {seen.bf_busy} of CYCLES {seen.cycles}: {100 * busy:.1f}% busy, "
+                    f"{groups:.1f} groups, {idle:.1f} idle cycles per group")
+        self.record(f"SVD_BUSY {seen.svd_busy} of CYCLES {seen.cycles}: {100 * seen.svd_busy / seen.cycles:.1f}%")
+        jobs = sum(values["JOBS_DONE"] for values in seen.contexts.values())
+        self.record(f"jobs done in the window: {jobs}")
+        if busy < BUSY_TARGET:
+            self.errors.append(f"beamformer busy {100 * busy:.1f}% in steady state, target {100 * BUSY_TARGET:.0f}%")
+        for ctx, values in seen.contexts.items():
+            if not values["JOBS_DONE"]:
+                self.errors.append(f"context {ctx} finished no SVD job in the window, so it was not in steady state")
+        self.check_clean(seen)
+        self.check_start_latency(mark)
+        self.check_wait_bound(seen, setups, cost)
+
+
+@pyuvm.test()
+class ContextSwitch(TargetTest):
+    warm_groups = 8
+    window_groups = 48
+
+    async def idle_per_group(self, contexts):
+        cfg = small_acq(8, 8, 1, samples=48)
+        setups = {ctx: steady_setup(ctx, cfg, frames=8, hop=8, ring_frames=64, sweeps=1) for ctx in contexts}
+        cost = group_cost(setups[contexts[0]])
+        await self.host.write_global("QUANTUM", cost)
+        await self.start_all(setups.values())
+        await self.wait_grants(self.warm_groups, "warm-up groups", 100_000)
+        await self.clear_counters()
+        mark = len(self.board.grants)
+        await self.wait_grants(mark + self.window_groups, "measured groups", 200_000)
+        seen = await snapshot(self.host, setups)
+        switches = sum(1 for before, after in zip(self.board.grants[mark:], self.board.grants[mark + 1:])
+                       if before.ctx != after.ctx)
+        groups = seen.bf_busy / cost
+        idle = (seen.cycles - seen.bf_busy) / groups
+        self.record(f"contexts {list(contexts)}: {groups:.1f} groups beamformed in {seen.cycles} cycles, "
+                    f"{switches} context changes among {self.window_groups} grants, {idle:.1f} idle cycles per group")
+        self.check_clean(seen)
+        self.check_start_latency(mark)
+        for ctx in contexts:
+            await self.host.stop(ctx)
+        await self.reset()
+        self.board.reset_state(clear_history=True)
+        return idle, switches
+
+    async def scenario(self):
+        self.cycle_limit = 500_000
+        self.board.max_start_delay = QUICK_START
+        self.board.rng.seed(self.seed)
+        alone, _ = await self.idle_per_group((0,))
+        alternating, switches = await self.idle_per_group((0, 1))
+        self.record(f"idle cycles per group: {alone:.1f} with one context, {alternating:.1f} alternating, "
+                    f"difference {alternating - alone:.1f}")
+        if switches < self.window_groups - 2:
+            self.errors.append(f"only {switches} context changes in {self.window_groups} groups, contexts did not "
+                               f"alternate")
+        if alternating > SWITCH_LIMIT:
+            self.errors.append(f"{alternating:.1f} idle beamformer cycles per group with alternating contexts, "
+                               f"limit {SWITCH_LIMIT}")
+
+
+@pyuvm.test()
+class FairnessBeamformer(TargetTest):
+    warm_groups = 60
+    window_groups = 600
+    sample_cycles = 1024
+
+    async def scenario(self):
+        self.cycle_limit = 900_000
+        self.board.max_start_delay = QUICK_START
+        self.board.rng.seed(self.seed)
+        # four angles, because with one the SVD engine and not the beamformer sets the pace
+        cfg = small_acq(8, 8, 4, samples=48)
+        setups = {ctx: steady_setup(ctx, cfg, frames=8, hop=8, ring_frames=64, sweeps=1, weight_acq=weight,
+                                    weight_svd=weight)
+                  for ctx, weight in ACQ_WEIGHTS.items()}
+        quantum = group_cost(setups[0])
+        await self.host.write_global("QUANTUM", quantum)
+        await self.start_all(setups.values())
+        angles = cfg.angle_count
+        await self.wait_grants(self.warm_groups * angles, "warm-up groups", 200_000)
+
+        jobs_before = {ctx: await self.host.read_context(ctx, "JOBS_DONE") for ctx in setups}
+        await self.clear_counters()
+        mark = len(self.board.grants)
+
+        # ring headroom, to confirm that the beamformer and not the SVD engine set the pace
+        fewest_free = {ctx: setup.ring_frames for ctx, setup in setups.items()}
+        while len(self.board.grants) < mark + self.window_groups * angles:
+            await ClockCycles(self.dut.clk, self.sample_cycles)
+            for ctx, setup in setups.items():
+                jobs = jobs_before[ctx] + await self.host.read_context(ctx, "JOBS_DONE")
+                held = self.groups_granted(ctx) + 1 - setup.hop * jobs
+                fewest_free[ctx] = min(fewest_free[ctx], setup.ring_frames - held)
+        seen = await snapshot(self.host, setups)
+
+        served = {ctx: values["PIXEL_FIRINGS"] for ctx, values in seen.contexts.items()}
+        self.record(f"PIXEL_FIRINGS {served} over {sum(served.values()) // quantum} groups, "
+                    f"BF_BUSY {100 * seen.bf_busy / seen.cycles:.1f}%, SVD_BUSY {100 * seen.svd_busy / seen.cycles:.1f}%")
+        for ctx, (share, expected, deviation) in shares(served, ACQ_WEIGHTS).items():
+            self.record(f"context {ctx} weight {ACQ_WEIGHTS[ctx]}: share {share:.4f}, expected {expected:.4f}, "
+                        f"deviation {100 * deviation:+.2f}%, fewest free ring frames {fewest_free[ctx]}")
+            if abs(deviation) > SHARE_TOLERANCE:
+                self.errors.append(f"context {ctx} pixel-firing share {share:.4f} is {100 * deviation:+.1f}% from "
+                                   f"{expected:.4f}")
+            if fewest_free[ctx] < 1:
+                self.errors.append(f"context {ctx} ran out of ring frames in the window, so the beamformer was not "
+                                   f"the bottleneck")
+        self.check_clean(seen)
+        self.check_start_latency(mark)
+        self.check_wait_bound(seen, setups, quantum)
+
+
+@pyuvm.test()
+class FairnessSvd(TargetTest):
+    warm_jobs = 24
+    window_jobs = 300
+    sample_cycles = 4096
+    engine_floor = 0.95
+
+    async def scenario(self):
+        self.cycle_limit = 900_000
+        self.board.max_start_delay = QUICK_START
+        self.board.rng.seed(self.seed)
+        cfg = small_acq(8, 8, 1, samples=48)
+        setups = {ctx: steady_setup(ctx, cfg, frames=8, hop=4, ring_frames=32, sweeps=1, weight_acq=weight,
+                                    weight_svd=weight, tolerance=0)
+                  for ctx, weight in ACQ_WEIGHTS.items()}
+        await self.host.write_global("QUANTUM", group_cost(setups[0]))
+        await self.start_all(setups.values())
+
+        async def jobs_done(count):
+            values = [await self.host.read_context(ctx, "JOBS_DONE") for ctx in setups]
+            return sum(values) >= count and min(values) >= 1
+
+        async def warm():
+            return await jobs_done(self.warm_jobs)
+
+        await self.wait_for(warm, f"{self.warm_jobs} warm-up jobs", 400_000, step=self.sample_cycles)
+        await self.clear_counters()
+
+        async def measured():
+            return await jobs_done(self.window_jobs)
+
+        await self.wait_for(measured, f"{self.window_jobs} measured jobs", 800_000, step=self.sample_cycles)
+        seen = await snapshot(self.host, setups)
+
+        served = {ctx: values["SVD_CYCLES"] for ctx, values in seen.contexts.items()}
+        jobs = {ctx: values["JOBS_DONE"] for ctx, values in seen.contexts.items()}
+        engine = seen.svd_busy / seen.cycles
+        self.record(f"SVD_CYCLES {served}, JOBS_DONE {jobs}, SVD_BUSY {100 * engine:.1f}%, "
+                    f"BF_BUSY {100 * seen.bf_busy / seen.cycles:.1f}% over {seen.cycles} cycles")
+        for ctx, (share, expected, deviation) in shares(served, ACQ_WEIGHTS).items():
+            self.record(f"context {ctx} weight {ACQ_WEIGHTS[ctx]}: share {share:.4f}, expected {expected:.4f}, "
+                        f"deviation {100 * deviation:+.2f}%")
+            if abs(deviation) > SHARE_TOLERANCE:
+                self.errors.append(f"context {ctx} SVD share {share:.4f} is {100 * deviation:+.1f}% from "
+                                   f"{expected:.4f}")
+        if engine < self.engine_floor:
+            self.errors.append(f"SVD engine busy {100 * engine:.1f}% of the window, below "
+                               f"{100 * self.engine_floor:.0f}%, so it was not the bottleneck")
+        self.check_clean(seen)

@@ -1,0 +1,370 @@
+import random
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotbext.axi import AxiStreamFrame
+
+from tb import TopTest, cover_event, cover_image, cover_scenario
+from regmap import DEAD_BIT, EVENT_DATA_WRITE, EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, REGMAP
+from scene import ContextSetup, Scene, default_acq
+from ysr_model import acq, memory
+
+
+class SingleContextTest(TopTest):
+    async def end_to_end(self, setup, groups, images, scene=None):
+        self.board.stop_after[setup.ctx] = groups
+        await self.start_context(setup, scene)
+        await self.wait_frames(setup, groups)
+        await self.wait_images(setup, images)
+        await ClockCycles(self.dut.clk, 200)
+        frames = self.check_frames(setup, required=groups)
+        self.check_images(setup, frames, required=images)
+        self.check_credits([setup.ctx])
+        return frames
+
+    async def wait_state(self, ctx, key, value, cycles=100_000):
+        async def reached():
+            return (await self.host.control(ctx))[key] == value
+
+        await self.wait_for(reached, f"context {ctx} {key} = {value}", cycles, step=128)
+
+
+@pyuvm.test()
+class EndToEnd(SingleContextTest):
+    async def scenario(self):
+        cover_scenario("end_to_end")
+        identifier = await self.host.read_global("ID")
+        if identifier != REGMAP.globals["ID"].reset:
+            self.errors.append(f"ID reads {identifier:#x}")
+        setup = ContextSetup(0)
+        await self.end_to_end(setup, groups=16, images=2)
+        await self.check_counters(0, frames_written=16, images_written=2, firings_lost=0, packets_discarded=0,
+                                  frames_dropped=0, images_dropped=0, jobs_done=2)
+
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if not cause & IRQ_IMAGE_DONE or not int(self.dut.irq.value):
+            self.errors.append(f"image done did not raise the interrupt: cause {cause:#x}, irq {self.dut.irq.value}")
+        status = await self.host.read_global("IRQ_STATUS")
+        if not status & 1:
+            self.errors.append(f"IRQ_STATUS {status:#x} lacks context 0")
+        await self.host.write_context(0, "IRQ_CAUSE", 0xFF)
+        await ClockCycles(self.dut.clk, 4)
+        if int(self.dut.irq.value):
+            self.errors.append("irq still high after every cause was cleared")
+
+        started = len([g for g in self.board.grants if g.angle == 0])
+        await self.host.stop(0)
+        self.board.hold = False
+        self.board.stop_after.clear()
+        await self.wait_state(0, "active", False)
+        await ClockCycles(self.dut.clk, 2000)
+        late = len([g for g in self.board.grants if g.angle == 0]) - started
+        if late > 2:
+            self.errors.append(f"{late} groups granted after run was cleared")
+
+
+class RandomTest(SingleContextTest):
+    def random_setup(self, rng):
+        cols = rng.choice([8, 16, 24])
+        rows = rng.choice([r for r in range(6, 18) if cols * r >= 64])
+        cfg = default_acq(channels=rng.choice([16, 32]), samples=rng.choice([48, 64, 96]), cols=cols, rows=rows)
+        cfg.angles = cfg.angles[:rng.choice([1, 2, 3])]
+        cfg.demod_step = rng.randrange(0, 1 << 16)
+        cfg.grid_dx = rng.randint(8, 31)
+        cfg.grid_dz = rng.randint(8, 31)
+        cfg.grid_x0 = -cfg.grid_dx * cols // 2
+        cfg.fnum = rng.randint(16, 80)
+        cfg.window = [rng.randrange(1 << 16) for _ in range(64)]
+        frames = rng.choice([8, 12, 16])
+        hop = rng.choice([frames // 2, frames])
+        setup = ContextSetup(0, cfg, frames=frames, hop=hop, lo=1, hi=frames, ring_frames=frames + hop,
+                             frames_per_buffer=rng.choice([1, 2, 3]), ring_block=rng.randint(1, 8),
+                             image_block=rng.randint(1, 8), ring_buffers=48)
+        return setup
+
+    async def scenario(self):
+        cover_scenario("backpressure")
+        rng = random.Random(self.seed)
+        self.board.rng.seed(self.seed)
+        self.memory.rng.seed(self.seed)
+        self.board.ready_probability = 0.7
+        self.board.max_start_delay = 150
+        self.memory.set_backpressure(0.3)
+        self.memory.set_latency(0.2, 40)
+        setup = self.random_setup(rng)
+        scene = None
+        if rng.random() < 0.5:
+            scene = Scene(self.seed, setup, random_amplitude=800)
+        groups = setup.frames + setup.hop
+        await self.end_to_end(setup, groups=groups, images=2, scene=scene)
+        await self.check_counters(0, firings_lost=0, packets_discarded=0, frames_dropped=0)
+
+
+@pyuvm.test()
+class RandomSeed1(RandomTest):
+    seed = 11
+
+
+@pyuvm.test()
+class RandomSeed2(RandomTest):
+    seed = 12
+
+
+@pyuvm.test()
+class RandomSeed3(RandomTest):
+    seed = 13
+
+
+@pyuvm.test()
+class FiringFaults(SingleContextTest):
+    seed = 21
+
+    async def scenario(self):
+        cover_scenario("credits")
+        await self.host.write_global("FIRE_TIMEOUT", 3000)
+        self.board.fire_timeout = 3000
+        self.board.plan.rate = 0.12
+        self.board.plan.contexts = (0,)
+        self.board.plan.kinds = ("short", "overlong", "misorder", "skip")
+        self.board.rng.seed(self.seed)
+        setup = ContextSetup(0, ring_frames=16)
+        self.board.stop_after[0] = 40
+        await self.start_context(setup)
+
+        async def settled():
+            return len([g for g in self.board.grants if g.angle == 0]) >= 40 and not self.board.pending
+
+        await self.wait_for(settled, "40 groups granted and sent", 400_000, step=256)
+        await ClockCycles(self.dut.clk, 6000)
+        faults = [g for g in self.board.grants if g.fault]
+        if not faults:
+            self.errors.append("fault plan produced no faulty firing")
+        frames = self.check_frames(setup, allowed_skips=2 * len(faults))
+        self.check_images(setup, frames, required=0)
+        self.check_credits([0])
+        skipped = len([g for g in faults if g.fault == "skip"])
+        lost = await self.host.read_context(0, "FIRINGS_LOST")
+        discarded = await self.host.read_context(0, "PACKETS_DISCARDED")
+        written = await self.host.read_context(0, "FRAMES_WRITTEN")
+        if lost < skipped:
+            self.errors.append(f"FIRINGS_LOST {lost} below the {skipped} firings never sent")
+        if lost + discarded < len(faults):
+            self.errors.append(f"lost {lost} plus discarded {discarded} below {len(faults)} faulty firings")
+        if written != len(frames):
+            self.errors.append(f"FRAMES_WRITTEN {written}, {len(frames)} frames seen in memory")
+        broken = {(g.ctx, g.group) for g in faults}
+        complete = len([g for g in range(40) if (0, g) not in broken])
+        if len(frames) > complete:
+            self.errors.append(f"{len(frames)} frames from {complete} unbroken groups")
+
+
+@pyuvm.test()
+class BeyondSamples(SingleContextTest):
+    async def scenario(self):
+        cover_scenario("beyond_samples")
+        cfg = default_acq(samples=40, rows=24)
+        cfg.angles = [acq.AngleEntry(-9000, 0, 0), acq.AngleEntry(4000, -60, 30), acq.AngleEntry(0, 0, 0)]
+        setup = ContextSetup(0, cfg, frames=8, hop=8, hi=8)
+        valid = [acq.lane_controls(cfg, entry, cfg.channels)["valid"] for entry in cfg.angles]
+        negative = [acq.lane_controls(cfg, entry, cfg.channels)["delay"] < 0 for entry in cfg.angles]
+        late = [(acq.lane_controls(cfg, entry, cfg.channels)["sample"] + 1 > cfg.samples - 1) for entry in cfg.angles]
+        if not (any(v.any() for v in valid) and any(n.any() for n in negative) and any(t.any() for t in late)):
+            raise AssertionError("stimulus does not reach delays before and beyond the recorded samples")
+        await self.end_to_end(setup, groups=8, images=1)
+
+
+@pyuvm.test()
+class ResetInTraffic(SingleContextTest):
+    async def scenario(self):
+        cover_scenario("reset_traffic")
+        setup = ContextSetup(0)
+        self.board.stop_after[0] = 16
+        await self.start_context(setup)
+        await self.wait_frames(setup, 3)
+        await Timer(self.rng.randint(1, 2 * 1000 - 1), unit="ps")
+        self.dut.rst_n.value = 0
+        for _ in range(6):
+            await RisingEdge(self.dut.clk)
+            self.check_quiet_in_reset()
+        self.board.reset_state(clear_history=True)
+        self.board.hold = False
+
+        # every port in the first cycle after release
+        self.dut.rst_n.value = 1
+        read = cocotb.start_soon(self.host.read_global("ID"))
+        stray = AxiStreamFrame(tdata=bytes(64 * 2), tuser=acq.rf_user(3, 0))
+        await self.board.source.send(stray)
+        identifier = await read
+        if identifier != REGMAP.globals["ID"].reset:
+            self.errors.append(f"ID reads {identifier:#x} after reset")
+        state = await self.host.control(0)
+        if state["run"] or state["active"] or state["dead"]:
+            self.errors.append(f"context 0 control {state['raw']:#x} after reset")
+        for name in ("FRAMES_WRITTEN", "IMAGES_WRITTEN", "FIRINGS_LOST"):
+            value = await self.host.read_context(0, name)
+            if value:
+                self.errors.append(f"{name} = {value} after reset")
+        await ClockCycles(self.dut.clk, 200)
+        await self.check_counters(3, packets_discarded=1)
+
+        fresh = ContextSetup(0)
+        fresh.rebuild_programs(ring_descriptor_offset=0x400, image_descriptor_offset=0xC00,
+                               ring_data_offset=0x40000, image_data_offset=0xC0000)
+        await self.end_to_end(fresh, groups=8, images=1)
+
+    def check_quiet_in_reset(self):
+        for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid",
+                     "s_axis_rf_tready", "fire_valid", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid",
+                     "m_axi_bready", "m_axi_rready"):
+            if str(getattr(self.dut, name).value) != "0":
+                self.errors.append(f"{name} = {getattr(self.dut, name).value} while rst_n is low")
+
+
+@pyuvm.test()
+class FirstCycleAfterReset(ResetInTraffic):
+    async def scenario(self):
+        cover_scenario("first_cycle")
+        self.dut.rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(self.dut.clk)
+            self.check_quiet_in_reset()
+        self.dut.rst_n.value = 1
+        read = cocotb.start_soon(self.host.read_global("ID"))
+        write = cocotb.start_soon(self.host.write_global("QUANTUM", 0x800))
+        await self.board.source.send(AxiStreamFrame(tdata=bytes(64), tuser=acq.rf_user(2, 1)))
+        if await read != REGMAP.globals["ID"].reset:
+            self.errors.append("ID read in the first cycle after reset returned a wrong value")
+        await write
+        if await self.host.read_global("QUANTUM") != 0x800:
+            self.errors.append("QUANTUM write in the first cycle after reset was lost")
+        await ClockCycles(self.dut.clk, 100)
+        await self.check_counters(2, packets_discarded=1)
+        await self.end_to_end(ContextSetup(0), groups=8, images=1)
+
+
+@pyuvm.test()
+class RunClearedMidEnsemble(SingleContextTest):
+    async def scenario(self):
+        cover_scenario("run_clear")
+        setup = ContextSetup(0)
+        await self.start_context(setup)
+        await self.wait_frames(setup, 5)
+        started = len([g for g in self.board.grants if g.angle == 0])
+        await self.host.stop(0)
+        await self.wait_state(0, "active", False)
+        late = len([g for g in self.board.grants if g.angle == 0]) - started
+        if late > 2:
+            self.errors.append(f"{late} groups granted after run was cleared")
+        frames = self.check_frames(setup, required=5)
+        if len(frames) >= setup.frames:
+            self.errors.append(f"{len(frames)} frames written; the test needs the clear before frame {setup.frames}")
+        if self.images_done(setup):
+            self.errors.append("an image was written for an ensemble abandoned by run clear")
+        self.check_credits([0])
+
+        self.board.reset_state(clear_history=True)
+        fresh = ContextSetup(0)
+        fresh.rebuild_programs(ring_descriptor_offset=0x400, image_descriptor_offset=0xC00,
+                               ring_data_offset=0x40000, image_data_offset=0xC0000)
+        await self.end_to_end(fresh, groups=8, images=1)
+
+
+@pyuvm.test()
+class WakeAfterStalePrefetch(SingleContextTest):
+    async def scenario(self):
+        cover_scenario("stale_wake")
+        setup = ContextSetup(0, ring_buffers=4, frames_per_buffer=2, ring_block=4, image_buffers=1, image_block=1)
+        await self.start_context(setup)
+        await self.wait_images(setup, 1)
+
+        async def dropping():
+            return await self.host.read_context(0, "FRAMES_DROPPED") >= 1
+
+        await self.wait_for(dropping, "a frame dropped at the end of the ring program", 50_000)
+        await ClockCycles(self.dut.clk, 300)
+
+        ring_extra = memory.ring_buffers(setup.base + 0x40000, setup.pixels, 4, 2)
+        image_extra = memory.image_buffers(setup.base + 0xC0000, setup.pixels, 1)
+        for buffer in ring_extra + image_extra:
+            self.memory.write_bytes(buffer.address, bytes(buffer.req_count))
+        ring_branch = memory.append_block(setup.ring_program, setup.base + 0x400, ring_extra)
+        image_branch = memory.append_block(setup.image_program, setup.base + 0xC00, image_extra)
+        for address, data in setup.ring_program.writes() + setup.image_program.writes():
+            if address in (setup.base + 0x400 + 16 * k for k in range(4)) or address == setup.base + 0xC00:
+                self.memory.write_bytes(address, data)
+        for address, word in (ring_branch, image_branch):
+            self.memory.write_bytes(address, word.to_bytes(4, "little"))
+        dropped_before_wake = await self.host.read_context(0, "FRAMES_DROPPED")
+        await self.host.wake(0)
+        setup.ring.extend(ring_extra)
+        setup.images.extend(image_extra)
+
+        await self.wait_images(setup, 2)
+        dropped = await self.host.read_context(0, "FRAMES_DROPPED")
+        frames = self.check_frames(setup, allowed_skips=dropped, required=16)
+        self.check_images(setup, frames, required=2)
+        status = self.image_status(setup, 1)
+        if not status.drop_before or status.gap:
+            self.errors.append(f"image 1 status {status}: drop-before expected, gap not expected")
+        else:
+            cover_image("stale_wake")
+        if dropped < dropped_before_wake:
+            self.errors.append("FRAMES_DROPPED went down")
+        self.check_credits([0])
+
+
+class KillTest(SingleContextTest):
+    async def kill_and_recover(self, setup, event, good_frames):
+        await self.start_context(setup)
+
+        async def dead():
+            return (await self.host.control(0))["dead"]
+
+        await self.wait_for(dead, f"context {setup.ctx} dead", 200_000, step=128)
+        state = await self.host.control(0)
+        cover_event(state["event"])
+        if state["event"] != event:
+            self.errors.append(f"event {state['event']:#x}, expected {event:#x}")
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if not cause & IRQ_DEAD or not int(self.dut.irq.value):
+            self.errors.append(f"dead cause not raised: IRQ_CAUSE {cause:#x}")
+        started = len([g for g in self.board.grants if g.angle == 0])
+        await ClockCycles(self.dut.clk, 3000)
+        late = len([g for g in self.board.grants if g.angle == 0]) - started
+        if late > 1:
+            self.errors.append(f"{late} groups granted to a dead context")
+        frames = self.check_frames(setup, required=good_frames)
+        if len(frames) != good_frames:
+            self.errors.append(f"{len(frames)} frames written, {good_frames} expected before the kill")
+
+        await self.host.write_context(0, "CONTROL_CLEAR", DEAD_BIT, expect=None)
+        if not (await self.host.control(0))["dead"]:
+            self.errors.append("dead cleared while run was still set")
+        await self.host.stop(0)
+        await self.wait_state(0, "active", False)
+        await self.host.write_context(0, "CONTROL_CLEAR", DEAD_BIT)
+        if (await self.host.control(0))["dead"]:
+            self.errors.append("dead not cleared with run clear and active low")
+
+
+@pyuvm.test()
+class WindowViolation(KillTest):
+    async def scenario(self):
+        cover_scenario("window_kill")
+        setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
+        setup.ring[3].address = setup.limit
+        sizes = memory.block_split(setup.ring_buffers, setup.ring_block)
+        blocks = [setup.base + 0x80 * k for k in range(len(sizes))]
+        setup.ring_program = memory.build_program(setup.ring, blocks, sizes)
+        await self.kill_and_recover(setup, EVENT_WINDOW, good_frames=3 * setup.frames_per_buffer)
+
+
+@pyuvm.test()
+class WriteErrorResponse(KillTest):
+    async def scenario(self):
+        cover_scenario("write_error")
+        setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
+        bad = setup.ring[2]
+        self.memory.error_ranges.append((bad.address, bad.address + bad.req_count, "write"))
+        await self.kill_and_recover(setup, EVENT_DATA_WRITE, good_frames=2 * setup.frames_per_buffer)

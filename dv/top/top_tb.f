@@ -1,0 +1,2 @@
+-f rtl/ysr_top.f
+dv/top/ysr_top_tb.sv
