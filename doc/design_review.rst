@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases
 through it and reported only faults they could show. A second reading of the plan and the requirements added
-four cases. Each row gives the failing case, its severity, the fix, and the test or run that covers it.
-A covering test written as "open" has not been run against the fix yet.
+four cases. Each row gives the failing case, its severity, the fix, and the test or run that covers it, as
+suite and test name of ``dv/run.py``. Suites marked slow are run by name and not by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -21,107 +21,107 @@ A covering test written as "open" has not been run against the fix yet.
      - high
      - A grant table of three entries is compared in parallel with TUSER. A packet takes the oldest entry of
        its own context and angle, and an unmatched packet is discarded and counted against its TUSER context.
-     - COVER_1
+     - rf_ingress FloodDoesNotShift, SamePairOldestFirst, RandomRounds; top FiringFaults
    * - 2
      - A kill in mid-transfer left units waiting on bus data. A tile read of context A fails at row 5 of 32,
        rows 6 to 31 are never issued, and the Gram accumulator holds the SVD engine for every context.
      - high
      - After a kill the DMA engine finishes every pending item of the context locally within a fixed bound.
        Unissued reads complete as flushed, and frame and image streams are accepted and discarded.
-     - COVER_2
+     - dma test_kill_flush_bound, test_kill_two_contexts, test_bus_error_read, test_bus_error_write, test_image_abort; top_targets_faults KillDuringTileRead, KillDuringImageWrite
    * - 3
      - A group that lost its last firing never closed its compound buffer, so the acquisition path stalled or
        the reserved ring frame leaked.
      - high
      - Every grant becomes exactly one token in grant order. Lost, discarded and dead firings become empty
        broken tokens, buffers open and close on token boundaries, and the broken group's ring frame returns.
-     - COVER_3
+     - fire_sched DeadMidGroup; rf_ingress ShortAndOverlong, TimeoutUnstarted; compound BrokenGroups and the open-once and close-once assertions
    * - 4
      - Late tile reads of an abandoned job landed in the next job's tile buffer.
      - high
      - Tile reads carry a job tag, returns of another tag are dropped, and an abandoned job's outstanding reads
        are counted down before the context goes inactive.
-     - COVER_4
+     - svd KillTest, RunClearTest, ProjectionAbortTest
    * - 5
      - Ring credits had no way back after dropped frames or a run clear, so an ensemble never completed and
        the context could not restart.
      - high
      - Frames are numbered only when written, an unwritten reserved frame returns at its drain's end, and a
        run clear releases every held frame before active clears. Free plus held equals the ring size.
-     - COVER_5
+     - fire_sched RingFullOwnContext, RunSetReloadsRing and the ring assertion; dma test_buffer_fill, test_program_error; svd RunClearTest; the credit model of make model
    * - 6
      - A compound buffer was reused before its drain finished when a large group was followed by small ones.
      - high
      - The last angle streams its sums through shift, saturation and packing into the output FIFO, so a buffer
        is free when its group's last pixel passes.
-     - COVER_6
+     - compound AlternateBuffers
    * - 7
      - Even and odd banks chosen by pixel address collide on odd grids across an angle boundary.
      - high
      - Banks are chosen by the parity of the walk position, the read-modify-write latency is odd, walks are
        even in length, and the minimum grid exceeds the latency. An assertion checks every cycle.
-     - COVER_7
+     - compound OddGapRespected and the bank assertion; compound_conflict OddDistanceConflict
    * - 8
      - One wake bit served two programs. The ring program consumed the wake while the image program later
        ended on a stale prefetched block.
      - high
      - A wake write sets a sticky flag in each program, and each program clears its own flag when it re-reads
        its last branch descriptor.
-     - COVER_8
+     - dma test_wake_stale_ring, test_wake_stale_image, test_wake_both_programs; the descriptor model of make model
    * - 9
      - At the test sizes the SVD engine, not the beamformer, limits throughput once the rings fill, because of
        the exposed per-step latency of the Jacobi solver.
      - high
      - The next step's parameters are computed while the current step is applied, only the upper triangle of
        A is rotated, and the busy target is measured in steady state at stated sizes.
-     - COVER_9
+     - top_targets BeamformerBusy (slow suite); jacobi cycle measurements. The N = 32 miss is a known issue.
    * - 10
      - The Jacobi budget left out the per-step latency of the parameter unit.
      - medium
      - The sweep budget includes the exposed step latency, and the full-size load is recomputed.
-     - COVER_10
+     - jacobi and jacobi_slow cycle measurements
    * - 11
      - Cumulative served-time counters let a restarted context take the SVD engine for as long as it was
        stopped.
      - medium
      - Virtual time. A context that becomes backlogged, or whose run is set, starts no lower than the least
        value among the backlogged contexts.
-     - COVER_11
+     - svd RestartTest
    * - 12
      - The fairness targets need hundreds of scheduling rounds, beyond a run at the sizes first assumed.
      - high
      - Each fairness target is measured where its scheduler is the bottleneck, at small sizes.
-     - COVER_12
+     - svd_fairness FairnessTest; top_targets FairnessBeamformer, FairnessSvd (slow suite); fire_sched DrrShares
    * - 13
      - Three RF slots reach the busy target on small grids only if the receive board answers quickly.
      - medium
      - The busy measurement uses a board model that starts each firing within 300 cycles of its grant and
        sends one beat per cycle.
-     - COVER_13
+     - fire_sched CreditTurnaround; top_targets BeamformerBusy (slow suite)
    * - 14
      - A firing that starts after an odd gap shorter than the read-modify-write latency makes a read and a
        write meet in one compound bank. Even-length firings do not make the gap even.
      - high
      - The first pixel of a full firing enters only on an even cycle of a free-running parity bit, so firing
        starts are an even number of cycles apart.
-     - COVER_14
+     - delay_gen firing-start parity checks; compound PhasePerGroup, OddGapRespected; compound_conflict OddDistanceConflict
    * - 15
      - A packet that stops part way is never timed out, so its group never closes and its context cannot stop.
      - high
      - The firing timeout also runs between beats of a started packet. On expiry the packet is discarded, the
        grant retired, the slot released and an empty broken token issued. Later beats are dropped.
-     - COVER_15
+     - rf_ingress TimeoutStalledPacket; top_targets_faults StalledPacket
    * - 16
      - A context that briefly runs out of ready ensembles has its SVD debt erased when it becomes backlogged
        again, so a weight-1 context can take half of the engine.
      - high
      - A context that becomes backlogged takes the larger of its own retained virtual time and the least value
        among the backlogged contexts.
-     - COVER_16
+     - svd_fairness IntermittentTest
    * - 17
      - The drop-before flag of a power Doppler image was set on the next image rather than on the images
        whose ensembles span the gap.
      - medium
      - Each frame table entry keeps a gap-before bit, and an image's status has the gap flag when any frame
        of its ensemble after the first has that bit.
-     - COVER_17
+     - dma test_gap_flag
