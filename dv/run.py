@@ -120,7 +120,7 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
         for path in (suite["test_dir"], str(DV / "model"), str(DV)):
             if path not in sys.path:
                 sys.path.insert(0, path)
-        env = {}
+        env = {"YSR_BUILD_DIR": str(build_dir)}
         runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"], testcase=testcase,
                     test_dir=suite["test_dir"], build_dir=build_dir, seed=seed, plusargs=plusargs,
                     extra_env=env, results_xml=str(xml), log_file=build_dir / f"test_{name}_{seed}.log")

@@ -218,7 +218,7 @@ class TopTest(uvm_test):
         for grant in self.board.grants:
             cover_grant(grant)
         problems = self.errors + self.board.log_errors + self.memory.violations
-        coverage_db.export_to_yaml(filename=os.path.join(os.getcwd(), f"coverage_{type(self).__name__}.yml"))
+        coverage_db.export_to_yaml(filename=os.path.join(os.environ.get("YSR_BUILD_DIR", os.getcwd()), f"coverage_{type(self).__name__}.yml"))
         if problems:
             for problem in problems[:40]:
                 self.logger.error(problem)
