@@ -1,5 +1,6 @@
 PYTHON ?= python3
 BUILD ?= build
+TEST_JOBS ?= 4
 
 include tools/flow.mk
 
@@ -23,7 +24,7 @@ lint:
 	done
 
 test:
-	$(PYTHON) dv/run.py
+	$(PYTHON) dv/run.py --jobs $(TEST_JOBS)
 
 elab:
 	@mkdir -p $(BUILD)/elab

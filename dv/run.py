@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
+import subprocess
 import importlib.util
 import os
 import sys
@@ -135,6 +137,35 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
     return outcome
 
 
+def run_parallel(suites, args):
+    # suites that share a build folder stay in one process, in order
+    batches = {}
+    for suite in suites:
+        batches.setdefault(suite["build_name"], []).append(suite["name"])
+    options = ["--build-root", str(Path(args.build_root).resolve()), "--sim", args.sim]
+    if args.coverage:
+        options.append("--coverage")
+    if args.seed is not None:
+        options += ["--seed", str(args.seed)]
+    if args.testcase:
+        options += ["--testcase", args.testcase]
+
+    def run_batch(names):
+        result = subprocess.run([sys.executable, __file__, *names, *options], capture_output=True, text=True)
+        return names, result
+
+    codes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for names, result in pool.map(run_batch, sorted(batches.values(), key=len, reverse=True)):
+            print(result.stdout, end="", flush=True)
+            if result.returncode not in (0, 1, 3):
+                print(f"FAILED: {' '.join(names)}: runner exited with {result.returncode}\n{result.stderr[-2000:]}")
+            codes.append(result.returncode)
+    if 3 in codes:
+        return 3
+    return 0 if all(code == 0 for code in codes) else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("suites", nargs="*")
@@ -145,6 +176,7 @@ def main():
     parser.add_argument("--seed", type=int)
     parser.add_argument("--testcase")
     parser.add_argument("--build-root", default=str(ROOT / "build"))
+    parser.add_argument("--jobs", type=int, default=1, help="suites run at once, each in its own process")
     args = parser.parse_args()
 
     suites = discover()
@@ -161,6 +193,9 @@ def main():
         suites = [suite for suite in suites if suite["name"] in args.suites]
     elif not args.slow:
         suites = [suite for suite in suites if not suite["slow"]]
+
+    if args.jobs > 1 and len(suites) > 1:
+        return run_parallel(suites, args)
 
     failures = []
     expected = []
