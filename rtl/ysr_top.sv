@@ -80,7 +80,8 @@ module ysr_top
     output logic                m_axi_rready
 );
 
-  localparam int unsigned BusyPorts = 4;
+  localparam int unsigned BusyPorts = 5;
+  localparam int unsigned GroupCountW = 4;
   localparam int unsigned CountPulses = 10;
   localparam int unsigned CauseW = 8;
   localparam int unsigned HalfAddrW = $clog2(Cfg.num_samples / 2);
@@ -393,7 +394,7 @@ module ysr_top
       .tbl_rd_window      (tbl_rd_window)
   );
 
-  assign unit_busy = {svd_busy, dma_busy, ingress_busy, sched_busy};
+  assign unit_busy = {acq_busy, svd_busy, dma_busy, ingress_busy, sched_busy};
 
   ysr_fire_sched #(
       .Cfg(Cfg)
@@ -637,6 +638,32 @@ module ysr_top
       .job_completed    (svd_job_completed)
   );
 
+  // groups between the token queue and the end of their compound frame, so that ACTIVE holds while the delay
+  // generator, the datapath and the compound accumulator still carry a context's work
+  logic [Contexts-1:0][GroupCountW-1:0] acq_groups;
+  logic [Contexts-1:0] acq_busy;
+  logic [Contexts-1:0] group_opened;
+  logic [Contexts-1:0] group_closed;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      group_opened[c] = token_valid && token_ready && token.first && token.ctx == ctx_t'(c);
+      group_closed[c] = (frame_valid && frame_ready && frame_beat.last && frame_beat.ctx == ctx_t'(c))
+          || (ring_release_valid[0] && ring_release[0].ctx == ctx_t'(c));
+      acq_busy[c] = acq_groups[c] != '0 || (token_valid && token.ctx == ctx_t'(c));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      acq_groups <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        acq_groups[c] <= acq_groups[c] + GroupCountW'(group_opened[c]) - GroupCountW'(group_closed[c]);
+      end
+    end
+  end
+
   // ingress events may come two at a time; a small backlog per context feeds the one-bit counter inputs
   logic [Contexts-1:0][2:0] discard_backlog;
   logic [Contexts-1:0][2:0] lost_backlog;
@@ -691,6 +718,13 @@ module ysr_top
       || s_axil_bvalid || s_axil_rvalid || s_axis_rf_tready || fire_valid || m_axi_awvalid
       || m_axi_wvalid || m_axi_arvalid || m_axi_bready || m_axi_rready))
   else $error("ysr_top: a port offered or accepted a transfer in reset");
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_group_count
+    group_closed_after_open :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        group_closed[c] |-> acq_groups[c] != '0 || group_opened[c])
+    else $error("ysr_top: context %0d closed a compound group it never opened", c);
+  end
 
   no_unknown_grant :
   assert property (@(posedge clk) disable iff (!rst_n_sync) fire_valid |-> !$isunknown({fire_ctx, fire_angle}))

@@ -406,7 +406,10 @@ class TopTest(uvm_test):
         events = []
         release = {}
         for grant in self.board.grants:
-            if grant.end_cycle >= 0:
+            if grant.fault in ("short", "overlong") and grant.start_cycle >= 0:
+                # the ingress may retire a faulty packet's grant before the packet ends
+                release[id(grant)] = grant.start_cycle
+            elif grant.end_cycle >= 0:
                 release[id(grant)] = grant.end_cycle
             elif grant.fault == "skip":
                 release[id(grant)] = grant.cycle + self.board.fire_timeout

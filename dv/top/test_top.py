@@ -304,9 +304,14 @@ class WakeAfterStalePrefetch(SingleContextTest):
         dropped = await self.host.read_context(0, "FRAMES_DROPPED")
         frames = self.check_frames(setup, allowed_skips=dropped, required=16)
         self.check_images(setup, frames, required=2)
+        # the ring program reports its own drops; image 1's ensemble starts at the first frame after the drop,
+        # so neither its drop-before nor its gap bit is set
+        ring_status = memory.parse_status(self.memory.read_word(setup.ring_program.buffer_address(4) + 12))
         status = self.image_status(setup, 1)
-        if not status.drop_before or status.gap:
-            self.errors.append(f"image 1 status {status}: drop-before expected, gap not expected")
+        if not ring_status.drop_before:
+            self.errors.append(f"first ring buffer after the wake {ring_status}: drop-before expected")
+        elif status.drop_before or status.gap:
+            self.errors.append(f"image 1 status {status}: neither drop-before nor gap expected")
         else:
             cover_image("stale_wake")
         if dropped < dropped_before_wake:
