@@ -136,7 +136,6 @@ module ysr_dma_frame
   logic decide_drop;
   logic decide_dead;
   logic decide_flagged;
-  logic decide_discard;
   logic last_of_buffer;
   logic beat_take;
 
@@ -166,15 +165,15 @@ module ysr_dma_frame
     end
   end
 
-  assign decide_discard = decide_flagged || decide_dead || decide_drop || decide_error;
   assign burst_open = decide_write;
   assign burst_page = head[cur].page + PageW'(fill[cur]);
   assign burst_beat_valid = frame_valid && (intake == IntakeWrite) && !dead[cur];
   assign burst_abort = (intake == IntakeWrite) && dead[cur];
 
+  // frame_ready does not wait for the fit check: a dropped or refused frame is taken from the next cycle
   always_comb begin
     unique case (intake)
-      IntakeDecide: frame_ready = decide_discard;
+      IntakeDecide: frame_ready = current_flagged || dead[cur];
       IntakeWrite: frame_ready = dead[cur] || burst_beat_ready;
       IntakeDiscard: frame_ready = 1'b1;
       default: frame_ready = 1'b0;
@@ -202,6 +201,8 @@ module ysr_dma_frame
           if (decide_write) begin
             intake <= IntakeWrite;
             current_slot <= record_tail[cur];
+          end else if (decide_drop || decide_error) begin
+            intake <= IntakeDiscard;
           end else if (beat_take) begin
             intake <= frame_beat.last ? IntakeIdle : IntakeDiscard;
           end
