@@ -188,7 +188,7 @@ module ysr_delay_load
     logic        [FeedIndexW-1:0] tag_b;
     logic        [FeedIndexW-1:0] tag_c;
     logic        [FeedIndexW-1:0] tag_d;
-    logic        [   OffsetW+8:0] product_low_c;
+    logic        [   SquareW-1:0] low_sum_c;
     logic        [   OffsetW+9:0] product_high_c;
     logic signed [     OffsetW:0] offset_a;
     logic        [   OffsetW-1:0] magnitude_b;
@@ -224,10 +224,11 @@ module ysr_delay_load
       tag_b <= tag_a;
       magnitude_b <= offset_a[OffsetW] ? OffsetW'(-offset_a) : OffsetW'(offset_a);
       tag_c <= tag_b;
-      product_low_c <= (OffsetW + 9)'(magnitude_b * magnitude_b[8:0]);
+      // z0_square joins the low product, so that the square is a two-operand add
+      low_sum_c <= SquareW'(magnitude_b * magnitude_b[8:0]) + SquareW'(z0_square);
       product_high_c <= (OffsetW + 10)'(magnitude_b * magnitude_b[OffsetW-1:9]);
       tag_d <= tag_c;
-      square_d <= SquareW'(product_low_c) + (SquareW'(product_high_c) << 9) + SquareW'(z0_square);
+      square_d <= low_sum_c + (SquareW'(product_high_c) << 9);
     end
 
     ysr_isqrt #(
