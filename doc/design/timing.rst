@@ -50,12 +50,12 @@ includes the SRAM macros. Cells count standard cells and macros.
    * - ysr_delay_gen
      - 1,143,527
      - 148,268.5
-     - -4
+     - -4, before the change below; not measured since
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 91,285
-     - 22,648.5
-     - -68
+     - 91,148
+     - 22,667.1
+     - +1
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
      - 62,980
@@ -103,15 +103,10 @@ Paths that miss
        period, and the miss comes from the wire load that is estimated over the whole 100,000 square micrometre
        block. Timed without wire load, the same netlist meets the clock. A layout of the unit, where each lane
        is placed together, is needed to decide whether a further stage is worth its registers.
-   * - ysr_dma
-     - u_frame.current to the output frame_ready
-     - the context index selects the fill, tile count and head of the current context, and an add and compare
-       decide frame_ready in the part of the period left by the 500 ps output delay. Registering the decision
-       of the decide state (or per-context "fits" flags) would make frame_ready a register and a multiplexer.
    * - ysr_delay_gen
      - u_load.z0_square to u_load.g_unit[23].square_d
-     - a three-operand add of about 36 bits, with z0_square read by every unit. Adding z0_square in the stage
-       before, or a register copy of z0_square per unit, leaves a two-operand add.
+     - a three-operand add of about 36 bits, with z0_square read by every unit, measured before the change
+       below that leaves a two-operand add. The slack after the change has not been measured.
 
 Changes for timing
 ------------------
@@ -126,3 +121,14 @@ instead of 96,492 and a worst slack of -359 ps, so it was not kept.
 The output FIFO of the compound accumulator (64 beats of 517 bits) was built from registers and exceeded the
 4,096 bits that synthesis builds from registers, so the unit did not synthesize. It now keeps its entries in a
 RAM behind ysr_ram_1r1w (design chapter on the compound accumulator).
+
+In the DMA frame writer, frame_ready missed by 68 ps: in the decide state it waited for the add and compare that
+check whether the frame fits the current buffer. frame_ready in the decide state now comes only from the
+frame's drop flag and the registered dead state of the context, so frames of a dead context are still taken at
+full rate. A frame that is dropped or refused is taken from the cycle after the decision, one cycle later
+than before. The unit now meets the clock with 1 ps to spare, and its latest path runs from the record
+pointers to frames_written.
+
+In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square one
+stage earlier, so the square is a two-operand add of about 36 bits. The new slack of ysr_delay_gen has not been
+measured (its synthesis takes about 24 minutes); the table still gives the figure from before the change.
