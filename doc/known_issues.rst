@@ -28,12 +28,10 @@ Targets not met
      - Synthesis estimates a worst slack of -138 ps at 600 MHz (``make synth TOP=ysr_bf_datapath
        LIST=rtl/bf_datapath.f``). The miss comes from the estimated wire load over the block, and a layout is
        needed to judge it.
-   * - DMA engine timing
-     - -68 ps on the path from the frame writer's context select to ``frame_ready`` (``make synth TOP=ysr_dma
-       LIST=rtl/dma.f``).
    * - delay generator timing
-     - -4 ps on the three-operand add of the start values in the parameter loader (``make synth
-       TOP=ysr_delay_gen LIST=rtl/delay_gen.f``).
+     - Synthesis found -4 ps on the three-operand add of the start values in the parameter loader (``make synth
+       TOP=ysr_delay_gen LIST=rtl/delay_gen.f``). The add was split one stage earlier, and the unit has not been
+       synthesized again since.
    * - full-size synthesis of the whole design
      - ``make synth`` has not been run on ``ysr_top``. The SVD units have only been synthesized in part.
 
