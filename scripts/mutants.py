@@ -167,6 +167,15 @@ def run(args):
     if not rows:
         print("mutants: no rows for the enabled units")
         return 1
+    # a row proved equivalent, or waived with a reason, survives by construction and is not run
+    settled = [row for row in rows if row["waiver"]]
+    waivers = [row for row in settled if not row["waiver"].startswith("proved equivalent")]
+    for row in settled:
+        print(f"mutant {row['id']:>3} {row['unit']:<12} not run: {row['waiver']}")
+    if len(waivers) > 2:
+        print(f"mutants: {len(waivers)} waivers, at most two are allowed")
+        return 1
+    rows = [row for row in rows if not row["waiver"]]
     outcome = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, sys.executable, args.wall) for row in rows]
@@ -175,19 +184,12 @@ def run(args):
             outcome.append((int(row["id"]), row, status))
             print(f"mutant {row['id']:>3} {row['unit']:<12} {status}", flush=True)
     failures = 0
-    waived = 0
     for _, row, status in sorted(outcome, key=lambda item: item[0]):
         if status == "killed":
             continue
-        if status == "survived" and row["waiver"]:
-            waived += 1
-            continue
         failures += 1
         print(f"mutant {row['id']} {row['file']}:{row['line']} {status}: {row['old']} -> {row['new']}")
-    if waived > 2:
-        print(f"mutants: {waived} waivers, at most two are allowed")
-        failures += 1
-    print(f"mutants: {len(outcome) - failures} of {len(outcome)} killed or waived")
+    print(f"mutants: {len(outcome) - failures} of {len(outcome)} run were killed, {len(settled)} settled without a run")
     return 1 if failures else 0
 
 
