@@ -83,7 +83,10 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
     if simulator != "verilator":
         return simulator_hook(simulator).run_suite(sys.modules[__name__], suite, coverage, seed_override,
                                                    build_root, testcase)
-    from cocotb_tools.runner import get_runner
+    try:
+        from cocotb_tools.runner import get_runner
+    except ImportError as error:
+        return {f"<runner missing: {error}>": "build"}
 
     name = suite["name"]
     build_dir = build_root / (("cov_" if coverage else "") + simulator) / suite["build_name"]
