@@ -955,3 +955,67 @@ async def test_kill_two_contexts(dut):
     assert last - first_kill <= 38, last - first_kill
     await env.settle(limit=2000)
     env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_image_abort_points(dut):
+    """Images aborted at a burst boundary and inside a burst each leave their buffer to a complete image."""
+    env = await setup(dut, seed=32)
+    ctx = 3
+    lay = layout(ctx)
+    block = lay["blocks"] + 0x40
+    env.write_block(block, [(FRAME_BYTES, lay["images"], 1), (FRAME_BYTES, lay["images"] + 0x1000, 1)])
+    env.configure(ctx, image_cmdptr=block | 2, cols=COLS, rows=ROWS)
+    await env.run_context(ctx)
+    await env.settle(ctx)
+    model = ImageModel(Program(env.read_word, block | 2), TILES)
+    for taken in (4, 5):
+        await env.image_start(ctx)
+        await env.send_image(ctx, env.random_beats(taken), ends=False)
+        await RisingEdge(dut.clk)
+        dut.image_abort_valid.value = 1
+        dut.image_abort_ctx.value = ctx
+        await RisingEdge(dut.clk)
+        dut.image_abort_valid.value = 0
+        await env.settle(ctx)
+        beats = env.random_beats(FRAME_BEATS)
+        address = model.image(False)
+        await env.image_start(ctx)
+        await env.send_image(ctx, beats, gaps=0.2)
+        await env.settle(ctx)
+        assert env.ram.read(address, FRAME_BYTES) == beats_to_bytes(beats), f"image after abort at {taken}"
+    for desc, word in model.statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert env.pulses["images_written"][ctx] == 2, env.pulses["images_written"]
+    assert env.pulses["images_dropped"][ctx] == 0
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_wake_branch_still_zero(dut):
+    """A wake whose branch is still zero re-reads the branch word once and the program keeps waiting."""
+    env = await setup(dut, seed=33)
+    ctx = 6
+    lay = layout(ctx)
+    block = lay["blocks"]
+    env.write_block(block, [(FRAME_BYTES, lay["ring"], 0)])
+    env.configure(ctx, ring_cmdptr=block | 1, cols=COLS, rows=ROWS, ring_frames=8)
+    await env.run_context(ctx)
+    model = RingModel(Program(env.read_word, block | 1), TILES, 8)
+    sent = []
+    await send_frames(env, ctx, 1, model, sent)
+    await env.settle(ctx)
+    before = len(env.transfers_of(ctx, False, DESCRIPTOR))
+    await env.wake(ctx)
+    model.program.wake()
+    await ClockCycles(dut.clk, 300)
+    rereads = env.transfers_of(ctx, False, DESCRIPTOR)[before:]
+    assert len(rereads) == 1, [(hex(t.address), t.length) for t in rereads]
+    await env.settle(ctx)
+    await send_frames(env, ctx, 1, model, sent)
+    await env.settle(ctx)
+    assert model.drops == 1
+    assert len(env.transfers_of(ctx, False, DESCRIPTOR)) == before + 1
+    Scoreboard("scoreboard", None, env).check_frames(ctx, model, sent)
+    env.check_clean()

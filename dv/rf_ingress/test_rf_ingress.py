@@ -10,6 +10,8 @@ from pyuvm import uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber, uvm
 CONTEXTS = 8
 SLOTS = 3
 LANES = 128
+MAX_CHANNELS = 128
+MAX_SAMPLES = 384
 BEAT_CHANNELS = 16
 HALF_ADDR_BITS = 8
 ACQ_FIELDS = [("channels", 8), ("samples", 10), ("cols", 9), ("rows", 9), ("angles", 5),
@@ -82,6 +84,11 @@ class IngressModel:
         channels, samples = self.shapes[ctx]
         return channels // BEAT_CHANNELS * samples
 
+    def shape_ok(self, ctx):
+        channels, samples = self.shapes[ctx]
+        return (channels % BEAT_CHANNELS == 0 and 0 < channels <= MAX_CHANNELS
+                and 0 < samples <= MAX_SAMPLES)
+
     def issue(self, ctx, angle, first, last, empty, slot):
         token = dict(ctx=ctx, angle=angle, first=first, last=last, full=0, broken=0, slot=slot,
                      resolved=False)
@@ -124,7 +131,7 @@ class IngressModel:
                 for grant in waiting[:waiting.index(match)]:
                     if grant.ctx == ctx:
                         self.retire(grant, full=False, lost=True)
-                if self.dead[ctx]:
+                if self.dead[ctx] or not self.shape_ok(ctx):
                     self.retire(match, full=False, lost=True)
                     packet = Packet(ctx, angle, False, None)
                 else:
@@ -759,3 +766,51 @@ class RandomRounds(IngressTest):
             bench.tokens, bench.model.tokens = [], []
             await bench.idle(rng.randint(0, 5))
         assert sum(bench.model.discards) > 0 and sum(bench.model.lost) > 0
+
+
+@pyuvm.test()
+class ShapeOutOfRange(IngressTest):
+    """A context whose channel or sample count is out of range has none of its packets written."""
+
+    seed_offset = 10
+
+    async def scenario(self, dut, bench):
+        bad = {0: (144, 4), 1: (0, 4), 2: (24, 4), 3: (32, 0), 4: (16, 386), 5: (160, 2)}
+        for ctx, shape in bad.items():
+            bench.shapes[ctx] = shape
+        good = 6
+        bench.shapes[good] = (32, 4)
+        bench.drive_static()
+        await bench.idle(4)
+        assert not any(bench.model.shape_ok(ctx) for ctx in bad)
+        # a packet of a bad shape ends at its TLAST, or at the count that its shape gives
+        beats = {0: None, 1: 4, 2: None, 3: 3, 4: 5, 5: None}
+        for group in ((0, 1, good), (2, 3, 4), (5, good)):
+            written = len(bench.writes)
+            for slot, ctx in enumerate(group):
+                bench.grant(ctx, slot, slot)
+            await bench.drain()
+            await bench.idle(3)
+            for slot, ctx in enumerate(group):
+                bench.packet(ctx, slot, beats=beats.get(ctx))
+            await full_check(bench)
+            expected = [int(ctx == good) for ctx in group]
+            assert [t["full"] for t in bench.tokens] == expected, f"{group}: {bench.tokens}"
+            writes = bench.writes[written:]
+            allowed = group.index(good) if good in group else None
+            assert all(slot == allowed for slot, _, _ in writes), f"{group}: writes {writes}"
+            assert len(writes) == (bench.model.beats_of(good) if good in group else 0)
+            bench.tokens, bench.model.tokens = [], []
+        assert all(bench.lost[ctx] == 1 for ctx in bad), f"lost {bench.lost}"
+        assert bench.discards == [0] * CONTEXTS, f"discards {bench.discards}"
+
+        # a valid shape takes effect again
+        bench.shapes[0] = (32, 4)
+        bench.drive_static()
+        await bench.idle(4)
+        bench.grant(0, 0, 0, first=1)
+        await bench.drain()
+        await bench.idle(3)
+        bench.packet(0, 0)
+        await full_check(bench)
+        assert [t["full"] for t in bench.tokens] == [1]
