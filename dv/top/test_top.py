@@ -249,14 +249,15 @@ class RunClearedMidEnsemble(SingleContextTest):
         cover_scenario("run_clear")
         setup = ContextSetup(0)
         await self.start_context(setup)
-        await self.wait_frames(setup, 5)
+        # up to two admitted groups and the groups already in the pipeline still finish after the clear
+        await self.wait_frames(setup, 2)
         started = len([g for g in self.board.grants if g.angle == 0])
         await self.host.stop(0)
         await self.wait_state(0, "active", False)
         late = len([g for g in self.board.grants if g.angle == 0]) - started
         if late > 2:
             self.errors.append(f"{late} groups granted after run was cleared")
-        frames = self.check_frames(setup, required=5)
+        frames = self.check_frames(setup, required=2)
         if len(frames) >= setup.frames:
             self.errors.append(f"{len(frames)} frames written; the test needs the clear before frame {setup.frames}")
         if self.images_done(setup):
