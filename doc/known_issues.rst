@@ -4,6 +4,24 @@ Known issues
 Each line gives an open item and its reason. Failing tests that stay in the suite are listed by suite and
 test name, and ``dv/run.py`` reports them as known failures without failing the run.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - test
+     - reason
+   * - ``top`` FiringFaults
+     - The testbench's port-level count of firings granted and not yet delivered reaches four. The design's
+       own slot-credit assertion holds, so the count in the testbench does not yet follow every case in which
+       the ingress retires a faulty firing's grant early.
+   * - ``top`` RunClearedMidEnsemble
+     - The first run wrote all eight frames of the ensemble before the clear took effect, and the image of
+       the restarted context then failed its status and NRMSE checks. The test now clears run after two
+       frames and has not been run again since that change.
+
 Targets not met
 ---------------
 
@@ -76,6 +94,13 @@ Weaknesses found by reasoning
    * - overlong packets
      - An overlong packet counts as two discards in PACKETS_DISCARDED, one for the packet and one for the
        beats past its count.
+
+Planted faults of the SVD engine
+--------------------------------
+
+Rows 21 to 30 of ``dv/mutants.tsv`` (Jacobi eigensolver, Gram accumulator, power Doppler and SVD job
+scheduler) were drawn and run once. Rows 21, 23, 24 and 25 survived and need tests, so these four units are not
+yet in ``dv/mutants_enabled.txt`` and ``make mutants`` does not run their rows.
 
 Not yet built
 -------------
