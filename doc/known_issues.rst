@@ -17,6 +17,10 @@ Failing tests
      - The testbench's port-level count of firings granted and not yet delivered reaches four. The design's
        own slot-credit assertion holds, so the count in the testbench does not yet follow every case in which
        the ingress retires a faulty firing's grant early.
+   * - ``delay_gen`` SingleFiring on the team simulator
+     - With a random start state the team simulator also draws the input ports, so ``rst_n`` can start low
+       with no falling edge, and the reset check at 5 ns sees an output still at its drawn value. The test
+       passes on Verilator and on the team simulator without a random start.
    * - ``top`` RunClearedMidEnsemble
      - The first run wrote all eight frames of the ensemble before the clear took effect, and the image of
        the restarted context then failed its status and NRMSE checks. The test now clears run after two
@@ -51,7 +55,10 @@ Targets not met
        TOP=ysr_delay_gen LIST=rtl/delay_gen.f``). The add was split one stage earlier, and the unit has not been
        synthesized again since.
    * - full-size synthesis of the whole design
-     - ``make synth`` has not been run on ``ysr_top``. The SVD units have only been synthesized in part.
+     - ``make synth`` has not been run on ``ysr_top``. Synthesis stops on ysr_jacobi, and so on ysr_svd,
+       because the rotation tables ``rot_cos`` and ``rot_sin`` (8,192 and 16,384 bits) are registers read by
+       every rotation unit, and on ysr_pd, whose ``bank_q`` array (24,576 bits) is not behind a RAM wrapper.
+       ysr_gram and ysr_svd_sched were synthesized alone.
 
 Deviations from the plan
 ------------------------
