@@ -21,10 +21,6 @@ Failing tests
      - With a random start state the team simulator also draws the input ports, so ``rst_n`` can start low
        with no falling edge, and the reset check at 5 ns sees an output still at its drawn value. The test
        passes on Verilator and on the team simulator without a random start.
-   * - ``top`` RunClearedMidEnsemble
-     - The first run wrote all eight frames of the ensemble before the clear took effect, and the image of
-       the restarted context then failed its status and NRMSE checks. The test now clears run after two
-       frames and has not been run again since that change.
 
 Targets not met
 ---------------
