@@ -215,10 +215,11 @@ def main():
             tag = f"{suite['name']}::{test}"
             if status == "build":
                 build_failures.append(tag)
-            elif status == "fail" and base in suite["known_failures"]:
+            elif status in ("fail", "skipped") and base in suite["known_failures"]:
                 expected.append(tag)
-            elif status == "fail":
-                failures.append(tag)
+            elif status in ("fail", "skipped"):
+                # a skipped test is reported as failing, so that no check passes by not running
+                failures.append(f"{tag} ({status})")
             elif status == "pass" and base in suite["known_failures"]:
                 print(f"note: {tag} passes but is listed as a known failure")
         passed = sum(1 for status in outcome.values() if status == "pass")
