@@ -210,6 +210,10 @@ module ysr_top
   logic [GridDimW-1:0] grid_rows[Contexts];
 
   // unit status into the register block
+  logic [Contexts-1:0][GroupCountW-1:0] acq_groups;
+  logic [Contexts-1:0] acq_busy;
+  logic [Contexts-1:0] group_opened;
+  logic [Contexts-1:0] group_closed;
   logic [BusyPorts-1:0][Contexts-1:0] unit_busy;
   logic [Contexts-1:0][CountPulses-1:0] count_inc;
   logic [Contexts-1:0][CauseW-1:0] cause_set;
@@ -640,10 +644,6 @@ module ysr_top
 
   // groups between the token queue and the end of their compound frame, so that ACTIVE holds while the delay
   // generator, the datapath and the compound accumulator still carry a context's work
-  logic [Contexts-1:0][GroupCountW-1:0] acq_groups;
-  logic [Contexts-1:0] acq_busy;
-  logic [Contexts-1:0] group_opened;
-  logic [Contexts-1:0] group_closed;
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
