@@ -120,10 +120,10 @@ Tests
 
 Single-context tests are in ``dv/top/test_top.py`` (suite ``top``). Tests that need the multi-context
 scheduler are in ``dv/top/test_top_multi.py`` (suite ``top_multi``). The isolation and fault cases of the
-design review are in ``dv/top/test_targets_faults.py`` (suite ``top_targets_faults``, about 6 minutes). The
-performance and fairness targets are in ``dv/top/test_targets.py`` (suite ``top_targets``, about 12
-minutes). Both suites are marked slow, so ``make test`` leaves them out, and they are run with
-``dv/run.py --slow`` or by name. Their helpers (looped programs, counter windows, the round robin bound, the
+design review are in ``dv/top/test_targets_faults.py`` (suite ``top_targets_faults``, about 2 minutes),
+which ``make test`` runs. The performance and fairness targets are in ``dv/top/test_targets.py`` (suite
+``top_targets``, about 6 minutes). That suite is marked slow, so ``make test`` leaves it out, and it is run
+with ``dv/run.py --slow`` or by name. Their helpers (looped programs, counter windows, the round robin bound, the
 stream stall and the flood) are in ``dv/top/targets.py``. The fault numbers refer to the table in the design
 review document.
 
