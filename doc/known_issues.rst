@@ -102,8 +102,9 @@ Planted faults of the SVD engine
 --------------------------------
 
 Rows 21 to 30 of ``dv/mutants.tsv`` (Jacobi eigensolver, Gram accumulator, power Doppler and SVD job
-scheduler) were drawn and run once. Rows 21, 23, 24 and 25 survived and need tests, so these four units are not
-yet in ``dv/mutants_enabled.txt`` and ``make mutants`` does not run their rows.
+scheduler) were drawn and run once against their whole suites. Rows 22, 26 and 29 were killed. Rows 21, 23,
+24, 25, 27, 28 and 30 survived and need tests or proofs, so these four units are not yet in
+``dv/mutants_enabled.txt`` and ``make mutants`` does not run their rows.
 
 Not yet built
 -------------
