@@ -644,7 +644,6 @@ module ysr_top
 
   // groups between the token queue and the end of their compound frame, so that ACTIVE holds while the delay
   // generator, the datapath and the compound accumulator still carry a context's work
-
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
       group_opened[c] = token_valid && token_ready && token.first && token.ctx == ctx_t'(c);
@@ -681,9 +680,6 @@ module ysr_top
   end
 
   // counters and causes
-  logic frame_closing;
-  assign frame_closing = frame_valid && frame_ready && frame_beat.last;
-
   always_comb begin
     count_inc = '0;
     cause_set = '0;
@@ -694,8 +690,7 @@ module ysr_top
       count_inc[c][CountImagesDropped] = images_dropped[c];
       count_inc[c][CountPacketsDiscarded] = discard_backlog[c] != '0;
       count_inc[c][CountFiringsLost] = lost_backlog[c] != '0;
-      count_inc[c][CountGroupsDone] = (frame_closing && frame_beat.ctx == ctx_t'(c))
-          || (ring_release_valid[0] && ring_release[0].ctx == ctx_t'(c));
+      count_inc[c][CountGroupsDone] = group_closed[c];
       count_inc[c][CountSvdCycles] = svd_cycle_served[c];
       count_inc[c][CountJobsDone] = svd_job_completed[c];
       cause_set[c][CauseImageDone] = irq_image_done[c];
