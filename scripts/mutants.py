@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import tempfile
 import time
 from pathlib import Path
 
@@ -90,7 +91,7 @@ def write_table(rows):
 
 
 def shuf(items, count, seed):
-    stream = f"/tmp/ysr_mutant_seed_{seed}"
+    stream = os.path.join(tempfile.gettempdir(), f"ysr_mutant_seed_{seed}")
     with open(stream, "wb") as handle:
         handle.write((str(seed) * 4096).encode())
     result = subprocess.run(["shuf", "-n", str(count), f"--random-source={stream}"],
