@@ -122,6 +122,28 @@ def draw(args):
     print(f"drew {len(picked)} rows for {args.unit}")
 
 
+def relocate(args):
+    # an edit above a planted line moves it; the row follows its text, and a row whose text is gone is reported
+    rows = read_table()
+    gone = 0
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = [line.strip() for line in path.read_text().splitlines()] if path.exists() else []
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index] == row["old"]:
+            continue
+        matches = [number for number, text in enumerate(lines, start=1) if text == row["old"]]
+        if not matches:
+            gone += 1
+            print(f"mutant {row['id']}: line gone from {row['file']}")
+            continue
+        nearest = min(matches, key=lambda number: abs(number - int(row["line"])))
+        print(f"mutant {row['id']}: {row['file']} line {row['line']} -> {nearest}")
+        row["line"] = str(nearest)
+    write_table(rows)
+    return 1 if gone else 0
+
+
 def apply(row, copy_root):
     path = copy_root / row["file"]
     lines = path.read_text().splitlines(keepends=True)
@@ -211,13 +233,15 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("files", nargs="+")
+    commands.add_parser("relocate")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_parser.add_argument("--wall", type=int, default=900)
     args = parser.parse_args()
     start = time.time()
-    status = draw(args) if args.command == "draw" else run(args)
+    actions = {"draw": draw, "relocate": relocate, "run": run}
+    status = actions[args.command](args)
     print(f"mutants: {time.time() - start:.0f} s")
     return status or 0
 
