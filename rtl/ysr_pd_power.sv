@@ -6,6 +6,8 @@ module ysr_pd_power
     localparam int unsigned Pixels = Cfg.tile_pixels,
     localparam int unsigned Slots = Pixels / PowerLanes,
     localparam int unsigned PassSlotW = $clog2(Slots),
+    localparam int unsigned AccW = $bits(proj_acc_t),
+    localparam int unsigned SlotWordW = 2 * PowerLanes * AccW,
     localparam int unsigned BeatPixelsOut = AxiDataW / Fp32W,
     localparam int unsigned Beats = Pixels / BeatPixelsOut
 ) (
@@ -32,7 +34,8 @@ module ysr_pd_power
 );
 
   localparam int unsigned FromFixedLatency = 3;
-  localparam int unsigned ScaleStage = 1 + FromFixedLatency + 1;
+  localparam int unsigned BankReadLatency = 1;
+  localparam int unsigned ScaleStage = 1 + BankReadLatency + FromFixedLatency + 1;
   localparam int unsigned SquareStage = ScaleStage + FpMulLatency;
   localparam int unsigned PairStage = SquareStage + FpAddLatency;
   localparam int unsigned SumStage = PairStage + FpAddLatency;
@@ -50,28 +53,49 @@ module ysr_pd_power
   } tag_t;
 
   // bank pair
-  proj_acc_t                 bank_q           [           2] [2][Pixels];
-  logic      [          1:0] bank_full_q;
-  logic      [          1:0] bank_first_q;
-  logic      [          1:0] bank_last_q;
-  logic      [          1:0] bank_last_tile_q;
-  logic                      write_bank_q;
-  logic                      read_bank_q;
+  logic [          1:0] bank_full_q;
+  logic [          1:0] bank_first_q;
+  logic [          1:0] bank_last_q;
+  logic [          1:0] bank_last_tile_q;
+  logic                 write_bank_q;
+  logic                 read_bank_q;
 
   // drain
-  logic                      draining_q;
-  logic      [PassSlotW-1:0] slot_q;
-  logic                      power_free_q;
-  logic                      drain_start;
-  tag_t                      tag              [WriteStage+1];
+  logic                 draining_q;
+  logic [PassSlotW-1:0] slot_q;
+  logic                 power_free_q;
+  logic                 drain_start;
+  tag_t                 tag              [WriteStage+1];
 
   assign drain_start = !draining_q && bank_full_q[read_bank_q] && (!bank_first_q[read_bank_q] || power_free_q);
 
-  always_ff @(posedge clk) begin
-    if (proj_valid) begin
-      bank_q[write_bank_q] <= proj_acc;
+  // bank storage, one word per drain slot with both banks at addresses 0 and 1
+  logic [SlotWordW-1:0] slot_wdata[Slots];
+  logic [SlotWordW-1:0] slot_rdata[Slots];
+  logic [SlotWordW-1:0] read_word;
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    for (genvar lane = 0; lane < PowerLanes; lane++) begin : g_pack
+      for (genvar set = 0; set < 2; set++) begin : g_set
+        assign slot_wdata[slot][(2*lane+set)*AccW+:AccW] = proj_acc[set][PowerLanes*slot+lane];
+      end
     end
+
+    ysr_ram_1r1w #(
+        .Depth(2),
+        .Width(SlotWordW)
+    ) u_bank (
+        .clk  (clk),
+        .re   (draining_q && (slot_q == PassSlotW'(slot))),
+        .raddr(read_bank_q),
+        .rdata(slot_rdata[slot]),
+        .we   (proj_valid),
+        .waddr(write_bank_q),
+        .wdata(slot_wdata[slot])
+    );
   end
+
+  assign read_word = slot_rdata[tag[1].slot];
 
   // power registers and the output tile
   logic [Fp32W-1:0] power_q         [Pixels];
@@ -216,12 +240,18 @@ module ysr_pd_power
     logic        [    Fp32W-1:0] power_out;
     logic        [PassSlotW-1:0] sum_slot;
 
+    proj_acc_t                   set_word  [2];
+
+    for (genvar set = 0; set < 2; set++) begin : g_unpack
+      assign set_word[set] = read_word[(2*lane+set)*AccW+:AccW];
+    end
+
     always_ff @(posedge clk) begin
-      if (draining_q) begin
-        part_q[0] <= bank_q[read_bank_q][0][PowerLanes*slot_q+lane].re;
-        part_q[1] <= bank_q[read_bank_q][0][PowerLanes*slot_q+lane].im;
-        part_q[2] <= bank_q[read_bank_q][1][PowerLanes*slot_q+lane].re;
-        part_q[3] <= bank_q[read_bank_q][1][PowerLanes*slot_q+lane].im;
+      if (tag[1].valid) begin
+        part_q[0] <= set_word[0].re;
+        part_q[1] <= set_word[0].im;
+        part_q[2] <= set_word[1].re;
+        part_q[3] <= set_word[1].im;
       end
     end
 
@@ -290,6 +320,9 @@ module ysr_pd_power
 `ifndef SYNTHESIS
   bank_write_free :
   assert property (@(posedge clk) disable iff (!rst_n) proj_valid |-> !bank_full_q[write_bank_q]);
+
+  bank_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) proj_valid && draining_q |-> write_bank_q != read_bank_q);
 
   image_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

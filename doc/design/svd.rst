@@ -29,7 +29,7 @@ The SVD engine is built around one MAC array that serves two phases of a job. In
    * - ysr_coef_convert
      - FP32 to 24-bit fixed point, 2^22 = 1.0, round to nearest even, saturating
    * - ysr_pd_power
-     - two projection banks, four FP32 power lanes, output tile
+     - two projection banks behind ysr_ram_1r1w, four FP32 power lanes, output tile
    * - ysr_svd_pkg
      - settings struct, widths and fixed latencies of the unit
 
@@ -83,6 +83,8 @@ For every tile, the selected columns are taken in pairs, and each pair is one pa
 
 At the end of a pass the 128 accumulators are copied into one of two projection banks in the power unit, and the next pass starts at once. The Gram unit holds a credit per bank. Four power lanes drain a bank in 16 cycles. Each lane converts the four 48-bit parts of one pixel to FP32 (with the exponent lowered by 22), squares them, adds the four squares and adds the result into the pixel's FP32 power. The first pass of a tile adds into zero. The accumulator add of a pixel happens every 16 cycles at most, well beyond the three-cycle add latency. When the last pass of a tile has been written, the 64 powers move to the output registers, which stream four beats, and the next tile's first pass cannot start draining before that move.
 
+The two projection banks are held in 16 instances of ysr_ram_1r1w, one per drain slot. Each instance has two words of 768 bits, one per bank, and a word holds the four pixels of its slot with both operand sets. At the end of a pass all 16 instances are written at the address of the write bank, and during a drain one instance is read per cycle. SRAM macros cannot serve here, because a pass hands over all 128 accumulators in one cycle and the next pass reuses them at once, while a macro takes one word per cycle. At 1,536 bits each, the instances are built from registers by the wrapper. The registered read adds one cycle between the drain counter and the lanes. A bank is written only while it is empty and read only while it is full, and an assertion checks that no pass writes the bank being drained.
+
 .. list-table::
    :header-rows: 1
 
@@ -95,7 +97,7 @@ At the end of a pass the 128 accumulators are copied into one of two projection 
    * - tile row read to accumulators complete
      - 6
    * - bank drain start to power written
-     - 17
+     - 18
 
 The projection phase takes, per tile, ceil(K/2) passes of N cycles for K selected columns, so the full image costs about P N K / 128 cycles. The power lanes keep up while N is at least 16. For N = 8 every pass waits for the 16-cycle drain.
 

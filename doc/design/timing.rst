@@ -72,20 +72,24 @@ includes the SRAM macros. Cells count standard cells and macros.
      - 1,581.3
      - +3
      - ``make synth TOP=ysr_svd_sched LIST=rtl/svd.f``
+   * - ysr_pd
+     - 165,163
+     - 25,279.7
+     - +2
+     - ``make synth TOP=ysr_pd LIST=rtl/svd.f``
 
 ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_128x64 macros
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
-fakeregfile_128x64 macros. ysr_gram and ysr_svd_sched are parts of the SVD engine and are built from its file
-list. The synthesis of ysr_delay_gen takes about 24 minutes and that of ysr_bf_datapath about 5 minutes.
+fakeregfile_128x64 macros. ysr_gram, ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its
+file list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a
+power lane's square. The synthesis of ysr_delay_gen takes about 24 minutes and that of ysr_bf_datapath about 5 minutes.
 
-Three units are not in the table, because synthesis stops before mapping:
-
-- ysr_jacobi, and so ysr_svd, which contains it: the rotation table rot_cos (2 x BlocksMax words of 32 bits,
-  8,192 bits) is inferred as a memory above the 4,096 bits that are built from registers, and rot_sin beside it
-  (16,384 bits) is written the same way. They are read by every rotation unit, so they belong in packed
-  register banks rather than behind a RAM wrapper.
-- ysr_pd: the projection bank pair bank_q of ysr_pd_power (24,576 bits) is inferred as a memory in registers.
-  It has to move behind ysr_ram_1r1w or ysr_ram_sp, or be cut below the limit.
+Two units are not in the table, because synthesis stops before mapping: ysr_jacobi, and so ysr_svd, which
+contains it. The rotation table rot_cos (2 x BlocksMax words of 32 bits, 8,192 bits) is inferred as a memory above
+the 4,096 bits that are built from registers, and rot_sin beside it (16,384 bits) is written the same way. They
+are read by every rotation unit, so they belong in packed register banks rather than behind a RAM wrapper. With
+the projection banks of ysr_pd behind the RAM wrapper, rot_cos is the only memory that ``make synth TOP=ysr_svd
+LIST=rtl/svd.f`` reports.
 
 Paths that miss
 ---------------
@@ -117,6 +121,11 @@ turned the 17 by 16 bit signed product into a 16 by 15 bit unsigned one. The sel
 in front of the sample registers. The latency is unchanged at 16 cycles. A variant that split the phasor and
 the rotation products further (latency still 16, with the output register removed) gave 129,844 registers
 instead of 96,492 and a worst slack of -359 ps, so it was not kept.
+
+The projection banks of the power Doppler unit (24,576 bits) were a register array above the 4,096 bits that
+synthesis builds from registers, so ysr_pd did not synthesize. They are now 16 instances of ysr_ram_1r1w of 1,536
+bits, one per drain slot, which the wrapper builds from registers (design chapter on the SVD engine). The
+registered read adds one cycle to the power lanes.
 
 The output FIFO of the compound accumulator (64 beats of 517 bits) was built from registers and exceeded the
 4,096 bits that synthesis builds from registers, so the unit did not synthesize. It now keeps its entries in a
