@@ -11,7 +11,7 @@ from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
 from svd_models import (COEF_BITS, GRAM_BITS, TilePort, gram_exact, pack_pair, signed,  # noqa: E402
-                        unpack_pair)
+                        tile_req_fields, unpack_pair)
 
 MODE_GRAM = 0
 MODE_PROJECT = 1
@@ -276,3 +276,162 @@ async def projection_exact(dut):
                     assert result["values"][s][p] == (signed(re, 48), signed(im, 48)), \
                         f"tile {tile} pair {pair} set {s} pixel {p}"
 
+
+
+class NoisyTilePort(TilePort):
+    """Tile port that leaves random beat fields on the bus while valid is low."""
+
+    def drive(self, cycle):
+        super().drive(cycle)
+        if self.driven_valid == 0:
+            self.dut.tile_rsp.value = self.rng.getrandbits(len(self.dut.tile_rsp))
+
+
+class JobControl:
+    """Start and cancel pulses, one action per cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.actions = []
+
+    def drive(self, cycle):
+        self.dut.start.value = 0
+        self.dut.cancel.value = 0
+        if not self.actions:
+            return
+        action = self.actions.pop(0)
+        if action[0] == "cancel":
+            self.dut.cancel.value = 1
+            return
+        _, ctx, tag, base, ring, frames, tiles = action
+        self.dut.mode.value = MODE_GRAM
+        self.dut.job_ctx.value = ctx
+        self.dut.job_tag.value = tag
+        self.dut.ring_base.value = base
+        self.dut.ring_frames.value = ring
+        self.dut.frames.value = frames
+        self.dut.tiles.value = tiles
+        self.dut.pairs.value = 1
+        self.dut.start.value = 1
+
+    def sample(self, cycle):
+        pass
+
+
+class PendingCheck:
+    """Counts requests and last beats per tag and checks the pending outputs against the counts, allowing one
+    cycle for an update."""
+
+    def __init__(self, dut, port):
+        self.dut = dut
+        self.port = port
+        self.count = {}
+        self.ctx_of = {}
+        self.before = {}
+        self.checked = 0
+
+    def drive(self, cycle):
+        pass
+
+    def sample(self, cycle):
+        tags = int(self.dut.tag_pending.value)
+        contexts = int(self.dut.reads_pending.value)
+        for tag in set(self.count) | set(self.before):
+            was = self.before.get(tag, 0) > 0
+            now = self.count.get(tag, 0) > 0
+            if was != now:
+                continue
+            assert (tags >> tag & 1) == int(now), f"tag {tag}: pending {tags >> tag & 1}, {self.count[tag]} out"
+            owner = self.ctx_of[tag]
+            if now:
+                assert contexts >> owner & 1, f"context {owner} not pending with tag {tag} out"
+            elif not any(n > 0 and self.ctx_of[t] == owner for t, n in self.count.items()):
+                assert not contexts >> owner & 1, f"context {owner} pending with nothing out"
+            self.checked += 1
+        self.before = dict(self.count)
+        if self.port.ready and int(self.dut.tile_req_valid.value):
+            fields = tile_req_fields(int(self.dut.tile_req.value))
+            self.count[fields["tag"]] = self.count.get(fields["tag"], 0) + 1
+            self.ctx_of[fields["tag"]] = fields["ctx"]
+        if int(self.dut.tile_rsp_valid.value):
+            value = int(self.dut.tile_rsp.value)
+            if (value >> 513) & 3 == 3:
+                tag = (value >> 523) & 0xF
+                self.count[tag] -= 1
+                assert self.count[tag] >= 0, f"tag {tag} returned more than it asked"
+
+
+@cocotb.test()
+async def stale_returns_dropped(dut):
+    # a cancelled job's reads come back while the next job fills the same tile halves
+    rng = random.Random(4)
+    await reset(dut)
+    port = NoisyTilePort(dut, rng, latency=(40, 80))
+    store = GramStore(dut, rng)
+    control = JobControl(dut)
+    pending = PendingCheck(dut, port)
+    count, tiles, ring = 8, 2, 16
+    old_ctx, old_tag, new_ctx, new_tag, new_base = 1, 6, 5, 7, 11
+    old_frames = make_frames(rng, count, tiles * 64)
+    new_frames = make_frames(rng, count, tiles * 64)
+    for t in range(count):
+        port.frames[(old_ctx, t)] = old_frames[t]
+        port.frames[(new_ctx, (new_base + t) % ring)] = new_frames[t]
+    state = {"cycle": 0, "done": False, "stale": 0}
+
+    class Watch:
+        def drive(self, cycle):
+            pass
+
+        def sample(self, cycle):
+            state["done"] |= bool(int(dut.done.value))
+            if int(dut.tile_rsp_valid.value) and (int(dut.tile_rsp.value) >> 523) & 0xF == old_tag:
+                state["stale"] += int(state.get("new_running", False) and not state["done"])
+
+    models = [control, port, store, pending, Watch()]
+
+    async def run_until(until, limit, name):
+        for _ in range(limit):
+            await FallingEdge(dut.clk)
+            for model in models:
+                model.drive(state["cycle"])
+            await Timer(1, unit="ns")
+            for model in models:
+                model.sample(state["cycle"])
+            state["cycle"] += 1
+            if until():
+                return
+        raise AssertionError(f"cycle watchdog: {name} within {limit} cycles")
+
+    control.actions.append(("start", old_ctx, old_tag, 0, ring, count, tiles))
+    await run_until(lambda: len(port.accepted) >= count + 3 and port.outstanding(old_ctx) >= 4, 20_000,
+                    "old job in its second tile")
+    control.actions.append(("cancel",))
+    control.actions.append(("start", new_ctx, new_tag, new_base, ring, count, tiles))
+    await run_until(lambda: not control.actions, 10, "cancel and restart")
+    state["new_running"] = True
+    port.latency = (4, 20)
+    await run_until(lambda: state["done"], 50_000, "new job")
+    await run_until(lambda: port.outstanding() == 0, 50_000, "stale returns")
+    settle = {"left": 4}
+
+    def settled():
+        settle["left"] -= 1
+        return settle["left"] == 0
+
+    await run_until(settled, 4, "settle")
+
+    dut._log.info(f"{state['stale']} stale beats during the new job, {pending.checked} pending checks, "
+                  f"{state['cycle']} cycles")
+    assert state["stale"] > 0, "no stale return met the new job"
+    assert int(dut.tag_pending.value) == 0, "reads still pending after every return"
+    assert int(dut.reads_pending.value) == 0, "context still pending after every return"
+    assert pending.checked > 0
+    new_requests = [req for req in port.accepted if req["tag"] == new_tag]
+    assert all(req["ctx"] == new_ctx for req in new_requests)
+    assert len(new_requests) == count * tiles
+    expected_re, expected_im = gram_exact(new_frames)
+    for i in range(count):
+        for j in range(i, count):
+            got = store.entries.get((i, j))
+            assert got == (int(expected_re[i, j]), int(expected_im[i, j])), f"G[{i}][{j}] {got}"
