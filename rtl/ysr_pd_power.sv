@@ -324,6 +324,11 @@ module ysr_pd_power
   bank_read_write_apart :
   assert property (@(posedge clk) disable iff (!rst_n) proj_valid && draining_q |-> write_bank_q != read_bank_q);
 
+  // the scheduler starts a projection phase only after the previous image has left or was cancelled
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> !draining_q && (bank_full_q == '0) && !copy_pending_q && !out_busy_q);
+
   image_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       image_valid && !image_ready && !cancel |=> image_valid && $stable(
