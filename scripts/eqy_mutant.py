@@ -12,9 +12,13 @@ import mutants  # noqa: E402
 ROOT = mutants.ROOT
 
 # top: the block in which the row is proved; blackbox: unchanged submodules kept whole, so that their storage
-# is not split into thousands of partitions; depth: induction depth of each partition
+# is not split into thousands of partitions; depth: induction depth of each partition; harness: a testbench file
+# that wraps the block as its only consumer sees it; unmatched: registers that are compared only through the
+# outputs they feed, because they differ in cycles where nothing reads them
 PROOFS = {
     "9": dict(top="ysr_compound_pack", filelist="rtl/compound.f", blackbox=["ysr_compound_fifo*"], depth=2),
+    "25": dict(top="ysr_tile_fetch_writes", filelist="rtl/svd.f", harness="dv/gram/ysr_tile_fetch_writes.sv",
+               unmatched=["*wr_valid", "*wr_half", "*wr_row", "*wr_data", "*complete_q"], depth=2),
 }
 
 
@@ -54,8 +58,12 @@ def main():
         if not mutants.apply(row, work / "gate"):
             print(f"mutant {args.id}: line gone")
             return 2
-        lines = ["[gold]"] + design(proof, sources(proof["filelist"], work / "gold"))
-        lines += ["", "[gate]"] + design(proof, sources(proof["filelist"], work / "gate"))
+        harness = [str(ROOT / proof["harness"])] if "harness" in proof else []
+        lines = ["[gold]"] + design(proof, sources(proof["filelist"], work / "gold") + harness)
+        lines += ["", "[gate]"] + design(proof, sources(proof["filelist"], work / "gate") + harness)
+        if proof.get("unmatched"):
+            lines += ["", "[match *]"]
+            lines += [f"{side}-nomatch {pattern}" for pattern in proof["unmatched"] for side in ("gold", "gate")]
         lines += ["", "[strategy sby]", "use sby", f"depth {proof['depth']}", "engine smtbmc bitwuzla", ""]
         config = work / "proof.eqy"
         config.write_text("\n".join(lines))
