@@ -193,4 +193,6 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - as specified
      - svd, ProjectionAbortTest
 
-The Gram and projection datapaths are also tested alone at full size (suite svd_gram): exact Gram entries for N = 4, 5 and 8 with random and extreme pixels, and exact projection accumulators against integer sums.
+The Gram and projection datapaths are also tested alone at full size (suite svd_gram): exact Gram entries for N = 4, 5 and 8 with random and extreme pixels, and exact projection accumulators against integer sums. In the same suite, stale_returns_dropped cancels a job with reads in flight and starts the next job at once. The old returns arrive during the next job, with random beat fields on the idle bus. The next job's Gram matrix must be exact, and the pending outputs per tag and per context must follow the returns counted by the testbench.
+
+The power Doppler unit is tested alone at full size as well (suite svd_pd). rank_selection ranks nine sets of eigenvalues (N from 8 to 40, with ties, zeros of both signs, subnormals and cutoffs past N) and compares the selected columns with an independent ranking. It also checks that done stays low in reset, pulses once per start, and comes only after every eigenvalue has been read. coefficient_rounding converts 2,048 V entries (ties, saturation, zeros, subnormals and infinities) and compares each with an integer model of rounding to nearest even.

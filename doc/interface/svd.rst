@@ -99,7 +99,7 @@ Every request must be answered by four beats (``beat`` 0 to 3, pixels 16b to 16b
 Image stream
 ------------
 
-The image of ensemble k is announced by ``image_start_valid`` with the context and frame number kH, then follows as four beats per tile, tiles in order. Each beat carries 16 FP32 powers, pixel k of the beat in bits 32k+31:32k, in the same walk order as the frames. ``last`` is set on the final beat of the image. Pixels past P in the last tile carry power 0. The power of a pixel is the sum over the eigenvalue ranks lo to hi-1 (ranks counted from 0 in descending order, ties broken by the lower column index) of the squared magnitude of its projection onto that eigenvector. The projection uses the eigenvector entries rounded to 24-bit fixed point with 22 fraction bits. An empty selection gives an image of zeros.
+The image of ensemble k is announced by ``image_start_valid`` with the context and frame number kH, then follows as four beats per tile, tiles in order. Each beat carries 16 FP32 powers, pixel k of the beat in bits 32k+31:32k, in the same walk order as the frames. ``last`` is set on the final beat of the image. Pixels past P in the last tile carry power 0. The power of a pixel is the sum over the eigenvalue ranks lo to hi-1 (ranks counted from 0 in descending order, ties broken by the lower column index) of the squared magnitude of its projection onto that eigenvector. Eigenvalues are compared as FP32 values, and a subnormal eigenvalue counts as zero. The projection uses the eigenvector entries rounded to nearest even to 24-bit fixed point with 22 fraction bits, saturated to the range -2 to 2 - 2^-22. A subnormal entry converts to zero. An empty selection gives an image of zeros.
 
 Ring release
 ------------
