@@ -188,6 +188,10 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - no image, all held frames released, restart at frame 0
      - as specified
      - svd, RunClearTest
+   * - run clear with the next tile's reads in flight, 68 stale beats arriving in another context's Gram phase
+     - Gram exact, NRMSE -68.4 dB, victim frames released
+     - exact, at most -50 dB
+     - svd, StaleReturnsTest
    * - run clear and kill in the projection phase
      - image aborted after 4 and 2 beats, no beat after the abort, frames released
      - as specified

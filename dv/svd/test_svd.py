@@ -190,3 +190,59 @@ class ProjectionAbortTest(SvdTest):
             outcomes.append(f"{action}: image aborted after "
                             f"{len([i for i in self.env.sink.aborted if i.get('ctx') == ctx][0]['beats'])} beats")
         record("svd_projection_abort", ", ".join(outcomes) + ", frames released")
+
+
+@pyuvm.test()
+class StaleReturnsTest(SvdTest):
+    """Run cleared with the next tile's reads in flight: they return during another context's Gram phase and are
+    dropped by tag, and the other context's Gram matrix and image are unharmed."""
+
+    async def scenario(self):
+        victim = ContextSetup(2, frames=16, hop=8, lo=1, hi=16, cols=16, rows=16, ring=32, sweeps=15)
+        other = ContextSetup(5, frames=16, hop=8, lo=2, hi=16, cols=16, rows=16, ring=32, sweeps=15)
+        sched = self.dut.u_svd.u_sched
+        port = self.env.port
+        await self.start_context(victim, synthetic(self.np_rng, victim), limit=16)
+
+        def victim_ahead():
+            if not (int(sched.job_active.value) and int(sched.job_ctx.value) == 2 and int(sched.phase_q.value) == 2):
+                return False
+            tiles = [item["tile"] for item in port.queues.get(2, [])]
+            return bool(tiles) and max(tiles) >= 1 and tiles.count(max(tiles)) >= 4
+
+        await self.env.run_until(victim_ahead, 100_000, "victim reading its second tile")
+        old_tag = int(sched.job_tag.value)
+        top = max(item["tile"] for item in port.queues[2])
+        held = [item for item in port.queues[2] if item["tile"] == top]
+        for item in held:
+            item["due"] += 1_000_000
+        await self.start_context(other, synthetic(self.np_rng, other), limit=16)
+        self.env.control.clear_run(2)
+        self.env.source.stop(2)
+
+        def other_filling():
+            return (int(sched.job_active.value) and int(sched.job_ctx.value) == 5 and int(sched.phase_q.value) == 2
+                    and sum(1 for req in port.accepted if req["ctx"] == 5) >= other.frames + 2)
+
+        await self.env.run_until(other_filling, 100_000, "other context in its Gram phase")
+        for index, item in enumerate(held):
+            item["due"] = self.env.cycle + 4 * index
+        seen = {"during_gram": 0}
+
+        def watch(cycle):
+            if int(self.dut.tile_rsp_valid.value) and int(self.dut.tile_rsp.value) >> 523 == old_tag:
+                if int(sched.job_ctx.value) == 5 and int(sched.phase_q.value) == 2:
+                    seen["during_gram"] += 1
+        self.env.watchers.append(watch)
+        await self.env.run_until(lambda: port.outstanding(2) == 0, 20_000, "stale returns")
+        self.env.watchers.clear()
+        assert seen["during_gram"] > 0, "no stale return met the other context's Gram phase"
+        await self.env.run_until(lambda: any(image["ctx"] == 5 for image in self.env.sink.images), 300_000,
+                                 "other context's image")
+        assert not any(image["ctx"] == 2 for image in self.env.sink.images), "the abandoned job wrote an image"
+        self.check_grams({5: other})
+        worst = self.check_images({5: other}, "stale_returns")
+        await self.env.run_until(lambda: (int(self.dut.busy.value) >> 2) & 1 == 0 and self.env.source.held(2) == 0,
+                                 20_000, "victim release")
+        record("svd_stale_returns", f"{seen['during_gram']} stale beats during the other context's Gram phase "
+               f"dropped, its Gram exact, NRMSE {worst:.1f} dB, victim frames released")
