@@ -3,7 +3,7 @@ import struct
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from svd_models import COEF_BITS, signed
 
@@ -173,6 +173,8 @@ async def reset(dut):
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     outputs = ("rank_done", "p_rd_valid", "p_diag_valid", "proj_bank_free", "image_valid", "image_done")
+    # from a random start state rst_n may begin low with no falling edge, so the reset acts at the first clock
+    await RisingEdge(dut.clk)
     for _ in range(4):
         await FallingEdge(dut.clk)
         for name in outputs:
