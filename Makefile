@@ -49,7 +49,10 @@ regs:
 synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)
 
-coverage formal pnr:
+formal:
+	$(PYTHON) formal/run.py --build $(BUILD)/formal
+
+coverage pnr:
 	@echo "$@: not built yet, see doc/known_issues.rst"; exit 1
 
 clean:

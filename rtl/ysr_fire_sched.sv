@@ -406,6 +406,72 @@ module ysr_fire_sched #(
       current_valid |-> current_angle <= current_final)
   else $error("ysr_fire_sched: angle beyond the group");
 
+  grant_becomes_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |=> issue_valid && !issue.empty && issue.ctx == $past(
+      fire.ctx
+  ) && issue.angle == $past(
+      fire.angle
+  ) && issue.slot == $past(
+      offer_slot
+  ))
+  else $error("ysr_fire_sched: grant without its issue record");
+
+  issue_from_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && !issue.empty |-> $past(
+      accept
+  ))
+  else $error("ysr_fire_sched: issue record without a grant");
+
+  empty_issue_only_dead :
+  assert property (@(posedge clk) disable iff (!rst_n) push_empty |-> dead[current_ctx])
+  else $error("ysr_fire_sched: empty issue record for a live context");
+
+`endif
+
+`ifdef FORMAL
+  logic accept_seen;
+  fire_grant_t accept_grant;
+  slot_t accept_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_seen <= 1'b0;
+      accept_grant <= '0;
+      accept_slot <= '0;
+    end else begin
+      accept_seen <= accept;
+      accept_grant <= fire;
+      accept_slot <= offer_slot;
+    end
+  end
+
+  for (genvar c = 0; c < int'(Contexts); c++) begin : g_ring_proof
+    always_comb begin
+      if (rst_n) begin
+        ring_conserved_proof :
+        assert (ReleaseSumW'(ring_free[c]) + ReleaseSumW'(ring_held[c]) ==
+                ReleaseSumW'(ring_size[c]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      slot_taken_when_free_proof :
+      assert ((slot_take & ~slot_free) == '0);
+      offer_owns_its_slot_proof :
+      assert (!fire_valid || !slot_free[offer_slot]);
+      grant_becomes_issue_proof :
+      assert (!accept_seen || (issue_valid && !issue.empty && issue.ctx == accept_grant.ctx &&
+                               issue.angle == accept_grant.angle && issue.slot == accept_slot));
+      issue_from_grant_proof :
+      assert (!issue_valid || issue.empty || accept_seen);
+      group_in_order_proof :
+      assert (!current_valid || current_angle <= current_final);
+    end
+  end
 `endif
 
 endmodule

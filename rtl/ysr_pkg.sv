@@ -47,6 +47,22 @@ package ysr_pkg;
     out_fifo_depth: 64
   };
 
+  // smallest build for the formal proofs
+  localparam ysr_cfg_t YsrFormalCfg = '{
+    num_contexts: 2,
+    num_channels: 32,
+    num_samples: 8,
+    max_pixels: 64,
+    max_angles: 3,
+    max_frames: 4,
+    ring_frames: 6,
+    rot_lanes: 16,
+    tile_pixels: 64,
+    rf_slots: 3,
+    column_interleave: 8,
+    out_fifo_depth: 4
+  };
+
   // field widths, fixed at full size so that reduced builds share every type
   localparam int unsigned CtxW = 3;
   localparam int unsigned AngleW = 4;
