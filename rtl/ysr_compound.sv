@@ -300,6 +300,28 @@ module ysr_compound
   assert property (@(posedge clk) disable iff (!rst_n)
       ring_release_valid |-> ring_release.count == RingCountW'(1))
   else $error("ysr_compound: ring release of more than one frame");
+
+  one_buffer_per_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffer_open == (group_open ? 2'(1 << group_buffer) : 2'b00))
+  else $error("ysr_compound: open buffers differ from the open group");
+`endif
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      open_once_proof :
+      assert (!opening || !buffer_open[buffer_now]);
+      close_once_proof :
+      assert (!closing || opening || buffer_open[buffer_now]);
+      one_group_at_a_time_proof :
+      assert (!opening || !group_open);
+      pixels_inside_group_proof :
+      assert (!token_start || in_group);
+      one_buffer_per_group_proof :
+      assert (buffer_open == (group_open ? 2'(1 << group_buffer) : 2'b00));
+    end
+  end
 `endif
 
 endmodule

@@ -510,6 +510,75 @@ module ysr_rf_ingress #(
       entry_active != '0 |-> packet_open && packet_hit && entry_active[packet_slot])
   else $error("ysr_rf_ingress: table and packet state disagree");
 
+  open_packet_owns_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_hit |-> packet_open && 32'(packet_slot) < Slots && entry_active[packet_slot])
+  else $error("ysr_rf_ingress: packet writes a slot whose grant is not active");
+
+  // a rewrite of FIRE_TIMEOUT under waiting grants is not checked until the table empties
+  logic [TimeoutW-1:0] timeout_seen;
+  logic timeout_rewritten;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_seen <= '0;
+      timeout_rewritten <= 1'b0;
+    end else begin
+      timeout_seen <= fire_timeout;
+      timeout_rewritten <= (timeout_rewritten && entry_used != '0) || fire_timeout != timeout_seen;
+    end
+  end
+
+  for (genvar s = 0; s < int'(Slots); s++) begin : g_timeout_checks
+    waiting_within_timeout :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_state[s] == EntryWaiting && !timeout_rewritten |-> entry_timer[s] <= fire_timeout)
+    else $error("ysr_rf_ingress: grant in slot %0d waited past the firing timeout", s);
+  end
+
+`endif
+
+`ifdef FORMAL
+  logic [Slots-1:0] entry_used_proof;
+  logic [Slots-1:0] entry_active_proof;
+
+  always_comb begin
+    for (int s = 0; s < int'(Slots); s++) begin
+      entry_used_proof[s]   = entry_state[s] != EntryFree;
+      entry_active_proof[s] = entry_state[s] == EntryActive;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      token_queue_no_overflow_proof :
+      assert (!issue_valid || 32'(token_count) < TokenDepth);
+      one_outcome_per_grant_proof :
+      assert ((retire_lost & retire_broken) == '0 && (retire_lost & retire_full) == '0 &&
+              (retire_broken & retire_full) == '0);
+      retire_only_outstanding_proof :
+      assert (((retire_lost | retire_broken | retire_full) & ~entry_used_proof) == '0);
+      write_within_count_proof :
+      assert (!(beat_valid && hit) || index <= index_final);
+      one_active_packet_proof :
+      assert ((entry_active_proof & (entry_active_proof - 1'b1)) == '0);
+      active_entry_is_open_packet_proof :
+      assert (entry_active_proof == '0 ||
+              (packet_open && packet_hit && entry_active_proof[packet_slot]));
+      open_packet_owns_entry_proof :
+      assert (!packet_hit ||
+              (packet_open && 32'(packet_slot) < Slots && entry_active_proof[packet_slot]));
+    end
+  end
+
+  for (genvar s = 0; s < int'(Slots); s++) begin : g_timeout_proof
+    always_comb begin
+      if (rst_n) begin
+        waiting_within_timeout_proof :
+        assert (entry_state[s] != EntryWaiting || entry_timer[s] <= fire_timeout);
+      end
+    end
+  end
 `endif
 
 endmodule
