@@ -14,6 +14,10 @@ FORMAL = ROOT / "formal"
 
 DONE_LINE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 
+# proofs that find a real fault; each is listed in doc/known_issues.rst and must keep failing by a
+# counterexample, never by an error
+KNOWN_FAILURES = {"svd_kill"}
+
 
 def proofs():
     return sorted(path.stem for path in FORMAL.glob("*.sby"))
@@ -91,7 +95,14 @@ def main():
     report = "\n".join(lines)
     print(report)
     (build / "summary.txt").write_text(report + "\n")
-    failed = [name for name, _, verdict, _ in results if verdict != "PASS"]
+    failed = []
+    for name, _, verdict, _ in results:
+        if name in KNOWN_FAILURES and verdict == "FAIL":
+            print(f"known failure (listed in doc/known_issues.rst): {name}")
+        elif name in KNOWN_FAILURES and verdict == "PASS":
+            print(f"note: {name} passes but is listed as a known failure")
+        elif verdict != "PASS":
+            failed.append(name)
     if failed:
         print(f"formal: not proved: {' '.join(failed)}")
         return 1

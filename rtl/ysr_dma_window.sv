@@ -70,6 +70,51 @@ module ysr_dma_window
       out_req
   ))
   else $error("ysr_dma_window: request changed while waiting");
+
+  // window each request was compared against, kept beside the output register
+  logic [AxiAddrW-1:0] checked_base;
+  logic [AxiAddrW-1:0] checked_limit;
+  logic [AxiAddrW+1:0] checked_end;
+
+  always_ff @(posedge clk) begin
+    if (stage_ready && stage_valid) begin
+      checked_base  <= stage_base;
+      checked_limit <= stage_limit;
+    end
+  end
+
+  assign checked_end = (AxiAddrW + 2)'(out_req.addr) +
+      ((AxiAddrW + 2)'(out_req.len) + 1'b1) * ((AxiAddrW + 2)'(1) << out_req.size);
+
+  request_inside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_violation |-> out_req.addr >= checked_base &&
+      checked_end <= (AxiAddrW + 2)'(checked_limit))
+  else $error("ysr_dma_window: request outside its window passed unflagged");
+`endif
+
+`ifdef FORMAL
+  logic [AxiAddrW-1:0] proof_base;
+  logic [AxiAddrW-1:0] proof_limit;
+  logic [AxiAddrW+1:0] proof_end;
+
+  always_ff @(posedge clk) begin
+    if (stage_ready && stage_valid) begin
+      proof_base  <= stage_base;
+      proof_limit <= stage_limit;
+    end
+  end
+
+  assign proof_end = (AxiAddrW + 2)'(out_req.addr) +
+      ((AxiAddrW + 2)'(out_req.len) + 1'b1) * ((AxiAddrW + 2)'(1) << out_req.size);
+
+  always_comb begin
+    if (rst_n) begin
+      request_inside_window_proof :
+      assert (!(out_valid && !out_violation) ||
+              (out_req.addr >= proof_base && proof_end <= (AxiAddrW + 2)'(proof_limit)));
+    end
+  end
 `endif
 
 endmodule

@@ -547,6 +547,68 @@ module ysr_svd_sched
   jacobi_start_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       jacobi_start_valid && !jacobi_start_ready && !abort_now |=> jacobi_start_valid);
+
+  one_job_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_active && phase_q != PhaseLaunch |-> $stable(
+      job_ctx
+  ) && $stable(
+      job_tag
+  ))
+  else $error("ysr_svd_sched: job changed while one was running");
+
+  unit_starts_inside_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!gram_start || phase_q == PhaseGram || phase_q == PhaseProject) &&
+      (!rank_start || phase_q == PhaseRank) && (!image_start_valid || phase_q == PhaseProject))
+  else $error("ysr_svd_sched: unit started outside its phase");
+
+  job_frames_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_active && !job_aborted_q |-> held_q[job_ctx] >= RingCountW'(job_frames))
+  else $error("ysr_svd_sched: frames of the running ensemble were released");
+
+  kill_aborts_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_valid && ((job_active && phase_q != PhaseEnd && kill_ctx == job_ctx) ||
+                     (do_select && kill_ctx == select_ctx)) |=> job_aborted_q)
+  else $error("ysr_svd_sched: job of a killed context was not aborted");
+`endif
+
+`ifdef FORMAL
+  logic job_active_last;
+  ctx_t job_ctx_last;
+  logic [JobTagW-1:0] job_tag_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_active_last <= 1'b0;
+      job_ctx_last <= '0;
+      job_tag_last <= '0;
+    end else begin
+      job_active_last <= job_active;
+      job_ctx_last <= job_ctx;
+      job_tag_last <= job_tag;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      one_job_at_a_time_proof :
+      assert (!(job_active && phase_q != PhaseLaunch) ||
+              (job_active_last && job_ctx == job_ctx_last && job_tag == job_tag_last));
+      select_only_idle_proof :
+      assert (!do_select || phase_q == PhaseIdle);
+      unit_starts_inside_job_proof :
+      assert ((!gram_start || phase_q == PhaseGram || phase_q == PhaseProject) &&
+              (!rank_start || phase_q == PhaseRank) &&
+              (!image_start_valid || phase_q == PhaseProject));
+      job_frames_held_proof :
+      assert (!(job_active && !job_aborted_q) || held_q[job_ctx] >= RingCountW'(job_frames));
+      held_not_below_hop_proof :
+      assert (!job_release || held_q[job_ctx] >= RingCountW'(job_hop_q));
+    end
+  end
 `endif
 
 endmodule

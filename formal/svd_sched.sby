@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --top ysr_formal_svd_sched ysr_pkg.sv ysr_svd_pkg.sv ysr_min_tree.sv ysr_svd_sched.sv ysr_formal_svd_sched.sv
+prep -top ysr_formal_svd_sched
+
+[files]
+rtl/ysr_pkg.sv
+rtl/ysr_svd_pkg.sv
+rtl/ysr_min_tree.sv
+rtl/ysr_svd_sched.sv
+formal/ysr_formal_svd_sched.sv

@@ -1,0 +1,310 @@
+module ysr_formal_svd_sched
+  import ysr_pkg::*;
+  import ysr_svd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic         [YsrFormalCfg.num_contexts-1:0] run,
+    input logic         [YsrFormalCfg.num_contexts-1:0] dead,
+    input svd_cfg_t                                     svd_cfg    [YsrFormalCfg.num_contexts],
+    input acq_cfg_t                                     acq_cfg    [YsrFormalCfg.num_contexts],
+    input logic         [              WeightW-1:0]     weight     [YsrFormalCfg.num_contexts],
+    input logic         [           RingCountW-1:0]     ring_frames[YsrFormalCfg.num_contexts],
+    input logic                                         kill_valid,
+    input ctx_t                                         kill_ctx,
+    input logic                                         frame_valid,
+    input frame_event_t                                 frame_event,
+    input logic                                         gram_done,
+    input logic                                         gram_tile_done,
+    input logic                                         jacobi_start_ready,
+    input logic                                         jacobi_done,
+    input logic         [                        4:0]   jacobi_sweeps,
+    input logic         [                  Fp32W-1:0]   jacobi_offdiag,
+    input logic                                         rank_done,
+    input logic                                         image_done,
+    input logic         [YsrFormalCfg.num_contexts-1:0] reads_pending,
+    input logic         [                 TagCount-1:0] tag_pending
+);
+
+  localparam ysr_cfg_t Cfg = YsrFormalCfg;
+  localparam int unsigned Contexts = Cfg.num_contexts;
+  localparam int unsigned CountW = RingCountW + 4;
+
+  logic [Contexts-1:0] run_last;
+  logic [Contexts-1:0] run_set;
+  logic [Contexts-1:0] run_clear;
+
+  assign run_set   = run & ~run_last;
+  assign run_clear = run_last & ~run;
+
+  logic release_valid;
+  ring_release_t release_data;
+  ctx_t job_ctx;
+  logic [JobTagW-1:0] job_tag;
+  logic [FrameCountW-1:0] job_frames;
+  logic [FrameCountW-1:0] job_lo;
+  logic [FrameCountW-1:0] job_hi;
+  logic [RingW-1:0] job_ring_base;
+  logic [RingCountW-1:0] job_ring_frames;
+  logic [TileCountW-1:0] job_tiles;
+  logic [Fp32W-1:0] job_threshold;
+  logic [Fp32W-1:0] job_tolerance;
+  logic [4:0] job_sweeps;
+  logic unit_abort;
+  logic gram_start;
+  gram_mode_e gram_mode;
+  logic jacobi_start_valid;
+  logic rank_start;
+  logic image_start_valid;
+  ctx_t image_start_ctx;
+  logic [FrameNumberW-1:0] image_start_frame;
+  logic image_abort_valid;
+  ctx_t image_abort_ctx;
+  logic [Contexts-1:0] busy;
+  logic engine_busy;
+  logic [Contexts-1:0] cycle_served;
+  logic [Contexts-1:0] job_completed;
+  logic result_valid;
+  ctx_t result_ctx;
+  logic [4:0] result_sweeps;
+  logic [Fp32W-1:0] result_offdiag;
+
+  ysr_svd_sched #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run(run),
+      .dead(dead),
+      .run_set(run_set),
+      .run_clear(run_clear),
+      .svd_cfg(svd_cfg),
+      .acq_cfg(acq_cfg),
+      .weight(weight),
+      .ring_frames(ring_frames),
+      .kill_valid(kill_valid),
+      .kill_ctx(kill_ctx),
+      .frame_valid(frame_valid),
+      .frame_event(frame_event),
+      .release_valid(release_valid),
+      .release_data(release_data),
+      .job_ctx(job_ctx),
+      .job_tag(job_tag),
+      .job_frames(job_frames),
+      .job_lo(job_lo),
+      .job_hi(job_hi),
+      .job_ring_base(job_ring_base),
+      .job_ring_frames(job_ring_frames),
+      .job_tiles(job_tiles),
+      .job_threshold(job_threshold),
+      .job_tolerance(job_tolerance),
+      .job_sweeps(job_sweeps),
+      .unit_abort(unit_abort),
+      .gram_start(gram_start),
+      .gram_mode(gram_mode),
+      .gram_done(gram_done),
+      .gram_tile_done(gram_tile_done),
+      .jacobi_start_valid(jacobi_start_valid),
+      .jacobi_start_ready(jacobi_start_ready),
+      .jacobi_done(jacobi_done),
+      .jacobi_sweeps(jacobi_sweeps),
+      .jacobi_offdiag(jacobi_offdiag),
+      .rank_start(rank_start),
+      .rank_done(rank_done),
+      .image_done(image_done),
+      .reads_pending(reads_pending),
+      .tag_pending(tag_pending),
+      .image_start_valid(image_start_valid),
+      .image_start_ctx(image_start_ctx),
+      .image_start_frame(image_start_frame),
+      .image_abort_valid(image_abort_valid),
+      .image_abort_ctx(image_abort_ctx),
+      .busy(busy),
+      .engine_busy(engine_busy),
+      .cycle_served(cycle_served),
+      .job_completed(job_completed),
+      .result_valid(result_valid),
+      .result_ctx(result_ctx),
+      .result_sweeps(result_sweeps),
+      .result_offdiag(result_offdiag)
+  );
+
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // ring frames of each context since its run was set, released against the hops of completed jobs
+  logic [Contexts-1:0] clean;
+  logic [Contexts-1:0] killed;
+  logic [Contexts-1:0] lost;
+  logic [Contexts-1:0] raced;
+  logic [Contexts-1:0] completed;
+  logic [Contexts-1:0][CountW-1:0] credit;
+  logic [Contexts-1:0][CountW-1:0] in_ring;
+  svd_cfg_t cfg_last[Contexts];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_last <= '0;
+      clean <= '0;
+      killed <= '0;
+      lost <= '0;
+      raced <= '0;
+      completed <= '0;
+      credit <= '0;
+    end else begin
+      run_last <= run;
+      for (int c = 0; c < int'(Contexts); c++) begin
+        if (run_set[c]) begin
+          clean[c] <= 1'b1;
+          killed[c] <= 1'b0;
+          lost[c] <= 1'b0;
+          raced[c] <= 1'b0;
+          completed[c] <= 1'b0;
+          credit[c] <= '0;
+        end else begin
+          if (!run[c] || dut.stopping_q[c]) begin
+            clean[c] <= 1'b0;
+          end
+          if (kill_valid && 32'(kill_ctx) == 32'(c)) begin
+            killed[c] <= 1'b1;
+          end
+          // a kill in the cycle that selects the context's job does not abort it
+          if (kill_valid && 32'(kill_ctx) == 32'(c) && dut.do_select &&
+              32'(dut.select_ctx) == 32'(c)) begin
+            raced[c] <= 1'b1;
+          end
+          if (dut.job_is[c] && dut.job_aborted_q) begin
+            lost[c] <= 1'b1;
+          end
+          if (job_completed[c]) begin
+            completed[c] <= 1'b1;
+          end
+          credit[c] <= credit[c] + (job_completed[c] ? CountW'(dut.job_hop_q) : '0) -
+              ((release_valid && 32'(release_data.ctx) == 32'(c)) ? CountW'(release_data.count) : '0);
+        end
+      end
+    end
+  end
+
+  logic [RingCountW-1:0] ring_frames_last[Contexts];
+
+  always_ff @(posedge clk) begin
+    cfg_last <= svd_cfg;
+    ring_frames_last <= ring_frames;
+  end
+
+  always_comb begin
+    for (int c = 0; c < int'(Contexts); c++) begin
+      in_ring[c] = CountW'(dut.held_q[c]) + CountW'(dut.owed_q[c]) +
+          ((release_valid && 32'(release_data.ctx) == 32'(c)) ? CountW'(release_data.count) : '0);
+    end
+  end
+
+  // environment
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+    if (rst_n) begin
+      assume (!frame_valid || 32'(frame_event.ctx) < Contexts);
+      assume (!kill_valid || 32'(kill_ctx) < Contexts);
+      for (int c = 0; c < int'(Contexts); c++) begin
+        // ensemble size and hop inside their ranges, ring at least N + H, set only while stopped
+        assume (svd_cfg[c].frames != '0 && 32'(svd_cfg[c].frames) <= Cfg.max_frames);
+        assume (svd_cfg[c].hop != '0 && svd_cfg[c].hop <= svd_cfg[c].frames);
+        assume (32'(ring_frames[c]) >= 32'(svd_cfg[c].frames) + 32'(svd_cfg[c].hop) &&
+                32'(ring_frames[c]) <= Cfg.ring_frames);
+        assume (!started || !(run[c] || run_last[c] || busy[c]) ||
+                (svd_cfg[c] == cfg_last[c] && ring_frames[c] == ring_frames_last[c]));
+        // a kill sets dead until run is set again
+        assume (!killed[c] || dead[c]);
+        // run is set only once the context has gone inactive
+        assume (!run_set[c] || busy[c] == '0);
+        // a frame is written only into a ring frame the acquisition side reserved
+        assume (!(frame_valid && 32'(frame_event.ctx) == 32'(c)) ||
+                in_ring[c] < CountW'(ring_frames[c]));
+      end
+    end
+  end
+
+  // proof
+  for (genvar c = 0; c < int'(Contexts); c++) begin : g_context
+    logic active;
+    logic checked;
+    assign active  = dut.job_is[c] || lost[c];
+    logic tracked;
+    assign checked = clean[c] && run[c] && !dut.stopping_q[c];
+    assign tracked = clean[c] && !dut.stopping_q[c];
+
+    always_comb begin
+      if (rst_n) begin
+        release_after_completion :
+        assert (!checked || !credit[c][CountW-1]);
+        release_backlog :
+        assert (!checked || credit[c] == in_ring[c] - CountW'(dut.held_q[c]));
+        run_is_clean :
+        assert (!(run[c] && run_last[c]) || clean[c]);
+        stop_after_run :
+        assert (!dut.stopping_q[c] || !run[c]);
+        abort_only_by_kill :
+        assert (!tracked || !(lost[c] || dut.job_is[c] && dut.job_aborted_q) || killed[c]);
+        killed_job_ends :
+        assert (!killed[c] || !(dut.job_is[c] && !dut.job_aborted_q) || dut.phase_q == 3'd6 ||
+                raced[c]);
+        lost_job_not_restarted :
+        assert (!lost[c] || !(dut.job_is[c] && !dut.job_aborted_q));
+        ensembles_counted :
+        assert (!tracked || CountW'(dut.held_q[c]) + CountW'(dut.to_ready_q[c]) ==
+                CountW'(svd_cfg[c].frames) +
+                (CountW'(dut.ready_q[c]) + CountW'(active)) * CountW'(svd_cfg[c].hop));
+        to_ready_in_range :
+        assert (!tracked || (dut.to_ready_q[c] != '0 && dut.to_ready_q[c] <= svd_cfg[c].frames &&
+                             (dut.ready_q[c] == '0 && !active && !completed[c] ||
+                              dut.to_ready_q[c] <= svd_cfg[c].hop)));
+        ring_within_size :
+        assert (!checked || in_ring[c] <= CountW'(ring_frames[c]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      job_settings_match :
+      assert (!dut.job_active || dut.job_aborted_q || !clean[dut.job_ctx] || !run[dut.job_ctx] || dut.stopping_q[dut.job_ctx] ||
+              (dut.job_hop_q == svd_cfg[dut.job_ctx].hop &&
+               job_frames == svd_cfg[dut.job_ctx].frames));
+      job_context_in_range :
+      assert (32'(job_ctx) < Contexts);
+      job_hop_within_frames :
+      assert (!dut.job_active ||
+              (dut.job_hop_q != '0 && dut.job_hop_q <= job_frames && job_frames != '0));
+    end
+  end
+
+`ifdef KILL_CHECK
+  // a kill of the running or starting job's context aborts that job in the next cycle
+  logic kill_on_job;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_on_job <= 1'b0;
+    end else begin
+      kill_on_job <= kill_valid &&
+          ((dut.job_active && dut.phase_q != 3'd6 && kill_ctx == job_ctx) ||
+           (dut.do_select && kill_ctx == dut.select_ctx));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      kill_aborts_job :
+      assert (!kill_on_job || dut.job_aborted_q);
+    end
+  end
+`endif
+
+endmodule
