@@ -454,6 +454,83 @@ module ysr_dma
                    !m_axi_req.ar_valid && !m_axi_req.aw_valid && !m_axi_req.w_valid &&
                    !m_axi_req.r_ready && !m_axi_req.b_ready)
   else $error("ysr_dma: handshake active in reset");
+
+  // bus requests at the port, against the window and limits of the context named in their ID
+  localparam int unsigned PortEndW = AxiAddrW + 2;
+  localparam int unsigned PortCountW = 8;
+
+  ctx_t port_ar_ctx;
+  ctx_t port_aw_ctx;
+  logic [PortEndW-1:0] port_ar_end;
+  logic [PortEndW-1:0] port_aw_end;
+  logic [Contexts-1:0][PortCountW-1:0] port_reads;
+  logic [Contexts-1:0][PortCountW-1:0] port_writes;
+  logic [Contexts-1:0] limits_rewritten;
+  logic [LimitW-1:0] read_limit_seen[Contexts];
+  logic [LimitW-1:0] write_limit_seen[Contexts];
+
+  assign port_ar_ctx = m_axi_req.ar.id[AxiIdW-1-:CtxW];
+  assign port_aw_ctx = m_axi_req.aw.id[AxiIdW-1-:CtxW];
+  assign port_ar_end = PortEndW'(m_axi_req.ar.addr) +
+      (PortEndW'(m_axi_req.ar.len) + 1'b1) * (PortEndW'(1) << m_axi_req.ar.size);
+  assign port_aw_end = PortEndW'(m_axi_req.aw.addr) +
+      (PortEndW'(m_axi_req.aw.len) + 1'b1) * (PortEndW'(1) << m_axi_req.aw.size);
+
+  // a limit rewritten under open transactions is not checked until they close
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_reads <= '0;
+      port_writes <= '0;
+      limits_rewritten <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        port_reads[c] <= port_reads[c]
+            + PortCountW'(m_axi_req.ar_valid && m_axi_rsp.ar_ready && (port_ar_ctx == ctx_t'(c)))
+            - PortCountW'(m_axi_rsp.r_valid && m_axi_req.r_ready && m_axi_rsp.r.last &&
+                          (m_axi_rsp.r.id[AxiIdW-1-:CtxW] == ctx_t'(c)));
+        port_writes[c] <= port_writes[c]
+            + PortCountW'(m_axi_req.aw_valid && m_axi_rsp.aw_ready && (port_aw_ctx == ctx_t'(c)))
+            - PortCountW'(m_axi_rsp.b_valid && m_axi_req.b_ready &&
+                          (m_axi_rsp.b.id[AxiIdW-1-:CtxW] == ctx_t'(c)));
+        limits_rewritten[c] <= (limits_rewritten[c] &&
+                                (port_reads[c] != '0 || port_writes[c] != '0)) ||
+            read_limit[c] != read_limit_seen[c] || write_limit[c] != write_limit_seen[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_limit_seen  <= read_limit;
+    write_limit_seen <= write_limit;
+  end
+
+  read_inside_own_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_req.ar_valid |-> 32'(port_ar_ctx) < Contexts &&
+      m_axi_req.ar.addr >= window_base[port_ar_ctx] &&
+      port_ar_end <= PortEndW'(window_limit[port_ar_ctx]))
+  else $error("ysr_dma: read request outside the window of its ID's context");
+
+  write_inside_own_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_req.aw_valid |-> 32'(port_aw_ctx) < Contexts &&
+      m_axi_req.aw.addr >= window_base[port_aw_ctx] &&
+      port_aw_end <= PortEndW'(window_limit[port_aw_ctx]))
+  else $error("ysr_dma: write request outside the window of its ID's context");
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_port_limits
+    reads_within_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !limits_rewritten[c] |-> port_reads[c] <= ((read_limit[c] == '0) ? PortCountW'(1) :
+        (32'(read_limit[c]) > ReadMax) ? PortCountW'(ReadMax) : PortCountW'(read_limit[c])))
+    else $error("ysr_dma: context %0d has more reads open than its limit", c);
+
+    writes_within_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !limits_rewritten[c] |-> port_writes[c] <=
+        ((write_limit[c] == '0) ? PortCountW'(1) : PortCountW'(write_limit[c])))
+    else $error("ysr_dma: context %0d has more writes open than its limit", c);
+  end
 `endif
 
 endmodule
