@@ -393,7 +393,10 @@ counterexample.
      - 90.6 s
    * - compound
      - for every well-framed tag stream, a group opens one buffer and closes it once, only one group is open
-       at a time, and exactly the broken groups return one ring frame of their own context.
+       at a time, and exactly the broken groups return one ring frame of their own context. When the pixels
+       of a group enter on the cycle parity of their walk position plus a constant of the group, as the delay
+       generator keeps them, no accumulator bank is read and written in the same cycle. Without that rule the
+       proof finds a conflict within 9 cycles.
      - full (PDR)
      - pass
      - 3.4 s
@@ -461,8 +464,8 @@ but a write burst was not shown to be reachable, so its write-side properties ma
 local flush after a kill and the full-rate discard of a dead context's frames and images have no proof,
 because the image start and abort rules of the SVD side are not modelled. The credit loop ends at a model of
 the delay generator and the beamformer, and the ring frames return from a model of the compound accumulator,
-the DMA engine and the SVD scheduler. The tile-tag filter of fault 4 and the bank rule of fault 7 have no
-proof.
+the DMA engine and the SVD scheduler. The parity rule that the bank proof assumes is the delay generator's, and it is
+not proved there.
 
 Cover points
 ------------

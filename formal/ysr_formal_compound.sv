@@ -117,6 +117,36 @@ module ysr_formal_compound
     end
   end
 
+  // walk parity of the delay generator: within a group every pixel enters on the cycle parity of its position
+  // plus a constant of the group
+  logic cycle_parity;
+  logic phase_known;
+  logic group_phase;
+  logic pixel_in;
+  logic pixel_phase;
+  logic group_start;
+
+  assign pixel_in = in_valid && !in_tag.idle;
+  assign pixel_phase = in_tag.pixel[0] ^ cycle_parity;
+  assign group_start = token_start && in_tag.first_angle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_parity <= 1'b0;
+      phase_known <= 1'b0;
+      group_phase <= 1'b0;
+    end else begin
+      cycle_parity <= !cycle_parity;
+      if (group_start) begin
+        phase_known <= pixel_in;
+        group_phase <= pixel_phase;
+      end else if (pixel_in && !phase_known) begin
+        phase_known <= 1'b1;
+        group_phase <= pixel_phase;
+      end
+    end
+  end
+
   // environment
   always_comb begin
     if (!started) begin
@@ -124,6 +154,8 @@ module ysr_formal_compound
     end
     if (rst_n && in_valid) begin
       assume (32'(in_tag.ctx) < Contexts);
+      assume (32'(in_tag.pixel) < Cfg.max_pixels);
+      assume (!pixel_in || group_start || !phase_known || pixel_phase == group_phase);
       // an idle tag is a whole empty token
       assume (!in_tag.idle || (!in_token && !in_tag.first_pixel && !in_tag.last_pixel));
       // pixels of a firing lie between its first and last pixel, with its angle flags
