@@ -4,6 +4,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -41,12 +42,16 @@ def run_one(name, build, timeout):
     sby_file = FORMAL / f"{name}.sby"
     kind = kind_of(sby_file.read_text())
     start = time.monotonic()
+    # abc stalls when TMPDIR is a long path, so the proofs keep their temporary files in /tmp
+    process = subprocess.Popen(["sby", "-f", "-d", str(work), str(sby_file.relative_to(ROOT))],
+                               cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               env=dict(os.environ, TMPDIR="/tmp"), start_new_session=True)
     try:
-        result = subprocess.run(["sby", "-f", "-d", str(work), str(sby_file.relative_to(ROOT))],
-                                cwd=ROOT, capture_output=True, text=True, timeout=timeout,
-                                env=dict(os.environ, TMPDIR="/tmp"))
-        output = result.stdout + result.stderr
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        # the solvers run as children of sby, so the whole group is stopped
+        os.killpg(process.pid, signal.SIGTERM)
+        process.communicate()
         return name, kind, "TIMEOUT", time.monotonic() - start
     seconds = time.monotonic() - start
     (build / f"{name}.out").write_text(output)
