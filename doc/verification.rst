@@ -359,12 +359,12 @@ Formal proofs
 proof with its kind, result and run time. Each proof reads the RTL with its properties, and a harness module
 in ``formal/`` that instantiates the unit with the configuration ``YsrFormalCfg`` of the package (two
 contexts, three RF slots, a six-frame ring, ensembles of up to four frames, grids up to 64 pixels). The
-harness constrains the inputs to the interface rules of the unit, with a comment on each rule, and states
-the induction helpers that the proof needs. A full proof is k-induction (smtbmc with Yices) or PDR (abc pdr)
-and holds in every reachable state. A bounded proof checks every input sequence up to its depth from reset. The target fails on a
-proof that is not proved, a missing tool, an error or a log it cannot read. A proof that finds a real fault is
-listed in ``formal/run.py`` and in the known issues, is reported as a known failure, and must keep failing by a
-counterexample.
+harness constrains the inputs to the interface rules of the unit, with a comment on each rule, and states the
+induction helpers that the proof needs. A full proof is k-induction (smtbmc with Yices) or PDR (abc pdr) and
+holds in every reachable state. A bounded proof checks every input sequence up to its depth from reset. The
+target fails on a proof that is not proved, a missing tool, an error or a log it cannot read. A proof that
+finds a real fault is listed in ``formal/run.py`` and in the known issues, is reported as a known failure, and
+must keep failing by a counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -382,7 +382,7 @@ counterexample.
        every non-empty issue record comes from a grant.
      - full, k = 8
      - pass
-     - 8.0 s
+     - 1.7 s
    * - rf_ingress
      - every issue record becomes exactly one token, in issue order and with its context, angle, flags and
        slot (one record picked at random is followed through the queue). A granted slot comes back once,
@@ -390,7 +390,7 @@ counterexample.
        written past its count, and a grant waits at most FIRE_TIMEOUT + 1 cycles for its packet.
      - full, k = 4
      - pass
-     - 90.6 s
+     - 10.7 s
    * - compound
      - for every well-framed tag stream, a group opens one buffer and closes it once, only one group is open
        at a time, and exactly the broken groups return one ring frame of their own context. When the pixels
@@ -399,7 +399,7 @@ counterexample.
        proof finds a conflict within 9 cycles.
      - full (PDR)
      - pass
-     - 3.4 s
+     - 1.2 s
    * - svd_sched
      - the job's context and tag do not change while a job runs, a job starts only when the engine is idle,
        and the units are started only in their phase. The frames held by a running context cover its ready
@@ -407,12 +407,12 @@ counterexample.
        so a frame is released only after the last ensemble that reads it has completed.
      - full, k = 10
      - pass
-     - 15.5 s
+     - 3.2 s
    * - svd_kill
      - a kill of the context whose job is running or being selected aborts that job in the next cycle.
      - bounded, depth 12
      - fails, a known issue
-     - 14.5 s
+     - 2.5 s
    * - credit_loop
      - the scheduler and the ingress together, with a delay generator that returns the slots of full tokens
        it took: every slot is held by exactly one of the free set, the offered grant, the issue record, the
@@ -420,52 +420,61 @@ counterexample.
        into slots that came back, and the ingress properties above hold against the real scheduler.
      - full, k = 4
      - pass
-     - 76.9 s
+     - 8.6 s
    * - dma_window
      - every request leaves the window check unchanged and in order, and is flagged exactly when it starts
        below the base or ends above the limit of the window it was compared against.
      - full, k = 4
      - pass
-     - 30.4 s
+     - 4.9 s
+   * - dma_tile
+     - after a kill, every tile read of the context still open completes as flushed within 20 cycles of the
+       unit's kill pulse, which comes at least a cycle before the kill output, or within 38 when the other
+       context flushes in that time, and no read of a dead context is issued. The
+       bus sends no new beat in the cycle after the unit holds it, and a context is killed once per run of
+       the proof.
+     - full (PDR)
+     - pass
+     - 6.4 s
    * - dma
-     - at the AXI port of the whole DMA engine: every read and write address and burst lies inside the window
-       of the context named in its ID, no burst crosses 4 KB, and no context has more reads or writes open than
-       its limits.
+     - at the AXI port of the whole DMA engine: every read and write address and burst lies inside the
+       window of the context named in its ID, no burst crosses 4 KB, and no context has more reads or writes
+       open than its limits.
      - bounded, depth 14 (abc bmc3)
      - pass
-     - 289.8 s
+     - 89.3 s
 
-The run times are those of one ``make formal`` on the build machine under a load average of about 25, with
-three proofs at a time. It took 290 s of wall-clock time, set by the DMA proof, which took 98 s when run
-alone.
+The run times are those of one ``make formal`` on the build machine, shared with other jobs at a load average
+of about 18, with three proofs at a time. It took 89 s of wall-clock time, set by the DMA proof. Under a load
+of about 25 the same target took 290 s.
 
 The rules of each unit are also written as concurrent assertions at the end of its module, so that the tests
-check them in simulation: grant_becomes_issue, issue_from_grant, empty_issue_only_dead
-and the slot and ring assertions in ysr_fire_sched; open_packet_owns_entry and waiting_within_timeout with
-the table assertions in ysr_rf_ingress; one_buffer_per_group with open_once and close_once in ysr_compound;
-one_job_at_a_time, unit_starts_inside_job, job_frames_held and kill_aborts_job in ysr_svd_sched;
-request_inside_window in ysr_dma_window; read_inside_own_window, write_inside_own_window, reads_within_limit
-and writes_within_limit in ysr_dma. The rules that follow one record through a queue (token order, the slot
-returned once, the frames released against completed jobs) exist only in the harnesses. With these assertions
-in place, the suites fire_sched, rf_ingress, compound, svd, dma and top_targets_faults passed in Verilator,
-and EndToEnd of the suite top passed in the team simulator. With a planted fault that gives an issue record
-the wrong angle, grant_becomes_issue stopped the fire_sched suite in Verilator and in the team simulator.
+check them in simulation: grant_becomes_issue, issue_from_grant, empty_issue_only_dead and the slot and ring
+assertions in ysr_fire_sched; open_packet_owns_entry and waiting_within_timeout with the table assertions in
+ysr_rf_ingress; one_buffer_per_group with open_once and close_once in ysr_compound; one_job_at_a_time,
+unit_starts_inside_job, job_frames_held and kill_aborts_job in ysr_svd_sched; request_inside_window in
+ysr_dma_window; flush_within_bound in ysr_dma_tile; read_inside_own_window, write_inside_own_window,
+reads_within_limit and writes_within_limit in ysr_dma. The rules that follow one record through a queue (token
+order, the slot returned once, the frames released against completed jobs) exist only in the harnesses. With
+these assertions in place, the suites fire_sched, rf_ingress, compound, svd, dma and top_targets_faults passed
+in Verilator, and EndToEnd of the suite top passed in the team simulator. With a planted fault that gives an
+issue record the wrong angle, grant_becomes_issue stopped the fire_sched suite in Verilator and in the team
+simulator.
 
 The harnesses assume the following interface rules. A slot or a ring frame is returned only by the unit that
 holds it, and a context's run is set only when it is inactive. FIRE_TIMEOUT is held at one value from 1 to 6
 in the ingress proof. The SVD scheduler sees an ensemble size from 1 to 4, a hop from 1 to the ensemble size,
-a ring of at least N + H frames, settings that do not change while the context is active, and a kill that
-sets dead until run is set again. The DMA proof holds the window and limit registers constant, drives dead as
-the register block does, and has a memory that answers only open transactions and holds a response until it
-is taken.
+a ring of at least N + H frames, settings that do not change while the context is active, and a kill that sets
+dead until run is set again. The DMA proof holds the window and limit registers constant, drives dead as the
+register block does, and has a memory that answers only open transactions and holds a response until it is
+taken.
 
 The following are not proved. The DMA proof is bounded. Within depth 14 it reaches a read request at step 6,
 but a write burst was not shown to be reachable, so its write-side properties may hold only vacuously. The
-local flush after a kill and the full-rate discard of a dead context's frames and images have no proof,
-because the image start and abort rules of the SVD side are not modelled. The credit loop ends at a model of
-the delay generator and the beamformer, and the ring frames return from a model of the compound accumulator,
-the DMA engine and the SVD scheduler. The parity rule that the bank proof assumes is the delay generator's, and it is
-not proved there.
+full-rate discard of a dead context's frames and images has no proof, because the image start and abort rules
+of the SVD side are not modelled. The credit loop ends at a model of the delay generator and the beamformer,
+and the ring frames return from a model of the compound accumulator, the DMA engine and the SVD scheduler. The
+parity rule that the bank proof assumes is the delay generator's, and it is not proved there.
 
 Cover points
 ------------
