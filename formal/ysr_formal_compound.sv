@@ -4,11 +4,11 @@ module ysr_formal_compound
     input logic clk,
     input logic rst_n,
 
-    input logic                                           in_valid,
-    input pixel_tag_t                                     in_tag,
-    input iq_tree_t                                       in_sum,
-    input acq_cfg_t   [YsrFormalCfg.num_contexts-1:0]     acq_cfg,
-    input logic                                           frame_ready
+    input logic                                       in_valid,
+    input pixel_tag_t                                 in_tag,
+    input iq_tree_t                                   in_sum,
+    input acq_cfg_t   [YsrFormalCfg.num_contexts-1:0] acq_cfg,
+    input logic                                       frame_ready
 );
 
   localparam ysr_cfg_t Cfg = YsrFormalCfg;
@@ -54,7 +54,7 @@ module ysr_formal_compound
   logic token_last_angle;
 
   assign token_start = in_valid && (in_tag.idle || in_tag.first_pixel);
-  assign token_end = in_valid && (in_tag.idle || in_tag.last_pixel);
+  assign token_end   = in_valid && (in_tag.idle || in_tag.last_pixel);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,7 +67,7 @@ module ysr_formal_compound
     end else begin
       if (token_start) begin
         token_first_angle <= in_tag.first_angle;
-        token_last_angle <= in_tag.last_angle;
+        token_last_angle  <= in_tag.last_angle;
       end
       if (token_end) begin
         in_token <= 1'b0;
@@ -133,8 +133,8 @@ module ysr_formal_compound
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_parity <= 1'b0;
-      phase_known <= 1'b0;
-      group_phase <= 1'b0;
+      phase_known  <= 1'b0;
+      group_phase  <= 1'b0;
     end else begin
       cycle_parity <= !cycle_parity;
       if (group_start) begin
@@ -171,14 +171,11 @@ module ysr_formal_compound
   // proof
   always_comb begin
     if (rst_n) begin
-      group_tracks_tokens :
-      assert (dut.group_open == active_seen);
-      release_per_broken_group :
-      assert (ring_release_valid == close_broken);
+      group_tracks_tokens : assert (dut.group_open == active_seen);
+      release_per_broken_group : assert (ring_release_valid == close_broken);
       release_of_group_context :
       assert (!ring_release_valid || (ring_release.ctx == close_ctx && ring_release.count == 1));
-      groups_close_once :
-      assert (opened - closed == 4'(dut.group_open));
+      groups_close_once : assert (opened - closed == 4'(dut.group_open));
     end
   end
 

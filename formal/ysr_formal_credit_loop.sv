@@ -4,25 +4,25 @@ module ysr_formal_credit_loop
     input logic clk,
     input logic rst_n,
 
-    input acq_cfg_t [YsrFormalCfg.num_contexts-1:0] acq_cfg,
-    input logic     [YsrFormalCfg.num_contexts-1:0] dead,
-    input logic     [                       23:0]   fire_timeout,
-    input logic     [             AxiDataW-1:0]     s_axis_tdata,
-    input logic     [              RfUserW-1:0]     s_axis_tuser,
-    input logic                                     s_axis_tlast,
-    input logic                                     s_axis_tvalid,
-    input logic                                     token_ready,
-    input logic                                     bf_release,
-    input slot_t                                    bf_release_slot,
-    input logic                                     watch_pick,
-    input logic     [YsrFormalCfg.num_contexts-1:0] run,
-    input logic     [YsrFormalCfg.num_contexts-1:0] run_set,
-    input logic     [YsrFormalCfg.num_contexts-1:0][WeightW-1:0] weight,
-    input logic     [                       23:0]   quantum,
-    input logic     [YsrFormalCfg.num_contexts-1:0][RingCountW-1:0] ring_frames,
-    input logic                                     fire_ready,
-    input logic     [                        2:0]   ring_release_valid,
-    input ring_release_t [                   2:0]   ring_release
+    input acq_cfg_t      [YsrFormalCfg.num_contexts-1:0]                 acq_cfg,
+    input logic          [YsrFormalCfg.num_contexts-1:0]                 dead,
+    input logic          [                         23:0]                 fire_timeout,
+    input logic          [                 AxiDataW-1:0]                 s_axis_tdata,
+    input logic          [                  RfUserW-1:0]                 s_axis_tuser,
+    input logic                                                          s_axis_tlast,
+    input logic                                                          s_axis_tvalid,
+    input logic                                                          token_ready,
+    input logic                                                          bf_release,
+    input slot_t                                                         bf_release_slot,
+    input logic                                                          watch_pick,
+    input logic          [YsrFormalCfg.num_contexts-1:0]                 run,
+    input logic          [YsrFormalCfg.num_contexts-1:0]                 run_set,
+    input logic          [YsrFormalCfg.num_contexts-1:0][   WeightW-1:0] weight,
+    input logic          [                         23:0]                 quantum,
+    input logic          [YsrFormalCfg.num_contexts-1:0][RingCountW-1:0] ring_frames,
+    input logic                                                          fire_ready,
+    input logic          [                          2:0]                 ring_release_valid,
+    input ring_release_t [                          2:0]                 ring_release
 );
 
   localparam ysr_cfg_t Cfg = YsrFormalCfg;
@@ -232,7 +232,7 @@ module ysr_formal_credit_loop
         watch_ptr <= ingress.token_write;
       end
       if (watching && token_pop && popped == watch_seq) begin
-        watching <= 1'b0;
+        watching   <= 1'b0;
         watch_done <= 1'b1;
       end
     end
@@ -298,10 +298,8 @@ module ysr_formal_credit_loop
   // proof
   always_comb begin
     if (rst_n) begin
-      issue_within_allowance :
-      assert (32'(allowance_now) >= 32'(issue_valid) + 32'(fire_valid));
-      issue_into_returned_slot :
-      assert ((issued & (at_ingress | at_bf)) == '0);
+      issue_within_allowance : assert (32'(allowance_now) >= 32'(issue_valid) + 32'(fire_valid));
+      issue_into_returned_slot : assert ((issued & (at_ingress | at_bf)) == '0);
       contexts_in_range :
       assert (32'(sched.drr.pointer) < Contexts &&
               (!sched.next_valid || 32'(sched.next_ctx) < Contexts) &&
@@ -315,8 +313,7 @@ module ysr_formal_credit_loop
               (token.ctx == watch_record.ctx && token.angle == watch_record.angle &&
                token.first == watch_record.first && token.last == watch_record.last &&
                (token.full ? token.slot == watch_record.slot && !watch_record.empty : 1'b1)));
-      token_count_matches :
-      assert (32'(ingress.token_count) == 32'(SeqW'(pushed - popped)));
+      token_count_matches : assert (32'(ingress.token_count) == 32'(SeqW'(pushed - popped)));
       slot_released_once :
       assert ((slot_release & ~at_ingress) == '0 && (popped_full & ~at_ingress) == '0 &&
               (slot_release & popped_full) == '0);
@@ -349,8 +346,7 @@ module ysr_formal_credit_loop
         full_only_granted :
         assert (!ingress.token_valid_flag[i] || !ingress.token_full[i] ||
                 (ingress.token_done[i] && !ingress.token_record[i].empty));
-        slot_in_range :
-        assert (!holds[i] || 32'(ingress.token_record[i].slot) < Slots);
+        slot_in_range : assert (!holds[i] || 32'(ingress.token_record[i].slot) < Slots);
         pending_owned :
         assert (!holds[i] || ingress.token_done[i] ||
                 ingress.entry_state[ingress.token_record[i].slot] != 2'd0 &&

@@ -5,30 +5,30 @@ module ysr_formal_dma
     input logic clk,
     input logic rst_n,
 
-    input axi_rsp_t                                   m_axi_rsp,
-    input logic                                       frame_valid,
-    input frame_beat_t                                frame_beat,
-    input logic                                       image_valid,
-    input image_beat_t                                image_beat,
-    input logic                                       image_start_valid,
-    input ctx_t                                       image_start_ctx,
-    input logic                                       image_abort_valid,
-    input ctx_t                                       image_abort_ctx,
-    input logic                                       tile_req_valid,
-    input tile_req_t                                  tile_req,
-    input logic                                       frame_event_ready,
-    input logic       [YsrFormalCfg.num_contexts-1:0] run,
-    input logic       [YsrFormalCfg.num_contexts-1:0] clear_dead,
-    input logic       [YsrFormalCfg.num_contexts-1:0] wake,
-    input logic       [            AxiAddrW-1:0]      ring_cmdptr [YsrFormalCfg.num_contexts],
-    input logic       [            AxiAddrW-1:0]      image_cmdptr[YsrFormalCfg.num_contexts],
-    input logic       [            AxiAddrW-1:0]      window_base [YsrFormalCfg.num_contexts],
-    input logic       [            AxiAddrW-1:0]      window_limit[YsrFormalCfg.num_contexts],
-    input logic       [              LimitW-1:0]      read_limit  [YsrFormalCfg.num_contexts],
-    input logic       [              LimitW-1:0]      write_limit [YsrFormalCfg.num_contexts],
-    input logic       [          RingCountW-1:0]      ring_frames [YsrFormalCfg.num_contexts],
-    input logic       [            GridDimW-1:0]      grid_cols   [YsrFormalCfg.num_contexts],
-    input logic       [            GridDimW-1:0]      grid_rows   [YsrFormalCfg.num_contexts]
+    input axi_rsp_t                                    m_axi_rsp,
+    input logic                                        frame_valid,
+    input frame_beat_t                                 frame_beat,
+    input logic                                        image_valid,
+    input image_beat_t                                 image_beat,
+    input logic                                        image_start_valid,
+    input ctx_t                                        image_start_ctx,
+    input logic                                        image_abort_valid,
+    input ctx_t                                        image_abort_ctx,
+    input logic                                        tile_req_valid,
+    input tile_req_t                                   tile_req,
+    input logic                                        frame_event_ready,
+    input logic        [YsrFormalCfg.num_contexts-1:0] run,
+    input logic        [YsrFormalCfg.num_contexts-1:0] clear_dead,
+    input logic        [YsrFormalCfg.num_contexts-1:0] wake,
+    input logic        [                 AxiAddrW-1:0] ring_cmdptr      [YsrFormalCfg.num_contexts],
+    input logic        [                 AxiAddrW-1:0] image_cmdptr     [YsrFormalCfg.num_contexts],
+    input logic        [                 AxiAddrW-1:0] window_base      [YsrFormalCfg.num_contexts],
+    input logic        [                 AxiAddrW-1:0] window_limit     [YsrFormalCfg.num_contexts],
+    input logic        [                   LimitW-1:0] read_limit       [YsrFormalCfg.num_contexts],
+    input logic        [                   LimitW-1:0] write_limit      [YsrFormalCfg.num_contexts],
+    input logic        [               RingCountW-1:0] ring_frames      [YsrFormalCfg.num_contexts],
+    input logic        [                 GridDimW-1:0] grid_cols        [YsrFormalCfg.num_contexts],
+    input logic        [                 GridDimW-1:0] grid_rows        [YsrFormalCfg.num_contexts]
 );
 
   localparam ysr_cfg_t Cfg = YsrFormalCfg;
@@ -159,14 +159,14 @@ module ysr_formal_dma
   logic [Contexts-1:0][CountW-1:0] read_room;
   logic [Contexts-1:0][CountW-1:0] write_room;
 
-  assign ar_ctx = m_axi_req.ar.id[AxiIdW-1-:CtxW];
-  assign aw_ctx = m_axi_req.aw.id[AxiIdW-1-:CtxW];
-  assign r_ctx = m_axi_rsp.r.id[AxiIdW-1-:CtxW];
-  assign b_ctx = m_axi_rsp.b.id[AxiIdW-1-:CtxW];
+  assign ar_ctx  = m_axi_req.ar.id[AxiIdW-1-:CtxW];
+  assign aw_ctx  = m_axi_req.aw.id[AxiIdW-1-:CtxW];
+  assign r_ctx   = m_axi_rsp.r.id[AxiIdW-1-:CtxW];
+  assign b_ctx   = m_axi_rsp.b.id[AxiIdW-1-:CtxW];
   assign ar_take = m_axi_req.ar_valid && m_axi_rsp.ar_ready;
   assign aw_take = m_axi_req.aw_valid && m_axi_rsp.aw_ready;
-  assign r_end = m_axi_rsp.r_valid && m_axi_req.r_ready && m_axi_rsp.r.last;
-  assign b_take = m_axi_rsp.b_valid && m_axi_req.b_ready;
+  assign r_end   = m_axi_rsp.r_valid && m_axi_req.r_ready && m_axi_rsp.r.last;
+  assign b_take  = m_axi_rsp.b_valid && m_axi_req.b_ready;
 
   always_comb begin
     for (int c = 0; c < int'(Contexts); c++) begin
@@ -197,7 +197,7 @@ module ysr_formal_dma
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      id_reads <= '0;
+      id_reads  <= '0;
       id_writes <= '0;
     end else begin
       for (int i = 0; i < int'(Ids); i++) begin
@@ -226,18 +226,18 @@ module ysr_formal_dma
     if (!rst_n) begin
       frame_waiting <= 1'b0;
       image_waiting <= 1'b0;
-      tile_waiting <= 1'b0;
+      tile_waiting  <= 1'b0;
     end else begin
       frame_waiting <= frame_valid && !frame_ready;
       image_waiting <= image_valid && !image_ready;
-      tile_waiting <= tile_req_valid && !tile_req_ready;
+      tile_waiting  <= tile_req_valid && !tile_req_ready;
     end
   end
 
   always_ff @(posedge clk) begin
     frame_last <= frame_beat;
     image_last <= image_beat;
-    tile_last <= tile_req;
+    tile_last  <= tile_req;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -321,10 +321,8 @@ module ysr_formal_dma
   for (genvar c = 0; c < int'(Contexts); c++) begin : g_context
     always_comb begin
       if (rst_n) begin
-        reads_within_limit :
-        assert (reads_open[c] <= read_room[c]);
-        writes_within_limit :
-        assert (writes_open[c] <= write_room[c]);
+        reads_within_limit : assert (reads_open[c] <= read_room[c]);
+        writes_within_limit : assert (writes_open[c] <= write_room[c]);
       end
     end
   end

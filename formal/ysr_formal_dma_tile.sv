@@ -2,18 +2,18 @@ module ysr_formal_dma_tile
   import ysr_pkg::*;
   import ysr_dma_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        tile_req_valid,
-    input tile_req_t                                   tile_req,
-    input logic                                        start_valid,
-    input ctx_t                                        start_ctx,
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         tile_req_valid,
+    input tile_req_t                                    tile_req,
+    input logic                                         start_valid,
+    input ctx_t                                         start_ctx,
     input logic         [YsrFormalCfg.num_contexts-1:0] kill_now,
-    input frame_entry_t                                table_read_entry,
-    input logic                                        rd_ready,
-    input logic                                        r_valid,
-    input dma_rsp_t                                    r_info,
-    input logic         [             AxiDataW-1:0]    r_data
+    input frame_entry_t                                 table_read_entry,
+    input logic                                         rd_ready,
+    input logic                                         r_valid,
+    input dma_rsp_t                                     r_info,
+    input logic         [                 AxiDataW-1:0] r_data
 );
 
   localparam ysr_cfg_t Cfg = YsrFormalCfg;
@@ -137,8 +137,7 @@ module ysr_formal_dma_tile
         flush_within_bound :
         assert (!dead[c] || age[c] == '0 || dut.tag_count[c] == '0 ||
                 32'(age[c]) <= FlushBound + (shared[c] ? FlushExtra * (Contexts - 1) : 0));
-        no_read_after_kill :
-        assert (!(rd_valid && dead[rd_req.ctx]));
+        no_read_after_kill : assert (!(rd_valid && dead[rd_req.ctx]));
       end
     end
   end

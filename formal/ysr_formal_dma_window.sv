@@ -2,14 +2,14 @@ module ysr_formal_dma_window
   import ysr_pkg::*;
   import ysr_dma_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                in_valid,
-    input dma_req_t            in_req,
-    input logic [AxiAddrW-1:0] base,
-    input logic [AxiAddrW-1:0] limit,
-    input logic                out_ready,
-    input logic                watch_pick
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    in_valid,
+    input dma_req_t                in_req,
+    input logic     [AxiAddrW-1:0] base,
+    input logic     [AxiAddrW-1:0] limit,
+    input logic                    out_ready,
+    input logic                    watch_pick
 );
 
   localparam int unsigned SeqW = 4;
@@ -67,7 +67,7 @@ module ysr_formal_dma_window
       watch_outside <= 1'b0;
     end else begin
       accepted <= accepted + SeqW'(accept);
-      emitted <= emitted + SeqW'(emit);
+      emitted  <= emitted + SeqW'(emit);
       if (accept && watch_pick && !watching) begin
         watching <= 1'b1;
         watch_seq <= accepted;
@@ -94,8 +94,7 @@ module ysr_formal_dma_window
   // proof
   always_comb begin
     if (rst_n) begin
-      request_kept :
-      assert (!(watching && emit && emitted == watch_seq) || out_req == watch_req);
+      request_kept : assert (!(watching && emit && emitted == watch_seq) || out_req == watch_req);
       outside_flagged :
       assert (!(watching && emit && emitted == watch_seq) || out_violation == watch_outside);
       stage_end_matches :

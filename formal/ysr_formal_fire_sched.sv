@@ -4,21 +4,21 @@ module ysr_formal_fire_sched
     input logic clk,
     input logic rst_n,
 
-    input logic              [YsrFormalCfg.num_contexts-1:0]                 run,
-    input logic              [YsrFormalCfg.num_contexts-1:0]                 dead,
-    input logic              [YsrFormalCfg.num_contexts-1:0]                 run_set,
-    input acq_cfg_t          [YsrFormalCfg.num_contexts-1:0]                 acq_cfg,
-    input logic              [YsrFormalCfg.num_contexts-1:0][   WeightW-1:0] weight,
-    input logic              [                       23:0]                   quantum,
-    input logic              [YsrFormalCfg.num_contexts-1:0][RingCountW-1:0] ring_frames,
-    input logic                                                              counter_clear,
-    input logic                                                              fire_ready,
-    input logic                                                              issue_ready,
-    input logic              [       YsrFormalCfg.rf_slots-1:0]              ingress_slot_release,
-    input logic                                                              bf_slot_release_valid,
-    input slot_t                                                             bf_slot_release_slot,
-    input logic              [                          2:0]                 ring_release_valid,
-    input ring_release_t     [                          2:0]                 ring_release
+    input logic          [YsrFormalCfg.num_contexts-1:0]                 run,
+    input logic          [YsrFormalCfg.num_contexts-1:0]                 dead,
+    input logic          [YsrFormalCfg.num_contexts-1:0]                 run_set,
+    input acq_cfg_t      [YsrFormalCfg.num_contexts-1:0]                 acq_cfg,
+    input logic          [YsrFormalCfg.num_contexts-1:0][   WeightW-1:0] weight,
+    input logic          [                         23:0]                 quantum,
+    input logic          [YsrFormalCfg.num_contexts-1:0][RingCountW-1:0] ring_frames,
+    input logic                                                          counter_clear,
+    input logic                                                          fire_ready,
+    input logic                                                          issue_ready,
+    input logic          [    YsrFormalCfg.rf_slots-1:0]                 ingress_slot_release,
+    input logic                                                          bf_slot_release_valid,
+    input slot_t                                                         bf_slot_release_slot,
+    input logic          [                          2:0]                 ring_release_valid,
+    input ring_release_t [                          2:0]                 ring_release
 );
 
   localparam ysr_cfg_t Cfg = YsrFormalCfg;

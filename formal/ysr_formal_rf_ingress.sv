@@ -6,9 +6,9 @@ module ysr_formal_rf_ingress
 
     input acq_cfg_t [YsrFormalCfg.num_contexts-1:0] acq_cfg,
     input logic     [YsrFormalCfg.num_contexts-1:0] dead,
-    input logic     [                       23:0]   fire_timeout,
-    input logic     [             AxiDataW-1:0]     s_axis_tdata,
-    input logic     [              RfUserW-1:0]     s_axis_tuser,
+    input logic     [                         23:0] fire_timeout,
+    input logic     [                 AxiDataW-1:0] s_axis_tdata,
+    input logic     [                  RfUserW-1:0] s_axis_tuser,
     input logic                                     s_axis_tlast,
     input logic                                     s_axis_tvalid,
     input logic                                     issue_valid,
@@ -147,7 +147,7 @@ module ysr_formal_rf_ingress
         watch_ptr <= dut.token_write;
       end
       if (watching && token_pop && popped == watch_seq) begin
-        watching <= 1'b0;
+        watching   <= 1'b0;
         watch_done <= 1'b1;
       end
     end
@@ -210,8 +210,7 @@ module ysr_formal_rf_ingress
               (token.ctx == watch_record.ctx && token.angle == watch_record.angle &&
                token.first == watch_record.first && token.last == watch_record.last &&
                (token.full ? token.slot == watch_record.slot && !watch_record.empty : 1'b1)));
-      token_count_matches :
-      assert (32'(dut.token_count) == 32'(SeqW'(pushed - popped)));
+      token_count_matches : assert (32'(dut.token_count) == 32'(SeqW'(pushed - popped)));
       slot_released_once :
       assert ((slot_release & ~at_ingress) == '0 && (popped_full & ~at_ingress) == '0 &&
               (slot_release & popped_full) == '0);
@@ -244,8 +243,7 @@ module ysr_formal_rf_ingress
         full_only_granted :
         assert (!dut.token_valid_flag[i] || !dut.token_full[i] ||
                 (dut.token_done[i] && !dut.token_record[i].empty));
-        slot_in_range :
-        assert (!holds[i] || 32'(dut.token_record[i].slot) < Slots);
+        slot_in_range : assert (!holds[i] || 32'(dut.token_record[i].slot) < Slots);
         pending_owned :
         assert (!holds[i] || dut.token_done[i] ||
                 dut.entry_state[dut.token_record[i].slot] != 2'd0 &&
@@ -269,8 +267,7 @@ module ysr_formal_rf_ingress
         assert ((holds_slot[s] & (holds_slot[s] - 1'b1)) == '0 && (!slot_release[s] || holds_slot[s] == '0) &&
                 at_ingress[s] == (slot_release[s] || holds_slot[s] != '0) &&
                 !(at_ingress[s] && at_bf[s]));
-        timer_is_age :
-        assert (dut.entry_state[s] != 2'd1 || dut.entry_timer[s] == 24'(age[s]));
+        timer_is_age : assert (dut.entry_state[s] != 2'd1 || dut.entry_timer[s] == 24'(age[s]));
       end
     end
   end
@@ -285,16 +282,14 @@ module ysr_formal_rf_ingress
 
   always_comb begin
     if (rst_n) begin
-      age_order_total :
-      assert (!(used[0] && used[1]) || dut.older[0][1] != dut.older[1][0]);
+      age_order_total : assert (!(used[0] && used[1]) || dut.older[0][1] != dut.older[1][0]);
       assert (!(used[0] && used[2]) || dut.older[0][2] != dut.older[2][0]);
       assert (!(used[1] && used[2]) || dut.older[1][2] != dut.older[2][1]);
       age_order_acyclic :
       assert (!(used == '1 && dut.older[0][1] && dut.older[1][2] && dut.older[2][0]) &&
               !(used == '1 && dut.older[0][2] && dut.older[2][1] && dut.older[1][0]));
       assert (!dut.older[0][0] && !dut.older[1][1] && !dut.older[2][2]);
-      packet_inside_count :
-      assert (!dut.packet_hit || dut.packet_index <= dut.packet_final);
+      packet_inside_count : assert (!dut.packet_hit || dut.packet_index <= dut.packet_final);
     end
   end
 
@@ -321,8 +316,7 @@ module ysr_formal_rf_ingress
   for (genvar s = 0; s < int'(Slots); s++) begin : g_slot
     always_comb begin
       if (rst_n) begin
-        grant_times_out :
-        assert (dut.entry_state[s] != 2'd1 || 32'(age[s]) <= 32'(fire_timeout));
+        grant_times_out : assert (dut.entry_state[s] != 2'd1 || 32'(age[s]) <= 32'(fire_timeout));
       end
     end
   end

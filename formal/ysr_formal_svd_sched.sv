@@ -5,26 +5,26 @@ module ysr_formal_svd_sched
     input logic clk,
     input logic rst_n,
 
-    input logic         [YsrFormalCfg.num_contexts-1:0] run,
-    input logic         [YsrFormalCfg.num_contexts-1:0] dead,
-    input svd_cfg_t                                     svd_cfg    [YsrFormalCfg.num_contexts],
-    input acq_cfg_t                                     acq_cfg    [YsrFormalCfg.num_contexts],
-    input logic         [              WeightW-1:0]     weight     [YsrFormalCfg.num_contexts],
-    input logic         [           RingCountW-1:0]     ring_frames[YsrFormalCfg.num_contexts],
-    input logic                                         kill_valid,
-    input ctx_t                                         kill_ctx,
-    input logic                                         frame_valid,
-    input frame_event_t                                 frame_event,
-    input logic                                         gram_done,
-    input logic                                         gram_tile_done,
-    input logic                                         jacobi_start_ready,
-    input logic                                         jacobi_done,
-    input logic         [                        4:0]   jacobi_sweeps,
-    input logic         [                  Fp32W-1:0]   jacobi_offdiag,
-    input logic                                         rank_done,
-    input logic                                         image_done,
-    input logic         [YsrFormalCfg.num_contexts-1:0] reads_pending,
-    input logic         [                 TagCount-1:0] tag_pending
+    input logic [YsrFormalCfg.num_contexts-1:0] run,
+    input logic [YsrFormalCfg.num_contexts-1:0] dead,
+    input svd_cfg_t svd_cfg[YsrFormalCfg.num_contexts],
+    input acq_cfg_t acq_cfg[YsrFormalCfg.num_contexts],
+    input logic [WeightW-1:0] weight[YsrFormalCfg.num_contexts],
+    input logic [RingCountW-1:0] ring_frames[YsrFormalCfg.num_contexts],
+    input logic kill_valid,
+    input ctx_t kill_ctx,
+    input logic frame_valid,
+    input frame_event_t frame_event,
+    input logic gram_done,
+    input logic gram_tile_done,
+    input logic jacobi_start_ready,
+    input logic jacobi_done,
+    input logic [4:0] jacobi_sweeps,
+    input logic [Fp32W-1:0] jacobi_offdiag,
+    input logic rank_done,
+    input logic image_done,
+    input logic [YsrFormalCfg.num_contexts-1:0] reads_pending,
+    input logic [TagCount-1:0] tag_pending
 );
 
   localparam ysr_cfg_t Cfg = YsrFormalCfg;
@@ -235,28 +235,23 @@ module ysr_formal_svd_sched
   for (genvar c = 0; c < int'(Contexts); c++) begin : g_context
     logic active;
     logic checked;
-    assign active  = dut.job_is[c] || lost[c];
+    assign active = dut.job_is[c] || lost[c];
     logic tracked;
     assign checked = clean[c] && run[c] && !dut.stopping_q[c];
     assign tracked = clean[c] && !dut.stopping_q[c];
 
     always_comb begin
       if (rst_n) begin
-        release_after_completion :
-        assert (!checked || !credit[c][CountW-1]);
-        release_backlog :
-        assert (!checked || credit[c] == in_ring[c] - CountW'(dut.held_q[c]));
-        run_is_clean :
-        assert (!(run[c] && run_last[c]) || clean[c]);
-        stop_after_run :
-        assert (!dut.stopping_q[c] || !run[c]);
+        release_after_completion : assert (!checked || !credit[c][CountW-1]);
+        release_backlog : assert (!checked || credit[c] == in_ring[c] - CountW'(dut.held_q[c]));
+        run_is_clean : assert (!(run[c] && run_last[c]) || clean[c]);
+        stop_after_run : assert (!dut.stopping_q[c] || !run[c]);
         abort_only_by_kill :
         assert (!tracked || !(lost[c] || dut.job_is[c] && dut.job_aborted_q) || killed[c]);
         killed_job_ends :
         assert (!killed[c] || !(dut.job_is[c] && !dut.job_aborted_q) || dut.phase_q == 3'd6 ||
                 raced[c]);
-        lost_job_not_restarted :
-        assert (!lost[c] || !(dut.job_is[c] && !dut.job_aborted_q));
+        lost_job_not_restarted : assert (!lost[c] || !(dut.job_is[c] && !dut.job_aborted_q));
         ensembles_counted :
         assert (!tracked || CountW'(dut.held_q[c]) + CountW'(dut.to_ready_q[c]) ==
                 CountW'(svd_cfg[c].frames) +
@@ -265,8 +260,7 @@ module ysr_formal_svd_sched
         assert (!tracked || (dut.to_ready_q[c] != '0 && dut.to_ready_q[c] <= svd_cfg[c].frames &&
                              (dut.ready_q[c] == '0 && !active && !completed[c] ||
                               dut.to_ready_q[c] <= svd_cfg[c].hop)));
-        ring_within_size :
-        assert (!checked || in_ring[c] <= CountW'(ring_frames[c]));
+        ring_within_size : assert (!checked || in_ring[c] <= CountW'(ring_frames[c]));
       end
     end
   end
@@ -277,8 +271,7 @@ module ysr_formal_svd_sched
       assert (!dut.job_active || dut.job_aborted_q || !clean[dut.job_ctx] || !run[dut.job_ctx] || dut.stopping_q[dut.job_ctx] ||
               (dut.job_hop_q == svd_cfg[dut.job_ctx].hop &&
                job_frames == svd_cfg[dut.job_ctx].frames));
-      job_context_in_range :
-      assert (32'(job_ctx) < Contexts);
+      job_context_in_range : assert (32'(job_ctx) < Contexts);
       job_hop_within_frames :
       assert (!dut.job_active ||
               (dut.job_hop_q != '0 && dut.job_hop_q <= job_frames && job_frames != '0));
@@ -301,8 +294,7 @@ module ysr_formal_svd_sched
 
   always_comb begin
     if (rst_n) begin
-      kill_aborts_job :
-      assert (!kill_on_job || dut.job_aborted_q);
+      kill_aborts_job : assert (!kill_on_job || dut.job_aborted_q);
     end
   end
 `endif

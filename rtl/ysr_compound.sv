@@ -310,14 +310,10 @@ module ysr_compound
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
-      open_once_proof :
-      assert (!opening || !buffer_open[buffer_now]);
-      close_once_proof :
-      assert (!closing || opening || buffer_open[buffer_now]);
-      one_group_at_a_time_proof :
-      assert (!opening || !group_open);
-      pixels_inside_group_proof :
-      assert (!token_start || in_group);
+      open_once_proof : assert (!opening || !buffer_open[buffer_now]);
+      close_once_proof : assert (!closing || opening || buffer_open[buffer_now]);
+      one_group_at_a_time_proof : assert (!opening || !group_open);
+      pixels_inside_group_proof : assert (!token_start || in_group);
       one_buffer_per_group_proof :
       assert (buffer_open == (group_open ? 2'(1 << group_buffer) : 2'b00));
     end

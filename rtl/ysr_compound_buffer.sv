@@ -71,8 +71,7 @@ module ysr_compound_buffer
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
-      no_bank_conflict_proof :
-      assert ((rd_hit & wr_hit) == '0);
+      no_bank_conflict_proof : assert ((rd_hit & wr_hit) == '0);
     end
   end
 `endif

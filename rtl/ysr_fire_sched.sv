@@ -418,8 +418,7 @@ module ysr_fire_sched #(
   else $error("ysr_fire_sched: grant without its issue record");
 
   issue_from_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid && !issue.empty |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid && !issue.empty |-> $past(
       accept
   ))
   else $error("ysr_fire_sched: issue record without a grant");
@@ -437,13 +436,13 @@ module ysr_fire_sched #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_seen <= 1'b0;
+      accept_seen  <= 1'b0;
       accept_grant <= '0;
-      accept_slot <= '0;
+      accept_slot  <= '0;
     end else begin
-      accept_seen <= accept;
+      accept_seen  <= accept;
       accept_grant <= fire;
-      accept_slot <= offer_slot;
+      accept_slot  <= offer_slot;
     end
   end
 
@@ -459,17 +458,13 @@ module ysr_fire_sched #(
 
   always_comb begin
     if (rst_n) begin
-      slot_taken_when_free_proof :
-      assert ((slot_take & ~slot_free) == '0);
-      offer_owns_its_slot_proof :
-      assert (!fire_valid || !slot_free[offer_slot]);
+      slot_taken_when_free_proof : assert ((slot_take & ~slot_free) == '0);
+      offer_owns_its_slot_proof : assert (!fire_valid || !slot_free[offer_slot]);
       grant_becomes_issue_proof :
       assert (!accept_seen || (issue_valid && !issue.empty && issue.ctx == accept_grant.ctx &&
                                issue.angle == accept_grant.angle && issue.slot == accept_slot));
-      issue_from_grant_proof :
-      assert (!issue_valid || issue.empty || accept_seen);
-      group_in_order_proof :
-      assert (!current_valid || current_angle <= current_final);
+      issue_from_grant_proof : assert (!issue_valid || issue.empty || accept_seen);
+      group_in_order_proof : assert (!current_valid || current_angle <= current_final);
     end
   end
 `endif

@@ -551,17 +551,14 @@ module ysr_rf_ingress #(
 
   always_comb begin
     if (rst_n) begin
-      token_queue_no_overflow_proof :
-      assert (!issue_valid || 32'(token_count) < TokenDepth);
+      token_queue_no_overflow_proof : assert (!issue_valid || 32'(token_count) < TokenDepth);
       one_outcome_per_grant_proof :
       assert ((retire_lost & retire_broken) == '0 && (retire_lost & retire_full) == '0 &&
               (retire_broken & retire_full) == '0);
       retire_only_outstanding_proof :
       assert (((retire_lost | retire_broken | retire_full) & ~entry_used_proof) == '0);
-      write_within_count_proof :
-      assert (!(beat_valid && hit) || index <= index_final);
-      one_active_packet_proof :
-      assert ((entry_active_proof & (entry_active_proof - 1'b1)) == '0);
+      write_within_count_proof : assert (!(beat_valid && hit) || index <= index_final);
+      one_active_packet_proof : assert ((entry_active_proof & (entry_active_proof - 1'b1)) == '0);
       active_entry_is_open_packet_proof :
       assert (entry_active_proof == '0 ||
               (packet_open && packet_hit && entry_active_proof[packet_slot]));

@@ -597,16 +597,14 @@ module ysr_svd_sched
       one_job_at_a_time_proof :
       assert (!(job_active && phase_q != PhaseLaunch) ||
               (job_active_last && job_ctx == job_ctx_last && job_tag == job_tag_last));
-      select_only_idle_proof :
-      assert (!do_select || phase_q == PhaseIdle);
+      select_only_idle_proof : assert (!do_select || phase_q == PhaseIdle);
       unit_starts_inside_job_proof :
       assert ((!gram_start || phase_q == PhaseGram || phase_q == PhaseProject) &&
               (!rank_start || phase_q == PhaseRank) &&
               (!image_start_valid || phase_q == PhaseProject));
       job_frames_held_proof :
       assert (!(job_active && !job_aborted_q) || held_q[job_ctx] >= RingCountW'(job_frames));
-      held_not_below_hop_proof :
-      assert (!job_release || held_q[job_ctx] >= RingCountW'(job_hop_q));
+      held_not_below_hop_proof : assert (!job_release || held_q[job_ctx] >= RingCountW'(job_hop_q));
     end
   end
 `endif
