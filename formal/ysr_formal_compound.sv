@@ -88,32 +88,38 @@ module ysr_formal_compound
     end
   end
 
-  // groups seen at the input, delayed by the input register
-  logic close_seen;
+  // groups closed at the input, with the broken flag of the harness's own framing, seen two cycles later
+  logic input_close;
+  logic input_broken;
   logic active_seen;
+  logic broken_pending;
+  ctx_t ctx_pending;
   logic close_broken;
   ctx_t close_ctx;
   logic [3:0] opened;
   logic [3:0] closed;
-  logic [3:0] released;
+
+  assign input_close = token_end && in_tag.last_angle;
+  assign input_broken = in_tag.broken || in_tag.idle ||
+      (!(token_start && in_tag.first_angle) && group_broken);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      close_seen <= 1'b0;
       active_seen <= 1'b0;
+      broken_pending <= 1'b0;
+      ctx_pending <= '0;
       close_broken <= 1'b0;
       close_ctx <= '0;
       opened <= '0;
       closed <= '0;
-      released <= '0;
     end else begin
-      close_seen <= dut.closing;
       active_seen <= group_active;
-      close_broken <= dut.closing && dut.broken_now;
-      close_ctx <= dut.tag_s0.ctx;
+      broken_pending <= input_close && input_broken;
+      ctx_pending <= in_tag.ctx;
+      close_broken <= broken_pending;
+      close_ctx <= ctx_pending;
       opened <= opened + 4'(dut.opening);
       closed <= closed + 4'(dut.closing);
-      released <= released + 4'(ring_release_valid);
     end
   end
 
