@@ -382,7 +382,7 @@ must keep failing by a counterexample.
        every non-empty issue record comes from a grant.
      - full, k = 8
      - pass
-     - 1.7 s
+     - 1.8 s
    * - rf_ingress
      - every issue record becomes exactly one token, in issue order and with its context, angle, flags and
        slot (one record picked at random is followed through the queue). A granted slot comes back once,
@@ -390,7 +390,7 @@ must keep failing by a counterexample.
        written past its count, and a grant waits at most FIRE_TIMEOUT + 1 cycles for its packet.
      - full, k = 4
      - pass
-     - 10.7 s
+     - 11.0 s
    * - compound
      - for every well-framed tag stream, a group opens one buffer and closes it once, only one group is open
        at a time, and exactly the broken groups return one ring frame of their own context. When the pixels
@@ -399,7 +399,7 @@ must keep failing by a counterexample.
        proof finds a conflict within 9 cycles.
      - full (PDR)
      - pass
-     - 1.2 s
+     - 0.8 s
    * - svd_sched
      - the job's context and tag do not change while a job runs, a job starts only when the engine is idle,
        and the units are started only in their phase. The frames held by a running context cover its ready
@@ -412,7 +412,7 @@ must keep failing by a counterexample.
      - a kill of the context whose job is running or being selected aborts that job in the next cycle.
      - bounded, depth 12
      - fails, a known issue
-     - 2.5 s
+     - 2.4 s
    * - credit_loop
      - the scheduler and the ingress together, with a delay generator that returns the slots of full tokens
        it took: every slot is held by exactly one of the free set, the offered grant, the issue record, the
@@ -426,7 +426,7 @@ must keep failing by a counterexample.
        below the base or ends above the limit of the window it was compared against.
      - full, k = 4
      - pass
-     - 4.9 s
+     - 4.5 s
    * - dma_tile
      - after a kill, every tile read of the context still open completes as flushed within 20 cycles of the
        unit's kill pulse, which comes at least a cycle before the kill output, or within 38 when the other
@@ -435,17 +435,17 @@ must keep failing by a counterexample.
        the proof.
      - full (PDR)
      - pass
-     - 6.4 s
+     - 6.0 s
    * - dma
      - at the AXI port of the whole DMA engine: every read and write address and burst lies inside the
        window of the context named in its ID, no burst crosses 4 KB, and no context has more reads or writes
        open than its limits.
      - bounded, depth 14 (abc bmc3)
      - pass
-     - 89.3 s
+     - 92.7 s
 
 The run times are those of one ``make formal`` on the build machine, shared with other jobs at a load average
-of about 18, with three proofs at a time. It took 89 s of wall-clock time, set by the DMA proof. Under a load
+of about 12, with three proofs at a time. It took 93 s of wall-clock time, set by the DMA proof. Under a load
 of about 25 the same target took 290 s.
 
 The rules of each unit are also written as concurrent assertions at the end of its module, so that the tests
