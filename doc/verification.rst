@@ -364,7 +364,7 @@ induction helpers that the proof needs. A full proof is k-induction (smtbmc with
 holds in every reachable state. A bounded proof checks every input sequence up to its depth from reset. The
 target fails on a proof that is not proved, a missing tool, an error or a log it cannot read. A proof that
 finds a real fault is listed in ``formal/run.py`` and in the known issues, is reported as a known failure, and
-must keep failing by a counterexample.
+must keep failing by a counterexample. No proof is listed at present.
 
 .. list-table::
    :header-rows: 1
@@ -411,8 +411,8 @@ must keep failing by a counterexample.
    * - svd_kill
      - a kill of the context whose job is running or being selected aborts that job in the next cycle.
      - bounded, depth 12
-     - fails, a known issue
-     - 2.4 s
+     - pass
+     - 6.1 s
    * - credit_loop
      - the scheduler and the ingress together, with a delay generator that returns the slots of full tokens
        it took: every slot is held by exactly one of the free set, the offered grant, the issue record, the

@@ -296,8 +296,14 @@ module ysr_svd_sched
             if (do_select) begin
               job_ctx <= select_ctx;
               job_tag <= next_tag;
-              job_aborted_q <= 1'b0;
-              phase_q <= PhaseLaunch;
+              // dead follows a kill by one cycle, so a kill that meets the selection ends the job unlaunched
+              if (kill_valid && (kill_ctx == select_ctx)) begin
+                job_aborted_q <= 1'b1;
+                phase_q <= PhaseEnd;
+              end else begin
+                job_aborted_q <= 1'b0;
+                phase_q <= PhaseLaunch;
+              end
             end
           end
           PhaseLaunch: begin
@@ -550,12 +556,21 @@ module ysr_svd_sched
 
   one_job_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_active && phase_q != PhaseLaunch |-> $stable(
+      job_active && $past(
+      job_active
+  ) |-> $stable(
       job_ctx
   ) && $stable(
       job_tag
   ))
   else $error("ysr_svd_sched: job changed while one was running");
+
+  job_opens_at_launch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_active && !$past(
+      job_active
+  ) |-> (phase_q == PhaseLaunch) || (phase_q == PhaseEnd && job_aborted_q))
+  else $error("ysr_svd_sched: job opened in a phase other than launch");
 
   unit_starts_inside_job :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -595,8 +610,10 @@ module ysr_svd_sched
   always_comb begin
     if (rst_n) begin
       one_job_at_a_time_proof :
-      assert (!(job_active && phase_q != PhaseLaunch) ||
-              (job_active_last && job_ctx == job_ctx_last && job_tag == job_tag_last));
+      assert (!(job_active && job_active_last) || (job_ctx == job_ctx_last && job_tag == job_tag_last));
+      job_opens_at_launch_proof :
+      assert (!(job_active && !job_active_last) || phase_q == PhaseLaunch ||
+              (phase_q == PhaseEnd && job_aborted_q));
       select_only_idle_proof : assert (!do_select || phase_q == PhaseIdle);
       unit_starts_inside_job_proof :
       assert ((!gram_start || phase_q == PhaseGram || phase_q == PhaseProject) &&
