@@ -49,14 +49,12 @@ module ysr_dma_frame
 );
 
   localparam int unsigned RecordDepth = 4;
-  localparam int unsigned RecordPtrW = 2;
+  localparam int unsigned RecordPtrW = clog2_min1(RecordDepth);
 
   typedef struct packed {
     logic [RingW-1:0] ring_index;
     logic [PageW-1:0] page;
     logic gap;
-    logic closed;
-    logic [BurstCountW-1:0] bursts;
     logic status_due;
     logic [DescAddrW-1:0] desc;
     logic irq;
@@ -76,11 +74,11 @@ module ysr_dma_frame
   logic [RecordPtrW-1:0] current_slot;
   logic [CtxIndexW-1:0] cur;
 
-  frame_record_t records[Contexts][RecordDepth];
-  logic [RecordPtrW-1:0] record_head[Contexts];
-  logic [RecordPtrW-1:0] record_tail[Contexts];
+  logic [Contexts-1:0] record_room;
   logic [RecordPtrW:0] record_count[Contexts];
-  logic [BurstCountW:0] responses[Contexts];
+  logic [RecordPtrW-1:0] record_slot;
+  logic [CtxIndexW-1:0] complete_index;
+  logic complete_valid;
   logic [RingW-1:0] ring_next[Contexts];
   logic [CountW-1:0] fill[Contexts];
   logic [Contexts-1:0] gap_pending;
@@ -143,7 +141,7 @@ module ysr_dma_frame
   assign fill_sum = {1'b0, fill[cur]} + (CountW + 1)'(frame_tiles[cur]);
   assign fits = (frame_tiles[cur] != '0) && (fill_sum <= {1'b0, head[cur].count});
   assign last_of_buffer = (fill_sum == {1'b0, head[cur].count});
-  assign room = (32'(record_count[cur]) < RecordDepth) && !burst_active;
+  assign room = record_room[cur] && !burst_active;
 
   always_comb begin
     decide_write = 1'b0;
@@ -200,7 +198,7 @@ module ysr_dma_frame
         IntakeDecide: begin
           if (decide_write) begin
             intake <= IntakeWrite;
-            current_slot <= record_tail[cur];
+            current_slot <= record_slot;
           end else if (decide_drop || decide_error) begin
             intake <= IntakeDiscard;
           end else if (beat_take) begin
@@ -223,42 +221,60 @@ module ysr_dma_frame
     end
   end
 
-  // completion in response order
-  logic [Contexts-1:0] complete_ready;
-  // the arbiter's index output is used instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [Contexts-1:0] complete_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CtxIndexW-1:0] complete_index;
-  logic complete_valid;
+  // frame records
   logic outputs_free;
-  /* verilator lint_off UNUSEDSIGNAL */
   frame_record_t done;
+  frame_record_t record_in;
+  // frames set no flag after their start
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic done_flags;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign outputs_free = (!event_valid || event_ready) && (!status_valid || status_ready);
 
-  always_comb begin
-    for (int c = 0; c < Contexts; c++) begin
-      complete_ready[c] = (record_count[c] != '0) && records[c][record_head[c]].closed &&
-          (responses[c] >= (BurstCountW + 1)'(records[c][record_head[c]].bursts)) &&
-          !dead[c] && outputs_free;
-    end
-  end
+  assign record_in = '{
+          ring_index: ring_next[cur],
+          page: burst_page,
+          gap: gap_pending[cur],
+          status_due: last_of_buffer,
+          desc: head[cur].desc,
+          irq: head[cur].irq,
+          drop_before: drop_pending[cur]
+      };
 
-  ysr_rr_arb #(
-      .N(Contexts)
-  ) u_complete_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (complete_ready),
-      .advance    (complete_valid),
-      .grant      (complete_grant),
-      .grant_index(complete_index),
-      .grant_valid(complete_valid)
+  ysr_dma_records #(
+      .Contexts(Contexts),
+      .Depth   (RecordDepth),
+      .record_t(frame_record_t),
+      .FlagW   (1)
+  ) u_records (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dead          (dead),
+      .kill          (kill),
+      .push_valid    (decide_write),
+      .push_ctx      (cur),
+      .push_record   (record_in),
+      .push_closed   (1'b0),
+      .push_slot     (record_slot),
+      .room          (record_room),
+      .count         (record_count),
+      .close_valid   (close_valid),
+      .close_ctx     (close_ctx[CtxIndexW-1:0]),
+      .close_slot    (current_slot),
+      .close_bursts  (close_bursts),
+      .flag_valid    (1'b0),
+      .flag_ctx      ('0),
+      .flag_slot     ('0),
+      .flag_set      ('0),
+      .b_valid       (b_valid),
+      .b_ctx         (b_ctx),
+      .complete_open (outputs_free),
+      .complete_valid(complete_valid),
+      .complete_index(complete_index),
+      .done          (done),
+      .done_flags    (done_flags)
   );
-
-  assign done = records[complete_index][record_head[complete_index]];
 
   ysr_ram_1r1w #(
       .Depth(Contexts << RingIndexW),
@@ -307,10 +323,6 @@ module ysr_dma_frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < Contexts; c++) begin
-        record_head[c] <= '0;
-        record_tail[c] <= '0;
-        record_count[c] <= '0;
-        responses[c] <= '0;
         ring_next[c] <= '0;
         fill[c] <= '0;
       end
@@ -318,27 +330,6 @@ module ysr_dma_frame
       drop_pending <= '0;
     end else begin
       for (int c = 0; c < Contexts; c++) begin
-        if (kill[c]) begin
-          record_head[c] <= '0;
-          record_tail[c] <= '0;
-          record_count[c] <= '0;
-          responses[c] <= '0;
-        end else begin
-          if (decide_write && (cur == CtxIndexW'(c))) begin
-            record_tail[c] <= record_tail[c] + 1'b1;
-          end
-          if (complete_valid && (complete_index == CtxIndexW'(c))) begin
-            record_head[c] <= record_head[c] + 1'b1;
-          end
-          record_count[c] <= record_count[c]
-              + (RecordPtrW + 1)'(decide_write && (cur == CtxIndexW'(c)))
-              - (RecordPtrW + 1)'(complete_valid && (complete_index == CtxIndexW'(c)));
-          responses[c] <= responses[c]
-              + (BurstCountW + 1)'(b_valid && (b_ctx == ctx_t'(c)) && !dead[c])
-              - ((complete_valid && (complete_index == CtxIndexW'(c))) ?
-                 (BurstCountW + 1)'(done.bursts) : '0);
-        end
-
         if (run_set[c]) begin
           ring_next[c] <= '0;
           fill[c] <= '0;
@@ -360,26 +351,6 @@ module ysr_dma_frame
           end
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (decide_write) begin
-      records[cur][record_tail[cur]] <= '{
-          ring_index: ring_next[cur],
-          page: burst_page,
-          gap: gap_pending[cur],
-          closed: 1'b0,
-          bursts: '0,
-          status_due: last_of_buffer,
-          desc: head[cur].desc,
-          irq: head[cur].irq,
-          drop_before: drop_pending[cur]
-      };
-    end
-    if (close_valid) begin
-      records[close_ctx[CtxIndexW-1:0]][current_slot].closed <= 1'b1;
-      records[close_ctx[CtxIndexW-1:0]][current_slot].bursts <= close_bursts;
     end
   end
 
@@ -461,12 +432,6 @@ module ysr_dma_frame
   ))
   else $error("ysr_dma_frame: beat withdrawn");
 
-  for (genvar c = 0; c < Contexts; c++) begin : g_records
-    records_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(record_count[c]) <= RecordDepth)
-    else $error("ysr_dma_frame: record overflow on context %0d", c);
-  end
-
   ring_index_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       event_valid |-> RingCountW'(frame_event.ring_index) < ring_frames[frame_event.ctx[CtxIndexW-1:0]])
@@ -476,7 +441,6 @@ module ysr_dma_frame
   assert property (@(posedge clk) disable iff (!rst_n)
       close_valid && !dead[close_ctx[CtxIndexW-1:0]] |-> close_ctx == current)
   else $error("ysr_dma_frame: burst closed for another context");
-
 `endif
 
 endmodule

@@ -39,18 +39,16 @@ module ysr_dma_image
 );
 
   localparam int unsigned RecordDepth = 2;
-  localparam int unsigned RecordPtrW = 1;
+  localparam int unsigned RecordPtrW = clog2_min1(RecordDepth);
+  localparam int unsigned FlagGap = 0;
+  localparam int unsigned FlagAborted = 1;
 
   typedef struct packed {
     logic [DescAddrW-1:0] desc;
     logic irq;
     logic [CountW-1:0] residue;
     logic drop_before;
-    logic gap;
     logic undersized;
-    logic aborted;
-    logic closed;
-    logic [BurstCountW-1:0] bursts;
   } image_record_t;
 
   typedef enum logic [1:0] {
@@ -65,11 +63,11 @@ module ysr_dma_image
   logic [RecordPtrW-1:0] current_slot;
   logic [CtxIndexW-1:0] cur;
 
-  image_record_t records[Contexts][RecordDepth];
-  logic [RecordPtrW-1:0] record_head[Contexts];
-  logic [RecordPtrW-1:0] record_tail[Contexts];
+  logic [Contexts-1:0] record_room;
   logic [RecordPtrW:0] record_count[Contexts];
-  logic [BurstCountW:0] responses[Contexts];
+  logic [RecordPtrW-1:0] record_slot;
+  logic [CtxIndexW-1:0] complete_index;
+  logic complete_valid;
   logic [Contexts-1:0] drop_pending;
 
   // burst assembly
@@ -124,7 +122,7 @@ module ysr_dma_image
   logic [CountW-1:0] residue;
 
   assign cur = current[CtxIndexW-1:0];
-  assign room = (32'(record_count[cur]) < RecordDepth) && !burst_active;
+  assign room = record_room[cur] && !burst_active;
   assign undersized = (frame_tiles[cur] == '0) || ({4'd0, frame_tiles[cur]} > head[cur].count);
   assign residue = head[cur].count - CountW'(frame_tiles[cur]);
   assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle);
@@ -180,7 +178,7 @@ module ysr_dma_image
             intake <= IntakeIdle;
           end else if (decide_write) begin
             intake <= IntakeWrite;
-            current_slot <= record_tail[cur];
+            current_slot <= record_slot;
           end else if (beat_take) begin
             intake <= image_beat.last ? IntakeIdle : IntakeDiscard;
           end
@@ -201,39 +199,66 @@ module ysr_dma_image
     end
   end
 
-  // completion
-  logic [Contexts-1:0] complete_ready;
-  // the arbiter's index output is used instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [Contexts-1:0] complete_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CtxIndexW-1:0] complete_index;
-  logic complete_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
+  // image records
   image_record_t done;
-  /* verilator lint_on UNUSEDSIGNAL */
+  image_record_t record_in;
+  logic [1:0] done_flags;
+  logic done_gap;
+  logic done_aborted;
+  logic flag_valid;
+  logic [1:0] flag_set;
+
+  assign record_in = '{
+          desc: head[cur].desc,
+          irq: head[cur].irq,
+          residue: decide_small ? head[cur].count : residue,
+          drop_before: drop_pending[cur],
+          undersized: decide_small
+      };
+
+  assign done_gap = done_flags[FlagGap];
+  assign done_aborted = done_flags[FlagAborted];
+  assign flag_valid = (intake == IntakeWrite) && ((beat_take && image_beat.last) || abort_hit);
 
   always_comb begin
-    for (int c = 0; c < Contexts; c++) begin
-      complete_ready[c] = (record_count[c] != '0) && records[c][record_head[c]].closed &&
-          (responses[c] >= (BurstCountW + 1)'(records[c][record_head[c]].bursts)) &&
-          !dead[c] && (!status_valid || status_ready);
-    end
+    flag_set = '0;
+    flag_set[FlagGap] = beat_take && gap_seen[cur];
+    flag_set[FlagAborted] = abort_hit;
   end
 
-  ysr_rr_arb #(
-      .N(Contexts)
-  ) u_complete_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (complete_ready),
-      .advance    (complete_valid),
-      .grant      (complete_grant),
-      .grant_index(complete_index),
-      .grant_valid(complete_valid)
+  ysr_dma_records #(
+      .Contexts(Contexts),
+      .Depth   (RecordDepth),
+      .record_t(image_record_t),
+      .FlagW   (2)
+  ) u_records (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dead          (dead),
+      .kill          (kill),
+      .push_valid    (decide_write || decide_small),
+      .push_ctx      (cur),
+      .push_record   (record_in),
+      .push_closed   (decide_small),
+      .push_slot     (record_slot),
+      .room          (record_room),
+      .count         (record_count),
+      .close_valid   (close_valid),
+      .close_ctx     (close_ctx[CtxIndexW-1:0]),
+      .close_slot    (current_slot),
+      .close_bursts  (close_bursts),
+      .flag_valid    (flag_valid),
+      .flag_ctx      (cur),
+      .flag_slot     (current_slot),
+      .flag_set      (flag_set),
+      .b_valid       (b_valid),
+      .b_ctx         (b_ctx),
+      .complete_open (!status_valid || status_ready),
+      .complete_valid(complete_valid),
+      .complete_index(complete_index),
+      .done          (done),
+      .done_flags    (done_flags)
   );
-
-  assign done = records[complete_index][record_head[complete_index]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,12 +268,12 @@ module ysr_dma_image
       if (status_ready) begin
         status_valid <= 1'b0;
       end
-      if (complete_valid && !done.aborted) begin
+      if (complete_valid && !done_aborted) begin
         status_valid <= 1'b1;
         status <= '{
             ctx: ctx_t'(complete_index),
             desc: done.desc,
-            word: status_word(done.residue, !done.undersized, done.drop_before, done.gap),
+            word: status_word(done.residue, !done.undersized, done.drop_before, done_gap),
             irq: done.irq && !done.undersized,
             image: !done.undersized
         };
@@ -256,39 +281,12 @@ module ysr_dma_image
     end
   end
 
-  // per-context state
+  // drop-before per context
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < Contexts; c++) begin
-        record_head[c] <= '0;
-        record_tail[c] <= '0;
-        record_count[c] <= '0;
-        responses[c] <= '0;
-      end
       drop_pending <= '0;
     end else begin
       for (int c = 0; c < Contexts; c++) begin
-        if (kill[c]) begin
-          record_head[c] <= '0;
-          record_tail[c] <= '0;
-          record_count[c] <= '0;
-          responses[c] <= '0;
-        end else begin
-          if ((decide_write || decide_small) && (cur == CtxIndexW'(c))) begin
-            record_tail[c] <= record_tail[c] + 1'b1;
-          end
-          if (complete_valid && (complete_index == CtxIndexW'(c))) begin
-            record_head[c] <= record_head[c] + 1'b1;
-          end
-          record_count[c] <= record_count[c]
-              + (RecordPtrW + 1)'((decide_write || decide_small) && (cur == CtxIndexW'(c)))
-              - (RecordPtrW + 1)'(complete_valid && (complete_index == CtxIndexW'(c)));
-          responses[c] <= responses[c]
-              + (BurstCountW + 1)'(b_valid && (b_ctx == ctx_t'(c)) && !dead[c])
-              - ((complete_valid && (complete_index == CtxIndexW'(c))) ?
-                 (BurstCountW + 1)'(done.bursts) : '0);
-        end
-
         if (run_set[c]) begin
           drop_pending[c] <= 1'b0;
         end else if (cur == CtxIndexW'(c)) begin
@@ -300,32 +298,6 @@ module ysr_dma_image
           end
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (decide_write || decide_small) begin
-      records[cur][record_tail[cur]] <= '{
-          desc: head[cur].desc,
-          irq: head[cur].irq,
-          residue: decide_small ? head[cur].count : residue,
-          drop_before: drop_pending[cur],
-          gap: 1'b0,
-          undersized: decide_small,
-          aborted: 1'b0,
-          closed: decide_small,
-          bursts: '0
-      };
-    end
-    if ((intake == IntakeWrite) && beat_take && image_beat.last) begin
-      records[cur][current_slot].gap <= gap_seen[cur];
-    end
-    if ((intake == IntakeWrite) && abort_hit) begin
-      records[cur][current_slot].aborted <= 1'b1;
-    end
-    if (close_valid) begin
-      records[close_ctx[CtxIndexW-1:0]][current_slot].closed <= 1'b1;
-      records[close_ctx[CtxIndexW-1:0]][current_slot].bursts <= close_bursts;
     end
   end
 
@@ -350,13 +322,6 @@ module ysr_dma_image
   assert property (@(posedge clk) disable iff (!rst_n)
       image_valid && (intake != IntakeIdle) && !abort_hit |-> image_beat.ctx == current)
   else $error("ysr_dma_image: context changed inside an image");
-
-  for (genvar c = 0; c < Contexts; c++) begin : g_records
-    records_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(record_count[c]) <= RecordDepth)
-    else $error("ysr_dma_image: record overflow on context %0d", c);
-  end
-
 `endif
 
 endmodule
