@@ -5,6 +5,7 @@ rtl/ysr_sram_1r1w_tiles.sv
 rtl/ysr_fifo.sv
 rtl/ysr_rr_arb.sv
 rtl/ysr_dma_window.sv
+rtl/ysr_dma_select.sv
 rtl/ysr_dma_records.sv
 rtl/ysr_dma_axi.sv
 rtl/ysr_dma_burst.sv

@@ -8,7 +8,6 @@ module ysr_dma_axi
     parameter int unsigned ReadSources = 2,
     parameter int unsigned WriteSources = 3,
     localparam int unsigned Contexts = Cfg.num_contexts,
-    localparam int unsigned ReadSourceW = clog2_min1(ReadSources),
     localparam int unsigned WriteSourceW = clog2_min1(WriteSources),
     localparam int unsigned CtxIndexW = clog2_min1(Contexts)
 ) (
@@ -82,60 +81,10 @@ module ysr_dma_axi
     end
   end
 
-  // read arbitration
-  logic [Contexts-1:0] rd_request;
-  // the arbiter's index output is used instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [Contexts-1:0] rd_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CtxIndexW-1:0] rd_grant_index;
-  logic rd_grant_valid;
-  logic [ReadSourceW-1:0] rd_source;
+  // read select and window check
+  logic [Contexts-1:0] rd_eligible;
   logic rd_take;
-  logic rd_window_ready;
-
-  always_comb begin
-    rd_request = '0;
-    for (int s = 0; s < ReadSources; s++) begin
-      for (int c = 0; c < Contexts; c++) begin
-        if (rd_valid[s] && (rd_req[s].ctx == ctx_t'(c)) &&
-            (dead[c] || (read_count[c] < read_room[c]))) begin
-          rd_request[c] = 1'b1;
-        end
-      end
-    end
-  end
-
-  ysr_rr_arb #(
-      .N(Contexts)
-  ) u_read_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (rd_request),
-      .advance    (rd_take),
-      .grant      (rd_grant),
-      .grant_index(rd_grant_index),
-      .grant_valid(rd_grant_valid)
-  );
-
-  always_comb begin
-    rd_source = '0;
-    for (int s = ReadSources - 1; s >= 0; s--) begin
-      if (rd_valid[s] && (rd_req[s].ctx == ctx_t'(rd_grant_index))) begin
-        rd_source = ReadSourceW'(s);
-      end
-    end
-  end
-
-  assign rd_take = rd_grant_valid && rd_window_ready;
-
-  always_comb begin
-    for (int s = 0; s < ReadSources; s++) begin
-      rd_ready[s] = rd_take && (rd_source == ReadSourceW'(s));
-    end
-  end
-
-  // read window check and issue
+  logic [CtxIndexW-1:0] rd_take_ctx;
   logic rd_out_valid;
   logic rd_out_ready;
   // the source field is used on the write side only
@@ -148,14 +97,26 @@ module ysr_dma_axi
   logic ar_valid_q;
   axi_ax_t ar_q;
 
-  ysr_dma_window u_read_window (
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      rd_eligible[c] = dead[c] || (read_count[c] < read_room[c]);
+    end
+  end
+
+  ysr_dma_select #(
+      .Contexts(Contexts),
+      .Sources (ReadSources)
+  ) u_read_select (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (rd_grant_valid),
-      .in_ready     (rd_window_ready),
-      .in_req       (rd_req[rd_source]),
-      .base         (window_base[rd_grant_index]),
-      .limit        (window_limit[rd_grant_index]),
+      .valid        (rd_valid),
+      .ready        (rd_ready),
+      .req          (rd_req),
+      .eligible     (rd_eligible),
+      .window_base  (window_base),
+      .window_limit (window_limit),
+      .take         (rd_take),
+      .take_ctx     (rd_take_ctx),
       .out_valid    (rd_out_valid),
       .out_ready    (rd_out_ready),
       .out_req      (rd_out_req),
@@ -214,60 +175,10 @@ module ysr_dma_axi
           error: r_q.resp[1]
       };
 
-  // write arbitration
-  logic [Contexts-1:0] wr_request;
-  // the arbiter's index output is used instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [Contexts-1:0] wr_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CtxIndexW-1:0] wr_grant_index;
-  logic wr_grant_valid;
-  logic [WriteSourceW-1:0] wr_source;
+  // write select and window check
+  logic [Contexts-1:0] wr_eligible;
   logic wr_take;
-  logic wr_window_ready;
-
-  always_comb begin
-    wr_request = '0;
-    for (int s = 0; s < WriteSources; s++) begin
-      for (int c = 0; c < Contexts; c++) begin
-        if (wr_valid[s] && (wr_req[s].ctx == ctx_t'(c)) &&
-            (dead[c] || (write_count[c] < write_room[c]))) begin
-          wr_request[c] = 1'b1;
-        end
-      end
-    end
-  end
-
-  ysr_rr_arb #(
-      .N(Contexts)
-  ) u_write_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (wr_request),
-      .advance    (wr_take),
-      .grant      (wr_grant),
-      .grant_index(wr_grant_index),
-      .grant_valid(wr_grant_valid)
-  );
-
-  always_comb begin
-    wr_source = '0;
-    for (int s = WriteSources - 1; s >= 0; s--) begin
-      if (wr_valid[s] && (wr_req[s].ctx == ctx_t'(wr_grant_index))) begin
-        wr_source = WriteSourceW'(s);
-      end
-    end
-  end
-
-  assign wr_take = wr_grant_valid && wr_window_ready;
-
-  always_comb begin
-    for (int s = 0; s < WriteSources; s++) begin
-      wr_ready[s] = wr_take && (wr_source == WriteSourceW'(s));
-    end
-  end
-
-  // write window check and issue
+  logic [CtxIndexW-1:0] wr_take_ctx;
   logic wr_out_valid;
   logic wr_out_ready;
   dma_req_t wr_out_req;
@@ -277,7 +188,6 @@ module ysr_dma_axi
   logic aw_valid_q;
   axi_ax_t aw_q;
   logic [WriteSourceW-1:0] wr_out_source;
-  dma_req_t wr_in_req;
   logic order_in_ready;
   logic order_push;
   w_order_t order_in;
@@ -285,24 +195,31 @@ module ysr_dma_axi
   logic order_pop;
   w_order_t order_head;
 
-  ysr_dma_window u_write_window (
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      wr_eligible[c] = dead[c] || (write_count[c] < write_room[c]);
+    end
+  end
+
+  ysr_dma_select #(
+      .Contexts(Contexts),
+      .Sources (WriteSources)
+  ) u_write_select (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (wr_grant_valid),
-      .in_ready     (wr_window_ready),
-      .in_req       (wr_in_req),
-      .base         (window_base[wr_grant_index]),
-      .limit        (window_limit[wr_grant_index]),
+      .valid        (wr_valid),
+      .ready        (wr_ready),
+      .req          (wr_req),
+      .eligible     (wr_eligible),
+      .window_base  (window_base),
+      .window_limit (window_limit),
+      .take         (wr_take),
+      .take_ctx     (wr_take_ctx),
       .out_valid    (wr_out_valid),
       .out_ready    (wr_out_ready),
       .out_req      (wr_out_req),
       .out_violation(wr_out_violation)
   );
-
-  always_comb begin
-    wr_in_req = wr_req[wr_source];
-    wr_in_req.source = 2'(wr_source);
-  end
 
   assign wr_out_source = WriteSourceW'(wr_out_req.source);
 
@@ -437,11 +354,11 @@ module ysr_dma_axi
     end else begin
       for (int c = 0; c < Contexts; c++) begin
         read_count[c] <= read_count[c]
-            + LimitW'(rd_take && (rd_grant_index == CtxIndexW'(c)))
+            + LimitW'(rd_take && (rd_take_ctx == CtxIndexW'(c)))
             - LimitW'(rd_out_valid && rd_drop && (rd_out_req.ctx == ctx_t'(c)))
             - LimitW'(r_valid && r_info.last && (r_info.ctx == ctx_t'(c)) && (read_count[c] != '0));
         write_count[c] <= write_count[c]
-            + LimitW'(wr_take && (wr_grant_index == CtxIndexW'(c)))
+            + LimitW'(wr_take && (wr_take_ctx == CtxIndexW'(c)))
             - LimitW'(order_push && wr_drop && (wr_out_req.ctx == ctx_t'(c)))
             - LimitW'(b_valid && (b_info.ctx == ctx_t'(c)) && (write_count[c] != '0));
       end

@@ -35,6 +35,7 @@ rtl/ysr_compound_buffer.sv
 rtl/ysr_compound_pack.sv
 rtl/ysr_compound.sv
 rtl/ysr_dma_window.sv
+rtl/ysr_dma_select.sv
 rtl/ysr_dma_records.sv
 rtl/ysr_dma_axi.sv
 rtl/ysr_dma_burst.sv

@@ -1,0 +1,108 @@
+module ysr_dma_select
+  import ysr_pkg::*;
+  import ysr_dma_pkg::*;
+#(
+    parameter  int unsigned Contexts  = 8,
+    parameter  int unsigned Sources   = 2,
+    localparam int unsigned SourceW   = clog2_min1(Sources),
+    localparam int unsigned CtxIndexW = clog2_min1(Contexts)
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic     [  Sources-1:0] valid,
+    output logic     [  Sources-1:0] ready,
+    input  dma_req_t                 req          [ Sources],
+    input  logic     [ Contexts-1:0] eligible,
+    input  logic     [ AxiAddrW-1:0] window_base  [Contexts],
+    input  logic     [ AxiAddrW-1:0] window_limit [Contexts],
+    output logic                     take,
+    output logic     [CtxIndexW-1:0] take_ctx,
+    output logic                     out_valid,
+    input  logic                     out_ready,
+    output dma_req_t                 out_req,
+    output logic                     out_violation
+);
+
+  // contexts with a request and room for it
+  logic [Contexts-1:0] request;
+  // the arbiter's index output is used instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Contexts-1:0] grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic grant_valid;
+  logic [SourceW-1:0] source;
+  logic window_ready;
+  dma_req_t window_req;
+
+  always_comb begin
+    request = '0;
+    for (int s = 0; s < Sources; s++) begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (valid[s] && (req[s].ctx == ctx_t'(c)) && eligible[c]) begin
+          request[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  ysr_rr_arb #(
+      .N(Contexts)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (request),
+      .advance    (take),
+      .grant      (grant),
+      .grant_index(take_ctx),
+      .grant_valid(grant_valid)
+  );
+
+  // lowest source of the granted context
+  always_comb begin
+    source = '0;
+    for (int s = Sources - 1; s >= 0; s--) begin
+      if (valid[s] && (req[s].ctx == ctx_t'(take_ctx))) begin
+        source = SourceW'(s);
+      end
+    end
+  end
+
+  assign take = grant_valid && window_ready;
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      ready[s] = take && (source == SourceW'(s));
+    end
+  end
+
+  always_comb begin
+    window_req = req[source];
+    window_req.source = 2'(source);
+  end
+
+  ysr_dma_window u_window (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (grant_valid),
+      .in_ready     (window_ready),
+      .in_req       (window_req),
+      .base         (window_base[take_ctx]),
+      .limit        (window_limit[take_ctx]),
+      .out_valid    (out_valid),
+      .out_ready    (out_ready),
+      .out_req      (out_req),
+      .out_violation(out_violation)
+  );
+
+`ifndef SYNTHESIS
+  take_is_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> eligible[take_ctx])
+  else $error("ysr_dma_select: request taken for a context without room");
+
+  take_has_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> valid[source] && (req[source].ctx == ctx_t'(take_ctx)))
+  else $error("ysr_dma_select: granted context has no request");
+`endif
+
+endmodule
