@@ -222,6 +222,7 @@ module ysr_dma
   logic r_hold;
   logic b_valid;
   dma_rsp_t b_info;
+  logic [Contexts-1:0] write_full;
 
   ysr_dma_axi #(
       .Cfg         (Cfg),
@@ -256,6 +257,7 @@ module ysr_dma
       .b_info       (b_info),
       .kill_valid   (bus_kill_valid),
       .kill         (bus_kill),
+      .write_full   (write_full),
       .outstanding  (bus_busy)
   );
 
@@ -314,6 +316,7 @@ module ysr_dma
       .head_valid      (ring_head_valid),
       .head            (ring_head),
       .program_ended   (ring_ended),
+      .write_full      (write_full),
       .head_pop        (ring_pop),
       .wr_valid        (wr_valid[WriteFrame]),
       .wr_ready        (wr_ready[WriteFrame]),

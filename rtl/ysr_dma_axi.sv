@@ -37,6 +37,7 @@ module ysr_dma_axi
     output dma_rsp_t                    b_info,
     output logic     [   KillPorts-1:0] kill_valid,
     output kill_t                       kill         [   KillPorts],
+    output logic     [    Contexts-1:0] write_full,
     output logic     [    Contexts-1:0] outstanding
 );
 
@@ -83,8 +84,8 @@ module ysr_dma_axi
 
   // read select and window check
   logic [Contexts-1:0] rd_eligible;
-  logic rd_take;
   logic [CtxIndexW-1:0] rd_take_ctx;
+  logic rd_take_counted;
   logic rd_out_valid;
   logic rd_out_ready;
   // the source field is used on the write side only
@@ -115,8 +116,8 @@ module ysr_dma_axi
       .eligible     (rd_eligible),
       .window_base  (window_base),
       .window_limit (window_limit),
-      .take         (rd_take),
       .take_ctx     (rd_take_ctx),
+      .take_counted (rd_take_counted),
       .out_valid    (rd_out_valid),
       .out_ready    (rd_out_ready),
       .out_req      (rd_out_req),
@@ -177,8 +178,8 @@ module ysr_dma_axi
 
   // write select and window check
   logic [Contexts-1:0] wr_eligible;
-  logic wr_take;
   logic [CtxIndexW-1:0] wr_take_ctx;
+  logic wr_take_counted;
   logic wr_out_valid;
   logic wr_out_ready;
   dma_req_t wr_out_req;
@@ -198,6 +199,7 @@ module ysr_dma_axi
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
       wr_eligible[c] = dead[c] || (write_count[c] < write_room[c]);
+      write_full[c]  = !wr_eligible[c];
     end
   end
 
@@ -213,8 +215,8 @@ module ysr_dma_axi
       .eligible     (wr_eligible),
       .window_base  (window_base),
       .window_limit (window_limit),
-      .take         (wr_take),
       .take_ctx     (wr_take_ctx),
+      .take_counted (wr_take_counted),
       .out_valid    (wr_out_valid),
       .out_ready    (wr_out_ready),
       .out_req      (wr_out_req),
@@ -224,7 +226,8 @@ module ysr_dma_axi
   assign wr_out_source = WriteSourceW'(wr_out_req.source);
 
   assign aw_free = !aw_valid_q || m_axi_rsp.aw_ready;
-  assign wr_drop = wr_out_valid && (wr_out_violation || dead[wr_out_req.ctx[CtxIndexW-1:0]]);
+  assign wr_drop = wr_out_valid &&
+      (wr_out_violation || wr_out_req.discard || dead[wr_out_req.ctx[CtxIndexW-1:0]]);
   assign wr_out_ready = order_in_ready && (wr_drop || aw_free);
   assign order_push = wr_out_valid && wr_out_ready;
   assign order_in = '{source: wr_out_source, len: wr_out_req.len, discard: wr_drop};
@@ -354,12 +357,12 @@ module ysr_dma_axi
     end else begin
       for (int c = 0; c < Contexts; c++) begin
         read_count[c] <= read_count[c]
-            + LimitW'(rd_take && (rd_take_ctx == CtxIndexW'(c)))
-            - LimitW'(rd_out_valid && rd_drop && (rd_out_req.ctx == ctx_t'(c)))
+            + LimitW'(rd_take_counted && (rd_take_ctx == CtxIndexW'(c)))
+            - LimitW'(rd_out_valid && rd_drop && !rd_out_req.discard && (rd_out_req.ctx == ctx_t'(c)))
             - LimitW'(r_valid && r_info.last && (r_info.ctx == ctx_t'(c)) && (read_count[c] != '0));
         write_count[c] <= write_count[c]
-            + LimitW'(wr_take && (wr_take_ctx == CtxIndexW'(c)))
-            - LimitW'(order_push && wr_drop && (wr_out_req.ctx == ctx_t'(c)))
+            + LimitW'(wr_take_counted && (wr_take_ctx == CtxIndexW'(c)))
+            - LimitW'(order_push && wr_drop && !wr_out_req.discard && (wr_out_req.ctx == ctx_t'(c)))
             - LimitW'(b_valid && (b_info.ctx == ctx_t'(c)) && (write_count[c] != '0));
       end
     end

@@ -16,6 +16,7 @@ module ysr_dma_burst
     input  logic     [   AxiDataW-1:0] beat_data,
     input  logic                       beat_last,
     input  logic                       abort,
+    input  logic                       cut,
     output logic                       close_valid,
     output ctx_t                       close_ctx,
     output logic     [BurstCountW-1:0] close_bursts,
@@ -25,7 +26,10 @@ module ysr_dma_burst
     output logic                       data_valid,
     output axi_w_t                     data,
     input  logic                       data_pop,
+    output logic                       skip_valid,
+    output ctx_t                       skip_ctx,
     output logic                       active,
+    output logic                       drained,
     output logic     [   Contexts-1:0] holding
 );
 
@@ -42,6 +46,10 @@ module ysr_dma_burst
   logic [AxiDataW-1:0] data_head;
   logic flush_now;
   ctx_t active_ctx;
+  logic discarding;
+  ctx_t discard_ctx;
+  logic [1:0] queued[Contexts];
+  dma_req_t queue_head;
 
   assign beat_ready = rst_n && active && !abort_pending && data_ready && request_ready;
   assign beat_take = beat_valid && beat_ready;
@@ -97,11 +105,32 @@ module ysr_dma_burst
           close_ctx <= active_ctx;
           close_bursts <= bursts + 1'b1;
         end
-      end else if (abort && active) begin
+      end else if ((abort || cut) && active) begin
         abort_pending <= 1'b1;
       end
     end
   end
+
+  // a cut object's queued bursts leave as discards, which count as answered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discarding  <= 1'b0;
+      discard_ctx <= '0;
+    end else if (cut) begin
+      discarding  <= 1'b1;
+      discard_ctx <= active_ctx;
+    end else if (discarding && !active && !abort_pending && (queued[discard_ctx] == '0)) begin
+      discarding <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    wr_req = queue_head;
+    wr_req.discard = discarding && (queue_head.ctx == discard_ctx);
+  end
+
+  assign skip_valid = wr_valid && wr_ready && wr_req.discard;
+  assign skip_ctx   = wr_req.ctx;
 
   ysr_fifo #(
       .T    (dma_req_t),
@@ -114,7 +143,7 @@ module ysr_dma_burst
       .in_data  (request),
       .out_valid(wr_valid),
       .out_ready(wr_ready),
-      .out_data (wr_req),
+      .out_data (queue_head),
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -140,7 +169,6 @@ module ysr_dma_burst
   assign data = '{data: data_head, strb: '1, last: 1'b0};
 
   // queued requests per context
-  logic [1:0] queued[Contexts];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,6 +184,7 @@ module ysr_dma_burst
   end
 
   always_comb begin
+    drained = !active && !abort_pending && !wr_valid && !discarding;
     for (int c = 0; c < Contexts; c++) begin
       holding[c] = (queued[c] != '0) || (active && (active_ctx == ctx_t'(c)));
     end
@@ -167,8 +196,19 @@ module ysr_dma_burst
   else $error("ysr_dma_burst: object opened while another is open");
 
   no_abort_with_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !beat_take)
+  assert property (@(posedge clk) disable iff (!rst_n) abort || cut |-> !beat_take)
   else $error("ysr_dma_burst: abort in the cycle of a beat");
+
+  cut_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> !discarding)
+  else $error("ysr_dma_burst: cut while a cut is draining");
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_discard
+    discard_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        discarding && (discard_ctx != ctx_t'(c)) |-> queued[c] == '0)
+    else $error("ysr_dma_burst: bursts of context %0d queued behind a cut", c);
+  end
 `endif
 
 endmodule

@@ -22,6 +22,7 @@ module ysr_dma_frame
     input  logic          [  Contexts-1:0] head_valid,
     input  buffer_t                        head            [Contexts],
     input  logic          [  Contexts-1:0] program_ended,
+    input  logic          [  Contexts-1:0] write_full,
     output logic          [  Contexts-1:0] head_pop,
     output logic                           wr_valid,
     input  logic                           wr_ready,
@@ -61,10 +62,11 @@ module ysr_dma_frame
     logic drop_before;
   } frame_record_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     IntakeIdle,
     IntakeDecide,
     IntakeWrite,
+    IntakeDrain,
     IntakeDiscard
   } intake_e;
 
@@ -72,7 +74,14 @@ module ysr_dma_frame
   ctx_t current;
   logic current_flagged;
   logic [RecordPtrW-1:0] current_slot;
+  logic [RingW-1:0] current_ring;
+  logic [CountW-1:0] current_fill;
+  logic current_last;
   logic [CtxIndexW-1:0] cur;
+  logic [HoldW-1:0] hold;
+  logic held;
+  logic late;
+  logic cut;
 
   logic [Contexts-1:0] record_room;
   logic [RecordPtrW:0] record_count[Contexts];
@@ -94,7 +103,9 @@ module ysr_dma_frame
   logic close_valid;
   ctx_t close_ctx;
   logic [BurstCountW-1:0] close_bursts;
-  logic burst_active;
+  logic burst_drained;
+  logic skip_valid;
+  ctx_t skip_ctx;
   logic [Contexts-1:0] burst_holding;
 
   ysr_dma_burst #(
@@ -112,6 +123,7 @@ module ysr_dma_frame
       .beat_data   (frame_beat.data),
       .beat_last   (frame_beat.last),
       .abort       (burst_abort),
+      .cut         (cut),
       .close_valid (close_valid),
       .close_ctx   (close_ctx),
       .close_bursts(close_bursts),
@@ -121,7 +133,12 @@ module ysr_dma_frame
       .data_valid  (data_valid),
       .data        (data),
       .data_pop    (data_pop),
-      .active      (burst_active),
+      .skip_valid  (skip_valid),
+      .skip_ctx    (skip_ctx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .active      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .drained     (burst_drained),
       .holding     (burst_holding)
   );
 
@@ -134,6 +151,7 @@ module ysr_dma_frame
   logic decide_drop;
   logic decide_dead;
   logic decide_flagged;
+  logic decide_wait;
   logic last_of_buffer;
   logic beat_take;
 
@@ -141,7 +159,7 @@ module ysr_dma_frame
   assign fill_sum = {1'b0, fill[cur]} + (CountW + 1)'(frame_tiles[cur]);
   assign fits = (frame_tiles[cur] != '0) && (fill_sum <= {1'b0, head[cur].count});
   assign last_of_buffer = (fill_sum == {1'b0, head[cur].count});
-  assign room = record_room[cur] && !burst_active;
+  assign room = record_room[cur] && burst_drained;
 
   always_comb begin
     decide_write = 1'b0;
@@ -149,30 +167,57 @@ module ysr_dma_frame
     decide_drop = 1'b0;
     decide_dead = 1'b0;
     decide_flagged = 1'b0;
+    decide_wait = 1'b0;
     if (intake == IntakeDecide) begin
       if (current_flagged) begin
         decide_flagged = 1'b1;
       end else if (dead[cur]) begin
         decide_dead = 1'b1;
-      end else if (head_valid[cur]) begin
-        decide_write = room && fits;
-        decide_error = room && !fits;
-      end else if (program_ended[cur] || !run[cur]) begin
+      end else if (head_valid[cur] && room) begin
+        decide_write = fits;
+        decide_error = !fits;
+      end else if (!head_valid[cur] && (program_ended[cur] || !run[cur])) begin
         decide_drop = 1'b1;
+      end else if (!head_valid[cur] || !record_room[cur]) begin
+        decide_drop = late;
+        decide_wait = !late;
       end
+    end
+  end
+
+  // stream hold on the frame's own account, then the frame is dropped or cut
+  always_comb begin
+    unique case (intake)
+      IntakeDecide: held = decide_wait;
+      IntakeWrite: held = frame_valid && !burst_beat_ready && !dead[cur] && write_full[cur];
+      IntakeDrain: held = frame_valid && !burst_drained && !dead[cur] && write_full[cur];
+      default: held = 1'b0;
+    endcase
+  end
+
+  assign late = (32'(hold) >= StreamHoldMax);
+  assign cut  = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold <= '0;
+    end else if (intake == IntakeIdle) begin
+      hold <= '0;
+    end else if (held && !late) begin
+      hold <= hold + 1'b1;
     end
   end
 
   assign burst_open = decide_write;
   assign burst_page = head[cur].page + PageW'(fill[cur]);
-  assign burst_beat_valid = frame_valid && (intake == IntakeWrite) && !dead[cur];
+  assign burst_beat_valid = frame_valid && (intake == IntakeWrite) && !dead[cur] && !cut;
   assign burst_abort = (intake == IntakeWrite) && dead[cur];
 
   // frame_ready does not wait for the fit check: a dropped or refused frame is taken from the next cycle
   always_comb begin
     unique case (intake)
       IntakeDecide: frame_ready = current_flagged || dead[cur];
-      IntakeWrite: frame_ready = dead[cur] || burst_beat_ready;
+      IntakeWrite: frame_ready = dead[cur] || (burst_beat_ready && !cut);
       IntakeDiscard: frame_ready = 1'b1;
       default: frame_ready = 1'b0;
     endcase
@@ -186,6 +231,9 @@ module ysr_dma_frame
       current <= '0;
       current_flagged <= 1'b0;
       current_slot <= '0;
+      current_ring <= '0;
+      current_fill <= '0;
+      current_last <= 1'b0;
     end else begin
       unique case (intake)
         IntakeIdle: begin
@@ -199,6 +247,9 @@ module ysr_dma_frame
           if (decide_write) begin
             intake <= IntakeWrite;
             current_slot <= record_slot;
+            current_ring <= ring_next[cur];
+            current_fill <= fill[cur];
+            current_last <= last_of_buffer;
           end else if (decide_drop || decide_error) begin
             intake <= IntakeDiscard;
           end else if (beat_take) begin
@@ -207,9 +258,14 @@ module ysr_dma_frame
         end
         IntakeWrite: begin
           if (beat_take && frame_beat.last) begin
-            intake <= IntakeIdle;
-          end else if (dead[cur]) begin
+            intake <= dead[cur] ? IntakeIdle : IntakeDrain;
+          end else if (dead[cur] || cut) begin
             intake <= IntakeDiscard;
+          end
+        end
+        IntakeDrain: begin
+          if (burst_drained || dead[cur] || cut) begin
+            intake <= IntakeIdle;
           end
         end
         default: begin
@@ -225,10 +281,7 @@ module ysr_dma_frame
   logic outputs_free;
   frame_record_t done;
   frame_record_t record_in;
-  // frames set no flag after their start
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic done_flags;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic done_cut;
 
   assign outputs_free = (!event_valid || event_ready) && (!status_valid || status_ready);
 
@@ -263,17 +316,19 @@ module ysr_dma_frame
       .close_ctx     (close_ctx[CtxIndexW-1:0]),
       .close_slot    (current_slot),
       .close_bursts  (close_bursts),
-      .flag_valid    (1'b0),
-      .flag_ctx      ('0),
-      .flag_slot     ('0),
-      .flag_set      ('0),
+      .flag_valid    (cut),
+      .flag_ctx      (cur),
+      .flag_slot     (current_slot),
+      .flag_set      (1'b1),
       .b_valid       (b_valid),
       .b_ctx         (b_ctx),
+      .skip_valid    (skip_valid),
+      .skip_ctx      (skip_ctx),
       .complete_open (outputs_free),
       .complete_valid(complete_valid),
       .complete_index(complete_index),
       .done          (done),
-      .done_flags    (done_flags)
+      .done_flags    (done_cut)
   );
 
   ysr_ram_1r1w #(
@@ -284,7 +339,7 @@ module ysr_dma_frame
       .re   (table_read),
       .raddr(table_read_addr),
       .rdata(table_read_entry),
-      .we   (complete_valid),
+      .we   (complete_valid && !done_cut),
       .waddr({complete_index, done.ring_index[RingIndexW-1:0]}),
       .wdata({done.gap, done.page})
   );
@@ -302,19 +357,19 @@ module ysr_dma_frame
       if (status_ready) begin
         status_valid <= 1'b0;
       end
-      if (complete_valid) begin
+      if (complete_valid && !done_cut) begin
         event_valid <= 1'b1;
         frame_event <= '{ctx: ctx_t'(complete_index), ring_index: done.ring_index};
-        if (done.status_due) begin
-          status_valid <= 1'b1;
-          status <= '{
-              ctx: ctx_t'(complete_index),
-              desc: done.desc,
-              word: status_word('0, 1'b1, done.drop_before, 1'b0),
-              irq: done.irq,
-              image: 1'b0
-          };
-        end
+      end
+      if (complete_valid && done.status_due && !done_cut) begin
+        status_valid <= 1'b1;
+        status <= '{
+            ctx: ctx_t'(complete_index),
+            desc: done.desc,
+            word: status_word('0, 1'b1, done.drop_before, 1'b0),
+            irq: done.irq,
+            image: 1'b0
+        };
       end
     end
   end
@@ -349,6 +404,12 @@ module ysr_dma_frame
             gap_pending[c]  <= 1'b1;
             drop_pending[c] <= 1'b1;
           end
+          if (cut) begin
+            ring_next[c] <= current_ring;
+            fill[c] <= current_fill;
+            gap_pending[c] <= 1'b1;
+            drop_pending[c] <= 1'b1;
+          end
         end
       end
     end
@@ -359,10 +420,10 @@ module ysr_dma_frame
     program_error = '0;
     frames_dropped = '0;
     frames_written = '0;
-    head_pop[cur] = decide_write && last_of_buffer;
+    head_pop[cur] = (intake == IntakeDrain) && burst_drained && !dead[cur] && current_last;
     program_error[cur] = decide_error;
-    frames_dropped[cur] = decide_drop;
-    frames_written[complete_index] = complete_valid;
+    frames_dropped[cur] = decide_drop || cut;
+    frames_written[complete_index] = complete_valid && !done_cut;
   end
 
   // ring frames handed back, one context per cycle
@@ -377,6 +438,9 @@ module ysr_dma_frame
         release_add[c] = RingCountW'(record_count[c]);
       end
       if ((cur == CtxIndexW'(c)) && (decide_drop || decide_dead || decide_error)) begin
+        release_add[c] = release_add[c] + 1'b1;
+      end
+      if (complete_valid && done_cut && (complete_index == CtxIndexW'(c))) begin
         release_add[c] = release_add[c] + 1'b1;
       end
     end
@@ -422,7 +486,7 @@ module ysr_dma_frame
 `ifndef SYNTHESIS
   one_context_per_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_valid && (intake != IntakeIdle) |-> frame_beat.ctx == current)
+      frame_valid && (intake != IntakeIdle) && (intake != IntakeDrain) |-> frame_beat.ctx == current)
   else $error("ysr_dma_frame: context changed inside a frame");
 
   stream_held :

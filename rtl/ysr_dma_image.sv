@@ -80,6 +80,8 @@ module ysr_dma_image
   logic [BurstCountW-1:0] close_bursts;
   logic burst_active;
   logic [Contexts-1:0] burst_holding;
+  logic skip_valid;
+  ctx_t skip_ctx;
 
   ysr_dma_burst #(
       .Class   (TcImage),
@@ -96,6 +98,7 @@ module ysr_dma_image
       .beat_data   (image_beat.data),
       .beat_last   (image_beat.last),
       .abort       (burst_abort),
+      .cut         (1'b0),
       .close_valid (close_valid),
       .close_ctx   (close_ctx),
       .close_bursts(close_bursts),
@@ -106,6 +109,11 @@ module ysr_dma_image
       .data        (data),
       .data_pop    (data_pop),
       .active      (burst_active),
+      .skip_valid  (skip_valid),
+      .skip_ctx    (skip_ctx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .drained     (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .holding     (burst_holding)
   );
 
@@ -253,6 +261,8 @@ module ysr_dma_image
       .flag_set      (flag_set),
       .b_valid       (b_valid),
       .b_ctx         (b_ctx),
+      .skip_valid    (skip_valid),
+      .skip_ctx      (skip_ctx),
       .complete_open (!status_valid || status_ready),
       .complete_valid(complete_valid),
       .complete_index(complete_index),

@@ -17,6 +17,8 @@ package ysr_dma_pkg;
   localparam int unsigned BytesW = 16;
   localparam int unsigned StatusWordW = 32;
   localparam int unsigned KillPorts = 4;
+  localparam int unsigned HoldW = 9;
+  localparam int unsigned StreamHoldMax = 256;
   localparam logic [2:0] BeatSize = 3'd6;
   localparam logic [2:0] WordSize = 3'd2;
 
@@ -28,6 +30,7 @@ package ysr_dma_pkg;
     logic [7:0] len;
     logic [2:0] size;
     logic [1:0] source;
+    logic discard;
   } dma_req_t;
 
   // response beat or write response after ID routing

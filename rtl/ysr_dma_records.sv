@@ -30,6 +30,8 @@ module ysr_dma_records
     input  logic    [      FlagW-1:0] flag_set,
     input  logic                      b_valid,
     input  ctx_t                      b_ctx,
+    input  logic                      skip_valid,
+    input  ctx_t                      skip_ctx,
     input  logic                      complete_open,
     output logic                      complete_valid,
     output logic    [  CtxIndexW-1:0] complete_index,
@@ -112,6 +114,7 @@ module ysr_dma_records
               - (PtrW + 1)'(complete_valid && (complete_index == CtxIndexW'(c)));
           responses[c] <= responses[c]
               + (BurstCountW + 1)'(b_valid && (b_ctx == ctx_t'(c)) && !dead[c])
+              + (BurstCountW + 1)'(skip_valid && (skip_ctx == ctx_t'(c)) && !dead[c])
               - ((complete_valid && (complete_index == CtxIndexW'(c))) ?
                  (BurstCountW + 1)'(done_bursts) : '0);
         end

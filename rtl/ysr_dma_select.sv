@@ -15,8 +15,8 @@ module ysr_dma_select
     input  logic     [ Contexts-1:0] eligible,
     input  logic     [ AxiAddrW-1:0] window_base  [Contexts],
     input  logic     [ AxiAddrW-1:0] window_limit [Contexts],
-    output logic                     take,
     output logic     [CtxIndexW-1:0] take_ctx,
+    output logic                     take_counted,
     output logic                     out_valid,
     input  logic                     out_ready,
     output dma_req_t                 out_req,
@@ -30,15 +30,25 @@ module ysr_dma_select
   logic [Contexts-1:0] grant;
   /* verilator lint_on UNUSEDSIGNAL */
   logic grant_valid;
+  logic take;
   logic [SourceW-1:0] source;
   logic window_ready;
   dma_req_t window_req;
+
+  // a discard is dropped after the window stage, so it needs no room
+  logic [Sources-1:0] allowed;
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      allowed[s] = req[s].discard || eligible[req[s].ctx[CtxIndexW-1:0]];
+    end
+  end
 
   always_comb begin
     request = '0;
     for (int s = 0; s < Sources; s++) begin
       for (int c = 0; c < Contexts; c++) begin
-        if (valid[s] && (req[s].ctx == ctx_t'(c)) && eligible[c]) begin
+        if (valid[s] && (req[s].ctx == ctx_t'(c)) && allowed[s]) begin
           request[c] = 1'b1;
         end
       end
@@ -61,13 +71,14 @@ module ysr_dma_select
   always_comb begin
     source = '0;
     for (int s = Sources - 1; s >= 0; s--) begin
-      if (valid[s] && (req[s].ctx == ctx_t'(take_ctx))) begin
+      if (valid[s] && (req[s].ctx == ctx_t'(take_ctx)) && allowed[s]) begin
         source = SourceW'(s);
       end
     end
   end
 
   assign take = grant_valid && window_ready;
+  assign take_counted = take && !req[source].discard;
 
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
@@ -96,12 +107,12 @@ module ysr_dma_select
 
 `ifndef SYNTHESIS
   take_is_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> eligible[take_ctx])
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> eligible[take_ctx] || req[source].discard)
   else $error("ysr_dma_select: request taken for a context without room");
 
   take_has_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take |-> valid[source] && (req[source].ctx == ctx_t'(take_ctx)))
+      take |-> valid[source] && (req[source].ctx == ctx_t'(take_ctx)) && allowed[source])
   else $error("ysr_dma_select: granted context has no request");
 `endif
 
