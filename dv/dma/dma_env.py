@@ -5,6 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRamWrite
+from cocotbext.axi.memory import Memory
 
 CONTEXTS = 8
 MEMORY_SIZE = 1 << 24
@@ -58,6 +59,7 @@ class ReadResponder:
         self.rng = rng
         self.pending = []
         self.error_ranges = []
+        self.slow_ranges = []
         self.ready_probability = 1.0
         self.latency = (1, 1)
         self.interleave = True
@@ -73,6 +75,12 @@ class ReadResponder:
     def _error(self, address):
         return any(low <= address < high for low, high in self.error_ranges)
 
+    def _delay(self, address):
+        for low, high, latency in self.slow_ranges:
+            if low <= address < high:
+                return self.rng.randint(*latency)
+        return self.rng.randint(*self.latency)
+
     async def run(self):
         dut = self.dut
         self.reset()
@@ -86,7 +94,7 @@ class ReadResponder:
                 length = int(dut.m_axi_arlen.value) + 1
                 address = int(dut.m_axi_araddr.value)
                 size = int(dut.m_axi_arsize.value)
-                delay = self.rng.randint(*self.latency)
+                delay = self._delay(address)
                 self.pending.append(dict(ident=int(dut.m_axi_arid.value), address=address & ~((1 << size) - 1),
                                          size=size, left=length, due=self.cycle + delay))
             if self.current is not None and int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
@@ -115,23 +123,105 @@ class ReadResponder:
             dut.m_axi_rvalid.value = int(self.current is not None)
 
 
+class WriteResponder:
+    """AXI write slave over the shared memory. Write responses of a burst whose address lies in a slow range
+    are returned after that range's latency, and responses of different IDs may pass each other."""
+
+    def __init__(self, dut, ram, rng, error_ranges):
+        self.dut = dut
+        self.ram = ram
+        self.rng = rng
+        self.error_ranges = error_ranges
+        self.slow_ranges = []
+        self.latency = (1, 4)
+        self.ready_probability = 1.0
+        self.addresses = []
+        self.responses = []
+        self.current = None
+        self.cycle = 0
+
+    def reset(self):
+        self.addresses = []
+        self.responses = []
+        self.current = None
+        self.dut.m_axi_awready.value = 0
+        self.dut.m_axi_wready.value = 0
+        self.dut.m_axi_bvalid.value = 0
+
+    def _delay(self, address):
+        for low, high, latency in self.slow_ranges:
+            if low <= address < high:
+                return self.rng.randint(*latency)
+        return self.rng.randint(*self.latency)
+
+    async def run(self):
+        dut = self.dut
+        self.reset()
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                self.reset()
+                continue
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                self.addresses.append(dict(ident=int(dut.m_axi_awid.value), address=int(dut.m_axi_awaddr.value),
+                                           size=int(dut.m_axi_awsize.value), error=False))
+            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+                burst = self.addresses[0]
+                word = burst["address"] & ~(BEAT_BYTES - 1)
+                strobe = int(dut.m_axi_wstrb.value)
+                data = int(dut.m_axi_wdata.value).to_bytes(BEAT_BYTES, "little")
+                if any(low <= burst["address"] < high for low, high in self.error_ranges):
+                    burst["error"] = True
+                else:
+                    for lane in range(BEAT_BYTES):
+                        if (strobe >> lane) & 1:
+                            self.ram.write(word + lane, data[lane:lane + 1])
+                burst["address"] = word + BEAT_BYTES
+                if int(dut.m_axi_wlast.value):
+                    self.addresses.pop(0)
+                    earlier = [entry["due"] for entry in self.responses if entry["ident"] == burst["ident"]]
+                    due = max([self.cycle + self._delay(word)] + earlier)
+                    self.responses.append(dict(ident=burst["ident"], due=due, error=burst["error"]))
+            if self.current is not None and int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.responses.remove(self.current)
+                self.current = None
+            dut.m_axi_awready.value = int(self.rng.random() < self.ready_probability)
+            dut.m_axi_wready.value = int(bool(self.addresses) and self.rng.random() < self.ready_probability)
+            if self.current is None:
+                heads = {}
+                for entry in self.responses:
+                    heads.setdefault(entry["ident"], entry)
+                ready = [entry for entry in heads.values() if entry["due"] <= self.cycle]
+                if ready:
+                    self.current = self.rng.choice(ready)
+                    dut.m_axi_bid.value = self.current["ident"]
+                    dut.m_axi_bresp.value = 2 if self.current["error"] else 0
+            dut.m_axi_bvalid.value = int(self.current is not None)
+
+
 class Environment:
-    def __init__(self, dut, seed=1):
+    def __init__(self, dut, seed=1, per_id_writes=False):
         self.dut = dut
         self.rng = random.Random(seed * 1000 + cocotb.RANDOM_SEED)
         self.cycle = 0
         self.write_error_ranges = []
-        self.ram = AxiRamWrite(AxiBus.from_prefix(dut, "m_axi").write, dut.clk, dut.rst_n,
-                               reset_active_level=False, size=MEMORY_SIZE)
-        self.ram.log.setLevel("WARNING")
-        original_write = self.ram._write
+        self.writer = None
+        if per_id_writes:
+            self.ram = Memory(size=MEMORY_SIZE)
+            self.writer = WriteResponder(dut, self.ram, self.rng, self.write_error_ranges)
+        else:
+            self.ram = AxiRamWrite(AxiBus.from_prefix(dut, "m_axi").write, dut.clk, dut.rst_n,
+                                   reset_active_level=False, size=MEMORY_SIZE)
+            self.ram.log.setLevel("WARNING")
+            original_write = self.ram._write
 
-        async def write(address, data):
-            if any(low <= address < high for low, high in self.write_error_ranges):
-                raise IOError("injected write error")
-            await original_write(address, data)
+            async def write(address, data):
+                if any(low <= address < high for low, high in self.write_error_ranges):
+                    raise IOError("injected write error")
+                await original_write(address, data)
 
-        self.ram._write = write
+            self.ram._write = write
         self.reader = ReadResponder(dut, self.ram, self.rng)
         self.settings = {name: [0] * CONTEXTS for name in (
             "ring_cmdptr", "image_cmdptr", "window_base", "window_limit", "read_limit", "write_limit",
@@ -177,6 +267,8 @@ class Environment:
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         cocotb.start_soon(self.reader.run())
+        if self.writer is not None:
+            cocotb.start_soon(self.writer.run())
         cocotb.start_soon(self.monitor())
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
@@ -190,6 +282,9 @@ class Environment:
             while True:
                 yield self.rng.random() < write_pause
 
+        if self.writer is not None:
+            self.writer.ready_probability = 1.0 - write_pause
+            return
         for channel in (self.ram.aw_channel, self.ram.w_channel, self.ram.b_channel):
             channel.set_pause_generator(pauses())
 
@@ -371,6 +466,24 @@ class Environment:
                 if int(dut.frame_ready.value):
                     break
         dut.frame_valid.value = 0
+
+    async def send_frame_timed(self, ctx, beats):
+        """Sends a frame at one beat per cycle; returns the cycles in which a beat was offered and not taken."""
+        dut = self.dut
+        held = 0
+        for index, data in enumerate(beats):
+            dut.frame_valid.value = 1
+            dut.frame_ctx.value = ctx
+            dut.frame_data.value = data
+            dut.frame_last.value = int(index == len(beats) - 1)
+            dut.frame_drop.value = 0
+            while True:
+                await RisingEdge(dut.clk)
+                if int(dut.frame_ready.value):
+                    break
+                held += 1
+        dut.frame_valid.value = 0
+        return held
 
     async def send_image(self, ctx, beats, gaps=0.0, ends=True):
         dut = self.dut

@@ -83,10 +83,11 @@ class RingModel:
         self.statuses = {}
         self.drops = 0
 
-    def frame(self):
-        """Returns the written frame (address, ring index, gap) or None if dropped."""
+    def frame(self, held_out=False):
+        """Returns the written frame (address, ring index, gap) or None if dropped. A frame held out is one that
+        was dropped after holding the stream for the limit on its own account: it takes no space and no number."""
         buffer = self.program.current()
-        if buffer is None:
+        if buffer is None or held_out:
             self.drops += 1
             self.gap_pending = True
             self.program.drop_before = True

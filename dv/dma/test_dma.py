@@ -8,7 +8,8 @@ from dma_model import ImageModel, Program, RingModel, ensemble_gap, status_word
 
 COLS, ROWS = 16, 12
 TILES = frame_tiles(COLS, ROWS)
-FRAME_BEATS = TILES * 4
+TILE_BEATS = 4
+FRAME_BEATS = TILES * TILE_BEATS
 FRAME_BYTES = TILES * 256
 WATCHDOG_NS = 2_000_000
 
@@ -1018,4 +1019,97 @@ async def test_wake_branch_still_zero(dut):
     assert model.drops == 1
     assert len(env.transfers_of(ctx, False, DESCRIPTOR)) == before + 1
     Scoreboard("scoreboard", None, env).check_frames(ctx, model, sent)
+    env.check_clean()
+
+
+HOLD_LIMIT = 256
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_slow_context_beside_fast(dut):
+    """A context with a write limit of 1, late descriptor blocks and slow write responses on its own window
+    never holds the frames of three fast contexts, and holds the stream at most the hold limit per frame."""
+    env = Environment(dut, 41, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    slow, fast = 0, [1, 2, 3]
+    rounds = 14
+    models, programs = {}, {}
+    for ctx in [slow] + fast:
+        lay = layout(ctx)
+        # one buffer of two frames per block, so that every second frame needs a block fetch
+        blocks = [lay["blocks"] + 0x100 * i for i in range(rounds)]
+        for index, block in enumerate(blocks):
+            branch = (blocks[index + 1], 1) if index + 1 < len(blocks) else (0, 0)
+            env.write_block(block, [(2 * FRAME_BYTES, lay["ring"] + 0x1000 * index, index & 1)], branch)
+        env.configure(ctx, ring_cmdptr=blocks[0] | 1, cols=COLS, rows=ROWS, ring_frames=32,
+                      read_limit=1 if ctx == slow else 8, write_limit=1 if ctx == slow else 8)
+        programs[ctx] = blocks[0] | 1
+    _, limit = window_of(slow)
+    env.reader.slow_ranges.append((layout(slow)["blocks"], layout(slow)["ring"], (600, 800)))
+    env.writer.slow_ranges.append((layout(slow)["ring"], limit, (10, 150)))
+    for ctx in [slow] + fast:
+        await env.run_context(ctx)
+        models[ctx] = RingModel(Program(env.read_word, programs[ctx]), TILES, 32)
+
+    # the fast contexts alone first, for their pace on this bus
+    sent = {ctx: [] for ctx in [slow] + fast}
+    held = {ctx: [] for ctx in [slow] + fast}
+    solo = []
+    for _ in range(2):
+        for ctx in fast:
+            beats = env.random_beats(FRAME_BEATS)
+            solo.append(await env.send_frame_timed(ctx, beats))
+            sent[ctx].append(beats)
+    for _ in range(rounds):
+        for ctx in [slow] + fast:
+            beats = env.random_beats(FRAME_BEATS)
+            held[ctx].append(await env.send_frame_timed(ctx, beats))
+            sent[ctx].append(beats)
+    await env.settle(limit=60000)
+    # a burst of the slow context may stand before a fast one on the W channel
+    fast_hold = max(solo) + TILE_BEATS
+
+    # fast contexts: every frame written as the model says, and none held past the bus pace
+    for ctx in fast:
+        written = []
+        for beats in sent[ctx]:
+            assert models[ctx].frame() is not None
+            written.append(beats)
+        Scoreboard("scoreboard", None, env).check_frames(ctx, models[ctx], written)
+    # the wait for the last bursts of a slow frame is seen on the first beat of the frame after it
+    slow_hold = [held[slow][r] + held[fast[0]][r] for r in range(rounds)]
+    fast_worst = max(max(held[ctx]) for ctx in fast[1:])
+    dut._log.info(f"stream held: slow frame and the one after it at most {max(slow_hold)} cycles, other fast "
+                  f"frames at most {fast_worst} cycles, slow frames written {env.pulses['frames_written'][slow]} "
+                  f"of {rounds}")
+    assert fast_worst <= fast_hold, (fast_worst, solo, held)
+    assert max(slow_hold) <= HOLD_LIMIT + 2 * fast_hold, slow_hold
+
+    # slow context: the frames it wrote, in order, with the model's addresses, ring indices and statuses
+    events = [index for _, c, index in env.frame_events if c == slow]
+    position = 0
+    written = []
+    for number, beats in enumerate(sent[slow]):
+        address = None
+        if len(written) < len(events):
+            buffer = models[slow].program.current()
+            if buffer is not None:
+                address = buffer["data"] + models[slow].fill
+        landed = address is not None and env.ram.read(address, FRAME_BYTES) == beats_to_bytes(beats)
+        entry = models[slow].frame(held_out=not landed)
+        if landed:
+            written.append(beats)
+            assert entry["ring_index"] == events[position], (number, entry, events)
+            position += 1
+        else:
+            # a frame may be dropped only after holding the stream for the limit, or with its program ended
+            assert slow_hold[number] >= HOLD_LIMIT or models[slow].program.current() is None, (number, slow_hold)
+    assert position == len(events), (position, events)
+    Scoreboard("scoreboard", None, env).check_frames(slow, models[slow], written)
+    assert sum(count for _, c, count in env.releases if c == slow) == models[slow].drops
+    assert 0 < len(written) < rounds, len(written)
+    assert env.most_writes[slow] <= 1 and env.most_reads[slow] <= 1
+    assert not env.kills
+    check_status_after_data(env)
     env.check_clean()
