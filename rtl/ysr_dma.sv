@@ -63,7 +63,7 @@ module ysr_dma
     output logic          [  AxiAddrW-1:0] image_cmdptr_rb   [Contexts]
 );
 
-  localparam int unsigned ReadSources = 2;
+  localparam int unsigned ReadSources = 1 + Contexts;
   localparam int unsigned WriteSources = 3;
   localparam int unsigned ReadProgram = 0;
   localparam int unsigned ReadTile = 1;
@@ -216,6 +216,9 @@ module ysr_dma
   logic [WriteSources-1:0] wr_data_valid;
   axi_w_t wr_data[WriteSources];
   logic [WriteSources-1:0] wr_pop;
+  logic [Contexts-1:0] tile_rd_valid;
+  logic [Contexts-1:0] tile_rd_ready;
+  dma_req_t tile_rd_req[Contexts];
   logic r_valid;
   dma_rsp_t r_info;
   logic [AxiDataW-1:0] r_data;
@@ -223,6 +226,15 @@ module ysr_dma
   logic b_valid;
   dma_rsp_t b_info;
   logic [Contexts-1:0] write_full;
+
+  // tile reads enter as one source per context
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      rd_valid[ReadTile+c] = tile_rd_valid[c];
+      rd_req[ReadTile+c] = tile_rd_req[c];
+      tile_rd_ready[c] = rd_ready[ReadTile+c];
+    end
+  end
 
   ysr_dma_axi #(
       .Cfg         (Cfg),
@@ -419,9 +431,9 @@ module ysr_dma
       .table_read      (table_read),
       .table_read_addr (table_read_addr),
       .table_read_entry(table_read_entry),
-      .rd_valid        (rd_valid[ReadTile]),
-      .rd_ready        (rd_ready[ReadTile]),
-      .rd_req          (rd_req[ReadTile]),
+      .rd_valid        (tile_rd_valid),
+      .rd_ready        (tile_rd_ready),
+      .rd_req          (tile_rd_req),
       .r_valid         (r_valid && (r_info.cls == TcTile)),
       .r_info          (r_info),
       .r_data          (r_data),

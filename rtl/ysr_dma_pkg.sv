@@ -18,6 +18,7 @@ package ysr_dma_pkg;
   localparam int unsigned StatusWordW = 32;
   localparam int unsigned KillPorts = 4;
   localparam int unsigned HoldW = 9;
+  localparam int unsigned SourceFieldW = 4;
   localparam int unsigned StreamHoldMax = 256;
   localparam logic [2:0] BeatSize = 3'd6;
   localparam logic [2:0] WordSize = 3'd2;
@@ -29,7 +30,7 @@ package ysr_dma_pkg;
     logic [AxiAddrW-1:0] addr;
     logic [7:0] len;
     logic [2:0] size;
-    logic [1:0] source;
+    logic [SourceFieldW-1:0] source;
     logic discard;
   } dma_req_t;
 

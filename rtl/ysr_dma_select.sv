@@ -88,7 +88,7 @@ module ysr_dma_select
 
   always_comb begin
     window_req = req[source];
-    window_req.source = 2'(source);
+    window_req.source = SourceFieldW'(source);
   end
 
   ysr_dma_window u_window (

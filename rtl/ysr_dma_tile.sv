@@ -20,9 +20,9 @@ module ysr_dma_tile
     output logic                          table_read,
     output logic         [TableAddrW-1:0] table_read_addr,
     input  frame_entry_t                  table_read_entry,
-    output logic                          rd_valid,
-    input  logic                          rd_ready,
-    output dma_req_t                      rd_req,
+    output logic         [  Contexts-1:0] rd_valid,
+    input  logic         [  Contexts-1:0] rd_ready,
+    output dma_req_t                      rd_req          [Contexts],
     input  logic                          r_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  dma_rsp_t                      r_info,
@@ -46,38 +46,48 @@ module ysr_dma_tile
   logic s1_valid;
   tile_req_t s1_req;
   logic s1_move;
-  logic s2_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  tile_req_t s2_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [PageW-1:0] s2_page;
-  logic s2_move;
+  logic s1_flush;
+  logic s1_leave;
   logic [CtxIndexW-1:0] s1_ctx;
-  logic [CtxIndexW-1:0] s2_ctx;
+  logic [CtxIndexW-1:0] in_ctx;
   logic take;
 
+  // one issue slot per context, so a context at its read limit holds only its own slot
+  logic [Contexts-1:0] slot_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  tile_req_t slot_req[Contexts];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PageW-1:0] slot_page[Contexts];
+  logic [Contexts-1:0] slot_leave;
+
+  // a live request is taken only while its own context's slot is free, so the lookup stage never waits
+  // on another context, and a request of a dead context is flushed from the lookup stage
   assign s1_ctx = s1_req.ctx[CtxIndexW-1:0];
-  assign s2_ctx = s2_req.ctx[CtxIndexW-1:0];
-  assign s1_move = s1_valid && (!s2_valid || s2_move);
-  assign tile_req_ready = rst_n && (!s1_valid || s1_move);
+  assign in_ctx = tile_req.ctx[CtxIndexW-1:0];
+  assign s1_move = s1_valid && !dead[s1_ctx] && (!slot_valid[s1_ctx] || slot_leave[s1_ctx]);
+  assign s1_leave = s1_move || s1_flush;
+  assign tile_req_ready = rst_n && (!s1_valid || s1_leave) &&
+      (dead[in_ctx] || (!slot_valid[in_ctx] && !(s1_valid && (s1_ctx == in_ctx))));
   assign take = tile_req_valid && tile_req_ready;
   assign table_read = take;
   assign table_read_addr = {tile_req.ctx[CtxIndexW-1:0], tile_req.ring_index[RingIndexW-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
+      s1_valid   <= 1'b0;
+      slot_valid <= '0;
     end else begin
       if (take) begin
         s1_valid <= 1'b1;
-      end else if (s1_move) begin
+      end else if (s1_leave) begin
         s1_valid <= 1'b0;
       end
-      if (s1_move) begin
-        s2_valid <= 1'b1;
-      end else if (s2_move) begin
-        s2_valid <= 1'b0;
+      for (int c = 0; c < Contexts; c++) begin
+        if (s1_move && (s1_ctx == CtxIndexW'(c))) begin
+          slot_valid[c] <= 1'b1;
+        end else if (slot_leave[c]) begin
+          slot_valid[c] <= 1'b0;
+        end
       end
     end
   end
@@ -87,8 +97,8 @@ module ysr_dma_tile
       s1_req <= tile_req;
     end
     if (s1_move) begin
-      s2_req  <= s1_req;
-      s2_page <= table_read_entry.page + PageW'(s1_req.tile);
+      slot_req[s1_ctx]  <= s1_req;
+      slot_page[s1_ctx] <= table_read_entry.page + PageW'(s1_req.tile);
     end
   end
 
@@ -115,18 +125,19 @@ module ysr_dma_tile
   logic [TagPtrW:0] tag_count[Contexts];
   logic [1:0] beat_count[Contexts];
   logic [Contexts-1:0] flushing;
-  logic push;
-
-  assign rd_valid = s2_valid && !dead[s2_ctx] && (32'(tag_count[s2_ctx]) < TileTagDepth);
-  assign push = rd_valid && rd_ready;
+  logic [Contexts-1:0] push;
 
   always_comb begin
-    rd_req = '0;
-    rd_req.ctx = s2_req.ctx;
-    rd_req.cls = TcTile;
-    rd_req.addr = {s2_page, 8'h00};
-    rd_req.len = 8'(TileBeats - 1);
-    rd_req.size = BeatSize;
+    for (int c = 0; c < Contexts; c++) begin
+      rd_valid[c] = slot_valid[c] && !dead[c] && (32'(tag_count[c]) < TileTagDepth);
+      push[c] = rd_valid[c] && rd_ready[c];
+      rd_req[c] = '0;
+      rd_req[c].ctx = ctx_t'(c);
+      rd_req[c].cls = TcTile;
+      rd_req[c].addr = {slot_page[c], 8'h00};
+      rd_req[c].len = 8'(TileBeats - 1);
+      rd_req[c].size = BeatSize;
+    end
   end
 
   // responses, data before flushes
@@ -134,7 +145,8 @@ module ysr_dma_tile
   logic forward;
   logic [CtxIndexW-1:0] flush_index;
   logic flush_fifo;
-  logic flush_stage;
+  logic flush_slot;
+  logic [CtxIndexW-1:0] flush_slot_index;
   logic [Contexts-1:0] pop;
   tag_entry_t forward_entry;
   tag_entry_t flush_entry;
@@ -155,9 +167,23 @@ module ysr_dma_tile
   end
 
   assign flush_entry = tags[flush_index][tag_head[flush_index]];
-  assign flush_stage = s2_valid && dead[s2_ctx] && !forward && !flush_fifo;
-  assign s2_move = push || flush_stage;
-  assign r_hold = (|(flushing & ~tag_empty())) || (s2_valid && dead[s2_ctx]);
+
+  always_comb begin
+    flush_slot = 1'b0;
+    flush_slot_index = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (slot_valid[c] && dead[c]) begin
+        flush_slot = !forward && !flush_fifo;
+        flush_slot_index = CtxIndexW'(c);
+      end
+    end
+    for (int c = 0; c < Contexts; c++) begin
+      slot_leave[c] = push[c] || (flush_slot && (flush_slot_index == CtxIndexW'(c)));
+    end
+  end
+
+  assign s1_flush = s1_valid && dead[s1_ctx] && !forward && !flush_fifo && !flush_slot;
+  assign r_hold = (|(flushing & ~tag_empty())) || (|(slot_valid & dead)) || (s1_valid && dead[s1_ctx]);
 
   function automatic logic [Contexts-1:0] tag_empty();
     logic [Contexts-1:0] empty;
@@ -185,14 +211,13 @@ module ysr_dma_tile
       flushing <= '0;
     end else begin
       for (int c = 0; c < Contexts; c++) begin
-        if (push && (s2_ctx == CtxIndexW'(c))) begin
+        if (push[c]) begin
           tag_tail[c] <= tag_tail[c] + 1'b1;
         end
         if (pop[c]) begin
           tag_head[c] <= tag_head[c] + 1'b1;
         end
-        tag_count[c] <= tag_count[c] + (TagPtrW + 1)'(push && (s2_ctx == CtxIndexW'(c)))
-            - (TagPtrW + 1)'(pop[c]);
+        tag_count[c] <= tag_count[c] + (TagPtrW + 1)'(push[c]) - (TagPtrW + 1)'(pop[c]);
         if (kill[c]) begin
           beat_count[c] <= '0;
           flushing[c]   <= 1'b1;
@@ -210,8 +235,10 @@ module ysr_dma_tile
   end
 
   always_ff @(posedge clk) begin
-    if (push) begin
-      tags[s2_ctx][tag_tail[s2_ctx]] <= '{tag: s2_req.tag, row: s2_req.row};
+    for (int c = 0; c < Contexts; c++) begin
+      if (push[c]) begin
+        tags[c][tag_tail[c]] <= '{tag: slot_req[c].tag, row: slot_req[c].row};
+      end
     end
   end
 
@@ -219,7 +246,7 @@ module ysr_dma_tile
     if (!rst_n) begin
       tile_rsp_valid <= 1'b0;
     end else begin
-      tile_rsp_valid <= forward || flush_fifo || flush_stage;
+      tile_rsp_valid <= forward || flush_fifo || flush_slot || s1_flush;
     end
   end
 
@@ -240,10 +267,18 @@ module ysr_dma_tile
           flushed: 1'b1,
           data: '0
       };
-    end else if (flush_stage) begin
+    end else if (flush_slot) begin
       tile_rsp <= '{
-          tag: s2_req.tag,
-          row: s2_req.row,
+          tag: slot_req[flush_slot_index].tag,
+          row: slot_req[flush_slot_index].row,
+          beat: 2'(TileBeats - 1),
+          flushed: 1'b1,
+          data: '0
+      };
+    end else if (s1_flush) begin
+      tile_rsp <= '{
+          tag: s1_req.tag,
+          row: s1_req.row,
           beat: 2'(TileBeats - 1),
           flushed: 1'b1,
           data: '0
@@ -254,7 +289,7 @@ module ysr_dma_tile
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
       busy[c] = (tag_count[c] != '0) || flushing[c] ||
-          (s1_valid && (s1_ctx == CtxIndexW'(c))) || (s2_valid && (s2_ctx == CtxIndexW'(c)));
+          (s1_valid && (s1_ctx == CtxIndexW'(c))) || slot_valid[c];
     end
   end
 
@@ -265,9 +300,29 @@ module ysr_dma_tile
     else $error("ysr_dma_tile: tag overflow on context %0d", c);
   end
 
-  request_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |=> $stable(rd_req))
-  else $error("ysr_dma_tile: read request changed while waiting");
+  // a waiting request keeps its slot and address
+  for (genvar c = 0; c < Contexts; c++) begin : g_slots
+    logic waited;
+    logic [PageW-1:0] waited_page;
+
+    always_ff @(posedge clk) begin
+      waited <= rd_valid[c] && !rd_ready[c];
+      waited_page <= slot_page[c];
+    end
+
+    request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waited |-> slot_valid[c] && (slot_page[c] == waited_page))
+    else $error("ysr_dma_tile: read request of context %0d changed while waiting", c);
+  end
+
+  lookup_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && !dead[s1_ctx] |-> s1_move)
+  else $error("ysr_dma_tile: lookup stage held by a full slot");
+
+  one_issue_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(push))
+  else $error("ysr_dma_tile: two tile reads issued in one cycle");
 
   flush_only_when_dead :
   assert property (@(posedge clk) disable iff (!rst_n) flush_fifo |-> dead[flush_index])
