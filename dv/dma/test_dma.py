@@ -1113,3 +1113,65 @@ async def test_slow_context_beside_fast(dut):
     assert not env.kills
     check_status_after_data(env)
     env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_tile_reads_beside_read_limit(dut):
+    """Tile reads of a fast context keep their solo pace while a context at its read limit of 1 waits for a
+    slow read response with a second tile read queued."""
+    env = await setup(dut, seed=43, latency=(2, 12), ready=1.0, write_pause=0.0)
+    slow, fast = 4, 6
+    models, sent = {}, {}
+    for ctx in (slow, fast):
+        lay = layout(ctx)
+        env.write_block(lay["blocks"], [(4 * FRAME_BYTES, lay["ring"], 0)])
+        env.configure(ctx, ring_cmdptr=lay["blocks"] | 1, cols=COLS, rows=ROWS,
+                      read_limit=1 if ctx == slow else 8)
+        await env.run_context(ctx)
+        models[ctx] = RingModel(Program(env.read_word, lay["blocks"] | 1), TILES, 16)
+        sent[ctx] = []
+        await send_frames(env, ctx, 2, models[ctx], sent[ctx], gaps=0.0)
+    await env.settle()
+    env.reader.slow_ranges.append((layout(slow)["ring"], layout(slow)["images"], (600, 700)))
+
+    async def burst_of_reads(ctx, tag, count):
+        """Offers count tile reads back to back; returns the cycles from the first offer to the last AR."""
+        start = env.cycle
+        rows = []
+        for number in range(count):
+            row = 16 * tag + number
+            await env.tile_read(ctx, tag, number % 2, row, number % TILES)
+            rows.append(row)
+        while len([t for t in env.transfers_of(ctx, False, TILE) if t.cycle >= start]) < count:
+            await RisingEdge(dut.clk)
+        return max(t.cycle for t in env.transfers_of(ctx, False, TILE)) - start, rows
+
+    solo, solo_rows = await burst_of_reads(fast, 1, 8)
+    await env.settle()
+    slow_rows = []
+    for number in range(2):
+        await env.tile_read(slow, 2, number, 32 + number, 0)
+        slow_rows.append(32 + number)
+    beside_start = env.cycle
+    beside, beside_rows = await burst_of_reads(fast, 3, 8)
+    slow_reads = [t for t in env.transfers_of(slow, False, TILE) if t.cycle <= beside_start + beside]
+    await env.settle(limit=4000)
+    dut._log.info(f"eight fast tile reads took {solo} cycles alone and {beside} beside a context at its limit")
+    assert beside <= solo + TILE_BEATS, (solo, beside)
+    assert len(slow_reads) == 1, "the second slow read must wait for the first response"
+
+    # every read returned the frame data that the model placed at its ring index
+    expected = {}
+    for ctx, tag, rows in ((fast, 1, solo_rows), (fast, 3, beside_rows), (slow, 2, slow_rows)):
+        for number, row in enumerate(rows):
+            ring_index = number % 2 if ctx == fast else number
+            tile = number % TILES if ctx == fast else 0
+            frame = [beats for entry, beats in zip(models[ctx].frames, sent[ctx]) if entry["ring_index"] == ring_index]
+            expected[row] = (tag, frame[-1][4 * tile:4 * tile + 4])
+    for row, (tag, beats) in expected.items():
+        responses = [r for r in env.tile_responses if r["row"] == row]
+        assert [r["data"] for r in responses] == beats, row
+        assert all(r["tag"] == tag and not r["flushed"] for r in responses)
+    assert env.most_reads[slow] <= 1
+    assert not env.kills
+    env.check_clean()
