@@ -374,6 +374,7 @@ module ysr_dma
       .head_valid    (image_head_valid),
       .head          (image_head),
       .program_ended (image_ended),
+      .write_full    (write_full),
       .head_pop      (image_pop),
       .wr_valid      (wr_valid[WriteImage]),
       .wr_ready      (wr_ready[WriteImage]),

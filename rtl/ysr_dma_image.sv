@@ -22,6 +22,7 @@ module ysr_dma_image
     input  logic        [Contexts-1:0] head_valid,
     input  buffer_t                    head          [Contexts],
     input  logic        [Contexts-1:0] program_ended,
+    input  logic        [Contexts-1:0] write_full,
     output logic        [Contexts-1:0] head_pop,
     output logic                       wr_valid,
     input  logic                       wr_ready,
@@ -51,10 +52,11 @@ module ysr_dma_image
     logic undersized;
   } image_record_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     IntakeIdle,
     IntakeDecide,
     IntakeWrite,
+    IntakeDrain,
     IntakeDiscard
   } intake_e;
 
@@ -62,6 +64,10 @@ module ysr_dma_image
   ctx_t current;
   logic [RecordPtrW-1:0] current_slot;
   logic [CtxIndexW-1:0] cur;
+  logic [HoldW-1:0] hold;
+  logic held;
+  logic late;
+  logic cut;
 
   logic [Contexts-1:0] record_room;
   logic [RecordPtrW:0] record_count[Contexts];
@@ -78,7 +84,7 @@ module ysr_dma_image
   logic close_valid;
   ctx_t close_ctx;
   logic [BurstCountW-1:0] close_bursts;
-  logic burst_active;
+  logic burst_drained;
   logic [Contexts-1:0] burst_holding;
   logic skip_valid;
   ctx_t skip_ctx;
@@ -98,7 +104,7 @@ module ysr_dma_image
       .beat_data   (image_beat.data),
       .beat_last   (image_beat.last),
       .abort       (burst_abort),
-      .cut         (1'b0),
+      .cut         (cut),
       .close_valid (close_valid),
       .close_ctx   (close_ctx),
       .close_bursts(close_bursts),
@@ -108,12 +114,12 @@ module ysr_dma_image
       .data_valid  (data_valid),
       .data        (data),
       .data_pop    (data_pop),
-      .active      (burst_active),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .active      (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .skip_valid  (skip_valid),
       .skip_ctx    (skip_ctx),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .drained     (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .drained     (burst_drained),
       .holding     (burst_holding)
   );
 
@@ -126,41 +132,71 @@ module ysr_dma_image
   logic decide_drop;
   logic decide_dead;
   logic decide_discard;
+  logic decide_wait;
   logic beat_take;
   logic [CountW-1:0] residue;
 
   assign cur = current[CtxIndexW-1:0];
-  assign room = record_room[cur] && !burst_active;
+  assign room = record_room[cur] && burst_drained;
   assign undersized = (frame_tiles[cur] == '0) || ({4'd0, frame_tiles[cur]} > head[cur].count);
   assign residue = head[cur].count - CountW'(frame_tiles[cur]);
-  assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle);
+  assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle) &&
+      (intake != IntakeDrain);
 
   always_comb begin
     decide_write = 1'b0;
     decide_small = 1'b0;
     decide_drop  = 1'b0;
     decide_dead  = 1'b0;
+    decide_wait  = 1'b0;
     if ((intake == IntakeDecide) && !abort_hit) begin
       if (dead[cur]) begin
         decide_dead = 1'b1;
-      end else if (head_valid[cur]) begin
-        decide_write = room && !undersized;
-        decide_small = room && undersized;
-      end else if (program_ended[cur] || !run[cur]) begin
+      end else if (head_valid[cur] && room) begin
+        decide_write = !undersized;
+        decide_small = undersized;
+      end else if (!head_valid[cur] && (program_ended[cur] || !run[cur])) begin
         decide_drop = 1'b1;
+      end else if (!head_valid[cur] || !record_room[cur]) begin
+        decide_drop = late;
+        decide_wait = !late;
       end
+    end
+  end
+
+  // stream hold on the image's own account, then the image is dropped or cut
+  always_comb begin
+    unique case (intake)
+      IntakeDecide: held = decide_wait;
+      IntakeWrite:
+      held = image_valid && !burst_beat_ready && !dead[cur] && !abort_hit && write_full[cur];
+      IntakeDrain: held = image_valid && !burst_drained && !dead[cur] && write_full[cur];
+      default: held = 1'b0;
+    endcase
+  end
+
+  assign late = (32'(hold) >= StreamHoldMax);
+  assign cut  = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold <= '0;
+    end else if (intake == IntakeIdle) begin
+      hold <= '0;
+    end else if (held && !late) begin
+      hold <= hold + 1'b1;
     end
   end
 
   assign decide_discard = decide_dead || decide_small || decide_drop;
   assign burst_open = decide_write;
-  assign burst_beat_valid = image_valid && (intake == IntakeWrite) && !dead[cur] && !abort_hit;
+  assign burst_beat_valid = image_valid && (intake == IntakeWrite) && !dead[cur] && !abort_hit && !cut;
   assign burst_abort = (intake == IntakeWrite) && (dead[cur] || abort_hit);
 
   always_comb begin
     unique case (intake)
       IntakeDecide: image_ready = decide_discard;
-      IntakeWrite: image_ready = !abort_hit && (dead[cur] || burst_beat_ready);
+      IntakeWrite: image_ready = !abort_hit && (dead[cur] || (burst_beat_ready && !cut));
       IntakeDiscard: image_ready = !abort_hit;
       default: image_ready = 1'b0;
     endcase
@@ -192,10 +228,17 @@ module ysr_dma_image
           end
         end
         IntakeWrite: begin
-          if (abort_hit || (beat_take && image_beat.last)) begin
+          if (abort_hit) begin
             intake <= IntakeIdle;
-          end else if (dead[cur]) begin
+          end else if (beat_take && image_beat.last) begin
+            intake <= dead[cur] ? IntakeIdle : IntakeDrain;
+          end else if (dead[cur] || cut) begin
             intake <= IntakeDiscard;
+          end
+        end
+        IntakeDrain: begin
+          if (burst_drained || dead[cur] || cut) begin
+            intake <= IntakeIdle;
           end
         end
         default: begin
@@ -226,12 +269,12 @@ module ysr_dma_image
 
   assign done_gap = done_flags[FlagGap];
   assign done_aborted = done_flags[FlagAborted];
-  assign flag_valid = (intake == IntakeWrite) && ((beat_take && image_beat.last) || abort_hit);
+  assign flag_valid = ((intake == IntakeWrite) && ((beat_take && image_beat.last) || abort_hit)) || cut;
 
   always_comb begin
     flag_set = '0;
     flag_set[FlagGap] = beat_take && gap_seen[cur];
-    flag_set[FlagAborted] = abort_hit;
+    flag_set[FlagAborted] = abort_hit || cut;
   end
 
   ysr_dma_records #(
@@ -303,7 +346,7 @@ module ysr_dma_image
           if (decide_write) begin
             drop_pending[c] <= 1'b0;
           end
-          if (decide_small || decide_drop) begin
+          if (decide_small || decide_drop || cut) begin
             drop_pending[c] <= 1'b1;
           end
         end
@@ -315,9 +358,8 @@ module ysr_dma_image
   always_comb begin
     head_pop = '0;
     images_dropped = '0;
-    head_pop[cur] = decide_small ||
-        ((intake == IntakeWrite) && beat_take && image_beat.last && !dead[cur]);
-    images_dropped[cur] = decide_small || decide_drop;
+    head_pop[cur] = decide_small || ((intake == IntakeDrain) && burst_drained && !dead[cur]);
+    images_dropped[cur] = decide_small || decide_drop || cut;
   end
 
   always_comb begin
@@ -330,7 +372,8 @@ module ysr_dma_image
 `ifndef SYNTHESIS
   one_context_per_image :
   assert property (@(posedge clk) disable iff (!rst_n)
-      image_valid && (intake != IntakeIdle) && !abort_hit |-> image_beat.ctx == current)
+      image_valid && (intake != IntakeIdle) && (intake != IntakeDrain) && !abort_hit |->
+      image_beat.ctx == current)
   else $error("ysr_dma_image: context changed inside an image");
 `endif
 
