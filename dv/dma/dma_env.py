@@ -467,23 +467,29 @@ class Environment:
                     break
         dut.frame_valid.value = 0
 
-    async def send_frame_timed(self, ctx, beats):
-        """Sends a frame at one beat per cycle; returns the cycles in which a beat was offered and not taken."""
+    async def send_timed(self, stream, ctx, beats):
+        """Sends a frame or an image at one beat per cycle; returns the cycles in which a beat was offered and
+        not taken."""
         dut = self.dut
+        valid, ready = getattr(dut, f"{stream}_valid"), getattr(dut, f"{stream}_ready")
         held = 0
         for index, data in enumerate(beats):
-            dut.frame_valid.value = 1
-            dut.frame_ctx.value = ctx
-            dut.frame_data.value = data
-            dut.frame_last.value = int(index == len(beats) - 1)
-            dut.frame_drop.value = 0
+            valid.value = 1
+            getattr(dut, f"{stream}_ctx").value = ctx
+            getattr(dut, f"{stream}_data").value = data
+            getattr(dut, f"{stream}_last").value = int(index == len(beats) - 1)
+            if stream == "frame":
+                dut.frame_drop.value = 0
             while True:
                 await RisingEdge(dut.clk)
-                if int(dut.frame_ready.value):
+                if int(ready.value):
                     break
                 held += 1
-        dut.frame_valid.value = 0
+        valid.value = 0
         return held
+
+    async def send_frame_timed(self, ctx, beats):
+        return await self.send_timed("frame", ctx, beats)
 
     async def send_image(self, ctx, beats, gaps=0.0, ends=True):
         dut = self.dut

@@ -115,9 +115,10 @@ class ImageModel:
         self.drops = 0
         self.written = []
 
-    def image(self, gap):
+    def image(self, gap, held_out=False):
+        """A held-out image is dropped after holding the stream for the limit; its buffer stays current."""
         buffer = self.program.current()
-        if buffer is None:
+        if buffer is None or held_out:
             self.drops += 1
             self.program.drop_before = True
             return None

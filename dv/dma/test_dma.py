@@ -1175,3 +1175,73 @@ async def test_tile_reads_beside_read_limit(dut):
     assert env.most_reads[slow] <= 1
     assert not env.kills
     env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_slow_images_beside_fast(dut):
+    """Images of a context with a write limit of 1 and slow write responses hold the image stream at most the
+    hold limit each, beyond the pace of a fast context alone, and every image of the fast context is written."""
+    env = Environment(dut, 47, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    slow, fast = 5, 2
+    rounds = 6
+    models = {}
+    for ctx in (slow, fast):
+        lay = layout(ctx)
+        env.write_block(lay["blocks"] + 0x800, [(FRAME_BYTES, lay["images"] + 0x1000 * i, i & 1) for i in range(8)])
+        env.configure(ctx, image_cmdptr=(lay["blocks"] + 0x800) | 8, cols=COLS, rows=ROWS,
+                      write_limit=1 if ctx == slow else 8)
+        await env.run_context(ctx)
+        models[ctx] = ImageModel(Program(env.read_word, (lay["blocks"] + 0x800) | 8), TILES)
+    _, limit = window_of(slow)
+    env.writer.slow_ranges.append((layout(slow)["images"], limit, (10, 150)))
+    await env.settle()
+
+    sent = {slow: [], fast: []}
+    solo = []
+    for _ in range(2):
+        beats = env.random_beats(FRAME_BEATS)
+        await env.image_start(fast)
+        solo.append(await env.send_timed("image", fast, beats))
+        sent[fast].append(beats)
+    held = {slow: [], fast: []}
+    for _ in range(rounds):
+        for ctx in (slow, fast):
+            beats = env.random_beats(FRAME_BEATS)
+            await env.image_start(ctx)
+            held[ctx].append(await env.send_timed("image", ctx, beats))
+            sent[ctx].append(beats)
+    await env.settle(limit=20000)
+
+    # the wait for the last bursts of a slow image is seen on the first beat of the image after it
+    fast_hold = max(solo) + TILE_BEATS
+    slow_hold = [held[slow][r] + held[fast][r] for r in range(rounds)]
+    dut._log.info(f"image stream held: slow image and the one after it at most {max(slow_hold)} cycles, "
+                  f"slow images written {env.pulses['images_written'][slow]} of {rounds}")
+    assert max(slow_hold) <= HOLD_LIMIT + 2 * fast_hold, slow_hold
+
+    for beats in sent[fast]:
+        address = models[fast].image(False)
+        assert env.ram.read(address, FRAME_BYTES) == beats_to_bytes(beats)
+    for desc, word in models[fast].statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert env.pulses["images_written"][fast] == len(sent[fast])
+
+    written = 0
+    for number, beats in enumerate(sent[slow]):
+        buffer = models[slow].program.current()
+        landed = env.ram.read(buffer["data"], FRAME_BYTES) == beats_to_bytes(beats)
+        if not landed:
+            assert slow_hold[number] >= HOLD_LIMIT, (number, slow_hold)
+        written += landed
+        models[slow].image(False, held_out=not landed)
+    for desc, word in models[slow].statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert env.pulses["images_written"][slow] == written
+    assert env.pulses["images_dropped"][slow] == models[slow].drops == rounds - written
+    assert 0 < written < rounds, written
+    assert env.most_writes[slow] <= 1
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
