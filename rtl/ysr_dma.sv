@@ -64,12 +64,12 @@ module ysr_dma
 );
 
   localparam int unsigned ReadSources = 1 + Contexts;
-  localparam int unsigned WriteSources = 3;
+  localparam int unsigned WriteSources = Contexts + 2;
   localparam int unsigned ReadProgram = 0;
   localparam int unsigned ReadTile = 1;
   localparam int unsigned WriteStatus = 0;
-  localparam int unsigned WriteFrame = 1;
-  localparam int unsigned WriteImage = 2;
+  localparam int unsigned WriteFrame = Contexts;
+  localparam int unsigned WriteImage = Contexts + 1;
 
   // frame size in 256-byte tiles
   logic [2*GridDimW-1:0] pixels[Contexts];
@@ -216,6 +216,13 @@ module ysr_dma
   logic [WriteSources-1:0] wr_data_valid;
   axi_w_t wr_data[WriteSources];
   logic [WriteSources-1:0] wr_pop;
+  logic [Contexts-1:0] status_room;
+  logic [Contexts-1:0] status_wr_valid;
+  logic [Contexts-1:0] status_wr_ready;
+  dma_req_t status_wr_req[Contexts];
+  logic status_data_valid;
+  axi_w_t status_data;
+  logic [Contexts-1:0] status_pop;
   logic [Contexts-1:0] tile_rd_valid;
   logic [Contexts-1:0] tile_rd_ready;
   dma_req_t tile_rd_req[Contexts];
@@ -227,12 +234,18 @@ module ysr_dma
   dma_rsp_t b_info;
   logic [Contexts-1:0] write_full;
 
-  // tile reads enter as one source per context
+  // tile reads and status writes enter as one source per context, sharing one W data queue
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
       rd_valid[ReadTile+c] = tile_rd_valid[c];
       rd_req[ReadTile+c] = tile_rd_req[c];
       tile_rd_ready[c] = rd_ready[ReadTile+c];
+      wr_valid[WriteStatus+c] = status_wr_valid[c];
+      wr_req[WriteStatus+c] = status_wr_req[c];
+      status_wr_ready[c] = wr_ready[WriteStatus+c];
+      wr_data_valid[WriteStatus+c] = status_data_valid;
+      wr_data[WriteStatus+c] = status_data;
+      status_pop[c] = wr_pop[WriteStatus+c];
     end
   end
 
@@ -329,6 +342,7 @@ module ysr_dma
       .head            (ring_head),
       .program_ended   (ring_ended),
       .write_full      (write_full),
+      .status_room     (status_room),
       .head_pop        (ring_pop),
       .wr_valid        (wr_valid[WriteFrame]),
       .wr_ready        (wr_ready[WriteFrame]),
@@ -375,6 +389,7 @@ module ysr_dma
       .head          (image_head),
       .program_ended (image_ended),
       .write_full    (write_full),
+      .status_room   (status_room),
       .head_pop      (image_pop),
       .wr_valid      (wr_valid[WriteImage]),
       .wr_ready      (wr_ready[WriteImage]),
@@ -404,12 +419,13 @@ module ysr_dma
       .image_status  (image_status),
       .dead          (dead_q),
       .kill          (kill_pulse),
-      .wr_valid      (wr_valid[WriteStatus]),
-      .wr_ready      (wr_ready[WriteStatus]),
-      .wr_req        (wr_req[WriteStatus]),
-      .data_valid    (wr_data_valid[WriteStatus]),
-      .data          (wr_data[WriteStatus]),
-      .data_pop      (wr_pop[WriteStatus]),
+      .room          (status_room),
+      .wr_valid      (status_wr_valid),
+      .wr_ready      (status_wr_ready),
+      .wr_req        (status_wr_req),
+      .data_valid    (status_data_valid),
+      .data          (status_data),
+      .data_pop      (|status_pop),
       .b_valid       (b_valid),
       .b_info        (b_info),
       .image_done    (irq_image_done),

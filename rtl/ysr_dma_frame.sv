@@ -23,6 +23,7 @@ module ysr_dma_frame
     input  buffer_t                        head            [Contexts],
     input  logic          [  Contexts-1:0] program_ended,
     input  logic          [  Contexts-1:0] write_full,
+    input  logic          [  Contexts-1:0] status_room,
     output logic          [  Contexts-1:0] head_pop,
     output logic                           wr_valid,
     input  logic                           wr_ready,
@@ -279,11 +280,18 @@ module ysr_dma_frame
 
   // frame records
   logic outputs_free;
+  logic [Contexts-1:0] complete_open;
   frame_record_t done;
   frame_record_t record_in;
   logic done_cut;
 
   assign outputs_free = (!event_valid || event_ready) && (!status_valid || status_ready);
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      complete_open[c] = outputs_free && status_room[c];
+    end
+  end
 
   assign record_in = '{
           ring_index: ring_next[cur],
@@ -324,7 +332,7 @@ module ysr_dma_frame
       .b_ctx         (b_ctx),
       .skip_valid    (skip_valid),
       .skip_ctx      (skip_ctx),
-      .complete_open (outputs_free),
+      .complete_open (complete_open),
       .complete_valid(complete_valid),
       .complete_index(complete_index),
       .done          (done),

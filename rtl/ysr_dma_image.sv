@@ -23,6 +23,7 @@ module ysr_dma_image
     input  buffer_t                    head          [Contexts],
     input  logic        [Contexts-1:0] program_ended,
     input  logic        [Contexts-1:0] write_full,
+    input  logic        [Contexts-1:0] status_room,
     output logic        [Contexts-1:0] head_pop,
     output logic                       wr_valid,
     input  logic                       wr_ready,
@@ -257,6 +258,7 @@ module ysr_dma_image
   logic done_gap;
   logic done_aborted;
   logic flag_valid;
+  logic [Contexts-1:0] complete_open;
   logic [1:0] flag_set;
 
   assign record_in = '{
@@ -268,6 +270,13 @@ module ysr_dma_image
       };
 
   assign done_gap = done_flags[FlagGap];
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      complete_open[c] = (!status_valid || status_ready) && status_room[c];
+    end
+  end
+
   assign done_aborted = done_flags[FlagAborted];
   assign flag_valid = ((intake == IntakeWrite) && ((beat_take && image_beat.last) || abort_hit)) || cut;
 
@@ -306,7 +315,7 @@ module ysr_dma_image
       .b_ctx         (b_ctx),
       .skip_valid    (skip_valid),
       .skip_ctx      (skip_ctx),
-      .complete_open (!status_valid || status_ready),
+      .complete_open (complete_open),
       .complete_valid(complete_valid),
       .complete_index(complete_index),
       .done          (done),

@@ -32,7 +32,7 @@ module ysr_dma_records
     input  ctx_t                      b_ctx,
     input  logic                      skip_valid,
     input  ctx_t                      skip_ctx,
-    input  logic                      complete_open,
+    input  logic    [   Contexts-1:0] complete_open,
     output logic                      complete_valid,
     output logic    [  CtxIndexW-1:0] complete_index,
     output record_t                   done,
@@ -66,7 +66,7 @@ module ysr_dma_records
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
       complete_ready[c] = (count[c] != '0) && closed[c][head[c]] &&
-          (responses[c] >= (BurstCountW + 1)'(bursts[c][head[c]])) && !dead[c] && complete_open;
+          (responses[c] >= (BurstCountW + 1)'(bursts[c][head[c]])) && !dead[c] && complete_open[c];
     end
   end
 

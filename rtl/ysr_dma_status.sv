@@ -16,9 +16,10 @@ module ysr_dma_status
     input  status_req_t                image_status,
     input  logic        [Contexts-1:0] dead,
     input  logic        [Contexts-1:0] kill,
-    output logic                       wr_valid,
-    input  logic                       wr_ready,
-    output dma_req_t                   wr_req,
+    output logic        [Contexts-1:0] room,
+    output logic        [Contexts-1:0] wr_valid,
+    input  logic        [Contexts-1:0] wr_ready,
+    output dma_req_t                   wr_req        [Contexts],
     output logic                       data_valid,
     output axi_w_t                     data,
     input  logic                       data_pop,
@@ -34,86 +35,132 @@ module ysr_dma_status
   localparam int unsigned PendingDepth = 4;
   localparam int unsigned PendingPtrW = 2;
   localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueuePtrW = 2;
 
   typedef struct packed {
     logic irq;
     logic image;
   } pending_t;
 
-  // two producers, alternating priority
+  // two producers, alternating priority, one status per cycle
   logic prefer_image;
-  logic queue_ready;
   logic queue_push;
   status_req_t queue_in;
-  logic queue_valid;
-  status_req_t queue_head;
-  logic queue_pop;
+  logic [CtxIndexW-1:0] in_ctx;
+  logic [Contexts-1:0] queue_free;
 
   always_comb begin
     frame_ready = 1'b0;
     image_ready = 1'b0;
     if (frame_valid && image_valid) begin
-      frame_ready = queue_ready && !prefer_image;
-      image_ready = queue_ready && prefer_image;
+      frame_ready = !prefer_image && queue_free[frame_status.ctx[CtxIndexW-1:0]];
+      image_ready = prefer_image && queue_free[image_status.ctx[CtxIndexW-1:0]];
     end else begin
-      frame_ready = queue_ready;
-      image_ready = queue_ready;
+      frame_ready = queue_free[frame_status.ctx[CtxIndexW-1:0]];
+      image_ready = queue_free[image_status.ctx[CtxIndexW-1:0]];
     end
   end
 
   assign queue_push = (frame_valid && frame_ready) || (image_valid && image_ready);
-  assign queue_in   = (image_valid && image_ready) ? image_status : frame_status;
+  assign queue_in = (image_valid && image_ready) ? image_status : frame_status;
+  assign in_ctx = queue_in.ctx[CtxIndexW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefer_image <= 1'b0;
-    end else if (queue_push) begin
-      prefer_image <= !(image_valid && image_ready);
+    end else if (frame_valid && image_valid) begin
+      prefer_image <= !prefer_image;
     end
   end
 
-  ysr_fifo #(
-      .T    (status_req_t),
-      .Depth(QueueDepth)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (queue_push),
-      .in_ready (queue_ready),
-      .in_data  (queue_in),
-      .out_valid(queue_valid),
-      .out_ready(queue_pop),
-      .out_data (queue_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  // status words queued per context, so a context at its write limit holds only its own
+  status_req_t queue[Contexts][QueueDepth];
+  logic [QueuePtrW-1:0] queue_head[Contexts];
+  logic [QueuePtrW-1:0] queue_tail[Contexts];
+  logic [QueuePtrW:0] queue_count[Contexts];
+  logic [Contexts-1:0] queue_pop;
+  logic [Contexts-1:0] held_frame;
+  logic [Contexts-1:0] held_image;
+
+  // room leaves a place for a status already waiting at either producer
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      held_frame[c] = frame_valid && (frame_status.ctx == ctx_t'(c));
+      held_image[c] = image_valid && (image_status.ctx == ctx_t'(c));
+      queue_free[c] = 32'(queue_count[c]) < QueueDepth;
+      room[c] = 32'(queue_count[c]) + 32'(held_frame[c]) + 32'(held_image[c]) + 2 <= QueueDepth;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        queue_head[c]  <= '0;
+        queue_tail[c]  <= '0;
+        queue_count[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (queue_push && (in_ctx == CtxIndexW'(c))) begin
+          queue_tail[c] <= queue_tail[c] + 1'b1;
+        end
+        if (queue_pop[c]) begin
+          queue_head[c] <= queue_head[c] + 1'b1;
+        end
+        queue_count[c] <= queue_count[c] + (QueuePtrW + 1)'(queue_push && (in_ctx == CtxIndexW'(c)))
+            - (QueuePtrW + 1)'(queue_pop[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      queue[in_ctx][queue_tail[in_ctx]] <= queue_in;
+    end
+  end
 
   // request and data
   pending_t pending[Contexts][PendingDepth];
   logic [PendingPtrW-1:0] pending_head[Contexts];
   logic [PendingPtrW-1:0] pending_tail[Contexts];
   logic [PendingPtrW:0] pending_count[Contexts];
-  logic [2:0] queued[Contexts];
-  logic [CtxIndexW-1:0] head_ctx;
-  logic [5:0] lane;
   logic data_ready;
+  logic issue;
+  logic [CtxIndexW-1:0] issue_ctx;
+  // the context of an issued word is its source index
+  /* verilator lint_off UNUSEDSIGNAL */
+  status_req_t issued;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [5:0] lane;
   logic record;
 
-  assign head_ctx = queue_head.ctx[CtxIndexW-1:0];
-  assign lane = {queue_head.desc[1:0], 4'hC};
-  assign wr_valid = queue_valid && data_ready && (32'(pending_count[head_ctx]) < PendingDepth);
-  assign queue_pop = wr_valid && wr_ready;
-  assign record = queue_pop && !dead[head_ctx];
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      wr_valid[c] = (queue_count[c] != '0) && data_ready && (32'(pending_count[c]) < PendingDepth);
+      wr_req[c] = '0;
+      wr_req[c].ctx = ctx_t'(c);
+      wr_req[c].cls = TcStatus;
+      wr_req[c].addr = {queue[c][queue_head[c]].desc, 4'hC};
+      wr_req[c].len = '0;
+      wr_req[c].size = WordSize;
+      queue_pop[c] = wr_valid[c] && wr_ready[c];
+    end
+  end
 
   always_comb begin
-    wr_req = '0;
-    wr_req.ctx = queue_head.ctx;
-    wr_req.cls = TcStatus;
-    wr_req.addr = {queue_head.desc, 4'hC};
-    wr_req.len = '0;
-    wr_req.size = WordSize;
+    issue = 1'b0;
+    issue_ctx = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (queue_pop[c]) begin
+        issue = 1'b1;
+        issue_ctx = CtxIndexW'(c);
+      end
+    end
   end
+
+  assign issued = queue[issue_ctx][queue_head[issue_ctx]];
+  assign lane   = {issued.desc[1:0], 4'hC};
+  assign record = issue && !dead[issue_ctx];
 
   ysr_fifo #(
       .T    (axi_w_t),
@@ -121,11 +168,11 @@ module ysr_dma_status
   ) u_data (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(queue_pop),
+      .in_valid(issue),
       .in_ready(data_ready),
       .in_data(
       '{
-          data: AxiDataW'(queue_head.word) << {lane, 3'b000},
+          data: AxiDataW'(issued.word) << {lane, 3'b000},
           strb: AxiStrbW'(4'hF) << lane,
           last: 1'b1
       }
@@ -150,28 +197,25 @@ module ysr_dma_status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < Contexts; c++) begin
-        pending_head[c] <= '0;
-        pending_tail[c] <= '0;
+        pending_head[c]  <= '0;
+        pending_tail[c]  <= '0;
         pending_count[c] <= '0;
-        queued[c] <= '0;
       end
     end else begin
       for (int c = 0; c < Contexts; c++) begin
-        queued[c] <= queued[c] + 3'(queue_push && (queue_in.ctx == ctx_t'(c)))
-            - 3'(queue_pop && (head_ctx == CtxIndexW'(c)));
         if (kill[c]) begin
           pending_head[c]  <= '0;
           pending_tail[c]  <= '0;
           pending_count[c] <= '0;
         end else begin
-          if (record && (head_ctx == CtxIndexW'(c))) begin
+          if (record && (issue_ctx == CtxIndexW'(c))) begin
             pending_tail[c] <= pending_tail[c] + 1'b1;
           end
           if (b_hit && (b_ctx == CtxIndexW'(c))) begin
             pending_head[c] <= pending_head[c] + 1'b1;
           end
           pending_count[c] <= pending_count[c]
-              + (PendingPtrW + 1)'(record && (head_ctx == CtxIndexW'(c)))
+              + (PendingPtrW + 1)'(record && (issue_ctx == CtxIndexW'(c)))
               - (PendingPtrW + 1)'(b_hit && (b_ctx == CtxIndexW'(c)));
         end
       end
@@ -180,10 +224,7 @@ module ysr_dma_status
 
   always_ff @(posedge clk) begin
     if (record) begin
-      pending[head_ctx][pending_tail[head_ctx]] <= '{
-          irq: queue_head.irq,
-          image: queue_head.image
-      };
+      pending[issue_ctx][pending_tail[issue_ctx]] <= '{irq: issued.irq, image: issued.image};
     end
   end
 
@@ -193,15 +234,23 @@ module ysr_dma_status
     image_done[b_ctx] = b_hit && !b_info.error && answered.irq;
     images_written[b_ctx] = b_hit && !b_info.error && answered.image;
     for (int c = 0; c < Contexts; c++) begin
-      busy[c] = (pending_count[c] != '0) || (queued[c] != '0);
+      busy[c] = (pending_count[c] != '0) || (queue_count[c] != '0);
     end
   end
 
 `ifndef SYNTHESIS
+  one_issue_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_pop))
+  else $error("ysr_dma_status: two status writes issued in one cycle");
+
   for (genvar c = 0; c < Contexts; c++) begin : g_pending
     pending_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_count[c]) <= PendingDepth)
     else $error("ysr_dma_status: pending overflow on context %0d", c);
+
+    queue_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count[c]) <= QueueDepth)
+    else $error("ysr_dma_status: queue overflow on context %0d", c);
   end
 `endif
 
