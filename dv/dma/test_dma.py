@@ -1245,3 +1245,69 @@ async def test_slow_images_beside_fast(dut):
     assert not env.kills
     check_status_after_data(env)
     env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_slow_status_beside_fast(dut):
+    """A status word of a context at its write limit of 1 waits behind that context's own slow frame burst,
+    while three fast contexts that retire a buffer with every one-tile frame keep their solo pace."""
+    env = Environment(dut, 53, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    slow, fast = 7, [0, 3, 6]
+    cols, rows = 8, 8
+    beats_per_frame = TILE_BEATS * frame_tiles(cols, rows)
+    models = {}
+    for ctx in [slow] + fast:
+        lay = layout(ctx)
+        blocks = [lay["blocks"] + 0x100 * i for i in range(4)]
+        for index, block in enumerate(blocks):
+            branch = (blocks[index + 1], 8) if index + 1 < len(blocks) else (0, 0)
+            env.write_block(block, [(256, lay["ring"] + 0x800 * index + 0x100 * i, 0) for i in range(8)], branch)
+        env.configure(ctx, ring_cmdptr=blocks[0] | 8, cols=cols, rows=rows, ring_frames=32,
+                      write_limit=1 if ctx == slow else 8)
+        await env.run_context(ctx)
+        models[ctx] = RingModel(Program(env.read_word, blocks[0] | 8), 1, 32)
+    _, limit = window_of(slow)
+    env.writer.slow_ranges.append((layout(slow)["ring"], limit, (150, 200)))
+    await env.settle()
+
+    sent = {ctx: [] for ctx in [slow] + fast}
+    solo = []
+    for _ in range(2):
+        for ctx in fast:
+            beats = env.random_beats(beats_per_frame)
+            solo.append(await env.send_frame_timed(ctx, beats))
+            sent[ctx].append(beats)
+    # two slow frames, so that the status of the first waits behind the burst of the second
+    held = []
+    for _ in range(3):
+        for _ in range(2):
+            beats = env.random_beats(beats_per_frame)
+            assert await env.send_frame_timed(slow, beats) < HOLD_LIMIT
+            sent[slow].append(beats)
+        for _ in range(6):
+            for ctx in fast:
+                beats = env.random_beats(beats_per_frame)
+                held.append(await env.send_frame_timed(ctx, beats))
+                sent[ctx].append(beats)
+    await env.settle(limit=20000)
+
+    # the first fast frame of each run may still wait for the second slow frame to drain
+    fast_hold = max(solo) + TILE_BEATS
+    fast_worst = max(held[run * 18 + index] for run in range(3) for index in range(1, 18))
+    dut._log.info(f"fast frames held at most {fast_worst} cycles, {max(solo)} alone")
+    assert fast_worst <= fast_hold, (fast_worst, solo, held)
+    for ctx in [slow] + fast:
+        events = [index for _, c, index in env.frame_events if c == ctx]
+        assert len(events) == len(sent[ctx]), (ctx, events)
+        for beats, ring_index in zip(sent[ctx], events):
+            entry = models[ctx].frame()
+            assert entry["ring_index"] == ring_index
+            assert env.ram.read(entry["address"], 256) == beats_to_bytes(beats)
+        for desc, word in models[ctx].statuses.items():
+            assert env.read_word(desc + 12) == word, (ctx, hex(desc))
+    assert env.most_writes[slow] <= 1
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
