@@ -21,17 +21,21 @@ Structure
    * - ysr_dma_program
      - block fetch, prefetch, head buffer, end of program, wake and CommandPtr readback of the 16 programs
    * - ysr_dma_frame
-     - frame intake, ring buffer fill, frame records, completion, frame table, frame events, ring releases
+     - frame intake, stream hold limit, ring buffer fill, completion, frame table, frame events, ring releases
    * - ysr_dma_image
-     - image intake, one image per buffer, image records, completion, abort
+     - image intake, stream hold limit, one image per buffer, completion, abort
+   * - ysr_dma_records
+     - per-context record queues of the frame and image paths, response counts, completion arbiter
    * - ysr_dma_burst
      - packs a beat stream into 256-byte write bursts, used by the frame and image paths
    * - ysr_dma_status
-     - status word queue, narrow status writes, interrupt causes after the write response
+     - per-context status word queues, narrow status writes, interrupt causes after the write response
    * - ysr_dma_tile
-     - frame table lookup, tile read issue, read data by ID, flushed completions, gap tracking
+     - frame table lookup, per-context issue slots, read data by ID, flushed completions, gap tracking
    * - ysr_dma_axi
-     - round-robin arbitration per context, outstanding limits, window check, W ordering, R and B registers
+     - outstanding limits, W ordering, R and B registers, around one request select per channel
+   * - ysr_dma_select
+     - round-robin choice of a context with room, lowest source of that context, window stage
    * - ysr_dma_window
      - two-stage range check of one request against its context's window
    * - ysr_dma_pkg
@@ -162,47 +166,81 @@ The frame intake decides a frame on the cycle after its first beat appears, from
 its fill offset and the frame size. A written frame gets a record (ring index, address, gap-before, status
 due, descriptor address, drop-before) in a four-entry queue of its context. The burst packer gathers four
 beats, requests a 256-byte burst and counts the bursts of the frame, and the record is closed with that count
-at the frame's last beat. Write responses of the frame class are counted per context. A record completes
-when it is closed and its context has counted as many responses as its bursts, and a round-robin arbiter
-completes one record per cycle. Completion writes the frame table, loads the frame event and, for the last
-frame of a buffer, the status request. The frame table is one ysr_ram_1r1w of Contexts x RING_FRAMES words
-of 25 bits (8 x 512 at full size, 102 kbit), written at completion and read by the tile path.
+at the frame's last beat. After the last beat the intake stays in a drain state until every burst of the
+frame has left the packer, so the packer never holds bursts of two frames and a burst waiting for its
+context's write limit never stands in front of another context's data. Only then is the head buffer retired
+when the frame was its last, and the next frame is decided.
 
-The image path has the same intake and packer with a two-entry record queue per context. The head buffer is
-retired at the image's last beat, so an aborted image leaves it in place.
+Write responses of the frame class are counted per context. A record completes when it is closed and its
+context has counted as many responses as its bursts, and a round-robin arbiter completes one record per
+cycle. Completion writes the frame table, loads the frame event and, for the last frame of a buffer, the
+status request. A context completes only while its status queue has room for two more words, which covers a
+word already waiting at either path, so the completion registers never wait on a full queue. The frame table
+is one ysr_ram_1r1w of Contexts x RING_FRAMES words of 25 bits (8 x 512 at full size, 102 kbit), written at
+completion and read by the tile path. The record queues of both paths are one module, ysr_dma_records, with
+the record type as a parameter and a few flag bits that are set after the start (gap and aborted for images,
+cut for frames).
+
+The image path has the same intake, drain state and packer with a two-entry record queue per context. The
+head buffer is retired when the image has drained, so an aborted or cut image leaves it in place.
+
+Stream hold limit
+-----------------
+
+Each intake counts the cycles in which its current frame or image holds the stream on its own context's
+account: in the decide stage while it waits for a head buffer or record room, and in the write and drain
+states while a beat is offered and refused, or the drain is unfinished, with the context at its write limit.
+Cycles lost to arbitration, the W channel or a full data FIFO are not counted. When the count reaches
+StreamHoldMax (256), a frame still in the decide stage is dropped as if its program had ended. A frame in the
+write or drain state is cut. The packer flushes its partial burst, and every queued burst of the frame leaves
+as a discard, which passes the arbiter without a write slot, is dropped after the window stage and counts as
+an answered burst for its record. The rest of the frame is taken at full rate and discarded. The intake
+restores the context's ring index and fill offset to their values before the frame and sets gap-before and
+drop-before. The cut record completes in order once its issued bursts are answered, writes no frame table
+entry, event or status, and returns its ring frame. Bursts issued before the cut still write their data,
+which the next frame overwrites.
+
+A cut image is flagged as aborted in its record, so it writes no status and its buffer stays current. It
+is counted as a dropped image.
 
 Status writes and interrupts
 ----------------------------
 
-Status requests of the two paths enter a four-entry queue with alternating priority. A status write is
-issued with AWSIZE 2 and its strobe on the word's four bytes. Issued status writes are remembered per
+Status requests of the two paths enter a four-entry queue of their context, one per cycle with alternating
+priority. Each queue is offered as its own write source, so a status word waiting for its context's write
+limit holds only that context's queue. A status write is issued with AWSIZE 2 and its strobe on the word's
+four bytes, and its data enters one shared queue in issue order. Issued status writes are remembered per
 context in a four-entry queue, and the write response pops it and raises image-done and IMAGES_WRITTEN.
 
 Tiles
 -----
 
 A tile request reads the frame table in its first cycle, forms the burst address in the second, and is
-offered to the read arbiter in the third. An issued read pushes its tag and row into a 16-entry queue of its
-context. Read data of the tile class is matched to the head of its context's queue, with a beat counter per
+offered to the read arbiter in the third from an issue slot of its context. Each context has one slot, which
+is offered as its own read source, so a context at its read limit holds only its own slot. The request port
+takes a request of a live context only while that context has neither a slot nor a lookup in use, so the
+lookup stage never waits. A request of a dead context is taken whenever the lookup stage frees and is
+flushed from there. An issued read pushes its tag and row into a 16-entry queue of its context. Read data of the tile class is matched to the head of its context's queue, with a beat counter per
 context, and a last beat pops the queue. Because responses of one ID return in order and each context has
 its own queue, interleaved read data of different contexts needs no reordering. The response register adds
 one cycle, so a beat reaches tile_rsp two cycles after it arrives on the bus.
 
-On a kill the context's queue is emptied at one flushed response per cycle, and a request of a dead context
-in the last stage is flushed too. While a flush is waiting the read data channel is held (rready low), so
+On a kill the context's queue is emptied at one flushed response per cycle, then its slot and its request in
+the lookup stage. While a flush is waiting the read data channel is held (rready low), so
 only a beat already registered can delay the flush, and the bound of the interface chapter follows.
 
 Bus interface
 -------------
 
-Two read sources (descriptors, tiles) and three write sources (status, frame, image) present one request
-each with its context. A request is eligible when its context is below its outstanding limit, or is dead. An
-eight-way round-robin arbiter picks a context, and the lowest eligible source of that context wins. The
-winner goes through the window stage and is then issued, or dropped if it violates the window or its context
-is dead. A dropped write still takes its place in the W order queue, which then drains the source's beats
-without sending them. Outstanding counts rise at the grant and fall at the drop or the response, so the
-limit is exact and covers the requests inside the window stage. AR, AW and W leave from registers, and R and
-B are registered on entry.
+The read sources are the descriptor fetch and one tile slot per context. The write sources are one status
+queue per context, the frame packer and the image packer. Each presents one request with its context. A
+request is eligible when its context is below its outstanding limit, is dead, or the request is a discard.
+One ysr_dma_select per channel holds an eight-way round-robin arbiter that picks a context, and the lowest
+eligible source of that context wins. The winner goes through the window stage and is then issued, or
+dropped if it violates the window, is a discard or its context is dead. A dropped write still takes its place
+in the W order queue, which then drains the source's beats without sending them. Outstanding counts rise at
+the grant and fall at the drop or the response, discards excepted, so the limit is exact and covers the
+requests inside the window stage. AR, AW and W leave from registers, and R and B are registered on entry.
 
 Kill and dead state
 -------------------
@@ -234,10 +272,12 @@ Latencies
 Assertions
 ----------
 
-Each module ends with its assertions. They cover request stability on AR, AW, W and the internal request ports, no burst
-across 4 KB, outstanding counts within their limits, record and queue bounds, one descriptor read per
-context, read data only for an outstanding tile read, flushed completions only for dead contexts, ring
-indices within the ring, one context per frame and per image, and the block's handshakes low in reset.
+Each module ends with its assertions. They cover request stability on AR, AW, W and the internal request
+ports, no burst across 4 KB, outstanding counts within their limits, record and queue bounds, one descriptor
+read per context, read data only for an outstanding tile read, flushed completions only for dead contexts,
+ring indices within the ring, one context per frame and per image, no burst of another object queued behind
+a cut, a lookup stage that never waits for a live context, one status and one tile issue per cycle, and the
+block's handshakes low in reset.
 
 Verification
 ------------
@@ -245,7 +285,9 @@ Verification
 The unit testbench is dv/dma (cocotb with pyuvm on Verilator, run by ``python3 dv/run.py dma``). Host memory
 is a cocotbext-axi AxiRamWrite for the write channels with random backpressure and injected write errors,
 and a read responder of the testbench that interleaves bursts of different IDs at random with random
-latency and injected read errors on chosen address ranges. A bus monitor checks every request against its
+latency and injected read errors on chosen address ranges. The isolation tests replace the AxiRamWrite with a
+write responder of the testbench that answers each ID on its own, so that slow responses on one context's
+window do not delay another's, and both responders take a latency per address range. A bus monitor checks every request against its
 window and the 4 KB rule, counts outstanding requests per context, checks the handshakes in reset, and pairs
 write responses with their requests. Expected values come from a model of the descriptor programs written
 from the interface description (dv/dma/dma_model.py). Every test starts from a random initial state.
@@ -298,6 +340,20 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
      - descriptor reads of eight starting contexts, write bursts of two busy contexts alternate
    * - test_random_traffic
      - three contexts with frames, images and tile reads at once, checked against the model
+   * - test_slow_context_beside_fast
+     - a context with a write limit of 1, descriptor reads of 600 to 800 cycles and write responses of 10 to
+       150 cycles beside three fast contexts. The fast frames keep their solo pace, each slow frame holds
+       the stream at most the hold limit beyond that pace, and only a frame that reached the limit is
+       dropped. Written frames, ring indices and statuses follow the model.
+   * - test_tile_reads_beside_read_limit
+     - eight fast tile reads take no longer than alone while a context at a read limit of 1 waits 600
+       cycles for a response with a second read queued
+   * - test_slow_images_beside_fast
+     - images of a context with a write limit of 1 and slow write responses hold the image stream at most
+       the hold limit, and the images of a fast context are all written
+   * - test_slow_status_beside_fast
+     - status words of a slow context wait behind its own bursts while three fast contexts, which retire
+       a buffer with every frame, keep their solo pace
 
 A status word cannot leave the window once its descriptor was fetched, so the status class has no window
 test. DECERR takes the same path as SLVERR (bit 1 of the response) and is not injected separately.

@@ -87,7 +87,7 @@ A frame is dropped when the ring program has no current buffer and either has en
 dropped frame is counted in FRAMES_DROPPED, raises the frame-dropped cause, returns its ring frame to the
 firing scheduler (ring release {ctx, 1}), sets drop-before in the program's next status word and sets
 gap-before in the frame table entry of the next frame written. A frame that arrives while a descriptor fetch
-is in flight waits for it.
+is in flight waits for it, within the stream hold limit below.
 
 Image program
 -------------
@@ -125,6 +125,44 @@ block is fetched and the program continues. If it is still zero, the program kee
 wake. A block appended after the engine has prefetched a stale branch is therefore found after one wake, and
 one wake serves both programs. A program started with Z = 0 has no last block and ignores wake until run is
 set again.
+
+Stream hold limit
+-----------------
+
+The frame stream and the image stream are shared by all contexts, so the time that one frame or image may
+hold its stream on its own context's account is limited. A cycle counts against the limit of the frame or
+image at the engine's intake when the stream offers a beat that is not taken and that frame or image waits
+for one of these reasons:
+
+* its program has no current buffer yet because a descriptor fetch is in flight,
+* its context has four frames (two images) written and not yet completed,
+* its context is at its BUS_LIMITS.WRITES limit while a burst of this frame or image waits to be issued.
+
+Waits for arbitration with other contexts, for the W channel or for AWREADY and WREADY do not count. When a
+frame or image has held its stream for 256 such cycles, it is dropped:
+
+* A frame or image that had not started is dropped as if its program had ended.
+* A frame that had started is cut. The rest of its beats are taken at one per cycle and discarded, and its
+  bursts not yet issued are never issued. Bursts already issued complete, so part of the frame can be in
+  memory, where the next frame written overwrites it. A cut frame takes no ring index and no space in the
+  buffer, has no frame table entry, frame event or status word, is counted in FRAMES_DROPPED, raises the
+  frame-dropped cause, sets drop-before and gap-before like any dropped frame, and returns its ring frame
+  once its issued bursts have been answered.
+* An image that had started is cut the same way. It writes no status word, its buffer stays current for the
+  next image, and it is counted in IMAGES_DROPPED with the image-dropped cause and sets drop-before in the
+  program's next status word.
+
+A frame or image of one context therefore delays the frames or images of other contexts behind it by at most
+256 cycles beyond the pace of the bus. A frame or image of a context that is below its write limit, has its
+current buffer and has record room waits only for the bus. A context whose descriptor reads or write
+responses are slower than the limit loses its own frames and images and no other context's. Note that
+frame_event_ready low holds the completion of every context's frames, and so their records, which is why the
+block ties it high.
+
+The tile request port takes a tile request of a live context only while no earlier tile request of the same
+context waits to be issued. A tile request therefore waits at the port only behind its own context's read
+limit, and tile requests of other contexts are not delayed by it inside the engine. Status words wait for
+their context's write limit in a queue of their own context.
 
 Ordering
 --------
@@ -237,7 +275,13 @@ Where requests meet
      - the ring program re-reads at once, the image program when the last descriptor of its block becomes
        current. Each clears only its own flag.
    * - frame while the next block is being fetched
-     - the frame waits for the fetch and is then written or dropped as the block decides
+     - the frame waits for the fetch and is then written or dropped as the block decides. After 256 cycles of
+       waiting it is dropped under the stream hold limit.
+   * - frame or image of a context at its write limit
+     - its bursts wait for the context's write responses. After 256 cycles of waiting the frame or image is
+       cut under the stream hold limit.
+   * - tile request of a context that already has a tile request waiting for its read limit
+     - the request waits at the port until the earlier one is issued
    * - run cleared in the middle of a frame
      - the frame is written and completes normally. No new descriptor fetch starts while run is clear, and a
        frame that then finds no current buffer is dropped.
