@@ -509,9 +509,20 @@ module ysr_dma_frame
       event_valid |-> RingCountW'(frame_event.ring_index) < ring_frames[frame_event.ctx[CtxIndexW-1:0]])
   else $error("ysr_dma_frame: ring index beyond the ring");
 
+  // a cut frame can close after the next frame has reached the decide stage
+  ctx_t opened;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opened <= '0;
+    end else if (decide_write) begin
+      opened <= current;
+    end
+  end
+
   close_matches_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      close_valid && !dead[close_ctx[CtxIndexW-1:0]] |-> close_ctx == current)
+      close_valid && !dead[close_ctx[CtxIndexW-1:0]] |-> close_ctx == opened)
   else $error("ysr_dma_frame: burst closed for another context");
 `endif
 
