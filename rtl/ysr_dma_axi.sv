@@ -277,8 +277,26 @@ module ysr_dma_axi
   logic w_step;
   logic w_last;
 
+  // a select by comparison, because the source count need not be a power of two
+  logic w_data_valid;
+  logic [AxiDataW-1:0] w_payload;
+  logic [AxiStrbW-1:0] w_strobe;
+
+  always_comb begin
+    w_data_valid = 1'b0;
+    w_payload = '0;
+    w_strobe = '0;
+    for (int s = 0; s < WriteSources; s++) begin
+      if (order_head.source == WriteSourceW'(s)) begin
+        w_data_valid = wr_data_valid[s];
+        w_payload = wr_data[s].data;
+        w_strobe = wr_data[s].strb;
+      end
+    end
+  end
+
   assign w_free = !w_valid_q || m_axi_rsp.w_ready;
-  assign w_step = order_valid && wr_data_valid[order_head.source] && (order_head.discard || w_free);
+  assign w_step = order_valid && w_data_valid && (order_head.discard || w_free);
   assign w_last = (w_beat == order_head.len);
   assign order_pop = w_step && w_last;
 
@@ -304,8 +322,8 @@ module ysr_dma_axi
 
   always_ff @(posedge clk) begin
     if (w_free && w_step && !order_head.discard) begin
-      w_q.data <= wr_data[order_head.source].data;
-      w_q.strb <= wr_data[order_head.source].strb;
+      w_q.data <= w_payload;
+      w_q.strb <= w_strobe;
       w_q.last <= w_last;
     end
   end

@@ -78,7 +78,7 @@ module ysr_dma_select
   end
 
   assign take = grant_valid && window_ready;
-  assign take_counted = take && !req[source].discard;
+  assign take_counted = take && !window_req.discard;
 
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
@@ -86,8 +86,14 @@ module ysr_dma_select
     end
   end
 
+  // a select by comparison, because the source count need not be a power of two
   always_comb begin
-    window_req = req[source];
+    window_req = '0;
+    for (int s = 0; s < Sources; s++) begin
+      if (source == SourceW'(s)) begin
+        window_req = req[s];
+      end
+    end
     window_req.source = SourceFieldW'(source);
   end
 
@@ -107,7 +113,7 @@ module ysr_dma_select
 
 `ifndef SYNTHESIS
   take_is_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> eligible[take_ctx] || req[source].discard)
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> eligible[take_ctx] || window_req.discard)
   else $error("ysr_dma_select: request taken for a context without room");
 
   take_has_source :

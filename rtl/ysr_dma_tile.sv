@@ -183,15 +183,15 @@ module ysr_dma_tile
   end
 
   assign s1_flush = s1_valid && dead[s1_ctx] && !forward && !flush_fifo && !flush_slot;
-  assign r_hold = (|(flushing & ~tag_empty())) || (|(slot_valid & dead)) || (s1_valid && dead[s1_ctx]);
+  logic [Contexts-1:0] tag_empty;
 
-  function automatic logic [Contexts-1:0] tag_empty();
-    logic [Contexts-1:0] empty;
+  always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      empty[c] = (tag_count[c] == '0);
+      tag_empty[c] = (tag_count[c] == '0);
     end
-    return empty;
-  endfunction
+  end
+
+  assign r_hold = (|(flushing & ~tag_empty)) || (|(slot_valid & dead)) || (s1_valid && dead[s1_ctx]);
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
