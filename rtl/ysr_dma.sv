@@ -63,10 +63,10 @@ module ysr_dma
     output logic          [  AxiAddrW-1:0] image_cmdptr_rb   [Contexts]
 );
 
-  localparam int unsigned ReadSources = 1 + Contexts;
+  localparam int unsigned ReadSources = 2 * Contexts;
   localparam int unsigned WriteSources = Contexts + 2;
   localparam int unsigned ReadProgram = 0;
-  localparam int unsigned ReadTile = 1;
+  localparam int unsigned ReadTile = Contexts;
   localparam int unsigned WriteStatus = 0;
   localparam int unsigned WriteFrame = Contexts;
   localparam int unsigned WriteImage = Contexts + 1;
@@ -223,6 +223,9 @@ module ysr_dma
   logic status_data_valid;
   axi_w_t status_data;
   logic [Contexts-1:0] status_pop;
+  logic [Contexts-1:0] program_rd_valid;
+  logic [Contexts-1:0] program_rd_ready;
+  dma_req_t program_rd_req[Contexts];
   logic [Contexts-1:0] tile_rd_valid;
   logic [Contexts-1:0] tile_rd_ready;
   dma_req_t tile_rd_req[Contexts];
@@ -234,9 +237,13 @@ module ysr_dma
   dma_rsp_t b_info;
   logic [Contexts-1:0] write_full;
 
-  // tile reads and status writes enter as one source per context, sharing one W data queue
+  // descriptor reads, tile reads and status writes enter as one source per context, and the status words
+  // share one W data queue
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
+      rd_valid[ReadProgram+c] = program_rd_valid[c];
+      rd_req[ReadProgram+c] = program_rd_req[c];
+      program_rd_ready[c] = rd_ready[ReadProgram+c];
       rd_valid[ReadTile+c] = tile_rd_valid[c];
       rd_req[ReadTile+c] = tile_rd_req[c];
       tile_rd_ready[c] = rd_ready[ReadTile+c];
@@ -298,9 +305,9 @@ module ysr_dma
       .wake           (wake),
       .ring_cmdptr    (ring_cmdptr),
       .image_cmdptr   (image_cmdptr),
-      .rd_valid       (rd_valid[ReadProgram]),
-      .rd_ready       (rd_ready[ReadProgram]),
-      .rd_req         (rd_req[ReadProgram]),
+      .rd_valid       (program_rd_valid),
+      .rd_ready       (program_rd_ready),
+      .rd_req         (program_rd_req),
       .r_valid        (r_valid && (r_info.cls == TcDescriptor) && !r_info.error),
       .r_ctx          (r_info.ctx),
       .r_data         (r_data),

@@ -17,9 +17,9 @@ module ysr_dma_program
     input  logic     [Contexts-1:0] wake,
     input  logic     [AxiAddrW-1:0] ring_cmdptr    [Contexts],
     input  logic     [AxiAddrW-1:0] image_cmdptr   [Contexts],
-    output logic                    rd_valid,
-    input  logic                    rd_ready,
-    output dma_req_t                rd_req,
+    output logic     [Contexts-1:0] rd_valid,
+    input  logic     [Contexts-1:0] rd_ready,
+    output dma_req_t                rd_req         [Contexts],
     input  logic                    r_valid,
     input  ctx_t                    r_ctx,
     input  logic     [AxiDataW-1:0] r_data,
@@ -97,13 +97,14 @@ module ysr_dma_program
   logic a_branch;
   logic [DescAddrW-1:0] a_base;
   logic [DescZW-1:0] a_count;
-  logic b_valid;
-  logic b_second;
-  logic b_two;
-  logic [CtxIndexW-1:0] b_ctx;
-  logic [AxiAddrW-1:0] b_addr[2];
-  logic [7:0] b_len[2];
-  logic b_done;
+  // one issue slot per context, so a context at its read limit holds only its own fetch
+  logic [Contexts-1:0] b_valid;
+  logic [Contexts-1:0] b_second;
+  logic [Contexts-1:0] b_two;
+  logic [AxiAddrW-1:0] b_addr[Contexts][2];
+  logic [7:0] b_len[Contexts][2];
+  logic [Contexts-1:0] b_done;
+  logic [CtxIndexW-1:0] a_ctx;
 
   always_comb begin
     for (int p = 0; p < Programs; p++) begin
@@ -124,8 +125,14 @@ module ysr_dma_program
       .grant_valid(fetch_valid)
   );
 
-  assign b_done = b_valid && rd_ready && (!b_two || b_second);
-  assign a_move = a_valid && (!b_valid || b_done);
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      b_done[c] = b_valid[c] && rd_ready[c] && (!b_two[c] || b_second[c]);
+    end
+  end
+
+  assign a_ctx = a_prog[ProgramW-1:1];
+  assign a_move = a_valid && (!b_valid[a_ctx] || b_done[a_ctx]);
   assign fetch_take = fetch_valid && (!a_valid || a_move);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -162,42 +169,44 @@ module ysr_dma_program
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid <= 1'b0;
-      b_second <= 1'b0;
-      b_two <= 1'b0;
-      b_ctx <= '0;
+      b_valid  <= '0;
+      b_second <= '0;
+      b_two    <= '0;
     end else begin
-      if (a_move) begin
-        b_valid <= 1'b1;
-        b_second <= 1'b0;
-        b_two <= (a_first_beats != a_beats);
-        b_ctx <= a_prog[ProgramW-1:1];
-      end else if (b_done) begin
-        b_valid <= 1'b0;
-      end else if (b_valid && rd_ready) begin
-        b_second <= 1'b1;
+      for (int c = 0; c < Contexts; c++) begin
+        if (a_move && (a_ctx == CtxIndexW'(c))) begin
+          b_valid[c]  <= 1'b1;
+          b_second[c] <= 1'b0;
+          b_two[c]    <= (a_first_beats != a_beats);
+        end else if (b_done[c]) begin
+          b_valid[c] <= 1'b0;
+        end else if (b_valid[c] && rd_ready[c]) begin
+          b_second[c] <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (a_move) begin
-      b_addr[0] <= {a_beat_addr, 6'd0};
-      b_len[0]  <= 8'(a_first_beats - 1'b1);
-      b_addr[1] <= {a_beat_addr[DescAddrW-3:6] + 1'b1, 12'd0};
-      b_len[1]  <= 8'(a_beats) - 8'(a_first_beats) - 8'd1;
+      b_addr[a_ctx][0] <= {a_beat_addr, 6'd0};
+      b_len[a_ctx][0]  <= 8'(a_first_beats - 1'b1);
+      b_addr[a_ctx][1] <= {a_beat_addr[DescAddrW-3:6] + 1'b1, 12'd0};
+      b_len[a_ctx][1]  <= 8'(a_beats) - 8'(a_first_beats) - 8'd1;
     end
   end
 
   assign rd_valid = b_valid;
 
   always_comb begin
-    rd_req = '0;
-    rd_req.ctx = ctx_t'(b_ctx);
-    rd_req.cls = TcDescriptor;
-    rd_req.addr = b_addr[b_second];
-    rd_req.len = b_len[b_second];
-    rd_req.size = BeatSize;
+    for (int c = 0; c < Contexts; c++) begin
+      rd_req[c] = '0;
+      rd_req[c].ctx = ctx_t'(c);
+      rd_req[c].cls = TcDescriptor;
+      rd_req[c].addr = b_addr[c][b_second[c]];
+      rd_req[c].len = b_len[c][b_second[c]];
+      rd_req[c].size = BeatSize;
+    end
   end
 
   // descriptor data
@@ -550,7 +559,7 @@ module ysr_dma_program
       image_cmdptr_rb[c] = view[2*c+ProgramImage];
       busy[c] = op_busy[c] || loading[2*c] || loading[2*c+1] ||
           (a_valid && (a_prog[ProgramW-1:1] == CtxIndexW'(c))) ||
-          (b_valid && (b_ctx == CtxIndexW'(c))) || (r1_valid && (r1_ctx == CtxIndexW'(c)));
+          b_valid[c] || (r1_valid && (r1_ctx == CtxIndexW'(c)));
     end
   end
 
@@ -560,12 +569,25 @@ module ysr_dma_program
       fetch_take |-> !op_busy[fetch_index[ProgramW-1:1]])
   else $error("ysr_dma_program: second descriptor read for a context");
 
-  request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && !rd_ready |=> rd_valid && $stable(
-      rd_req
-  ))
-  else $error("ysr_dma_program: request changed while waiting");
+  // a waiting request keeps its slot and burst
+  for (genvar c = 0; c < Contexts; c++) begin : g_slots
+    logic waited;
+    logic waited_second;
+
+    always_ff @(posedge clk) begin
+      waited <= rd_valid[c] && !rd_ready[c];
+      waited_second <= b_second[c];
+    end
+
+    request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waited |-> rd_valid[c] && (b_second[c] == waited_second))
+    else $error("ysr_dma_program: request of context %0d changed while waiting", c);
+  end
+
+  fetch_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid && !dead[a_ctx] |-> a_move)
+  else $error("ysr_dma_program: fetch stage held by another fetch of its context");
 
   load_from_ready_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
