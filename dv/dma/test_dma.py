@@ -1311,3 +1311,65 @@ async def test_slow_status_beside_fast(dut):
     assert not env.kills
     check_status_after_data(env)
     env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_descriptor_fetch_beside_slow(dut):
+    """A context with a read limit of 1 whose blocks straddle a 4 KB line and answer after 600 to 800 cycles
+    waits for the second burst of every block fetch, while two fast contexts that fetch a block for every
+    frame keep their solo pace."""
+    env = await setup(dut, seed=59, latency=(2, 12), ready=1.0, write_pause=0.0)
+    slow, fast = 1, [2, 3]
+    rounds = 6
+    models, programs = {}, {}
+    for ctx in [slow] + fast:
+        lay = layout(ctx)
+        if ctx == slow:
+            blocks = [lay["blocks"] + 0x1000 * i + 0xFF0 for i in range(rounds)]
+            for index, block in enumerate(blocks):
+                branch = (blocks[index + 1], 2) if index + 1 < len(blocks) else (0, 0)
+                env.write_block(block, [(FRAME_BYTES, lay["ring"] + 0x2000 * index + 0x1000 * i, 0)
+                                        for i in range(2)], branch)
+            programs[ctx] = blocks[0] | 2
+        else:
+            blocks = [lay["blocks"] + 0x100 * i for i in range(2 * rounds + 2)]
+            for index, block in enumerate(blocks):
+                branch = (blocks[index + 1], 1) if index + 1 < len(blocks) else (0, 0)
+                env.write_block(block, [(FRAME_BYTES, lay["ring"] + 0x1000 * index, 0)], branch)
+            programs[ctx] = blocks[0] | 1
+        env.configure(ctx, ring_cmdptr=programs[ctx], cols=COLS, rows=ROWS, ring_frames=32,
+                      read_limit=1 if ctx == slow else 8)
+        await env.run_context(ctx)
+        models[ctx] = RingModel(Program(env.read_word, programs[ctx]), TILES, 32)
+    await env.settle()
+    env.reader.slow_ranges.append((layout(slow)["blocks"], layout(slow)["ring"], (600, 800)))
+
+    sent = {ctx: [] for ctx in [slow] + fast}
+    solo = []
+    for ctx in fast:
+        beats = env.random_beats(FRAME_BEATS)
+        solo.append(await env.send_frame_timed(ctx, beats))
+        sent[ctx].append(beats)
+    held = {ctx: [] for ctx in [slow] + fast}
+    for _ in range(rounds):
+        for ctx in [slow] + fast:
+            beats = env.random_beats(FRAME_BEATS)
+            held[ctx].append(await env.send_frame_timed(ctx, beats))
+            sent[ctx].append(beats)
+        await ClockCycles(dut.clk, 100)
+    await env.settle(limit=20000)
+
+    fast_hold = max(solo) + TILE_BEATS
+    fast_worst = max(max(held[ctx]) for ctx in fast)
+    dut._log.info(f"fast frames held at most {fast_worst} cycles ({max(solo)} alone), slow frames written "
+                  f"{env.pulses['frames_written'][slow]} of {rounds}")
+    assert fast_worst <= fast_hold, (fast_worst, solo, held)
+    for ctx in fast:
+        for _ in sent[ctx]:
+            assert models[ctx].frame() is not None
+        Scoreboard("scoreboard", None, env).check_frames(ctx, models[ctx], sent[ctx])
+    split = [t for t in env.transfers_of(slow, False, DESCRIPTOR) if t.address & 0xFFF == 0]
+    assert split, "no block fetch of the slow context was split at a 4 KB line"
+    assert env.most_reads[slow] <= 1
+    assert not env.kills
+    env.check_clean()
