@@ -155,7 +155,10 @@ branch word, and the flag is cleared when that read is granted, so a wake that a
 kept.
 
 A block fetch is split in stage A, which computes the aligned beat address, the beat count and the 4 KB
-split, and stage B, which presents one or two bursts to the arbiter. The read data passes one register stage
+split, and stage B, which presents one or two bursts to the arbiter. Stage B is one issue slot per context,
+offered as its own read source, so a fetch that waits for its context's read limit, such as the second
+burst of a split block at a limit of 1, never holds the fetches of other contexts. Because each context has
+at most one fetch in flight, stage A always finds its context's slot free. The read data passes one register stage
 before it is written into the banks. Descriptor checks are made on the way into the banks and raised when
 the descriptor is loaded into the head.
 
@@ -232,7 +235,7 @@ only a beat already registered can delay the flush, and the bound of the interfa
 Bus interface
 -------------
 
-The read sources are the descriptor fetch and one tile slot per context. The write sources are one status
+The read sources are one descriptor slot and one tile slot per context. The write sources are one status
 queue per context, the frame packer and the image packer. Each presents one request with its context. A
 request is eligible when its context is below its outstanding limit, is dead, or the request is a discard.
 One ysr_dma_select per channel holds an eight-way round-robin arbiter that picks a context, and the lowest
@@ -276,8 +279,8 @@ Each module ends with its assertions. They cover request stability on AR, AW, W 
 ports, no burst across 4 KB, outstanding counts within their limits, record and queue bounds, one descriptor
 read per context, read data only for an outstanding tile read, flushed completions only for dead contexts,
 ring indices within the ring, one context per frame and per image, no burst of another object queued behind
-a cut, a lookup stage that never waits for a live context, one status and one tile issue per cycle, and the
-block's handshakes low in reset.
+a cut, fetch and lookup stages that never wait for a live context, one status and one tile issue per cycle,
+and the block's handshakes low in reset.
 
 Verification
 ------------
@@ -354,6 +357,9 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
    * - test_slow_status_beside_fast
      - status words of a slow context wait behind its own bursts while three fast contexts, which retire
        a buffer with every frame, keep their solo pace
+   * - test_descriptor_fetch_beside_slow
+     - a context at a read limit of 1 whose blocks straddle a 4 KB line and answer after 600 to 800 cycles,
+       beside two contexts that fetch a block for every frame and keep their solo pace
 
 A status word cannot leave the window once its descriptor was fetched, so the status class has no window
 test. DECERR takes the same path as SLVERR (bit 1 of the response) and is not injected separately.

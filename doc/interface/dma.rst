@@ -161,8 +161,8 @@ block ties it high.
 
 The tile request port takes a tile request of a live context only while no earlier tile request of the same
 context waits to be issued. A tile request therefore waits at the port only behind its own context's read
-limit, and tile requests of other contexts are not delayed by it inside the engine. Status words wait for
-their context's write limit in a queue of their own context.
+limit, and tile requests of other contexts are not delayed by it inside the engine. Descriptor fetches and
+status words likewise wait for their own context's limits only.
 
 Ordering
 --------
