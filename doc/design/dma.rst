@@ -191,9 +191,10 @@ Stream hold limit
 -----------------
 
 Each intake counts the cycles in which its current frame or image holds the stream on its own context's
-account: in the decide stage while it waits for a head buffer or record room, and in the write and drain
-states while a beat is offered and refused, or the drain is unfinished, with the context at its write limit.
-Cycles lost to arbitration, the W channel or a full data FIFO are not counted. When the count reaches
+account. In the decide stage these are the cycles in which it waits for a head buffer or record room. In the
+write and drain states they are the cycles in which a beat is offered and refused, or the drain is
+unfinished, while the context is at its write limit, so cycles lost to arbitration or to the W channel alone
+are not counted. When the count reaches
 StreamHoldMax (256), a frame still in the decide stage is dropped as if its program had ended. A frame in the
 write or drain state is cut. The packer flushes its partial burst, and every queued burst of the frame leaves
 as a discard, which passes the arbiter without a write slot, is dropped after the window stage and counts as
