@@ -321,6 +321,9 @@ module ysr_dma
       .busy           (program_busy)
   );
 
+  logic [Contexts-1:0] frame_written_now;
+  logic [Contexts-1:0] frame_dropped_now;
+  logic [Contexts-1:0] image_dropped_now;
   logic table_read;
   logic [TableAddrW-1:0] table_read_addr;
   frame_entry_t table_read_entry;
@@ -371,8 +374,8 @@ module ysr_dma
       .status_ready    (frame_status_ready),
       .status          (frame_status),
       .program_error   (ring_error),
-      .frames_written  (frames_written),
-      .frames_dropped  (frames_dropped),
+      .frames_written  (frame_written_now),
+      .frames_dropped  (frame_dropped_now),
       .busy            (frame_busy)
   );
 
@@ -409,7 +412,7 @@ module ysr_dma
       .status_valid  (image_status_valid),
       .status_ready  (image_status_ready),
       .status        (image_status),
-      .images_dropped(images_dropped),
+      .images_dropped(image_dropped_now),
       .busy          (image_busy)
   );
 
@@ -467,6 +470,19 @@ module ysr_dma
       .gap_seen        (gap_seen),
       .busy            (tile_busy)
   );
+
+  // counter and cause pulses leave from registers, one cycle after the decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_written <= '0;
+      frames_dropped <= '0;
+      images_dropped <= '0;
+    end else begin
+      frames_written <= frame_written_now;
+      frames_dropped <= frame_dropped_now;
+      images_dropped <= image_dropped_now;
+    end
+  end
 
   assign irq_frame_dropped = frames_dropped;
   assign irq_image_dropped = images_dropped;

@@ -79,6 +79,8 @@ module ysr_dma_frame
   logic [CountW-1:0] current_fill;
   logic current_last;
   logic [CtxIndexW-1:0] cur;
+  logic [Contexts-1:0] current_hot;
+  logic current_dead;
   logic [HoldW-1:0] hold;
   logic held;
   logic late;
@@ -157,6 +159,9 @@ module ysr_dma_frame
   logic beat_take;
 
   assign cur = current[CtxIndexW-1:0];
+
+  // the dead state of the current context, an and-or rather than a mux because it reaches the ready port
+  assign current_dead = |(dead & current_hot);
   assign fill_sum = {1'b0, fill[cur]} + (CountW + 1)'(frame_tiles[cur]);
   assign fits = (frame_tiles[cur] != '0) && (fill_sum <= {1'b0, head[cur].count});
   assign last_of_buffer = (fill_sum == {1'b0, head[cur].count});
@@ -172,7 +177,7 @@ module ysr_dma_frame
     if (intake == IntakeDecide) begin
       if (current_flagged) begin
         decide_flagged = 1'b1;
-      end else if (dead[cur]) begin
+      end else if (current_dead) begin
         decide_dead = 1'b1;
       end else if (head_valid[cur] && room) begin
         decide_write = fits;
@@ -190,8 +195,8 @@ module ysr_dma_frame
   always_comb begin
     unique case (intake)
       IntakeDecide: held = decide_wait;
-      IntakeWrite: held = frame_valid && !burst_beat_ready && !dead[cur] && write_full[cur];
-      IntakeDrain: held = frame_valid && !burst_drained && !dead[cur] && write_full[cur];
+      IntakeWrite: held = frame_valid && !burst_beat_ready && !current_dead && write_full[cur];
+      IntakeDrain: held = frame_valid && !burst_drained && !current_dead && write_full[cur];
       default: held = 1'b0;
     endcase
   end
@@ -211,14 +216,15 @@ module ysr_dma_frame
 
   assign burst_open = decide_write;
   assign burst_page = head[cur].page + PageW'(fill[cur]);
-  assign burst_beat_valid = frame_valid && (intake == IntakeWrite) && !dead[cur] && !cut;
-  assign burst_abort = (intake == IntakeWrite) && dead[cur];
+  // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
+  assign burst_beat_valid = frame_valid && (intake == IntakeWrite) && !current_dead;
+  assign burst_abort = (intake == IntakeWrite) && current_dead;
 
   // frame_ready does not wait for the fit check: a dropped or refused frame is taken from the next cycle
   always_comb begin
     unique case (intake)
-      IntakeDecide: frame_ready = current_flagged || dead[cur];
-      IntakeWrite: frame_ready = dead[cur] || (burst_beat_ready && !cut);
+      IntakeDecide: frame_ready = current_flagged || current_dead;
+      IntakeWrite: frame_ready = current_dead || burst_beat_ready;
       IntakeDiscard: frame_ready = 1'b1;
       default: frame_ready = 1'b0;
     endcase
@@ -230,6 +236,7 @@ module ysr_dma_frame
     if (!rst_n) begin
       intake <= IntakeIdle;
       current <= '0;
+      current_hot <= '0;
       current_flagged <= 1'b0;
       current_slot <= '0;
       current_ring <= '0;
@@ -241,6 +248,7 @@ module ysr_dma_frame
           if (frame_valid) begin
             intake <= IntakeDecide;
             current <= frame_beat.ctx;
+            current_hot <= Contexts'(1) << frame_beat.ctx;
             current_flagged <= frame_beat.drop;
           end
         end
@@ -259,13 +267,13 @@ module ysr_dma_frame
         end
         IntakeWrite: begin
           if (beat_take && frame_beat.last) begin
-            intake <= dead[cur] ? IntakeIdle : IntakeDrain;
-          end else if (dead[cur] || cut) begin
+            intake <= current_dead ? IntakeIdle : IntakeDrain;
+          end else if (current_dead || cut) begin
             intake <= IntakeDiscard;
           end
         end
         IntakeDrain: begin
-          if (burst_drained || dead[cur] || cut) begin
+          if (burst_drained || current_dead || cut) begin
             intake <= IntakeIdle;
           end
         end
@@ -428,7 +436,7 @@ module ysr_dma_frame
     program_error = '0;
     frames_dropped = '0;
     frames_written = '0;
-    head_pop[cur] = (intake == IntakeDrain) && burst_drained && !dead[cur] && current_last;
+    head_pop[cur] = (intake == IntakeDrain) && burst_drained && !current_dead && current_last;
     program_error[cur] = decide_error;
     frames_dropped[cur] = decide_drop || cut;
     frames_written[complete_index] = complete_valid && !done_cut;

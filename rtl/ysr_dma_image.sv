@@ -65,6 +65,8 @@ module ysr_dma_image
   ctx_t current;
   logic [RecordPtrW-1:0] current_slot;
   logic [CtxIndexW-1:0] cur;
+  logic [Contexts-1:0] current_hot;
+  logic current_dead;
   logic [HoldW-1:0] hold;
   logic held;
   logic late;
@@ -138,6 +140,9 @@ module ysr_dma_image
   logic [CountW-1:0] residue;
 
   assign cur = current[CtxIndexW-1:0];
+
+  // the dead state of the current context, an and-or rather than a mux because it reaches the ready port
+  assign current_dead = |(dead & current_hot);
   assign room = record_room[cur] && burst_drained;
   assign undersized = (frame_tiles[cur] == '0) || ({4'd0, frame_tiles[cur]} > head[cur].count);
   assign residue = head[cur].count - CountW'(frame_tiles[cur]);
@@ -151,7 +156,7 @@ module ysr_dma_image
     decide_dead  = 1'b0;
     decide_wait  = 1'b0;
     if ((intake == IntakeDecide) && !abort_hit) begin
-      if (dead[cur]) begin
+      if (current_dead) begin
         decide_dead = 1'b1;
       end else if (head_valid[cur] && room) begin
         decide_write = !undersized;
@@ -170,8 +175,8 @@ module ysr_dma_image
     unique case (intake)
       IntakeDecide: held = decide_wait;
       IntakeWrite:
-      held = image_valid && !burst_beat_ready && !dead[cur] && !abort_hit && write_full[cur];
-      IntakeDrain: held = image_valid && !burst_drained && !dead[cur] && write_full[cur];
+      held = image_valid && !burst_beat_ready && !current_dead && !abort_hit && write_full[cur];
+      IntakeDrain: held = image_valid && !burst_drained && !current_dead && write_full[cur];
       default: held = 1'b0;
     endcase
   end
@@ -191,13 +196,14 @@ module ysr_dma_image
 
   assign decide_discard = decide_dead || decide_small || decide_drop;
   assign burst_open = decide_write;
-  assign burst_beat_valid = image_valid && (intake == IntakeWrite) && !dead[cur] && !abort_hit && !cut;
-  assign burst_abort = (intake == IntakeWrite) && (dead[cur] || abort_hit);
+  // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
+  assign burst_beat_valid = image_valid && (intake == IntakeWrite) && !current_dead && !abort_hit;
+  assign burst_abort = (intake == IntakeWrite) && (current_dead || abort_hit);
 
   always_comb begin
     unique case (intake)
       IntakeDecide: image_ready = decide_discard;
-      IntakeWrite: image_ready = !abort_hit && (dead[cur] || (burst_beat_ready && !cut));
+      IntakeWrite: image_ready = !abort_hit && (current_dead || burst_beat_ready);
       IntakeDiscard: image_ready = !abort_hit;
       default: image_ready = 1'b0;
     endcase
@@ -209,13 +215,15 @@ module ysr_dma_image
     if (!rst_n) begin
       intake <= IntakeIdle;
       current <= '0;
+      current_hot <= '0;
       current_slot <= '0;
     end else begin
       unique case (intake)
         IntakeIdle: begin
           if (image_valid) begin
-            intake  <= IntakeDecide;
+            intake <= IntakeDecide;
             current <= image_beat.ctx;
+            current_hot <= Contexts'(1) << image_beat.ctx;
           end
         end
         IntakeDecide: begin
@@ -232,13 +240,13 @@ module ysr_dma_image
           if (abort_hit) begin
             intake <= IntakeIdle;
           end else if (beat_take && image_beat.last) begin
-            intake <= dead[cur] ? IntakeIdle : IntakeDrain;
-          end else if (dead[cur] || cut) begin
+            intake <= current_dead ? IntakeIdle : IntakeDrain;
+          end else if (current_dead || cut) begin
             intake <= IntakeDiscard;
           end
         end
         IntakeDrain: begin
-          if (burst_drained || dead[cur] || cut) begin
+          if (burst_drained || current_dead || cut) begin
             intake <= IntakeIdle;
           end
         end
@@ -367,7 +375,7 @@ module ysr_dma_image
   always_comb begin
     head_pop = '0;
     images_dropped = '0;
-    head_pop[cur] = decide_small || ((intake == IntakeDrain) && burst_drained && !dead[cur]);
+    head_pop[cur] = decide_small || ((intake == IntakeDrain) && burst_drained && !current_dead);
     images_dropped[cur] = decide_small || decide_drop || cut;
   end
 

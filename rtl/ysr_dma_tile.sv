@@ -64,7 +64,7 @@ module ysr_dma_tile
   // on another context, and a request of a dead context is flushed from the lookup stage
   assign s1_ctx = s1_req.ctx[CtxIndexW-1:0];
   assign in_ctx = tile_req.ctx[CtxIndexW-1:0];
-  assign s1_move = s1_valid && !dead[s1_ctx] && (!slot_valid[s1_ctx] || slot_leave[s1_ctx]);
+  assign s1_move = s1_valid && !dead[s1_ctx] && !slot_valid[s1_ctx];
   assign s1_leave = s1_move || s1_flush;
   assign tile_req_ready = rst_n && (!s1_valid || s1_leave) &&
       (dead[in_ctx] || (!slot_valid[in_ctx] && !(s1_valid && (s1_ctx == in_ctx))));
