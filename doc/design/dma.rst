@@ -139,6 +139,8 @@ Ports
      - CommandPtr readback
 
 Per-context inputs are unpacked arrays [Contexts]. Every ready and valid output is low while rst_n is low.
+The pulses of frames_written, frames_dropped and images_dropped and the two dropped causes leave from
+registers, one cycle after the completion or decision that raises them.
 
 Programs
 --------
