@@ -63,13 +63,13 @@ module ysr_dma
     output logic          [  AxiAddrW-1:0] image_cmdptr_rb   [Contexts]
 );
 
-  localparam int unsigned ReadSources = 2;
-  localparam int unsigned WriteSources = 3;
+  localparam int unsigned ReadSources = 2 * Contexts;
+  localparam int unsigned WriteSources = Contexts + 2;
   localparam int unsigned ReadProgram = 0;
-  localparam int unsigned ReadTile = 1;
+  localparam int unsigned ReadTile = Contexts;
   localparam int unsigned WriteStatus = 0;
-  localparam int unsigned WriteFrame = 1;
-  localparam int unsigned WriteImage = 2;
+  localparam int unsigned WriteFrame = Contexts;
+  localparam int unsigned WriteImage = Contexts + 1;
 
   // frame size in 256-byte tiles
   logic [2*GridDimW-1:0] pixels[Contexts];
@@ -216,12 +216,45 @@ module ysr_dma
   logic [WriteSources-1:0] wr_data_valid;
   axi_w_t wr_data[WriteSources];
   logic [WriteSources-1:0] wr_pop;
+  logic [Contexts-1:0] status_room;
+  logic [Contexts-1:0] status_wr_valid;
+  logic [Contexts-1:0] status_wr_ready;
+  dma_req_t status_wr_req[Contexts];
+  logic status_data_valid;
+  axi_w_t status_data;
+  logic [Contexts-1:0] status_pop;
+  logic [Contexts-1:0] program_rd_valid;
+  logic [Contexts-1:0] program_rd_ready;
+  dma_req_t program_rd_req[Contexts];
+  logic [Contexts-1:0] tile_rd_valid;
+  logic [Contexts-1:0] tile_rd_ready;
+  dma_req_t tile_rd_req[Contexts];
   logic r_valid;
   dma_rsp_t r_info;
   logic [AxiDataW-1:0] r_data;
   logic r_hold;
   logic b_valid;
   dma_rsp_t b_info;
+  logic [Contexts-1:0] write_full;
+
+  // descriptor reads, tile reads and status writes enter as one source per context, and the status words
+  // share one W data queue
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      rd_valid[ReadProgram+c] = program_rd_valid[c];
+      rd_req[ReadProgram+c] = program_rd_req[c];
+      program_rd_ready[c] = rd_ready[ReadProgram+c];
+      rd_valid[ReadTile+c] = tile_rd_valid[c];
+      rd_req[ReadTile+c] = tile_rd_req[c];
+      tile_rd_ready[c] = rd_ready[ReadTile+c];
+      wr_valid[WriteStatus+c] = status_wr_valid[c];
+      wr_req[WriteStatus+c] = status_wr_req[c];
+      status_wr_ready[c] = wr_ready[WriteStatus+c];
+      wr_data_valid[WriteStatus+c] = status_data_valid;
+      wr_data[WriteStatus+c] = status_data;
+      status_pop[c] = wr_pop[WriteStatus+c];
+    end
+  end
 
   ysr_dma_axi #(
       .Cfg         (Cfg),
@@ -256,6 +289,7 @@ module ysr_dma
       .b_info       (b_info),
       .kill_valid   (bus_kill_valid),
       .kill         (bus_kill),
+      .write_full   (write_full),
       .outstanding  (bus_busy)
   );
 
@@ -271,9 +305,9 @@ module ysr_dma
       .wake           (wake),
       .ring_cmdptr    (ring_cmdptr),
       .image_cmdptr   (image_cmdptr),
-      .rd_valid       (rd_valid[ReadProgram]),
-      .rd_ready       (rd_ready[ReadProgram]),
-      .rd_req         (rd_req[ReadProgram]),
+      .rd_valid       (program_rd_valid),
+      .rd_ready       (program_rd_ready),
+      .rd_req         (program_rd_req),
       .r_valid        (r_valid && (r_info.cls == TcDescriptor) && !r_info.error),
       .r_ctx          (r_info.ctx),
       .r_data         (r_data),
@@ -287,6 +321,9 @@ module ysr_dma
       .busy           (program_busy)
   );
 
+  logic [Contexts-1:0] frame_written_now;
+  logic [Contexts-1:0] frame_dropped_now;
+  logic [Contexts-1:0] image_dropped_now;
   logic table_read;
   logic [TableAddrW-1:0] table_read_addr;
   frame_entry_t table_read_entry;
@@ -314,6 +351,8 @@ module ysr_dma
       .head_valid      (ring_head_valid),
       .head            (ring_head),
       .program_ended   (ring_ended),
+      .write_full      (write_full),
+      .status_room     (status_room),
       .head_pop        (ring_pop),
       .wr_valid        (wr_valid[WriteFrame]),
       .wr_ready        (wr_ready[WriteFrame]),
@@ -335,8 +374,8 @@ module ysr_dma
       .status_ready    (frame_status_ready),
       .status          (frame_status),
       .program_error   (ring_error),
-      .frames_written  (frames_written),
-      .frames_dropped  (frames_dropped),
+      .frames_written  (frame_written_now),
+      .frames_dropped  (frame_dropped_now),
       .busy            (frame_busy)
   );
 
@@ -359,6 +398,8 @@ module ysr_dma
       .head_valid    (image_head_valid),
       .head          (image_head),
       .program_ended (image_ended),
+      .write_full    (write_full),
+      .status_room   (status_room),
       .head_pop      (image_pop),
       .wr_valid      (wr_valid[WriteImage]),
       .wr_ready      (wr_ready[WriteImage]),
@@ -371,7 +412,7 @@ module ysr_dma
       .status_valid  (image_status_valid),
       .status_ready  (image_status_ready),
       .status        (image_status),
-      .images_dropped(images_dropped),
+      .images_dropped(image_dropped_now),
       .busy          (image_busy)
   );
 
@@ -388,12 +429,13 @@ module ysr_dma
       .image_status  (image_status),
       .dead          (dead_q),
       .kill          (kill_pulse),
-      .wr_valid      (wr_valid[WriteStatus]),
-      .wr_ready      (wr_ready[WriteStatus]),
-      .wr_req        (wr_req[WriteStatus]),
-      .data_valid    (wr_data_valid[WriteStatus]),
-      .data          (wr_data[WriteStatus]),
-      .data_pop      (wr_pop[WriteStatus]),
+      .room          (status_room),
+      .wr_valid      (status_wr_valid),
+      .wr_ready      (status_wr_ready),
+      .wr_req        (status_wr_req),
+      .data_valid    (status_data_valid),
+      .data          (status_data),
+      .data_pop      (|status_pop),
       .b_valid       (b_valid),
       .b_info        (b_info),
       .image_done    (irq_image_done),
@@ -416,9 +458,9 @@ module ysr_dma
       .table_read      (table_read),
       .table_read_addr (table_read_addr),
       .table_read_entry(table_read_entry),
-      .rd_valid        (rd_valid[ReadTile]),
-      .rd_ready        (rd_ready[ReadTile]),
-      .rd_req          (rd_req[ReadTile]),
+      .rd_valid        (tile_rd_valid),
+      .rd_ready        (tile_rd_ready),
+      .rd_req          (tile_rd_req),
       .r_valid         (r_valid && (r_info.cls == TcTile)),
       .r_info          (r_info),
       .r_data          (r_data),
@@ -428,6 +470,19 @@ module ysr_dma
       .gap_seen        (gap_seen),
       .busy            (tile_busy)
   );
+
+  // counter and cause pulses leave from registers, one cycle after the decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_written <= '0;
+      frames_dropped <= '0;
+      images_dropped <= '0;
+    end else begin
+      frames_written <= frame_written_now;
+      frames_dropped <= frame_dropped_now;
+      images_dropped <= image_dropped_now;
+    end
+  end
 
   assign irq_frame_dropped = frames_dropped;
   assign irq_image_dropped = images_dropped;

@@ -22,6 +22,8 @@ module ysr_dma_frame
     input  logic          [  Contexts-1:0] head_valid,
     input  buffer_t                        head            [Contexts],
     input  logic          [  Contexts-1:0] program_ended,
+    input  logic          [  Contexts-1:0] write_full,
+    input  logic          [  Contexts-1:0] status_room,
     output logic          [  Contexts-1:0] head_pop,
     output logic                           wr_valid,
     input  logic                           wr_ready,
@@ -49,24 +51,23 @@ module ysr_dma_frame
 );
 
   localparam int unsigned RecordDepth = 4;
-  localparam int unsigned RecordPtrW = 2;
+  localparam int unsigned RecordPtrW = clog2_min1(RecordDepth);
 
   typedef struct packed {
     logic [RingW-1:0] ring_index;
     logic [PageW-1:0] page;
     logic gap;
-    logic closed;
-    logic [BurstCountW-1:0] bursts;
     logic status_due;
     logic [DescAddrW-1:0] desc;
     logic irq;
     logic drop_before;
   } frame_record_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     IntakeIdle,
     IntakeDecide,
     IntakeWrite,
+    IntakeDrain,
     IntakeDiscard
   } intake_e;
 
@@ -74,13 +75,22 @@ module ysr_dma_frame
   ctx_t current;
   logic current_flagged;
   logic [RecordPtrW-1:0] current_slot;
+  logic [RingW-1:0] current_ring;
+  logic [CountW-1:0] current_fill;
+  logic current_last;
   logic [CtxIndexW-1:0] cur;
+  logic [Contexts-1:0] current_hot;
+  logic current_dead;
+  logic [HoldW-1:0] hold;
+  logic held;
+  logic late;
+  logic cut;
 
-  frame_record_t records[Contexts][RecordDepth];
-  logic [RecordPtrW-1:0] record_head[Contexts];
-  logic [RecordPtrW-1:0] record_tail[Contexts];
+  logic [Contexts-1:0] record_room;
   logic [RecordPtrW:0] record_count[Contexts];
-  logic [BurstCountW:0] responses[Contexts];
+  logic [RecordPtrW-1:0] record_slot;
+  logic [CtxIndexW-1:0] complete_index;
+  logic complete_valid;
   logic [RingW-1:0] ring_next[Contexts];
   logic [CountW-1:0] fill[Contexts];
   logic [Contexts-1:0] gap_pending;
@@ -96,7 +106,9 @@ module ysr_dma_frame
   logic close_valid;
   ctx_t close_ctx;
   logic [BurstCountW-1:0] close_bursts;
-  logic burst_active;
+  logic burst_drained;
+  logic skip_valid;
+  ctx_t skip_ctx;
   logic [Contexts-1:0] burst_holding;
 
   ysr_dma_burst #(
@@ -114,6 +126,7 @@ module ysr_dma_frame
       .beat_data   (frame_beat.data),
       .beat_last   (frame_beat.last),
       .abort       (burst_abort),
+      .cut         (cut),
       .close_valid (close_valid),
       .close_ctx   (close_ctx),
       .close_bursts(close_bursts),
@@ -123,7 +136,12 @@ module ysr_dma_frame
       .data_valid  (data_valid),
       .data        (data),
       .data_pop    (data_pop),
-      .active      (burst_active),
+      .skip_valid  (skip_valid),
+      .skip_ctx    (skip_ctx),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .active      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .drained     (burst_drained),
       .holding     (burst_holding)
   );
 
@@ -136,14 +154,18 @@ module ysr_dma_frame
   logic decide_drop;
   logic decide_dead;
   logic decide_flagged;
+  logic decide_wait;
   logic last_of_buffer;
   logic beat_take;
 
   assign cur = current[CtxIndexW-1:0];
+
+  // the dead state of the current context, an and-or rather than a mux because it reaches the ready port
+  assign current_dead = |(dead & current_hot);
   assign fill_sum = {1'b0, fill[cur]} + (CountW + 1)'(frame_tiles[cur]);
   assign fits = (frame_tiles[cur] != '0) && (fill_sum <= {1'b0, head[cur].count});
   assign last_of_buffer = (fill_sum == {1'b0, head[cur].count});
-  assign room = (32'(record_count[cur]) < RecordDepth) && !burst_active;
+  assign room = record_room[cur] && burst_drained;
 
   always_comb begin
     decide_write = 1'b0;
@@ -151,30 +173,58 @@ module ysr_dma_frame
     decide_drop = 1'b0;
     decide_dead = 1'b0;
     decide_flagged = 1'b0;
+    decide_wait = 1'b0;
     if (intake == IntakeDecide) begin
       if (current_flagged) begin
         decide_flagged = 1'b1;
-      end else if (dead[cur]) begin
+      end else if (current_dead) begin
         decide_dead = 1'b1;
-      end else if (head_valid[cur]) begin
-        decide_write = room && fits;
-        decide_error = room && !fits;
-      end else if (program_ended[cur] || !run[cur]) begin
+      end else if (head_valid[cur] && room) begin
+        decide_write = fits;
+        decide_error = !fits;
+      end else if (!head_valid[cur] && (program_ended[cur] || !run[cur])) begin
         decide_drop = 1'b1;
+      end else if (!head_valid[cur] || !record_room[cur]) begin
+        decide_drop = late;
+        decide_wait = !late;
       end
+    end
+  end
+
+  // stream hold on the frame's own account, then the frame is dropped or cut
+  always_comb begin
+    unique case (intake)
+      IntakeDecide: held = decide_wait;
+      IntakeWrite: held = frame_valid && !burst_beat_ready && !current_dead && write_full[cur];
+      IntakeDrain: held = frame_valid && !burst_drained && !current_dead && write_full[cur];
+      default: held = 1'b0;
+    endcase
+  end
+
+  assign late = (32'(hold) >= StreamHoldMax);
+  assign cut  = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold <= '0;
+    end else if (intake == IntakeIdle) begin
+      hold <= '0;
+    end else if (held && !late) begin
+      hold <= hold + 1'b1;
     end
   end
 
   assign burst_open = decide_write;
   assign burst_page = head[cur].page + PageW'(fill[cur]);
-  assign burst_beat_valid = frame_valid && (intake == IntakeWrite) && !dead[cur];
-  assign burst_abort = (intake == IntakeWrite) && dead[cur];
+  // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
+  assign burst_beat_valid = frame_valid && (intake == IntakeWrite) && !current_dead;
+  assign burst_abort = (intake == IntakeWrite) && current_dead;
 
   // frame_ready does not wait for the fit check: a dropped or refused frame is taken from the next cycle
   always_comb begin
     unique case (intake)
-      IntakeDecide: frame_ready = current_flagged || dead[cur];
-      IntakeWrite: frame_ready = dead[cur] || burst_beat_ready;
+      IntakeDecide: frame_ready = current_flagged || current_dead;
+      IntakeWrite: frame_ready = current_dead || burst_beat_ready;
       IntakeDiscard: frame_ready = 1'b1;
       default: frame_ready = 1'b0;
     endcase
@@ -186,21 +236,29 @@ module ysr_dma_frame
     if (!rst_n) begin
       intake <= IntakeIdle;
       current <= '0;
+      current_hot <= '0;
       current_flagged <= 1'b0;
       current_slot <= '0;
+      current_ring <= '0;
+      current_fill <= '0;
+      current_last <= 1'b0;
     end else begin
       unique case (intake)
         IntakeIdle: begin
           if (frame_valid) begin
             intake <= IntakeDecide;
             current <= frame_beat.ctx;
+            current_hot <= Contexts'(1) << frame_beat.ctx;
             current_flagged <= frame_beat.drop;
           end
         end
         IntakeDecide: begin
           if (decide_write) begin
             intake <= IntakeWrite;
-            current_slot <= record_tail[cur];
+            current_slot <= record_slot;
+            current_ring <= ring_next[cur];
+            current_fill <= fill[cur];
+            current_last <= last_of_buffer;
           end else if (decide_drop || decide_error) begin
             intake <= IntakeDiscard;
           end else if (beat_take) begin
@@ -209,9 +267,14 @@ module ysr_dma_frame
         end
         IntakeWrite: begin
           if (beat_take && frame_beat.last) begin
-            intake <= IntakeIdle;
-          end else if (dead[cur]) begin
+            intake <= current_dead ? IntakeIdle : IntakeDrain;
+          end else if (current_dead || cut) begin
             intake <= IntakeDiscard;
+          end
+        end
+        IntakeDrain: begin
+          if (burst_drained || current_dead || cut) begin
+            intake <= IntakeIdle;
           end
         end
         default: begin
@@ -223,42 +286,66 @@ module ysr_dma_frame
     end
   end
 
-  // completion in response order
-  logic [Contexts-1:0] complete_ready;
-  // the arbiter's index output is used instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [Contexts-1:0] complete_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CtxIndexW-1:0] complete_index;
-  logic complete_valid;
+  // frame records
   logic outputs_free;
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Contexts-1:0] complete_open;
   frame_record_t done;
-  /* verilator lint_on UNUSEDSIGNAL */
+  frame_record_t record_in;
+  logic done_cut;
 
   assign outputs_free = (!event_valid || event_ready) && (!status_valid || status_ready);
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      complete_ready[c] = (record_count[c] != '0) && records[c][record_head[c]].closed &&
-          (responses[c] >= (BurstCountW + 1)'(records[c][record_head[c]].bursts)) &&
-          !dead[c] && outputs_free;
+      complete_open[c] = outputs_free && status_room[c];
     end
   end
 
-  ysr_rr_arb #(
-      .N(Contexts)
-  ) u_complete_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (complete_ready),
-      .advance    (complete_valid),
-      .grant      (complete_grant),
-      .grant_index(complete_index),
-      .grant_valid(complete_valid)
-  );
+  assign record_in = '{
+          ring_index: ring_next[cur],
+          page: burst_page,
+          gap: gap_pending[cur],
+          status_due: last_of_buffer,
+          desc: head[cur].desc,
+          irq: head[cur].irq,
+          drop_before: drop_pending[cur]
+      };
 
-  assign done = records[complete_index][record_head[complete_index]];
+  ysr_dma_records #(
+      .Contexts(Contexts),
+      .Depth   (RecordDepth),
+      .record_t(frame_record_t),
+      .FlagW   (1)
+  ) u_records (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dead          (dead),
+      .kill          (kill),
+      .push_valid    (decide_write),
+      .push_ctx      (cur),
+      .push_record   (record_in),
+      .push_closed   (1'b0),
+      .push_slot     (record_slot),
+      .room          (record_room),
+      .count         (record_count),
+      .close_valid   (close_valid),
+      .close_ctx     (close_ctx[CtxIndexW-1:0]),
+      .close_slot    (current_slot),
+      .close_bursts  (close_bursts),
+      .flag_valid    (cut),
+      .flag_ctx      (cur),
+      .flag_slot     (current_slot),
+      .flag_set      (1'b1),
+      .b_valid       (b_valid),
+      .b_ctx         (b_ctx),
+      .skip_valid    (skip_valid),
+      .skip_ctx      (skip_ctx),
+      .complete_open (complete_open),
+      .complete_valid(complete_valid),
+      .complete_index(complete_index),
+      .done          (done),
+      .done_flags    (done_cut)
+  );
 
   ysr_ram_1r1w #(
       .Depth(Contexts << RingIndexW),
@@ -268,7 +355,7 @@ module ysr_dma_frame
       .re   (table_read),
       .raddr(table_read_addr),
       .rdata(table_read_entry),
-      .we   (complete_valid),
+      .we   (complete_valid && !done_cut),
       .waddr({complete_index, done.ring_index[RingIndexW-1:0]}),
       .wdata({done.gap, done.page})
   );
@@ -286,19 +373,19 @@ module ysr_dma_frame
       if (status_ready) begin
         status_valid <= 1'b0;
       end
-      if (complete_valid) begin
+      if (complete_valid && !done_cut) begin
         event_valid <= 1'b1;
         frame_event <= '{ctx: ctx_t'(complete_index), ring_index: done.ring_index};
-        if (done.status_due) begin
-          status_valid <= 1'b1;
-          status <= '{
-              ctx: ctx_t'(complete_index),
-              desc: done.desc,
-              word: status_word('0, 1'b1, done.drop_before, 1'b0),
-              irq: done.irq,
-              image: 1'b0
-          };
-        end
+      end
+      if (complete_valid && done.status_due && !done_cut) begin
+        status_valid <= 1'b1;
+        status <= '{
+            ctx: ctx_t'(complete_index),
+            desc: done.desc,
+            word: status_word('0, 1'b1, done.drop_before, 1'b0),
+            irq: done.irq,
+            image: 1'b0
+        };
       end
     end
   end
@@ -307,10 +394,6 @@ module ysr_dma_frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < Contexts; c++) begin
-        record_head[c] <= '0;
-        record_tail[c] <= '0;
-        record_count[c] <= '0;
-        responses[c] <= '0;
         ring_next[c] <= '0;
         fill[c] <= '0;
       end
@@ -318,27 +401,6 @@ module ysr_dma_frame
       drop_pending <= '0;
     end else begin
       for (int c = 0; c < Contexts; c++) begin
-        if (kill[c]) begin
-          record_head[c] <= '0;
-          record_tail[c] <= '0;
-          record_count[c] <= '0;
-          responses[c] <= '0;
-        end else begin
-          if (decide_write && (cur == CtxIndexW'(c))) begin
-            record_tail[c] <= record_tail[c] + 1'b1;
-          end
-          if (complete_valid && (complete_index == CtxIndexW'(c))) begin
-            record_head[c] <= record_head[c] + 1'b1;
-          end
-          record_count[c] <= record_count[c]
-              + (RecordPtrW + 1)'(decide_write && (cur == CtxIndexW'(c)))
-              - (RecordPtrW + 1)'(complete_valid && (complete_index == CtxIndexW'(c)));
-          responses[c] <= responses[c]
-              + (BurstCountW + 1)'(b_valid && (b_ctx == ctx_t'(c)) && !dead[c])
-              - ((complete_valid && (complete_index == CtxIndexW'(c))) ?
-                 (BurstCountW + 1)'(done.bursts) : '0);
-        end
-
         if (run_set[c]) begin
           ring_next[c] <= '0;
           fill[c] <= '0;
@@ -358,28 +420,14 @@ module ysr_dma_frame
             gap_pending[c]  <= 1'b1;
             drop_pending[c] <= 1'b1;
           end
+          if (cut) begin
+            ring_next[c] <= current_ring;
+            fill[c] <= current_fill;
+            gap_pending[c] <= 1'b1;
+            drop_pending[c] <= 1'b1;
+          end
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (decide_write) begin
-      records[cur][record_tail[cur]] <= '{
-          ring_index: ring_next[cur],
-          page: burst_page,
-          gap: gap_pending[cur],
-          closed: 1'b0,
-          bursts: '0,
-          status_due: last_of_buffer,
-          desc: head[cur].desc,
-          irq: head[cur].irq,
-          drop_before: drop_pending[cur]
-      };
-    end
-    if (close_valid) begin
-      records[close_ctx[CtxIndexW-1:0]][current_slot].closed <= 1'b1;
-      records[close_ctx[CtxIndexW-1:0]][current_slot].bursts <= close_bursts;
     end
   end
 
@@ -388,10 +436,10 @@ module ysr_dma_frame
     program_error = '0;
     frames_dropped = '0;
     frames_written = '0;
-    head_pop[cur] = decide_write && last_of_buffer;
+    head_pop[cur] = (intake == IntakeDrain) && burst_drained && !current_dead && current_last;
     program_error[cur] = decide_error;
-    frames_dropped[cur] = decide_drop;
-    frames_written[complete_index] = complete_valid;
+    frames_dropped[cur] = decide_drop || cut;
+    frames_written[complete_index] = complete_valid && !done_cut;
   end
 
   // ring frames handed back, one context per cycle
@@ -406,6 +454,9 @@ module ysr_dma_frame
         release_add[c] = RingCountW'(record_count[c]);
       end
       if ((cur == CtxIndexW'(c)) && (decide_drop || decide_dead || decide_error)) begin
+        release_add[c] = release_add[c] + 1'b1;
+      end
+      if (complete_valid && done_cut && (complete_index == CtxIndexW'(c))) begin
         release_add[c] = release_add[c] + 1'b1;
       end
     end
@@ -451,7 +502,7 @@ module ysr_dma_frame
 `ifndef SYNTHESIS
   one_context_per_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_valid && (intake != IntakeIdle) |-> frame_beat.ctx == current)
+      frame_valid && (intake != IntakeIdle) && (intake != IntakeDrain) |-> frame_beat.ctx == current)
   else $error("ysr_dma_frame: context changed inside a frame");
 
   stream_held :
@@ -461,22 +512,26 @@ module ysr_dma_frame
   ))
   else $error("ysr_dma_frame: beat withdrawn");
 
-  for (genvar c = 0; c < Contexts; c++) begin : g_records
-    records_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(record_count[c]) <= RecordDepth)
-    else $error("ysr_dma_frame: record overflow on context %0d", c);
-  end
-
   ring_index_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       event_valid |-> RingCountW'(frame_event.ring_index) < ring_frames[frame_event.ctx[CtxIndexW-1:0]])
   else $error("ysr_dma_frame: ring index beyond the ring");
 
+  // a cut frame can close after the next frame has reached the decide stage
+  ctx_t opened;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opened <= '0;
+    end else if (decide_write) begin
+      opened <= current;
+    end
+  end
+
   close_matches_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      close_valid && !dead[close_ctx[CtxIndexW-1:0]] |-> close_ctx == current)
+      close_valid && !dead[close_ctx[CtxIndexW-1:0]] |-> close_ctx == opened)
   else $error("ysr_dma_frame: burst closed for another context");
-
 `endif
 
 endmodule

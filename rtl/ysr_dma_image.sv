@@ -22,6 +22,8 @@ module ysr_dma_image
     input  logic        [Contexts-1:0] head_valid,
     input  buffer_t                    head          [Contexts],
     input  logic        [Contexts-1:0] program_ended,
+    input  logic        [Contexts-1:0] write_full,
+    input  logic        [Contexts-1:0] status_room,
     output logic        [Contexts-1:0] head_pop,
     output logic                       wr_valid,
     input  logic                       wr_ready,
@@ -39,24 +41,23 @@ module ysr_dma_image
 );
 
   localparam int unsigned RecordDepth = 2;
-  localparam int unsigned RecordPtrW = 1;
+  localparam int unsigned RecordPtrW = clog2_min1(RecordDepth);
+  localparam int unsigned FlagGap = 0;
+  localparam int unsigned FlagAborted = 1;
 
   typedef struct packed {
     logic [DescAddrW-1:0] desc;
     logic irq;
     logic [CountW-1:0] residue;
     logic drop_before;
-    logic gap;
     logic undersized;
-    logic aborted;
-    logic closed;
-    logic [BurstCountW-1:0] bursts;
   } image_record_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     IntakeIdle,
     IntakeDecide,
     IntakeWrite,
+    IntakeDrain,
     IntakeDiscard
   } intake_e;
 
@@ -64,12 +65,18 @@ module ysr_dma_image
   ctx_t current;
   logic [RecordPtrW-1:0] current_slot;
   logic [CtxIndexW-1:0] cur;
+  logic [Contexts-1:0] current_hot;
+  logic current_dead;
+  logic [HoldW-1:0] hold;
+  logic held;
+  logic late;
+  logic cut;
 
-  image_record_t records[Contexts][RecordDepth];
-  logic [RecordPtrW-1:0] record_head[Contexts];
-  logic [RecordPtrW-1:0] record_tail[Contexts];
+  logic [Contexts-1:0] record_room;
   logic [RecordPtrW:0] record_count[Contexts];
-  logic [BurstCountW:0] responses[Contexts];
+  logic [RecordPtrW-1:0] record_slot;
+  logic [CtxIndexW-1:0] complete_index;
+  logic complete_valid;
   logic [Contexts-1:0] drop_pending;
 
   // burst assembly
@@ -80,8 +87,10 @@ module ysr_dma_image
   logic close_valid;
   ctx_t close_ctx;
   logic [BurstCountW-1:0] close_bursts;
-  logic burst_active;
+  logic burst_drained;
   logic [Contexts-1:0] burst_holding;
+  logic skip_valid;
+  ctx_t skip_ctx;
 
   ysr_dma_burst #(
       .Class   (TcImage),
@@ -98,6 +107,7 @@ module ysr_dma_image
       .beat_data   (image_beat.data),
       .beat_last   (image_beat.last),
       .abort       (burst_abort),
+      .cut         (cut),
       .close_valid (close_valid),
       .close_ctx   (close_ctx),
       .close_bursts(close_bursts),
@@ -107,7 +117,12 @@ module ysr_dma_image
       .data_valid  (data_valid),
       .data        (data),
       .data_pop    (data_pop),
-      .active      (burst_active),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .active      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .skip_valid  (skip_valid),
+      .skip_ctx    (skip_ctx),
+      .drained     (burst_drained),
       .holding     (burst_holding)
   );
 
@@ -120,41 +135,75 @@ module ysr_dma_image
   logic decide_drop;
   logic decide_dead;
   logic decide_discard;
+  logic decide_wait;
   logic beat_take;
   logic [CountW-1:0] residue;
 
   assign cur = current[CtxIndexW-1:0];
-  assign room = (32'(record_count[cur]) < RecordDepth) && !burst_active;
+
+  // the dead state of the current context, an and-or rather than a mux because it reaches the ready port
+  assign current_dead = |(dead & current_hot);
+  assign room = record_room[cur] && burst_drained;
   assign undersized = (frame_tiles[cur] == '0) || ({4'd0, frame_tiles[cur]} > head[cur].count);
   assign residue = head[cur].count - CountW'(frame_tiles[cur]);
-  assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle);
+  assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle) &&
+      (intake != IntakeDrain);
 
   always_comb begin
     decide_write = 1'b0;
     decide_small = 1'b0;
     decide_drop  = 1'b0;
     decide_dead  = 1'b0;
+    decide_wait  = 1'b0;
     if ((intake == IntakeDecide) && !abort_hit) begin
-      if (dead[cur]) begin
+      if (current_dead) begin
         decide_dead = 1'b1;
-      end else if (head_valid[cur]) begin
-        decide_write = room && !undersized;
-        decide_small = room && undersized;
-      end else if (program_ended[cur] || !run[cur]) begin
+      end else if (head_valid[cur] && room) begin
+        decide_write = !undersized;
+        decide_small = undersized;
+      end else if (!head_valid[cur] && (program_ended[cur] || !run[cur])) begin
         decide_drop = 1'b1;
+      end else if (!head_valid[cur] || !record_room[cur]) begin
+        decide_drop = late;
+        decide_wait = !late;
       end
+    end
+  end
+
+  // stream hold on the image's own account, then the image is dropped or cut
+  always_comb begin
+    unique case (intake)
+      IntakeDecide: held = decide_wait;
+      IntakeWrite:
+      held = image_valid && !burst_beat_ready && !current_dead && !abort_hit && write_full[cur];
+      IntakeDrain: held = image_valid && !burst_drained && !current_dead && write_full[cur];
+      default: held = 1'b0;
+    endcase
+  end
+
+  assign late = (32'(hold) >= StreamHoldMax);
+  assign cut  = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold <= '0;
+    end else if (intake == IntakeIdle) begin
+      hold <= '0;
+    end else if (held && !late) begin
+      hold <= hold + 1'b1;
     end
   end
 
   assign decide_discard = decide_dead || decide_small || decide_drop;
   assign burst_open = decide_write;
-  assign burst_beat_valid = image_valid && (intake == IntakeWrite) && !dead[cur] && !abort_hit;
-  assign burst_abort = (intake == IntakeWrite) && (dead[cur] || abort_hit);
+  // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
+  assign burst_beat_valid = image_valid && (intake == IntakeWrite) && !current_dead && !abort_hit;
+  assign burst_abort = (intake == IntakeWrite) && (current_dead || abort_hit);
 
   always_comb begin
     unique case (intake)
       IntakeDecide: image_ready = decide_discard;
-      IntakeWrite: image_ready = !abort_hit && (dead[cur] || burst_beat_ready);
+      IntakeWrite: image_ready = !abort_hit && (current_dead || burst_beat_ready);
       IntakeDiscard: image_ready = !abort_hit;
       default: image_ready = 1'b0;
     endcase
@@ -166,13 +215,15 @@ module ysr_dma_image
     if (!rst_n) begin
       intake <= IntakeIdle;
       current <= '0;
+      current_hot <= '0;
       current_slot <= '0;
     end else begin
       unique case (intake)
         IntakeIdle: begin
           if (image_valid) begin
-            intake  <= IntakeDecide;
+            intake <= IntakeDecide;
             current <= image_beat.ctx;
+            current_hot <= Contexts'(1) << image_beat.ctx;
           end
         end
         IntakeDecide: begin
@@ -180,16 +231,23 @@ module ysr_dma_image
             intake <= IntakeIdle;
           end else if (decide_write) begin
             intake <= IntakeWrite;
-            current_slot <= record_tail[cur];
+            current_slot <= record_slot;
           end else if (beat_take) begin
             intake <= image_beat.last ? IntakeIdle : IntakeDiscard;
           end
         end
         IntakeWrite: begin
-          if (abort_hit || (beat_take && image_beat.last)) begin
+          if (abort_hit) begin
             intake <= IntakeIdle;
-          end else if (dead[cur]) begin
+          end else if (beat_take && image_beat.last) begin
+            intake <= current_dead ? IntakeIdle : IntakeDrain;
+          end else if (current_dead || cut) begin
             intake <= IntakeDiscard;
+          end
+        end
+        IntakeDrain: begin
+          if (burst_drained || current_dead || cut) begin
+            intake <= IntakeIdle;
           end
         end
         default: begin
@@ -201,39 +259,76 @@ module ysr_dma_image
     end
   end
 
-  // completion
-  logic [Contexts-1:0] complete_ready;
-  // the arbiter's index output is used instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [Contexts-1:0] complete_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CtxIndexW-1:0] complete_index;
-  logic complete_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
+  // image records
   image_record_t done;
-  /* verilator lint_on UNUSEDSIGNAL */
+  image_record_t record_in;
+  logic [1:0] done_flags;
+  logic done_gap;
+  logic done_aborted;
+  logic flag_valid;
+  logic [Contexts-1:0] complete_open;
+  logic [1:0] flag_set;
+
+  assign record_in = '{
+          desc: head[cur].desc,
+          irq: head[cur].irq,
+          residue: decide_small ? head[cur].count : residue,
+          drop_before: drop_pending[cur],
+          undersized: decide_small
+      };
+
+  assign done_gap = done_flags[FlagGap];
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      complete_ready[c] = (record_count[c] != '0) && records[c][record_head[c]].closed &&
-          (responses[c] >= (BurstCountW + 1)'(records[c][record_head[c]].bursts)) &&
-          !dead[c] && (!status_valid || status_ready);
+      complete_open[c] = (!status_valid || status_ready) && status_room[c];
     end
   end
 
-  ysr_rr_arb #(
-      .N(Contexts)
-  ) u_complete_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (complete_ready),
-      .advance    (complete_valid),
-      .grant      (complete_grant),
-      .grant_index(complete_index),
-      .grant_valid(complete_valid)
-  );
+  assign done_aborted = done_flags[FlagAborted];
+  assign flag_valid = ((intake == IntakeWrite) && ((beat_take && image_beat.last) || abort_hit)) || cut;
 
-  assign done = records[complete_index][record_head[complete_index]];
+  always_comb begin
+    flag_set = '0;
+    flag_set[FlagGap] = beat_take && gap_seen[cur];
+    flag_set[FlagAborted] = abort_hit || cut;
+  end
+
+  ysr_dma_records #(
+      .Contexts(Contexts),
+      .Depth   (RecordDepth),
+      .record_t(image_record_t),
+      .FlagW   (2)
+  ) u_records (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dead          (dead),
+      .kill          (kill),
+      .push_valid    (decide_write || decide_small),
+      .push_ctx      (cur),
+      .push_record   (record_in),
+      .push_closed   (decide_small),
+      .push_slot     (record_slot),
+      .room          (record_room),
+      .count         (record_count),
+      .close_valid   (close_valid),
+      .close_ctx     (close_ctx[CtxIndexW-1:0]),
+      .close_slot    (current_slot),
+      .close_bursts  (close_bursts),
+      .flag_valid    (flag_valid),
+      .flag_ctx      (cur),
+      .flag_slot     (current_slot),
+      .flag_set      (flag_set),
+      .b_valid       (b_valid),
+      .b_ctx         (b_ctx),
+      .skip_valid    (skip_valid),
+      .skip_ctx      (skip_ctx),
+      .complete_open (complete_open),
+      .complete_valid(complete_valid),
+      .complete_index(complete_index),
+      .done          (done),
+      .done_flags    (done_flags)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,12 +338,12 @@ module ysr_dma_image
       if (status_ready) begin
         status_valid <= 1'b0;
       end
-      if (complete_valid && !done.aborted) begin
+      if (complete_valid && !done_aborted) begin
         status_valid <= 1'b1;
         status <= '{
             ctx: ctx_t'(complete_index),
             desc: done.desc,
-            word: status_word(done.residue, !done.undersized, done.drop_before, done.gap),
+            word: status_word(done.residue, !done.undersized, done.drop_before, done_gap),
             irq: done.irq && !done.undersized,
             image: !done.undersized
         };
@@ -256,46 +351,19 @@ module ysr_dma_image
     end
   end
 
-  // per-context state
+  // drop-before per context
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < Contexts; c++) begin
-        record_head[c] <= '0;
-        record_tail[c] <= '0;
-        record_count[c] <= '0;
-        responses[c] <= '0;
-      end
       drop_pending <= '0;
     end else begin
       for (int c = 0; c < Contexts; c++) begin
-        if (kill[c]) begin
-          record_head[c] <= '0;
-          record_tail[c] <= '0;
-          record_count[c] <= '0;
-          responses[c] <= '0;
-        end else begin
-          if ((decide_write || decide_small) && (cur == CtxIndexW'(c))) begin
-            record_tail[c] <= record_tail[c] + 1'b1;
-          end
-          if (complete_valid && (complete_index == CtxIndexW'(c))) begin
-            record_head[c] <= record_head[c] + 1'b1;
-          end
-          record_count[c] <= record_count[c]
-              + (RecordPtrW + 1)'((decide_write || decide_small) && (cur == CtxIndexW'(c)))
-              - (RecordPtrW + 1)'(complete_valid && (complete_index == CtxIndexW'(c)));
-          responses[c] <= responses[c]
-              + (BurstCountW + 1)'(b_valid && (b_ctx == ctx_t'(c)) && !dead[c])
-              - ((complete_valid && (complete_index == CtxIndexW'(c))) ?
-                 (BurstCountW + 1)'(done.bursts) : '0);
-        end
-
         if (run_set[c]) begin
           drop_pending[c] <= 1'b0;
         end else if (cur == CtxIndexW'(c)) begin
           if (decide_write) begin
             drop_pending[c] <= 1'b0;
           end
-          if (decide_small || decide_drop) begin
+          if (decide_small || decide_drop || cut) begin
             drop_pending[c] <= 1'b1;
           end
         end
@@ -303,39 +371,12 @@ module ysr_dma_image
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (decide_write || decide_small) begin
-      records[cur][record_tail[cur]] <= '{
-          desc: head[cur].desc,
-          irq: head[cur].irq,
-          residue: decide_small ? head[cur].count : residue,
-          drop_before: drop_pending[cur],
-          gap: 1'b0,
-          undersized: decide_small,
-          aborted: 1'b0,
-          closed: decide_small,
-          bursts: '0
-      };
-    end
-    if ((intake == IntakeWrite) && beat_take && image_beat.last) begin
-      records[cur][current_slot].gap <= gap_seen[cur];
-    end
-    if ((intake == IntakeWrite) && abort_hit) begin
-      records[cur][current_slot].aborted <= 1'b1;
-    end
-    if (close_valid) begin
-      records[close_ctx[CtxIndexW-1:0]][current_slot].closed <= 1'b1;
-      records[close_ctx[CtxIndexW-1:0]][current_slot].bursts <= close_bursts;
-    end
-  end
-
   // the buffer of an aborted image is kept for the next image
   always_comb begin
     head_pop = '0;
     images_dropped = '0;
-    head_pop[cur] = decide_small ||
-        ((intake == IntakeWrite) && beat_take && image_beat.last && !dead[cur]);
-    images_dropped[cur] = decide_small || decide_drop;
+    head_pop[cur] = decide_small || ((intake == IntakeDrain) && burst_drained && !current_dead);
+    images_dropped[cur] = decide_small || decide_drop || cut;
   end
 
   always_comb begin
@@ -348,15 +389,9 @@ module ysr_dma_image
 `ifndef SYNTHESIS
   one_context_per_image :
   assert property (@(posedge clk) disable iff (!rst_n)
-      image_valid && (intake != IntakeIdle) && !abort_hit |-> image_beat.ctx == current)
+      image_valid && (intake != IntakeIdle) && (intake != IntakeDrain) && !abort_hit |->
+      image_beat.ctx == current)
   else $error("ysr_dma_image: context changed inside an image");
-
-  for (genvar c = 0; c < Contexts; c++) begin : g_records
-    records_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(record_count[c]) <= RecordDepth)
-    else $error("ysr_dma_image: record overflow on context %0d", c);
-  end
-
 `endif
 
 endmodule

@@ -8,7 +8,8 @@ from dma_model import ImageModel, Program, RingModel, ensemble_gap, status_word
 
 COLS, ROWS = 16, 12
 TILES = frame_tiles(COLS, ROWS)
-FRAME_BEATS = TILES * 4
+TILE_BEATS = 4
+FRAME_BEATS = TILES * TILE_BEATS
 FRAME_BYTES = TILES * 256
 WATCHDOG_NS = 2_000_000
 
@@ -1018,4 +1019,357 @@ async def test_wake_branch_still_zero(dut):
     assert model.drops == 1
     assert len(env.transfers_of(ctx, False, DESCRIPTOR)) == before + 1
     Scoreboard("scoreboard", None, env).check_frames(ctx, model, sent)
+    env.check_clean()
+
+
+HOLD_LIMIT = 256
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_slow_context_beside_fast(dut):
+    """A context with a write limit of 1, late descriptor blocks and slow write responses on its own window
+    never holds the frames of three fast contexts, and holds the stream at most the hold limit per frame."""
+    env = Environment(dut, 41, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    slow, fast = 0, [1, 2, 3]
+    rounds = 14
+    models, programs = {}, {}
+    for ctx in [slow] + fast:
+        lay = layout(ctx)
+        # one buffer of two frames per block, so that every second frame needs a block fetch
+        blocks = [lay["blocks"] + 0x100 * i for i in range(rounds)]
+        for index, block in enumerate(blocks):
+            branch = (blocks[index + 1], 1) if index + 1 < len(blocks) else (0, 0)
+            env.write_block(block, [(2 * FRAME_BYTES, lay["ring"] + 0x1000 * index, index & 1)], branch)
+        env.configure(ctx, ring_cmdptr=blocks[0] | 1, cols=COLS, rows=ROWS, ring_frames=32,
+                      read_limit=1 if ctx == slow else 8, write_limit=1 if ctx == slow else 8)
+        programs[ctx] = blocks[0] | 1
+    _, limit = window_of(slow)
+    env.reader.slow_ranges.append((layout(slow)["blocks"], layout(slow)["ring"], (600, 800)))
+    env.writer.slow_ranges.append((layout(slow)["ring"], limit, (10, 150)))
+    for ctx in [slow] + fast:
+        await env.run_context(ctx)
+        models[ctx] = RingModel(Program(env.read_word, programs[ctx]), TILES, 32)
+
+    # the fast contexts alone first, for their pace on this bus
+    sent = {ctx: [] for ctx in [slow] + fast}
+    held = {ctx: [] for ctx in [slow] + fast}
+    solo = []
+    for _ in range(2):
+        for ctx in fast:
+            beats = env.random_beats(FRAME_BEATS)
+            solo.append(await env.send_frame_timed(ctx, beats))
+            sent[ctx].append(beats)
+    for _ in range(rounds):
+        for ctx in [slow] + fast:
+            beats = env.random_beats(FRAME_BEATS)
+            held[ctx].append(await env.send_frame_timed(ctx, beats))
+            sent[ctx].append(beats)
+    await env.settle(limit=60000)
+    # a burst of the slow context may stand before a fast one on the W channel
+    fast_hold = max(solo) + TILE_BEATS
+
+    # fast contexts: every frame written as the model says, and none held past the bus pace
+    for ctx in fast:
+        written = []
+        for beats in sent[ctx]:
+            assert models[ctx].frame() is not None
+            written.append(beats)
+        Scoreboard("scoreboard", None, env).check_frames(ctx, models[ctx], written)
+    # the wait for the last bursts of a slow frame is seen on the first beat of the frame after it
+    slow_hold = [held[slow][r] + held[fast[0]][r] for r in range(rounds)]
+    fast_worst = max(max(held[ctx]) for ctx in fast[1:])
+    dut._log.info(f"stream held: slow frame and the one after it at most {max(slow_hold)} cycles, other fast "
+                  f"frames at most {fast_worst} cycles, slow frames written {env.pulses['frames_written'][slow]} "
+                  f"of {rounds}")
+    assert fast_worst <= fast_hold, (fast_worst, solo, held)
+    assert max(slow_hold) <= HOLD_LIMIT + 2 * fast_hold, slow_hold
+
+    # slow context: the frames it wrote, in order, with the model's addresses, ring indices and statuses
+    events = [index for _, c, index in env.frame_events if c == slow]
+    position = 0
+    written = []
+    for number, beats in enumerate(sent[slow]):
+        address = None
+        if len(written) < len(events):
+            buffer = models[slow].program.current()
+            if buffer is not None:
+                address = buffer["data"] + models[slow].fill
+        landed = address is not None and env.ram.read(address, FRAME_BYTES) == beats_to_bytes(beats)
+        entry = models[slow].frame(held_out=not landed)
+        if landed:
+            written.append(beats)
+            assert entry["ring_index"] == events[position], (number, entry, events)
+            position += 1
+        else:
+            # a frame may be dropped only after holding the stream for the limit, or with its program ended
+            assert slow_hold[number] >= HOLD_LIMIT or models[slow].program.current() is None, (number, slow_hold)
+    assert position == len(events), (position, events)
+    Scoreboard("scoreboard", None, env).check_frames(slow, models[slow], written)
+    assert sum(count for _, c, count in env.releases if c == slow) == models[slow].drops
+    assert 0 < len(written) < rounds, len(written)
+    assert env.most_writes[slow] <= 1 and env.most_reads[slow] <= 1
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_tile_reads_beside_read_limit(dut):
+    """Tile reads of a fast context keep their solo pace while a context at its read limit of 1 waits for a
+    slow read response with a second tile read queued."""
+    env = await setup(dut, seed=43, latency=(2, 12), ready=1.0, write_pause=0.0)
+    slow, fast = 4, 6
+    models, sent = {}, {}
+    for ctx in (slow, fast):
+        lay = layout(ctx)
+        env.write_block(lay["blocks"], [(4 * FRAME_BYTES, lay["ring"], 0)])
+        env.configure(ctx, ring_cmdptr=lay["blocks"] | 1, cols=COLS, rows=ROWS,
+                      read_limit=1 if ctx == slow else 8)
+        await env.run_context(ctx)
+        models[ctx] = RingModel(Program(env.read_word, lay["blocks"] | 1), TILES, 16)
+        sent[ctx] = []
+        await send_frames(env, ctx, 2, models[ctx], sent[ctx], gaps=0.0)
+    await env.settle()
+    env.reader.slow_ranges.append((layout(slow)["ring"], layout(slow)["images"], (600, 700)))
+
+    async def burst_of_reads(ctx, tag, count):
+        """Offers count tile reads back to back; returns the cycles from the first offer to the last AR."""
+        start = env.cycle
+        rows = []
+        for number in range(count):
+            row = 16 * tag + number
+            await env.tile_read(ctx, tag, number % 2, row, number % TILES)
+            rows.append(row)
+        while len([t for t in env.transfers_of(ctx, False, TILE) if t.cycle >= start]) < count:
+            await RisingEdge(dut.clk)
+        return max(t.cycle for t in env.transfers_of(ctx, False, TILE)) - start, rows
+
+    solo, solo_rows = await burst_of_reads(fast, 1, 8)
+    await env.settle()
+    slow_rows = []
+    for number in range(2):
+        await env.tile_read(slow, 2, number, 32 + number, 0)
+        slow_rows.append(32 + number)
+    beside_start = env.cycle
+    beside, beside_rows = await burst_of_reads(fast, 3, 8)
+    slow_reads = [t for t in env.transfers_of(slow, False, TILE) if t.cycle <= beside_start + beside]
+    await env.settle(limit=4000)
+    dut._log.info(f"eight fast tile reads took {solo} cycles alone and {beside} beside a context at its limit")
+    assert beside <= solo + TILE_BEATS, (solo, beside)
+    assert len(slow_reads) == 1, "the second slow read must wait for the first response"
+
+    # every read returned the frame data that the model placed at its ring index
+    expected = {}
+    for ctx, tag, rows in ((fast, 1, solo_rows), (fast, 3, beside_rows), (slow, 2, slow_rows)):
+        for number, row in enumerate(rows):
+            ring_index = number % 2 if ctx == fast else number
+            tile = number % TILES if ctx == fast else 0
+            frame = [beats for entry, beats in zip(models[ctx].frames, sent[ctx]) if entry["ring_index"] == ring_index]
+            expected[row] = (tag, frame[-1][4 * tile:4 * tile + 4])
+    for row, (tag, beats) in expected.items():
+        responses = [r for r in env.tile_responses if r["row"] == row]
+        assert [r["data"] for r in responses] == beats, row
+        assert all(r["tag"] == tag and not r["flushed"] for r in responses)
+    assert env.most_reads[slow] <= 1
+    assert not env.kills
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_slow_images_beside_fast(dut):
+    """Images of a context with a write limit of 1 and slow write responses hold the image stream at most the
+    hold limit each, beyond the pace of a fast context alone, and every image of the fast context is written."""
+    env = Environment(dut, 47, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    slow, fast = 5, 2
+    rounds = 6
+    models = {}
+    for ctx in (slow, fast):
+        lay = layout(ctx)
+        env.write_block(lay["blocks"] + 0x800, [(FRAME_BYTES, lay["images"] + 0x1000 * i, i & 1) for i in range(8)])
+        env.configure(ctx, image_cmdptr=(lay["blocks"] + 0x800) | 8, cols=COLS, rows=ROWS,
+                      write_limit=1 if ctx == slow else 8)
+        await env.run_context(ctx)
+        models[ctx] = ImageModel(Program(env.read_word, (lay["blocks"] + 0x800) | 8), TILES)
+    _, limit = window_of(slow)
+    env.writer.slow_ranges.append((layout(slow)["images"], limit, (10, 150)))
+    await env.settle()
+
+    sent = {slow: [], fast: []}
+    solo = []
+    for _ in range(2):
+        beats = env.random_beats(FRAME_BEATS)
+        await env.image_start(fast)
+        solo.append(await env.send_timed("image", fast, beats))
+        sent[fast].append(beats)
+    held = {slow: [], fast: []}
+    for _ in range(rounds):
+        for ctx in (slow, fast):
+            beats = env.random_beats(FRAME_BEATS)
+            await env.image_start(ctx)
+            held[ctx].append(await env.send_timed("image", ctx, beats))
+            sent[ctx].append(beats)
+    await env.settle(limit=20000)
+
+    # the wait for the last bursts of a slow image is seen on the first beat of the image after it
+    fast_hold = max(solo) + TILE_BEATS
+    slow_hold = [held[slow][r] + held[fast][r] for r in range(rounds)]
+    dut._log.info(f"image stream held: slow image and the one after it at most {max(slow_hold)} cycles, "
+                  f"slow images written {env.pulses['images_written'][slow]} of {rounds}")
+    assert max(slow_hold) <= HOLD_LIMIT + 2 * fast_hold, slow_hold
+
+    for beats in sent[fast]:
+        address = models[fast].image(False)
+        assert env.ram.read(address, FRAME_BYTES) == beats_to_bytes(beats)
+    for desc, word in models[fast].statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert env.pulses["images_written"][fast] == len(sent[fast])
+
+    written = 0
+    for number, beats in enumerate(sent[slow]):
+        buffer = models[slow].program.current()
+        landed = env.ram.read(buffer["data"], FRAME_BYTES) == beats_to_bytes(beats)
+        if not landed:
+            assert slow_hold[number] >= HOLD_LIMIT, (number, slow_hold)
+        written += landed
+        models[slow].image(False, held_out=not landed)
+    for desc, word in models[slow].statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert env.pulses["images_written"][slow] == written
+    assert env.pulses["images_dropped"][slow] == models[slow].drops == rounds - written
+    assert 0 < written < rounds, written
+    assert env.most_writes[slow] <= 1
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_slow_status_beside_fast(dut):
+    """A status word of a context at its write limit of 1 waits behind that context's own slow frame burst,
+    while three fast contexts that retire a buffer with every one-tile frame keep their solo pace."""
+    env = Environment(dut, 53, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    slow, fast = 7, [0, 3, 6]
+    cols, rows = 8, 8
+    beats_per_frame = TILE_BEATS * frame_tiles(cols, rows)
+    models = {}
+    for ctx in [slow] + fast:
+        lay = layout(ctx)
+        blocks = [lay["blocks"] + 0x100 * i for i in range(4)]
+        for index, block in enumerate(blocks):
+            branch = (blocks[index + 1], 8) if index + 1 < len(blocks) else (0, 0)
+            env.write_block(block, [(256, lay["ring"] + 0x800 * index + 0x100 * i, 0) for i in range(8)], branch)
+        env.configure(ctx, ring_cmdptr=blocks[0] | 8, cols=cols, rows=rows, ring_frames=32,
+                      write_limit=1 if ctx == slow else 8)
+        await env.run_context(ctx)
+        models[ctx] = RingModel(Program(env.read_word, blocks[0] | 8), 1, 32)
+    _, limit = window_of(slow)
+    env.writer.slow_ranges.append((layout(slow)["ring"], limit, (150, 200)))
+    await env.settle()
+
+    sent = {ctx: [] for ctx in [slow] + fast}
+    solo = []
+    for _ in range(2):
+        for ctx in fast:
+            beats = env.random_beats(beats_per_frame)
+            solo.append(await env.send_frame_timed(ctx, beats))
+            sent[ctx].append(beats)
+    # two slow frames, so that the status of the first waits behind the burst of the second
+    held = []
+    for _ in range(3):
+        for _ in range(2):
+            beats = env.random_beats(beats_per_frame)
+            assert await env.send_frame_timed(slow, beats) < HOLD_LIMIT
+            sent[slow].append(beats)
+        for _ in range(6):
+            for ctx in fast:
+                beats = env.random_beats(beats_per_frame)
+                held.append(await env.send_frame_timed(ctx, beats))
+                sent[ctx].append(beats)
+    await env.settle(limit=20000)
+
+    # the first fast frame of each run may still wait for the second slow frame to drain
+    fast_hold = max(solo) + TILE_BEATS
+    fast_worst = max(held[run * 18 + index] for run in range(3) for index in range(1, 18))
+    dut._log.info(f"fast frames held at most {fast_worst} cycles, {max(solo)} alone")
+    assert fast_worst <= fast_hold, (fast_worst, solo, held)
+    for ctx in [slow] + fast:
+        events = [index for _, c, index in env.frame_events if c == ctx]
+        assert len(events) == len(sent[ctx]), (ctx, events)
+        for beats, ring_index in zip(sent[ctx], events):
+            entry = models[ctx].frame()
+            assert entry["ring_index"] == ring_index
+            assert env.ram.read(entry["address"], 256) == beats_to_bytes(beats)
+        for desc, word in models[ctx].statuses.items():
+            assert env.read_word(desc + 12) == word, (ctx, hex(desc))
+    assert env.most_writes[slow] <= 1
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_descriptor_fetch_beside_slow(dut):
+    """A context with a read limit of 1 whose blocks straddle a 4 KB line and answer after 600 to 800 cycles
+    waits for the second burst of every block fetch, while two fast contexts that fetch a block for every
+    frame keep their solo pace."""
+    env = await setup(dut, seed=59, latency=(2, 12), ready=1.0, write_pause=0.0)
+    slow, fast = 1, [2, 3]
+    rounds = 6
+    models, programs = {}, {}
+    for ctx in [slow] + fast:
+        lay = layout(ctx)
+        if ctx == slow:
+            blocks = [lay["blocks"] + 0x1000 * i + 0xFF0 for i in range(rounds)]
+            for index, block in enumerate(blocks):
+                branch = (blocks[index + 1], 2) if index + 1 < len(blocks) else (0, 0)
+                env.write_block(block, [(FRAME_BYTES, lay["ring"] + 0x2000 * index + 0x1000 * i, 0)
+                                        for i in range(2)], branch)
+            programs[ctx] = blocks[0] | 2
+        else:
+            blocks = [lay["blocks"] + 0x100 * i for i in range(2 * rounds + 2)]
+            for index, block in enumerate(blocks):
+                branch = (blocks[index + 1], 1) if index + 1 < len(blocks) else (0, 0)
+                env.write_block(block, [(FRAME_BYTES, lay["ring"] + 0x1000 * index, 0)], branch)
+            programs[ctx] = blocks[0] | 1
+        env.configure(ctx, ring_cmdptr=programs[ctx], cols=COLS, rows=ROWS, ring_frames=32,
+                      read_limit=1 if ctx == slow else 8)
+        await env.run_context(ctx)
+        models[ctx] = RingModel(Program(env.read_word, programs[ctx]), TILES, 32)
+    await env.settle()
+    env.reader.slow_ranges.append((layout(slow)["blocks"], layout(slow)["ring"], (600, 800)))
+
+    sent = {ctx: [] for ctx in [slow] + fast}
+    solo = []
+    for ctx in fast:
+        beats = env.random_beats(FRAME_BEATS)
+        solo.append(await env.send_frame_timed(ctx, beats))
+        sent[ctx].append(beats)
+    held = {ctx: [] for ctx in [slow] + fast}
+    for _ in range(rounds):
+        for ctx in [slow] + fast:
+            beats = env.random_beats(FRAME_BEATS)
+            held[ctx].append(await env.send_frame_timed(ctx, beats))
+            sent[ctx].append(beats)
+        await ClockCycles(dut.clk, 100)
+    await env.settle(limit=20000)
+
+    fast_hold = max(solo) + TILE_BEATS
+    fast_worst = max(max(held[ctx]) for ctx in fast)
+    dut._log.info(f"fast frames held at most {fast_worst} cycles ({max(solo)} alone), slow frames written "
+                  f"{env.pulses['frames_written'][slow]} of {rounds}")
+    assert fast_worst <= fast_hold, (fast_worst, solo, held)
+    for ctx in fast:
+        for _ in sent[ctx]:
+            assert models[ctx].frame() is not None
+        Scoreboard("scoreboard", None, env).check_frames(ctx, models[ctx], sent[ctx])
+    split = [t for t in env.transfers_of(slow, False, DESCRIPTOR) if t.address & 0xFFF == 0]
+    assert split, "no block fetch of the slow context was split at a 4 KB line"
+    assert env.most_reads[slow] <= 1
+    assert not env.kills
     env.check_clean()
