@@ -95,7 +95,8 @@ previous beat's. A packet ends at whichever of these comes first:
 * the beat that brings it to its expected count of C/16 x S beats of its TUSER context.
 
 Packets are paired with grants by TUSER, never by arrival order. A grant is outstanding from the cycle after
-its fire handshake, and a packet whose first beat is transferred in that cycle or later can take it.
+its fire handshake, and a packet whose first beat is transferred in that cycle or later can take it. A grant
+stays outstanding until a packet takes it or it is retired.
 
 .. list-table::
    :header-rows: 1
@@ -104,17 +105,18 @@ its fire handshake, and a packet whose first beat is transferred in that cycle o
    * - case
      - outcome
    * - first beat matches an outstanding grant of its context and angle
-     - the packet takes the oldest such grant; older outstanding grants of the same context are retired as
-       lost, and grants of other contexts are untouched
+     - the packet takes the oldest such grant, and every outstanding grant of the same context that was
+       granted before it is retired as lost. Grants of other contexts are untouched.
    * - no outstanding grant matches
-     - the packet is discarded and counted against its TUSER context; no grant is consumed
+     - the packet is discarded and counted against its TUSER context; no grant is consumed or retired
    * - the count is reached on a beat with TLAST
      - the firing is complete and its token is full
    * - TLAST or a TUSER change before the count
      - short packet, discarded; its grant is retired
    * - the count is reached on a beat without TLAST
-     - overlong packet, discarded; its grant is retired, and the beats that follow form a packet of their
-       own, which normally matches nothing and is discarded too
+     - overlong packet, discarded; its grant is retired. The beats that follow, up to and including the next
+       beat with TLAST, belong to the same packet and are dropped, unless TUSER changes first, which starts a
+       new packet. They take no grant and are not counted again.
    * - no first beat within FIRE_TIMEOUT cycles of the grant
      - the grant is retired as lost; ``slot_release`` is asserted FIRE_TIMEOUT + 2 cycles after the cycle
        of its issue record
@@ -126,8 +128,33 @@ its fire handshake, and a packet whose first beat is transferred in that cycle o
      - its grants stay outstanding; a packet that matches one is dropped and the grant is retired, or the
        grant times out
 
-No beat past a packet's count is written. A retired grant returns its slot credit to the scheduler at once
-and yields an empty token with the broken flag set.
+A grant is retired in the cycle of the event that decides it, as given below, and it returns its slot credit
+to the scheduler at once. The cycle of the fire handshake is h and the cycle of a packet's last beat is l.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - reason
+     - cycle of the retire
+   * - a newer grant of the same context is taken
+     - the first beat of the packet that takes it
+   * - short packet ended by TLAST
+     - the beat with TLAST
+   * - short packet ended by a TUSER change
+     - the first beat with the new TUSER
+   * - overlong packet
+     - the beat that reaches the count
+   * - no packet has taken the grant
+     - h + FIRE_TIMEOUT, so a first beat in cycle h + FIRE_TIMEOUT can still take it
+   * - the started packet stalls
+     - l + FIRE_TIMEOUT
+   * - a packet of a dead context, or of a context whose shape is not valid, takes the grant
+     - the first beat of that packet
+
+A retire never waits for a later beat, so a firing that is retired early frees its slot while its packet is
+still arriving. No beat past a packet's count is written. A retired grant yields an empty token with the
+broken flag set.
 
 A context's shape is valid when CHANNELS is a nonzero multiple of 16 no larger than the build and SAMPLES is
 nonzero and no larger than the build. No packet of a context whose shape is not valid is written: a packet

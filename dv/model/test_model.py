@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from ysr_model import acq, memory, svd  # noqa: E402
+from ysr_model import acq, ingress, memory, svd  # noqa: E402
 
 
 def small_config(**changes):
@@ -324,3 +324,57 @@ def test_fp32_flush():
     bits = np.array([0x00000001, 0x00800000, 0x3F800000], dtype=np.uint32)
     values = svd.fp32_from_bits(bits)
     assert values[0] == 0 and values[1] > 0 and values[2] == 1.0
+
+
+# ingress pairing rules
+
+def ingress_run(grants, packets, timeout=100, count=4, end=None):
+    records = [ingress.GrantRecord(ctx, angle, cycle) for ctx, angle, cycle in grants]
+    beats = []
+    for start, user, length, last in packets:
+        beats += [(start + k, user, int(last and k == length - 1)) for k in range(length)]
+    model = ingress.Ingress({0: count, 1: count}, timeout)
+    return records, model.run(records, beats, end if end is not None else (beats[-1][0] if beats else 0) + 1)
+
+
+def test_ingress_newer_grant_retires_older():
+    records, result = ingress_run([(0, 0, 10), (0, 1, 12)], [(20, acq.rf_user(0, 1), 4, True)])
+    assert (records[0].outcome, records[0].done) == ("lost", 20)
+    assert (records[1].outcome, records[1].done) == ("full", 23)
+    assert result.lost == {0: 1} and result.discarded == {}
+
+
+def test_ingress_other_context_untouched():
+    records, result = ingress_run([(1, 0, 10), (0, 1, 12)], [(20, acq.rf_user(0, 1), 4, True)], end=60)
+    assert records[0].outcome == "outstanding" and records[1].outcome == "full"
+
+
+def test_ingress_overlong_counts_once():
+    records, result = ingress_run([(0, 0, 10), (0, 1, 11)],
+                                  [(20, acq.rf_user(0, 0), 7, True), (27, acq.rf_user(0, 1), 4, True)])
+    assert (records[0].outcome, records[0].done) == ("lost", 23)
+    assert records[1].outcome == "full"
+    assert result.lost == {0: 1} and result.discarded == {0: 1}
+
+
+def test_ingress_short_by_tlast_and_by_user_change():
+    records, result = ingress_run([(0, 0, 10), (0, 1, 11)],
+                                  [(20, acq.rf_user(0, 0), 2, True), (30, acq.rf_user(0, 1), 2, False),
+                                   (32, acq.rf_user(1, 3), 1, True)])
+    assert (records[0].done, records[1].done) == (21, 32)
+    assert result.lost == {0: 2} and result.discarded == {0: 2, 1: 1}
+
+
+def test_ingress_timeout_boundary():
+    records, _ = ingress_run([(0, 0, 10), (0, 1, 10)], [(110, acq.rf_user(0, 0), 4, True)], end=400)
+    assert records[0].outcome == "full"
+    assert (records[1].outcome, records[1].done) == ("lost", 110)
+    records, _ = ingress_run([(0, 0, 10)], [(111, acq.rf_user(0, 0), 4, True)], end=400)
+    assert (records[0].outcome, records[0].done) == ("lost", 110)
+
+
+def test_ingress_in_flight_peak():
+    records, result = ingress_run([(0, 0, 10), (0, 1, 11), (0, 2, 12), (0, 0, 21)],
+                                  [(15, acq.rf_user(0, 1), 4, True)], end=300)
+    records[3].offered = 21
+    assert ingress.in_flight_peak(result, 300)[0] == 3

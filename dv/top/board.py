@@ -23,6 +23,7 @@ class Grant:
     start_cycle: int = -1
     end_cycle: int = -1
     sent_beats: int = 0
+    offered: int = -1
 
 
 @dataclass
@@ -62,6 +63,9 @@ class Board(uvm_component):
         self.epoch = 0
         self.fire_timeout = 0x10000
         self.history = []
+        self.beats = []
+        self.beat_history = []
+        self.offer_cycle = -1
 
     def build_phase(self):
         bus = AxiStreamBus.from_prefix(self.dut, "s_axis_rf")
@@ -69,41 +73,48 @@ class Board(uvm_component):
         self.source.log.setLevel(logging.WARNING)
 
     def start(self):
-        self.tasks = [cocotb.start_soon(self._count()), cocotb.start_soon(self._fire()),
-                      cocotb.start_soon(self._send())]
+        self.tasks = [cocotb.start_soon(self._fire()), cocotb.start_soon(self._send())]
 
     def reset_state(self, clear_history=False):
         self.epoch += 1
         self.pending.clear()
         self.angle_expected.clear()
         self.hold = False
+        self.offer_cycle = -1
         if clear_history:
             self.history.extend(self.grants)
             self.grants = []
             self.groups.clear()
+            self.beat_history.append(self.beats)
+            self.beats = []
 
     def configs(self, ctx):
         return self.scenes[ctx].setup.acq
 
-    async def _count(self):
+    async def _fire(self):
+        # one task counts cycles, watches the stream and answers the fire port, so that grants and beats share
+        # one cycle number; values are sampled right after the edge and ready is driven for the next cycle
+        dut = self.dut
+        dut.fire_ready.value = 0
         while True:
             await RisingEdge(self.clock)
             self.cycle += 1
-
-    async def _fire(self):
-        # handshake sampled right after the edge, ready driven for the next cycle
-        self.dut.fire_ready.value = 0
-        while True:
-            await RisingEdge(self.clock)
-            if not int(self.dut.rst_n.value):
-                if str(self.dut.fire_valid.value) != "0":
+            if not int(dut.rst_n.value):
+                if str(dut.fire_valid.value) != "0":
                     self.log_errors.append(f"fire_valid not low in reset at cycle {self.cycle}")
-                self.dut.fire_ready.value = 0
+                dut.fire_ready.value = 0
+                self.offer_cycle = -1
                 continue
-            if int(self.dut.fire_valid.value) and int(self.dut.fire_ready.value):
-                self._grant(int(self.dut.fire_ctx.value), int(self.dut.fire_angle.value))
+            if int(dut.s_axis_rf_tvalid.value) and int(dut.s_axis_rf_tready.value):
+                self.beats.append((self.cycle, int(dut.s_axis_rf_tuser.value), int(dut.s_axis_rf_tlast.value)))
+            if int(dut.fire_valid.value):
+                if self.offer_cycle < 0:
+                    self.offer_cycle = self.cycle
+                if int(dut.fire_ready.value):
+                    self._grant(int(dut.fire_ctx.value), int(dut.fire_angle.value))
+                    self.offer_cycle = -1
             ready = not self.hold and self.rng.random() < self.ready_probability
-            self.dut.fire_ready.value = int(ready)
+            dut.fire_ready.value = int(ready)
 
     def _grant(self, ctx, angle):
         scene = self.scenes.get(ctx)
@@ -113,7 +124,8 @@ class Board(uvm_component):
         angles = scene.setup.acq.angle_count
         if angle >= angles:
             self.log_errors.append(f"context {ctx} granted angle {angle} of {angles}")
-            self.grants.append(Grant(ctx, angle, self.cycle, self.groups.get(ctx, 0), len(self.grants), "invalid"))
+            self.grants.append(Grant(ctx, angle, self.cycle, self.groups.get(ctx, 0), len(self.grants), "invalid",
+                                     offered=self.offer_cycle))
             return
         expected = self.angle_expected.get(ctx, 0)
         if angle != expected and angle != 0:
@@ -122,7 +134,7 @@ class Board(uvm_component):
             self.groups[ctx] = self.groups.get(ctx, -1) + 1
         self.angle_expected[ctx] = (angle + 1) % angles
         group = self.groups.get(ctx, 0)
-        grant = Grant(ctx, angle, self.cycle, group, len(self.grants))
+        grant = Grant(ctx, angle, self.cycle, group, len(self.grants), offered=self.offer_cycle)
         grant.fault = self._choose_fault(grant)
         self.grants.append(grant)
         self.pending.append(grant)

@@ -21,7 +21,7 @@ from board import Board  # noqa: E402
 from host_memory import HostMemory  # noqa: E402
 from regmap import (ACTIVE_BIT, DEAD_BIT, EVENT_FIELD, REGMAP, RUN_BIT, WAKE_BIT)  # noqa: E402
 from scene import Scene  # noqa: E402
-from ysr_model import memory, svd  # noqa: E402
+from ysr_model import ingress, memory, svd  # noqa: E402
 
 CLOCK_NS = 2
 NRMSE_LIMIT_DB = -50.0
@@ -400,41 +400,25 @@ class TopTest(uvm_test):
                 cover_image("within")
         return results
 
-    def check_credits(self, contexts):
-        # as seen at the ports: grants in angle order, each answered once, at most three firings in flight
-        in_flight = 0
-        events = []
-        release = {}
-        for grant in self.board.grants:
-            if grant.fault in ("short", "overlong") and grant.start_cycle >= 0:
-                # the ingress may retire a faulty packet's grant before the packet ends
-                release[id(grant)] = grant.start_cycle
-            elif grant.end_cycle >= 0:
-                release[id(grant)] = grant.end_cycle
-            elif grant.fault == "skip":
-                release[id(grant)] = grant.cycle + self.board.fire_timeout
-        # a misordered packet takes the oldest open grant of its context at the angle it names, and retires the
-        # older grants of that context, its own included
-        for grant in self.board.grants:
-            if grant.fault != "misorder" or grant.start_cycle < 0:
-                continue
-            angles = max(self.board.configs(grant.ctx).angle_count, 2)
-            target = (grant.angle + 1) % angles
-            for other in self.board.grants:
-                if (other.ctx == grant.ctx and other.angle == target and other.cycle < grant.start_cycle
-                        and release.get(id(other), grant.end_cycle) >= grant.end_cycle and other is not grant):
-                    release[id(other)] = grant.end_cycle
-                    release[id(grant)] = min(release.get(id(grant), grant.end_cycle), grant.start_cycle)
-                    break
-        for grant in self.board.grants:
-            events.append((grant.cycle, 1))
-            if id(grant) in release:
-                events.append((release[id(grant)], -1))
-        for _, change in sorted(events, key=lambda item: (item[0], item[1])):
-            in_flight += change
-            if in_flight > 3:
-                self.errors.append(f"more than three firings granted and not yet delivered ({in_flight})")
-                break
+    def ingress(self, doomed=()):
+        # the ingress model over this epoch's grants and beats; doomed contexts are treated as dead throughout,
+        # which releases their slots at the earliest point the rules allow
+        counts = {ctx: ingress.packet_beats(setup.acq.channels, setup.acq.samples)
+                  for ctx, setup in self.setups.items()}
+        grants = [ingress.GrantRecord(g.ctx, g.angle, g.cycle, g.offered, key=g) for g in self.board.grants
+                  if g.fault != "invalid"]
+        model = ingress.Ingress(counts, self.board.fire_timeout, dead=doomed)
+        return model.run(grants, self.board.beats, self.board.cycle)
+
+    def check_credits(self, contexts, doomed=()):
+        # as seen at the ports: grants in angle order, at most three firings granted and not yet delivered or
+        # retired by the rules of the ingress model
+        result = self.ingress(doomed)
+        peak, cycle = ingress.in_flight_peak(result, self.board.cycle)
+        self.logger.info(f"at most {peak} firings granted and not yet delivered or retired")
+        if peak > 3:
+            self.errors.append(f"more than three firings granted and not yet delivered or retired ({peak} at "
+                               f"cycle {cycle})")
         for ctx in contexts:
             setup = self.setups[ctx]
             started = [g for g in self.board.grants if g.ctx == ctx and g.angle == 0]
@@ -442,6 +426,12 @@ class TopTest(uvm_test):
             if len(started) > setup.ring_frames + setup.hop * (images + 1):
                 self.errors.append(f"context {ctx}: {len(started)} groups granted with a ring of "
                                    f"{setup.ring_frames} and {images} images")
+        return result
+
+    async def check_ingress_counters(self, result, contexts):
+        for ctx in contexts:
+            await self.check_counters(ctx, firings_lost=result.lost.get(ctx, 0),
+                                      packets_discarded=result.discarded.get(ctx, 0))
 
     async def check_counters(self, ctx, **expected):
         for name, value in expected.items():

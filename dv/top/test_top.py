@@ -142,15 +142,12 @@ class FiringFaults(SingleContextTest):
             self.errors.append("fault plan produced no faulty firing")
         frames = self.check_frames(setup, allowed_skips=2 * len(faults))
         self.check_images(setup, frames, required=0)
-        self.check_credits([0])
-        skipped = len([g for g in faults if g.fault == "skip"])
-        lost = await self.host.read_context(0, "FIRINGS_LOST")
-        discarded = await self.host.read_context(0, "PACKETS_DISCARDED")
+        result = self.check_credits([0])
+        await self.check_ingress_counters(result, [0])
+        kinds = {kind: len([g for g in faults if g.fault == kind]) for kind in self.board.plan.kinds}
+        self.logger.info(f"faults {kinds}, model FIRINGS_LOST {result.lost.get(0, 0)}, "
+                         f"PACKETS_DISCARDED {result.discarded.get(0, 0)}")
         written = await self.host.read_context(0, "FRAMES_WRITTEN")
-        if lost < skipped:
-            self.errors.append(f"FIRINGS_LOST {lost} below the {skipped} firings never sent")
-        if lost + discarded < len(faults):
-            self.errors.append(f"lost {lost} plus discarded {discarded} below {len(faults)} faulty firings")
         if written != len(frames):
             self.errors.append(f"FRAMES_WRITTEN {written}, {len(frames)} frames seen in memory")
         broken = {(g.ctx, g.group) for g in faults}

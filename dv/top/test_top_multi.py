@@ -127,7 +127,7 @@ class IsolationKill(MultiContextTest):
         quiet_state = await self.host.control(QUIET)
         if quiet_state["dead"]:
             self.errors.append(f"context {QUIET} died with its neighbour")
-        self.check_credits([QUIET, NOISY])
+        self.check_credits([QUIET, NOISY], doomed=[NOISY])
 
 
 @pyuvm.test()

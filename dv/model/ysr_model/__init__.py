@@ -1,3 +1,3 @@
-from . import acq, memory, svd
+from . import acq, ingress, memory, svd
 
-__all__ = ["acq", "memory", "svd"]
+__all__ = ["acq", "ingress", "memory", "svd"]
