@@ -5,6 +5,8 @@ SUITES = [
          parameters={}, ports_only=True, timeout_minutes=30),
     dict(name="top_targets", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_targets",
          parameters={}, ports_only=True, timeout_minutes=120, slow=True),
+    dict(name="top_targets_ci", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_targets_ci",
+         parameters={}, ports_only=True, timeout_minutes=30),
     dict(name="top_targets_faults", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
          test_module="test_targets_faults", parameters={}, ports_only=True, timeout_minutes=60),
 ]

@@ -219,12 +219,12 @@ class TargetTest(TopTest):
             self.errors.append(f"board started {len(late)} firings more than {limit} cycles after their grant "
                                f"(worst {worst}), so the measurement condition was not met")
 
-    def check_wait_bound(self, seen, setups, quantum):
-        for ctx, setup in setups.items():
+    def check_wait_bound(self, seen, setups, quantum, contexts=None):
+        for ctx in setups:
             bound = drr_wait_bound(ctx, setups, quantum)
             wait = seen.contexts[ctx]["GROUP_WAIT_MAX"]
             self.record(f"context {ctx} GROUP_WAIT_MAX {wait} cycles, bound {bound}")
-            if wait > bound:
+            if wait > bound and (contexts is None or ctx in contexts):
                 self.errors.append(f"context {ctx} GROUP_WAIT_MAX {wait} above the round robin bound {bound}")
 
     def check_clean(self, seen, names=("FRAMES_DROPPED", "FIRINGS_LOST", "PACKETS_DISCARDED")):

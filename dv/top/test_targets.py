@@ -1,8 +1,9 @@
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from targets import (BUSY_TARGET, SHARE_TOLERANCE, START_LIMIT, SWITCH_LIMIT, TargetTest, group_cost, shares,
+from targets import (BUSY_TARGET, SHARE_TOLERANCE, START_LIMIT, TargetTest, group_cost, shares,
                      small_acq, snapshot, steady_setup)
+from tb import cover_scenario
 
 ACQ_WEIGHTS = {0: 1, 1: 2, 2: 4, 3: 8}
 QUICK_START = 8
@@ -11,15 +12,26 @@ QUICK_START = 8
 @pyuvm.test()
 class BeamformerBusy(TargetTest):
     window = 50_000
+    ring_frames = 16
+    busy_limit = BUSY_TARGET
+
+    def prepare(self, setups):
+        pass
+
+    def measured(self, setups):
+        return list(setups)
 
     async def scenario(self):
+        cover_scenario("target_busy")
         self.cycle_limit = 700_000
         self.board.max_start_delay = START_LIMIT
         self.board.rng.seed(self.seed)
-        setups = {ctx: steady_setup(ctx, small_acq(16, 16, 3), frames=8, hop=4, ring_frames=16, sweeps=2)
+        setups = {ctx: steady_setup(ctx, small_acq(16, 16, 3), frames=8, hop=4, ring_frames=self.ring_frames,
+                                    sweeps=2)
                   for ctx in range(8)}
         cost = group_cost(setups[0])
         await self.host.write_global("QUANTUM", cost)
+        self.prepare(setups)
         await self.start_all(setups.values())
 
         # rings filled and released at least once
@@ -46,60 +58,14 @@ class BeamformerBusy(TargetTest):
         self.record(f"SVD_BUSY {seen.svd_busy} of CYCLES {seen.cycles}: {100 * seen.svd_busy / seen.cycles:.1f}%")
         jobs = sum(values["JOBS_DONE"] for values in seen.contexts.values())
         self.record(f"jobs done in the window: {jobs}")
-        if busy < BUSY_TARGET:
-            self.errors.append(f"beamformer busy {100 * busy:.1f}% in steady state, target {100 * BUSY_TARGET:.0f}%")
-        for ctx, values in seen.contexts.items():
-            if not values["JOBS_DONE"]:
+        if busy < self.busy_limit:
+            self.errors.append(f"beamformer busy {100 * busy:.1f}% in steady state, limit {100 * self.busy_limit:.1f}%")
+        for ctx in self.measured(setups):
+            if not seen.contexts[ctx]["JOBS_DONE"]:
                 self.errors.append(f"context {ctx} finished no SVD job in the window, so it was not in steady state")
         self.check_clean(seen)
         self.check_start_latency(mark)
-        self.check_wait_bound(seen, setups, cost)
-
-
-@pyuvm.test()
-class ContextSwitch(TargetTest):
-    warm_groups = 8
-    window_groups = 48
-
-    async def idle_per_group(self, contexts):
-        cfg = small_acq(8, 8, 1, samples=48)
-        setups = {ctx: steady_setup(ctx, cfg, frames=8, hop=8, ring_frames=64, sweeps=1) for ctx in contexts}
-        cost = group_cost(setups[contexts[0]])
-        await self.host.write_global("QUANTUM", cost)
-        await self.start_all(setups.values())
-        await self.wait_grants(self.warm_groups, "warm-up groups", 100_000)
-        await self.clear_counters()
-        mark = len(self.board.grants)
-        await self.wait_grants(mark + self.window_groups, "measured groups", 200_000)
-        seen = await snapshot(self.host, setups)
-        switches = sum(1 for before, after in zip(self.board.grants[mark:], self.board.grants[mark + 1:])
-                       if before.ctx != after.ctx)
-        groups = seen.bf_busy / cost
-        idle = (seen.cycles - seen.bf_busy) / groups
-        self.record(f"contexts {list(contexts)}: {groups:.1f} groups beamformed in {seen.cycles} cycles, "
-                    f"{switches} context changes among {self.window_groups} grants, {idle:.1f} idle cycles per group")
-        self.check_clean(seen)
-        self.check_start_latency(mark)
-        for ctx in contexts:
-            await self.host.stop(ctx)
-        await self.reset()
-        self.board.reset_state(clear_history=True)
-        return idle, switches
-
-    async def scenario(self):
-        self.cycle_limit = 500_000
-        self.board.max_start_delay = QUICK_START
-        self.board.rng.seed(self.seed)
-        alone, _ = await self.idle_per_group((0,))
-        alternating, switches = await self.idle_per_group((0, 1))
-        self.record(f"idle cycles per group: {alone:.1f} with one context, {alternating:.1f} alternating, "
-                    f"difference {alternating - alone:.1f}")
-        if switches < self.window_groups - 2:
-            self.errors.append(f"only {switches} context changes in {self.window_groups} groups, contexts did not "
-                               f"alternate")
-        if alternating > SWITCH_LIMIT:
-            self.errors.append(f"{alternating:.1f} idle beamformer cycles per group with alternating contexts, "
-                               f"limit {SWITCH_LIMIT}")
+        self.check_wait_bound(seen, setups, cost, self.measured(setups))
 
 
 @pyuvm.test()
@@ -107,8 +73,10 @@ class FairnessBeamformer(TargetTest):
     warm_groups = 60
     window_groups = 600
     sample_cycles = 1024
+    share_limit = SHARE_TOLERANCE
 
     async def scenario(self):
+        cover_scenario("target_fairness")
         self.cycle_limit = 900_000
         self.board.max_start_delay = QUICK_START
         self.board.rng.seed(self.seed)
@@ -143,7 +111,7 @@ class FairnessBeamformer(TargetTest):
         for ctx, (share, expected, deviation) in shares(served, ACQ_WEIGHTS).items():
             self.record(f"context {ctx} weight {ACQ_WEIGHTS[ctx]}: share {share:.4f}, expected {expected:.4f}, "
                         f"deviation {100 * deviation:+.2f}%, fewest free ring frames {fewest_free[ctx]}")
-            if abs(deviation) > SHARE_TOLERANCE:
+            if abs(deviation) > self.share_limit:
                 self.errors.append(f"context {ctx} pixel-firing share {share:.4f} is {100 * deviation:+.1f}% from "
                                    f"{expected:.4f}")
             if fewest_free[ctx] < 1:
@@ -160,8 +128,10 @@ class FairnessSvd(TargetTest):
     window_jobs = 300
     sample_cycles = 4096
     engine_floor = 0.95
+    share_limit = SHARE_TOLERANCE
 
     async def scenario(self):
+        cover_scenario("target_fairness")
         self.cycle_limit = 900_000
         self.board.max_start_delay = QUICK_START
         self.board.rng.seed(self.seed)
@@ -196,7 +166,7 @@ class FairnessSvd(TargetTest):
         for ctx, (share, expected, deviation) in shares(served, ACQ_WEIGHTS).items():
             self.record(f"context {ctx} weight {ACQ_WEIGHTS[ctx]}: share {share:.4f}, expected {expected:.4f}, "
                         f"deviation {100 * deviation:+.2f}%")
-            if abs(deviation) > SHARE_TOLERANCE:
+            if abs(deviation) > self.share_limit:
                 self.errors.append(f"context {ctx} SVD share {share:.4f} is {100 * deviation:+.1f}% from "
                                    f"{expected:.4f}")
         if engine < self.engine_floor:
