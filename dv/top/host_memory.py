@@ -1,10 +1,11 @@
 import logging
 import random
+from collections import deque
 from dataclasses import dataclass
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.axi import AxiBus, AxiRam
+from cocotbext.axi import AxiBus, AxiRam, AxiResp
 from pyuvm import uvm_component
 
 from ysr_model import memory
@@ -21,6 +22,7 @@ class BusRequest:
     address: int
     length: int
     size: int
+    data: bytes = b""
 
     @property
     def ctx(self):
@@ -52,6 +54,13 @@ class HostMemory(uvm_component):
         self.rewritten = set()
         self.cycle = 0
         self.ram = None
+        self.slow_reads = []
+        self.slow_responses = []
+        self.last_write = 0
+        self.responses = {}
+        self.delayed = {"read": 0, "response": 0}
+        self.outstanding = {}
+        self.most_outstanding = {}
 
     def build_phase(self):
         bus = AxiBus.from_prefix(self.dut, "m_axi")
@@ -62,6 +71,7 @@ class HostMemory(uvm_component):
         read_original = self.ram.read_if._read
 
         async def write(address, data):
+            self.last_write = address
             await self._delay()
             if self._error(address, len(data), "write"):
                 raise IOError("injected write error")
@@ -77,8 +87,88 @@ class HostMemory(uvm_component):
         self.ram.write_if._write = write
         self.ram.read_if._read = read
 
+        respond_original = self.ram.write_if.b_channel.send
+
+        async def respond(response):
+            if not self.slow_responses:
+                await respond_original(response)
+                return
+            delay = self._slow(self.slow_responses, self.last_write)
+            self.delayed["response"] += bool(delay)
+            due = self.cycle + delay
+            self.responses.setdefault(int(response.bid), deque()).append((due, response))
+
+        self.respond_original = respond_original
+        self.ram.write_if.b_channel.send = respond
+
     def start(self):
         cocotb.start_soon(self._monitor())
+        cocotb.start_soon(self._release_responses())
+
+    def slow_down(self, reads=(), responses=()):
+        # slow ranges are served out of order across IDs, as an interconnect with a slow target would, so a
+        # slow range delays only the IDs that use it
+        self.slow_reads = list(reads)
+        self.slow_responses = list(responses)
+        if self.slow_reads:
+            read_if = self.ram.read_if
+            if read_if._process_read_cr is not None:
+                read_if._process_read_cr.kill()
+            read_if._process_read = self._reordering_reads
+            read_if._process_read_cr = cocotb.start_soon(self._reordering_reads())
+
+    @staticmethod
+    def _slow(ranges, address):
+        return max([cycles for low, high, cycles in ranges if low <= address < high], default=0)
+
+    async def _release_responses(self):
+        while True:
+            await RisingEdge(self.clock)
+            if not int(self.dut.rst_n.value):
+                self.responses.clear()
+                continue
+            for queue in self.responses.values():
+                while queue and queue[0][0] <= self.cycle:
+                    await self.respond_original(queue.popleft()[1])
+
+    async def _reordering_reads(self):
+        read_if = self.ram.read_if
+        lanes = read_if.byte_lanes
+        queues = {}
+        turn = 0
+        while True:
+            while not read_if.ar_channel.empty():
+                request = read_if.ar_channel.recv_nowait()
+                ident = int(request.arid)
+                address = int(request.araddr)
+                size = 1 << int(request.arsize)
+                beats = []
+                current = address - address % size
+                for number in range(int(request.arlen) + 1):
+                    beat = read_if.r_channel._transaction_obj()
+                    beat.rid = ident
+                    beat.rlast = number == int(request.arlen)
+                    beat.rresp = AxiResp.OKAY
+                    try:
+                        data = await read_if._read(current - current % lanes, lanes)
+                    except IOError:
+                        data = bytes(lanes)
+                        beat.rresp = AxiResp.SLVERR
+                    beat.rdata = int.from_bytes(data, "little")
+                    beats.append(beat)
+                    current += size
+                delay = self._slow(self.slow_reads, address)
+                self.delayed["read"] += bool(delay)
+                due = self.cycle + delay
+                queues.setdefault(ident, deque()).append((due, beats))
+            ready = sorted(ident for ident, queue in queues.items() if queue and queue[0][0] <= self.cycle)
+            if not ready:
+                await RisingEdge(self.clock)
+                continue
+            ident = next((i for i in ready if i > turn), ready[0])
+            turn = ident
+            for beat in queues[ident].popleft()[1]:
+                await read_if.r_channel.send(beat)
 
     def set_backpressure(self, probability):
         def generator():
@@ -99,6 +189,9 @@ class HostMemory(uvm_component):
         if self.latency_max and self.rng.random() < self.latency_probability:
             await ClockCycles(self.clock, self.rng.randint(1, self.latency_max))
 
+    def errored(self, request):
+        return self._error(request.address, request.bytes, "write" if request.write else "read")
+
     def _error(self, address, length, kind):
         return any(kind == error_kind and address < high and address + length > low
                    for low, high, error_kind in self.error_ranges)
@@ -109,6 +202,7 @@ class HostMemory(uvm_component):
             await RisingEdge(self.clock)
             self.cycle += 1
             if not int(dut.rst_n.value):
+                self.outstanding.clear()
                 for name in ("m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready"):
                     if str(getattr(dut, name).value) != "0":
                         self.violations.append(f"{name} not low in reset at cycle {self.cycle}")
@@ -116,14 +210,28 @@ class HostMemory(uvm_component):
             if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
                 self._record(True, dut.m_axi_awid, dut.m_axi_awaddr, dut.m_axi_awlen, dut.m_axi_awsize,
                              dut.m_axi_awburst)
+                self._count(True, int(dut.m_axi_awid.value) >> 3, 1)
             if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
                 self._record(False, dut.m_axi_arid, dut.m_axi_araddr, dut.m_axi_arlen, dut.m_axi_arsize,
                              dut.m_axi_arburst)
+                self._count(False, int(dut.m_axi_arid.value) >> 3, 1)
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self._count(True, int(dut.m_axi_bid.value) >> 3, -1)
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value):
+                self._count(False, int(dut.m_axi_rid.value) >> 3, -1)
+
+    def _count(self, write, ctx, change):
+        # requests issued and not yet answered, per context and direction
+        key = (ctx, write)
+        self.outstanding[key] = self.outstanding.get(key, 0) + change
+        self.most_outstanding[key] = max(self.most_outstanding.get(key, 0), self.outstanding[key])
 
     def _record(self, write, ident, address, length, size, burst):
         request = BusRequest(self.cycle, write, int(ident.value), int(address.value), int(length.value),
                              int(size.value))
         self.requests.append(request)
+        if not write and request.traffic_class == 0:
+            request.data = self.ram.read(request.address, request.bytes)
         kind = "write" if write else "read"
         window = self.windows.get(request.ctx)
         if window is None:

@@ -1,12 +1,17 @@
 SUITES = [
     dict(name="top", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_top", parameters={},
-         known_failures=["FiringFaults"], ports_only=True, timeout_minutes=30),
+         known_failures=["FiringFaults", "OverlongPacketCount"], ports_only=True, timeout_minutes=30),
     dict(name="top_multi", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_top_multi",
-         parameters={}, ports_only=True, timeout_minutes=30),
+         parameters={}, known_failures=["BackToBackFlood"], ports_only=True, timeout_minutes=30),
     dict(name="top_targets", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_targets",
          parameters={}, ports_only=True, timeout_minutes=120, slow=True),
     dict(name="top_targets_ci", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_targets_ci",
          parameters={}, ports_only=True, timeout_minutes=30),
     dict(name="top_targets_faults", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
          test_module="test_targets_faults", parameters={}, ports_only=True, timeout_minutes=60),
+    # the design stops the simulation on an assertion in this test, which the runner reports as a suite
+    # error rather than a test failure, so it runs by name until the design is fixed
+    dict(name="top_isolation_backlog", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
+         test_module="test_isolation_backlog", parameters={}, known_failures=["SlowNeighbourBacklog"],
+         ports_only=True, timeout_minutes=30, slow=True),
 ]

@@ -31,23 +31,57 @@ AXI_SLVERR = 2
 
 # coverage points
 
-@CoverPoint("top.firing.fault", xf=lambda grant: grant.fault or "none",
-            bins=["none", "short", "overlong", "misorder", "skip"])
+CONTEXTS = list(range(8))
+FAULTS = ["none", "short", "overlong", "misorder", "skip", "stall"]
+REQUESTS = ["descriptor_read", "status_write", "frame_write", "tile_read", "image_write"]
+ERRORS = ["descriptor", "status", "frame", "tile", "image"]
+JOB_PHASES = ["none", "gram", "solve", "power"]
+DESCRIPTORS = ["ring_buffer", "ring_branch", "ring_end", "image_buffer", "image_branch", "image_end"]
+CLASS_NAMES = {0: "descriptor", 1: "status", 2: "frame", 3: "tile", 4: "image"}
+
+
+@CoverPoint("top.firing.fault", xf=lambda grant: grant.fault or "none", bins=FAULTS)
 @CoverPoint("top.firing.angle", xf=lambda grant: grant.angle, bins=list(range(3)))
-@CoverPoint("top.firing.context", xf=lambda grant: grant.ctx, bins=list(range(8)))
+@CoverPoint("top.firing.context", xf=lambda grant: grant.ctx, bins=CONTEXTS)
 @CoverCross("top.firing.context_x_fault", items=["top.firing.context", "top.firing.fault"])
 def cover_grant(grant):
     pass
 
 
-@CoverPoint("top.bus.class", xf=lambda request: (request.write, request.traffic_class),
-            bins=[(False, 0), (True, 1), (True, 2), (False, 3), (True, 4)])
+@CoverPoint("top.bus.class",
+            xf=lambda request: f"{CLASS_NAMES.get(request.traffic_class)}_{'write' if request.write else 'read'}",
+            bins=REQUESTS)
 def cover_request(request):
     pass
 
 
-@CoverPoint("top.context.event", xf=lambda event: event, bins=list(range(9)))
-def cover_event(event):
+@CoverPoint("top.bus.error", xf=lambda request: CLASS_NAMES.get(request.traffic_class), bins=ERRORS)
+@CoverPoint("top.bus.error_context", xf=lambda request: request.ctx, bins=CONTEXTS)
+@CoverCross("top.bus.context_x_error", items=["top.bus.error_context", "top.bus.error"])
+def cover_bus_error(request):
+    pass
+
+
+@CoverPoint("top.context.event", xf=lambda ctx, event, phase: event, bins=list(range(9)))
+@CoverPoint("top.kill.context", xf=lambda ctx, event, phase: ctx, bins=CONTEXTS)
+@CoverPoint("top.kill.phase", xf=lambda ctx, event, phase: phase, bins=JOB_PHASES)
+@CoverCross("top.kill.context_x_event", items=["top.kill.context", "top.context.event"])
+@CoverCross("top.kill.context_x_phase", items=["top.kill.context", "top.kill.phase"])
+def cover_kill(ctx, event, phase):
+    pass
+
+
+@CoverPoint("top.clear.context", xf=lambda ctx, phase: ctx, bins=CONTEXTS)
+@CoverPoint("top.clear.phase", xf=lambda ctx, phase: phase, bins=JOB_PHASES)
+@CoverCross("top.clear.context_x_phase", items=["top.clear.context", "top.clear.phase"])
+def cover_clear(ctx, phase):
+    pass
+
+
+@CoverPoint("top.descriptor.kind", xf=lambda ctx, kind: kind, bins=DESCRIPTORS)
+@CoverPoint("top.descriptor.context", xf=lambda ctx, kind: ctx, bins=CONTEXTS)
+@CoverCross("top.descriptor.context_x_kind", items=["top.descriptor.context", "top.descriptor.kind"])
+def cover_descriptor(ctx, kind):
     pass
 
 
@@ -63,9 +97,29 @@ def cover_image(outcome):
 
 @CoverPoint("top.scenario", xf=lambda name: name,
             bins=["end_to_end", "backpressure", "reset_traffic", "first_cycle", "beyond_samples", "run_clear",
-                  "stale_wake", "window_kill", "write_error", "isolation_flood", "isolation_kill", "credits"])
+                  "stale_wake", "window_kill", "write_error", "isolation_flood", "isolation_kill", "credits",
+                  "packet_count", "flood_burst", "slow_neighbour", "target_busy", "target_switch",
+                  "target_fairness"])
 def cover_scenario(name):
     pass
+
+
+def coverage_counts():
+    counts = {}
+    for name, item in coverage_db.items():
+        if not isinstance(item, (CoverPoint, CoverCross)):
+            continue
+        for key, hits in item.detailed_coverage.items():
+            label = "/".join(str(part) for part in key) if isinstance(key, tuple) else str(key)
+            counts[(name, label)] = hits
+    return counts
+
+
+def write_coverage(path, counts, baseline):
+    # one line per bin: point, bin and the hits of this test alone, separated by tabs
+    lines = [f"{name}\t{label}\t{hits - baseline.get((name, label), 0)}"
+             for (name, label), hits in sorted(counts.items())]
+    Path(path).write_text("\n".join(lines) + "\n")
 
 
 # host
@@ -76,6 +130,7 @@ class Host:
                                     reset_active_level=False)
         self.master.write_if.log.setLevel(logging.WARNING)
         self.master.read_if.log.setLevel(logging.WARNING)
+        self.on_stop = None
 
     async def write(self, address, value, expect=AXI_OKAY):
         response = await self.master.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little"))
@@ -147,6 +202,8 @@ class Host:
             raise AssertionError(f"run of context {ctx} refused: cause {refused:#x}, control {state['raw']:#x}")
 
     async def stop(self, ctx):
+        if self.on_stop is not None:
+            self.on_stop(ctx)
         await self.write_context(ctx, "CONTROL_CLEAR", RUN_BIT)
 
     async def wake(self, ctx):
@@ -180,6 +237,9 @@ class TopTest(uvm_test):
         self.scenes = {}
         self.cycle_limit = 400_000
         self.rng = random.Random(self.seed)
+        self.coverage_baseline = coverage_counts()
+        self.clears = []
+        self.kills = []
 
     @property
     def host(self):
@@ -192,6 +252,9 @@ class TopTest(uvm_test):
     @property
     def memory(self):
         return self.env.memory
+
+    def end_of_elaboration_phase(self):
+        self.host.on_stop = lambda ctx: self.clears.append((ctx, self.memory.cycle))
 
     async def run_phase(self):
         self.raise_objection()
@@ -213,16 +276,73 @@ class TopTest(uvm_test):
             self.drop_objection()
 
     def check_phase(self):
-        for request in self.memory.requests:
-            cover_request(request)
-        for grant in self.board.grants:
-            cover_grant(grant)
+        self.sample_coverage()
         problems = self.errors + self.board.log_errors + self.memory.violations
-        coverage_db.export_to_yaml(filename=os.path.join(os.environ.get("YSR_BUILD_DIR", os.getcwd()), f"coverage_{type(self).__name__}.yml"))
         if problems:
             for problem in problems[:40]:
                 self.logger.error(problem)
             raise AssertionError(f"{len(problems)} check failures, first: {problems[0]}")
+
+    def sample_coverage(self):
+        for request in self.memory.requests:
+            cover_request(request)
+            if self.memory.errored(request):
+                cover_bus_error(request)
+            if not request.write and request.traffic_class == 0:
+                for kind in self.descriptor_kinds(request):
+                    cover_descriptor(request.ctx, kind)
+        for grant in self.board.history + self.board.grants:
+            cover_grant(grant)
+        for ctx, cycle in self.clears:
+            cover_clear(ctx, self.job_phase(ctx, cycle))
+        for ctx, event, cycle in self.kills:
+            cover_kill(ctx, event, self.job_phase(ctx, cycle))
+        folder = os.environ.get("YSR_BUILD_DIR", os.getcwd())
+        write_coverage(os.path.join(folder, f"coverage_{type(self).__name__}.tsv"), coverage_counts(),
+                       self.coverage_baseline)
+
+    def note_kill(self, ctx, event):
+        # the kill is placed at the first failing request of the context, or where dead was first read
+        failing = [r.cycle for r in self.memory.requests_of(ctx) if self.memory.errored(r)]
+        self.kills.append((ctx, event, min(failing) if failing else self.memory.cycle))
+
+    def job_phase(self, ctx, cycle):
+        # from the context's own tile reads since its last image write: a first pass of N rows per tile is
+        # the Gram phase, a completed pass with no further read the solve, and a second pass the projection
+        setup = self.setups.get(ctx)
+        if setup is None:
+            return "none"
+        requests = [r for r in self.memory.requests_of(ctx) if r.cycle <= cycle]
+        last_image = max([r.cycle for r in requests if r.write and r.traffic_class == 4], default=-1)
+        reads = len([r for r in requests if not r.write and r.traffic_class == 3 and r.cycle > last_image])
+        tiles = memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
+        passes = setup.frames * tiles
+        if reads == 0:
+            return "none"
+        if reads < passes:
+            return "gram"
+        if reads == passes:
+            return "solve"
+        return "power"
+
+    def descriptor_kinds(self, request):
+        setup = self.setups.get(request.ctx)
+        if setup is None:
+            return []
+        kinds = []
+        for name, program in (("ring", setup.ring_program), ("image", setup.image_program)):
+            for address, count in program.blocks:
+                for index in range(count):
+                    where = address + memory.DESCRIPTOR_BYTES * index
+                    if not request.address <= where < request.address + request.bytes:
+                        continue
+                    if index < count - 1:
+                        kinds.append(f"{name}_buffer")
+                        continue
+                    offset = where - request.address
+                    branch = int.from_bytes(request.data[offset + 8:offset + 12], "little")
+                    kinds.append(f"{name}_branch" if branch & 15 else f"{name}_end")
+        return kinds
 
     async def scenario(self):
         raise NotImplementedError

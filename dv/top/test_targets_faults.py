@@ -5,9 +5,10 @@ from cocotb.triggers import ClockCycles
 
 from regmap import (DEAD_BIT, EVENT_DATA_READ, EVENT_DATA_WRITE, EVENT_WINDOW, IRQ_RUN_REFUSED, IRQ_STOPPED,
                     RUN_BIT)
+import test_targets_ci
 from scene import ContextSetup
 from targets import Flood, StreamStall, TargetTest, small_acq, user_of
-from tb import cover_event, cover_scenario
+from tb import cover_scenario
 from ysr_model import memory
 
 STOP_ALLOWANCE = 20_000
@@ -35,7 +36,7 @@ class FaultTest(TargetTest):
 
     async def check_dead(self, ctx, event):
         state = await self.host.control(ctx)
-        cover_event(state["event"])
+        self.note_kill(ctx, state["event"])
         if not state["dead"] or state["event"] != event:
             self.errors.append(f"context {ctx} control {state['raw']:#x}, expected dead with event {event:#x}")
 
@@ -291,3 +292,34 @@ class RefusedRun(FaultTest):
         await self.wait_images(setup, 2)
         frames = self.check_frames(setup, required=12)
         self.check_images(setup, frames, required=2)
+
+
+@pyuvm.test()
+class SlowNeighbourTiming(test_targets_ci.BeamformerBusyShort):
+    # context 7 writes one burst at a time into a slow window and its descriptor blocks come back late, while
+    # the seven other contexts stay backlogged
+    slow = 7
+    descriptor_delay = 2000
+    response_delay = 400
+
+    def prepare(self, setups):
+        cover_scenario("slow_neighbour")
+        setup = setups[self.slow]
+        setup.bus_writes = 1
+        self.memory.slow_down(reads=[(setup.base, setup.base + 0x1000, self.descriptor_delay)],
+                              responses=[(setup.base, setup.limit, self.response_delay)])
+
+    def measured(self, setups):
+        return [ctx for ctx in setups if ctx != self.slow]
+
+    def check_phase(self):
+        writes = self.memory.most_outstanding.get((self.slow, True), 0)
+        self.record(f"context {self.slow}: {self.memory.delayed['read']} descriptor reads and "
+                    f"{self.memory.delayed['response']} write responses delayed, at most {writes} writes "
+                    f"outstanding")
+        if not self.memory.delayed["read"] or not self.memory.delayed["response"]:
+            self.errors.append(f"the slow ranges were not used: {self.memory.delayed}")
+        if writes > 1:
+            self.errors.append(f"context {self.slow} had {writes} writes outstanding with BUS_LIMITS.WRITES 1")
+        super().check_phase()
+

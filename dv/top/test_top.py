@@ -5,7 +5,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import AxiStreamFrame
 
-from tb import TopTest, cover_event, cover_image, cover_scenario
+from tb import TopTest, cover_image, cover_scenario
 from regmap import DEAD_BIT, EVENT_DATA_WRITE, EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, REGMAP
 from scene import ContextSetup, Scene, default_acq
 from ysr_model import acq, memory
@@ -154,6 +154,44 @@ class FiringFaults(SingleContextTest):
         complete = len([g for g in range(40) if (0, g) not in broken])
         if len(frames) > complete:
             self.errors.append(f"{len(frames)} frames from {complete} unbroken groups")
+
+
+class PacketFaultCount(SingleContextTest):
+    # one faulty firing in an otherwise clean run; it must count once in each counter
+    fault = ""
+    seed = 22
+
+    async def scenario(self):
+        cover_scenario("packet_count")
+        setup = ContextSetup(0, ring_frames=16)
+        self.board.rng.seed(self.seed)
+        self.board.plan.fixed[(0, 2, 1)] = self.fault
+        self.board.stop_after[0] = 6
+        await self.start_context(setup)
+
+        async def settled():
+            return len([g for g in self.board.grants if g.angle == 0]) >= 6 and not self.board.pending
+
+        await self.wait_for(settled, "6 groups granted and sent", 200_000, step=256)
+        await ClockCycles(self.dut.clk, 3000)
+        frames = self.check_frames(setup, required=5)
+        if len(frames) != 5:
+            self.errors.append(f"{len(frames)} frames written, expected the 5 intact groups")
+        result = self.check_credits([0])
+        if result.lost.get(0, 0) != 1 or result.discarded.get(0, 0) != 1:
+            self.errors.append(f"model counts {result.lost} lost and {result.discarded} discarded for one "
+                               f"{self.fault} packet")
+        await self.check_counters(0, firings_lost=1, packets_discarded=1, frames_written=5)
+
+
+@pyuvm.test()
+class ShortPacketCount(PacketFaultCount):
+    fault = "short"
+
+
+@pyuvm.test()
+class OverlongPacketCount(PacketFaultCount):
+    fault = "overlong"
 
 
 @pyuvm.test()
@@ -326,7 +364,7 @@ class KillTest(SingleContextTest):
 
         await self.wait_for(dead, f"context {setup.ctx} dead", 200_000, step=128)
         state = await self.host.control(0)
-        cover_event(state["event"])
+        self.note_kill(0, state["event"])
         if state["event"] != event:
             self.errors.append(f"event {state['event']:#x}, expected {event:#x}")
         cause = await self.host.read_context(0, "IRQ_CAUSE")

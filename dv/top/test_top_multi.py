@@ -1,11 +1,14 @@
+import random
+
 import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles
+from cocotbext.axi import AxiStreamFrame
 
-from tb import TopTest, cover_event, cover_scenario
+from tb import TopTest, cover_scenario
 from regmap import EVENT_WINDOW
 from scene import ContextSetup
-from ysr_model import memory
+from ysr_model import acq, memory
 
 # every test here needs the multi-context scheduler, ingress matching and per-context DMA isolation
 
@@ -118,7 +121,7 @@ class IsolationKill(MultiContextTest):
 
         await self.wait_for(dead, f"context {NOISY} dead", 200_000, step=128)
         state = await self.host.control(NOISY)
-        cover_event(state["event"])
+        self.note_kill(NOISY, state["event"])
         if state["event"] != EVENT_WINDOW:
             self.errors.append(f"context {NOISY} event {state['event']:#x}, expected window")
         await self.wait_frames(quiet, 8)
@@ -153,3 +156,65 @@ class RunClearedWhileOtherFilters(MultiContextTest):
             self.errors.append(f"context {NOISY} wrote an image of an abandoned ensemble")
         await ClockCycles(self.dut.clk, 100)
         self.check_credits([QUIET, NOISY])
+
+
+@pyuvm.test()
+class BackToBackFlood(MultiContextTest):
+    # bursts of one-beat unmatched packets, each burst longer than an eight-entry event queue, between
+    # overlong firings of a flooding context and the packets of two quiet contexts
+    bursts = 12
+    burst_packets = 40
+    gap = 900
+
+    async def scenario(self):
+        cover_scenario("flood_burst")
+        quiet = [ContextSetup(QUIET, frames=8, hop=8, hi=8, ring_frames=16),
+                 ContextSetup(3, frames=8, hop=8, hi=8, ring_frames=16)]
+        noisy = ContextSetup(NOISY, ring_frames=16)
+        self.board.plan.rate = 1.0
+        self.board.plan.kinds = ("overlong",)
+        self.board.plan.contexts = (NOISY,)
+        self.board.rng.seed(self.seed)
+        rng = random.Random(self.seed)
+        users = [acq.rf_user(NOISY, 9), acq.rf_user(5, 0), acq.rf_user(QUIET, 7), acq.rf_user(3, 12)]
+        for setup in quiet + [noisy]:
+            await self.start_context(setup)
+
+        sent = {}
+        for _ in range(self.bursts):
+            await ClockCycles(self.dut.clk, self.gap)
+            # one user for the first half of a burst, then a mix, all queued at once so they go back to back
+            first = rng.choice(users)
+            for number in range(self.burst_packets):
+                user = first if number < self.burst_packets // 2 else rng.choice(users)
+                beat = bytes(rng.getrandbits(8) for _ in range(64))
+                await self.board.source.send(AxiStreamFrame(tdata=beat, tuser=[user]))
+                sent[user >> 4] = sent.get(user >> 4, 0) + 1
+        for setup in quiet:
+            await self.wait_frames(setup, 8)
+            await self.wait_images(setup, 1)
+        for setup in quiet + [noisy]:
+            await self.host.stop(setup.ctx)
+
+        async def stopped():
+            return not any([(await self.host.control(setup.ctx))["active"] for setup in quiet + [noisy]])
+
+        await self.wait_for(stopped, "every context inactive", 100_000, step=256)
+        await self.board.source.wait()
+        await ClockCycles(self.dut.clk, 500)
+
+        for setup in quiet:
+            frames = self.check_frames(setup, required=8)
+            self.check_images(setup, frames, required=1)
+        result = self.check_credits([QUIET, 3, NOISY])
+        overlong = len([g for g in self.board.grants if g.ctx == NOISY and g.fault == "overlong"
+                        and g.end_cycle >= 0])
+        self.logger.info(f"one-beat packets {sent}, overlong firings {overlong}, model lost {result.lost}, "
+                         f"discarded {result.discarded}")
+        if not overlong:
+            self.errors.append("no overlong firing was sent")
+        for ctx in (QUIET, 3, 5):
+            if result.discarded.get(ctx, 0) != sent.get(ctx, 0) or result.lost.get(ctx, 0):
+                self.errors.append(f"context {ctx}: model counts {result.discarded.get(ctx, 0)} discarded and "
+                                   f"{result.lost.get(ctx, 0)} lost for {sent.get(ctx, 0)} unmatched packets")
+        await self.check_ingress_counters(result, [QUIET, 3, NOISY, 5])
