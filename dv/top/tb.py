@@ -62,7 +62,7 @@ def cover_bus_error(request):
     pass
 
 
-@CoverPoint("top.context.event", xf=lambda ctx, event, phase: event, bins=list(range(9)))
+@CoverPoint("top.context.event", xf=lambda ctx, event, phase: event, bins=list(range(1, 9)))
 @CoverPoint("top.kill.context", xf=lambda ctx, event, phase: ctx, bins=CONTEXTS)
 @CoverPoint("top.kill.phase", xf=lambda ctx, event, phase: phase, bins=JOB_PHASES)
 @CoverCross("top.kill.context_x_event", items=["top.kill.context", "top.context.event"])
@@ -99,7 +99,7 @@ def cover_image(outcome):
             bins=["end_to_end", "backpressure", "reset_traffic", "first_cycle", "beyond_samples", "run_clear",
                   "stale_wake", "window_kill", "write_error", "isolation_flood", "isolation_kill", "credits",
                   "packet_count", "flood_burst", "slow_neighbour", "target_busy", "target_switch",
-                  "target_fairness"])
+                  "target_fairness", "bus_error", "program_error"])
 def cover_scenario(name):
     pass
 
@@ -307,21 +307,32 @@ class TopTest(uvm_test):
         self.kills.append((ctx, event, min(failing) if failing else self.memory.cycle))
 
     def job_phase(self, ctx, cycle):
-        # from the context's own tile reads since its last image write: a first pass of N rows per tile is
-        # the Gram phase, a completed pass with no further read the solve, and a second pass the projection
+        # from the context's own requests: tile reads up to one pass of N rows per tile are the Gram phase, a
+        # completed pass with no further read the solve, and a second pass and the image writes the power phase
         setup = self.setups.get(ctx)
         if setup is None:
             return "none"
-        requests = [r for r in self.memory.requests_of(ctx) if r.cycle <= cycle]
-        last_image = max([r.cycle for r in requests if r.write and r.traffic_class == 4], default=-1)
-        reads = len([r for r in requests if not r.write and r.traffic_class == 3 and r.cycle > last_image])
         tiles = memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
-        passes = setup.frames * tiles
+        reads = 0
+        image_bursts = 0
+        for request in self.memory.requests_of(ctx):
+            if request.cycle > cycle:
+                break
+            if not request.write and request.traffic_class == 3:
+                if image_bursts:
+                    reads, image_bursts = 0, 0
+                reads += 1
+            elif request.write and request.traffic_class == 4:
+                image_bursts += 1
+                if image_bursts == tiles:
+                    reads, image_bursts = 0, 0
+        if image_bursts:
+            return "power"
         if reads == 0:
             return "none"
-        if reads < passes:
+        if reads < setup.frames * tiles:
             return "gram"
-        if reads == passes:
+        if reads == setup.frames * tiles:
             return "solve"
         return "power"
 

@@ -6,7 +6,8 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import AxiStreamFrame
 
 from tb import TopTest, cover_image, cover_scenario
-from regmap import DEAD_BIT, EVENT_DATA_WRITE, EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, REGMAP
+from regmap import (DEAD_BIT, EVENT_DATA_WRITE, EVENT_DESCRIPTOR_READ, EVENT_PROGRAM, EVENT_STATUS_WRITE,
+                    EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, REGMAP)
 from scene import ContextSetup, Scene, default_acq
 from ysr_model import acq, memory
 
@@ -375,9 +376,10 @@ class KillTest(SingleContextTest):
         late = len([g for g in self.board.grants if g.angle == 0]) - started
         if late > 1:
             self.errors.append(f"{late} groups granted to a dead context")
-        frames = self.check_frames(setup, required=good_frames)
-        if len(frames) != good_frames:
-            self.errors.append(f"{len(frames)} frames written, {good_frames} expected before the kill")
+        allowed = good_frames if isinstance(good_frames, range) else range(good_frames, good_frames + 1)
+        frames = self.check_frames(setup, required=allowed.start)
+        if len(frames) not in allowed:
+            self.errors.append(f"{len(frames)} frames written, {list(allowed)} expected before the kill")
 
         await self.host.write_context(0, "CONTROL_CLEAR", DEAD_BIT, expect=None)
         if not (await self.host.control(0))["dead"]:
@@ -409,3 +411,38 @@ class WriteErrorResponse(KillTest):
         bad = setup.ring[2]
         self.memory.error_ranges.append((bad.address, bad.address + bad.req_count, "write"))
         await self.kill_and_recover(setup, EVENT_DATA_WRITE, good_frames=2 * setup.frames_per_buffer)
+
+
+@pyuvm.test()
+class DescriptorReadError(KillTest):
+    async def scenario(self):
+        cover_scenario("bus_error")
+        setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
+        address, count = setup.ring_program.blocks[0]
+        self.memory.error_ranges.append((address, address + memory.DESCRIPTOR_BYTES * count, "read"))
+        await self.kill_and_recover(setup, EVENT_DESCRIPTOR_READ, good_frames=0)
+
+
+@pyuvm.test()
+class StatusWriteError(KillTest):
+    async def scenario(self):
+        cover_scenario("bus_error")
+        setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
+        status = setup.ring_program.buffer_address(1) + 12
+        self.memory.error_ranges.append((status, status + 4, "write"))
+        # the frames of buffer 2 may finish their data writes before the failed status kills the context
+        await self.kill_and_recover(setup, EVENT_STATUS_WRITE, good_frames=range(4, 6))
+
+
+@pyuvm.test()
+class MalformedDescriptor(KillTest):
+    async def scenario(self):
+        cover_scenario("program_error")
+        setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
+        where = setup.ring_program.buffer_address(2)
+        descriptor = memory.Descriptor.from_bytes(setup.ring_program.image[where])
+        descriptor.req_count += 16
+        setup.ring_program.image[where] = descriptor.to_bytes()
+        # buffer 2 becomes current either when frame 3 is placed in buffer 1 or when buffer 1's status is
+        # written, and the specification does not say which, so frame 3 may be cut off by the kill
+        await self.kill_and_recover(setup, EVENT_PROGRAM, good_frames=range(3, 5))
