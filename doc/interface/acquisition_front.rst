@@ -91,8 +91,11 @@ A packet starts at the first beat after the previous packet ended, or at a beat 
 previous beat's. A packet ends at whichever of these comes first:
 
 * a beat with TLAST set,
-* a beat whose TUSER differs from the packet's (this beat starts the next packet),
-* the beat that brings it to its expected count of C/16 x S beats of its TUSER context.
+* a beat whose TUSER differs from the packet's (this beat starts the next packet).
+
+The expected count of a packet is C/16 x S beats of its TUSER context. The beat that brings a packet to its
+count decides it: with TLAST the firing is complete, and without TLAST the packet is overlong and its later
+beats are dropped until it ends.
 
 Packets are paired with grants by TUSER, never by arrival order. A grant is outstanding from the cycle after
 its fire handshake, and a packet whose first beat is transferred in that cycle or later can take it. A grant

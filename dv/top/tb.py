@@ -1,3 +1,4 @@
+import bisect
 import logging
 import os
 import random
@@ -21,6 +22,7 @@ from board import Board  # noqa: E402
 from host_memory import HostMemory  # noqa: E402
 from regmap import (ACTIVE_BIT, DEAD_BIT, EVENT_FIELD, REGMAP, RUN_BIT, WAKE_BIT)  # noqa: E402
 from scene import Scene  # noqa: E402
+from ysr_model import acq as acquisition  # noqa: E402
 from ysr_model import ingress, memory, svd  # noqa: E402
 
 CLOCK_NS = 2
@@ -456,6 +458,48 @@ class TopTest(uvm_test):
         await self.wait_for(enough, f"{count} images of context {setup.ctx}", cycles, step=256)
 
     # checks
+
+    def model_frames(self, ctx, result):
+        # groups whose every grant ended with a full token, as paired by the ingress model, each with the
+        # board grants whose packets filled its angles; a misordered packet fills another grant's angle
+        sent = sorted((g for g in self.board.grants if g.start_cycle >= 0 and g.end_cycle >= 0),
+                      key=lambda g: g.start_cycle)
+        starts = [g.start_cycle for g in sent]
+        angles = self.board.configs(ctx).angle_count
+        groups = {}
+        for record in result.grants:
+            if record.ctx != ctx:
+                continue
+            sender = None
+            if record.outcome == "full":
+                packet = result.packets[record.packet]
+                index = bisect.bisect_right(starts, packet.start) - 1
+                if index >= 0 and packet.start <= sent[index].end_cycle:
+                    sender = sent[index]
+            groups.setdefault(record.key.group, {})[record.key.angle] = sender
+        return [(group, [senders[a] for a in range(angles)]) for group, senders in sorted(groups.items())
+                if len(senders) == angles and all(senders.values())]
+
+    def check_model_frames(self, setup, result):
+        # the frames written must be exactly those of the model's full groups, beamformed from the packets
+        # that filled them
+        scene = self.scenes[setup.ctx]
+        expected = self.model_frames(setup.ctx, result)
+        count = self.frames_written(setup)
+        if count != len(expected):
+            self.errors.append(f"context {setup.ctx}: {count} frames written, {len(expected)} groups complete in "
+                               f"the ingress model")
+        captured = []
+        for number in range(min(count, len(expected))):
+            group, senders = expected[number]
+            frame = self.captured_frame(setup, number)
+            captured.append(frame)
+            reference = acquisition.acquire_group([scene.rf(g.group, g.angle) for g in senders], setup.acq)
+            if np.array_equal(frame, reference):
+                cover_frame("exact")
+            else:
+                self.errors.append(self._frame_difference(setup, number, group, reference, frame))
+        return captured
 
     def check_frames(self, setup, allowed_skips=0, required=1):
         # written frames must be the model frames of complete groups, in order, skipping only dropped groups

@@ -141,9 +141,9 @@ class FiringFaults(SingleContextTest):
         faults = [g for g in self.board.grants if g.fault]
         if not faults:
             self.errors.append("fault plan produced no faulty firing")
-        frames = self.check_frames(setup, allowed_skips=2 * len(faults))
-        self.check_images(setup, frames, required=0)
         result = self.check_credits([0])
+        frames = self.check_model_frames(setup, result)
+        self.check_images(setup, frames, required=0)
         await self.check_ingress_counters(result, [0])
         kinds = {kind: len([g for g in faults if g.fault == kind]) for kind in self.board.plan.kinds}
         self.logger.info(f"faults {kinds}, model FIRINGS_LOST {result.lost.get(0, 0)}, "
@@ -151,22 +151,21 @@ class FiringFaults(SingleContextTest):
         written = await self.host.read_context(0, "FRAMES_WRITTEN")
         if written != len(frames):
             self.errors.append(f"FRAMES_WRITTEN {written}, {len(frames)} frames seen in memory")
-        broken = {(g.ctx, g.group) for g in faults}
-        complete = len([g for g in range(40) if (0, g) not in broken])
-        if len(frames) > complete:
-            self.errors.append(f"{len(frames)} frames from {complete} unbroken groups")
 
 
 class PacketFaultCount(SingleContextTest):
     # one faulty firing in an otherwise clean run; it must count once in each counter
     fault = ""
     seed = 22
+    angles = 3
 
     async def scenario(self):
         cover_scenario("packet_count")
-        setup = ContextSetup(0, ring_frames=16)
+        cfg = default_acq()
+        cfg.angles = cfg.angles[:self.angles]
+        setup = ContextSetup(0, cfg, ring_frames=16)
         self.board.rng.seed(self.seed)
-        self.board.plan.fixed[(0, 2, 1)] = self.fault
+        self.board.plan.fixed[(0, 2, min(1, self.angles - 1))] = self.fault
         self.board.stop_after[0] = 6
         await self.start_context(setup)
 
@@ -193,6 +192,13 @@ class ShortPacketCount(PacketFaultCount):
 @pyuvm.test()
 class OverlongPacketCount(PacketFaultCount):
     fault = "overlong"
+
+
+@pyuvm.test()
+class OverlongPacketOneAngle(PacketFaultCount):
+    # with one angle the next group's grant has the same TUSER, so the beats past the count must not take it
+    fault = "overlong"
+    angles = 1
 
 
 @pyuvm.test()

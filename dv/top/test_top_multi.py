@@ -7,7 +7,7 @@ from cocotbext.axi import AxiStreamFrame
 
 from tb import TopTest, cover_scenario
 from regmap import EVENT_WINDOW
-from scene import ContextSetup
+from scene import ContextSetup, default_acq
 from ysr_model import acq, memory
 
 # every test here needs the multi-context scheduler, ingress matching and per-context DMA isolation
@@ -218,3 +218,45 @@ class BackToBackFlood(MultiContextTest):
                 self.errors.append(f"context {ctx}: model counts {result.discarded.get(ctx, 0)} discarded and "
                                    f"{result.lost.get(ctx, 0)} lost for {sent.get(ctx, 0)} unmatched packets")
         await self.check_ingress_counters(result, [QUIET, 3, NOISY, 5])
+
+
+@pyuvm.test()
+class AllContextFaults(MultiContextTest):
+    # every context fires small groups with its own faulty firings; frames and counters of each must match
+    groups = 10
+
+    async def scenario(self):
+        cover_scenario("credits")
+        await self.host.write_global("FIRE_TIMEOUT", 3000)
+        self.board.fire_timeout = 3000
+        self.board.plan.rate = 0.15
+        self.board.plan.kinds = ("short", "misorder", "skip")
+        self.board.plan.contexts = tuple(range(8))
+        self.board.rng.seed(self.seed)
+        setups = [ContextSetup(ctx, default_acq(channels=16, samples=48, cols=8, rows=8), ring_frames=16)
+                  for ctx in range(8)]
+        for setup in setups:
+            await self.start_context(setup)
+
+        async def enough():
+            return all(len([g for g in self.board.grants if g.ctx == ctx and g.angle == 0]) >= self.groups
+                       for ctx in range(8))
+
+        await self.wait_for(enough, f"{self.groups} groups of every context", 300_000, step=256)
+        for setup in setups:
+            await self.host.stop(setup.ctx)
+
+        async def stopped():
+            return not any([(await self.host.control(ctx))["active"] for ctx in range(8)])
+
+        await self.wait_for(stopped, "every context inactive", 100_000, step=256)
+        await self.board.source.wait()
+        await ClockCycles(self.dut.clk, 4000)
+
+        result = self.check_credits(list(range(8)))
+        for setup in setups:
+            frames = self.check_model_frames(setup, result)
+            self.check_images(setup, frames, required=0)
+        await self.check_ingress_counters(result, list(range(8)))
+        kinds = {kind: len([g for g in self.board.grants if g.fault == kind]) for kind in self.board.plan.kinds}
+        self.logger.info(f"faults {kinds}, model lost {result.lost}, discarded {result.discarded}")
