@@ -35,16 +35,25 @@ specification (section Fixed decisions) bit for bit and is vectorized with numpy
      - frame and image packing with padding to 64 pixels, descriptors and status words, block programs with
        branch words and command pointers, appending a block to a program, ring frame addresses, window test
      - exact
+   * - ``ingress``
+     - pairing of the packets seen on the RF stream with the grants seen on the fire port (section Channel
+       data stream of the specification): packet ends, the grant a packet takes, the cycle in which every
+       grant is delivered or retired, FIRINGS_LOST and PACKETS_DISCARDED per context, and the most firings
+       granted and not yet delivered or retired
+     - cycle exact at the ports
 
 The model does not reproduce the FP32 Jacobi arithmetic, the scheduling order between contexts, cycle
-timing, or the counters. Power Doppler images are therefore compared by normalized RMS error,
-20 log10(‖measured − reference‖ / ‖reference‖), against the float64 reference computed from the frames that
-the design wrote. The limit is −50 dB.
+timing inside the block, or any counter other than the two of the ingress. Power Doppler images are therefore
+compared by normalized RMS error, 20 log10(‖measured − reference‖ / ‖reference‖), against the float64
+reference computed from the frames that the design wrote. The limit is −50 dB.
 
 The model has its own tests (``dv/model/test_model.py``). They compare every lane control and the lane sums
 with a scalar implementation written separately from the vectorized one, the receive distance with float64
 ``hypot``, the Gram matrix with Python integers and numpy complex products, and the eigh and SVD paths of the
-power Doppler reference with each other. A point target must focus on its own pixel.
+power Doppler reference with each other. A point target must focus on its own pixel. The ingress model is
+checked on small hand-worked cases: a newer grant retiring an older one, another context's grant left alone,
+an overlong packet counted once with its tail dropped, short packets ended by TLAST and by a TUSER change,
+the timeout boundary, and the in-flight count.
 
 Model assumptions
 -----------------
@@ -68,6 +77,15 @@ The specification leaves these points open, and the model takes the reading give
      - invalid, weight 0.
    * - NRMSE of an all-zero reference
      - the image must be all zero.
+   * - program error in the next ring descriptor
+     - the kill may come when the last frame of the buffer before it is placed or after that frame's
+       status, so that frame may be cut off. The tests accept both.
+   * - event codes 0x07 and 0x08
+     - no cause is given for them at the ports, so no test expects them.
+   * - a retired grant's slot at the ports
+     - the count of firings in flight releases a complete firing at its last beat, because the slot's return
+       after the beamformer's read is not seen at the ports, so the count can be below the slots in use but
+       never above.
 
 Testbench
 ---------
@@ -85,23 +103,32 @@ specification.
      - cocotbext-axi ``AxiLiteMaster`` on ``s_axil``, register helpers built from ``dv/ysr_regmap.py``,
        context programming, run, stop and wake
    * - board
-     - answers the fire port (random ready), numbers groups per context, and sends one packet per grant on
-       ``s_axis_rf`` in grant order through ``AxiStreamSource``, starting a random 0 to 40 cycles after the
-       grant when the stream is free (0 to 300 in BeamformerBusy, 0 to 8 in the other target runs) and
-       sending one beat per cycle. Fault plans make a firing short, overlong, misordered (wrong angle in
+     - answers the fire port (random ready), records the cycle in which each grant is first offered and its
+       handshake, records every beat of ``s_axis_rf`` with its cycle, TUSER and TLAST from the same task, so
+       that grants and beats share one cycle count, numbers groups per context, and sends one packet per
+       grant on ``s_axis_rf`` in grant order through ``AxiStreamSource``, starting a random 0 to 40 cycles
+       after the grant when the stream is free (0 to 300 in the busy runs, 0 to 8 in the other target runs)
+       and sending one beat per cycle. Fault plans make a firing short, overlong, misordered (wrong angle in
        TUSER) or never sent, and insert unsolicited packets for a chosen TUSER. The target tests can also
        stop the stream part way through a packet and queue unsolicited packets of several TUSER values.
    * - memory
      - ``AxiRam`` on ``m_axi`` with random ready and valid gaps on all five channels, random extra latency,
        SLVERR on chosen address ranges, and a monitor that checks every AW and AR against the window of the
-       context in its ID, the traffic class, INCR bursts and 4 KB boundaries
+       context in its ID, the traffic class, INCR bursts and 4 KB boundaries, and counts each context's
+       requests issued and not answered. Slow ranges delay the read data of one address range or the write
+       responses of another by a set number of cycles. Responses are then returned in order per ID and out
+       of order across IDs, as an interconnect with one slow target would, so only the IDs that use a slow
+       range wait.
    * - scene
      - per context, RF for each (group, angle) from a few strong static targets and weak moving targets
        50 dB below them, optionally with added noise, so frames and ensembles are reproducible from the seed
    * - scoreboard
      - frames read from the ring buffers are matched in order against the model frames of the groups whose
        firings were all granted and sent intact. A group may be skipped only where the test allows it
-       (faults, dropped frames). Images are compared with the float64 reference of their ensemble.
+       (faults, dropped frames). In FiringFaults and AllContextFaults the expected frames are instead those
+       of the groups whose grants all ended full in the ingress model, beamformed from the RF of the packets
+       that filled them, with no skip allowed, because a misordered packet can fill the next group's grant.
+       Images are compared with the float64 reference of their ensemble.
 
 Rules checked in every test
 ---------------------------
@@ -110,8 +137,12 @@ Rules checked in every test
 * Every image has NRMSE at most −50 dB against the float64 reference, zero padding and the expected
   res_count in its status.
 * No bus request leaves its context's window, uses a traffic class other than 0 to 4, or crosses 4 KB.
-* Grants of a context come in angle order. At most three firings are granted and not yet delivered.
-  A context is not granted more groups than its ring allows, counting released frames at H per image.
+* Grants of a context come in angle order.
+* In the tests that end with a credit check (EndToEnd, the random, fault and packet count tests, and the
+  tests of ``top_multi``), at most three firings are granted and not yet delivered or retired, where a grant
+  counts from the cycle in which it is first offered and the ingress model gives the cycle of its last beat
+  or of its retire. A context is not granted more groups than its ring allows, counting released frames at H
+  per image.
 * While ``rst_n`` is low, fire_valid and every valid and ready of ``m_axi`` stay low.
 * A cycle watchdog fails every test that does not reach its goal.
 
@@ -120,12 +151,13 @@ Tests
 
 Single-context tests are in ``dv/top/test_top.py`` (suite ``top``). Tests that need the multi-context
 scheduler are in ``dv/top/test_top_multi.py`` (suite ``top_multi``). The isolation and fault cases of the
-design review are in ``dv/top/test_targets_faults.py`` (suite ``top_targets_faults``, about 2 minutes),
-which ``make test`` runs. The performance and fairness targets are in ``dv/top/test_targets.py`` (suite
-``top_targets``, about 6 minutes). That suite is marked slow, so ``make test`` leaves it out, and it is run
-with ``dv/run.py --slow`` or by name. Their helpers (looped programs, counter windows, the round robin bound, the
-stream stall and the flood) are in ``dv/top/targets.py``. The fault numbers refer to the table in the design
-review document.
+design review are in ``dv/top/test_targets_faults.py`` (suite ``top_targets_faults``). The target runs that
+``make test`` includes are in ``dv/top/test_targets_ci.py`` (suite ``top_targets_ci``), and the full
+performance and fairness runs are in ``dv/top/test_targets.py`` (suite ``top_targets``). That suite is marked
+slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or by name, as is the slow suite
+``top_isolation_backlog`` of the one test SlowNeighbourBacklog. Their helpers
+(looped programs, counter windows, the round robin bound, the stream stall and the flood) are in
+``dv/top/targets.py``. The fault numbers refer to the table in the design review document.
 
 .. list-table::
    :header-rows: 1
@@ -144,8 +176,14 @@ review document.
        backpressure and latency and fire port backpressure
      - 7
    * - FiringFaults
-     - 12% of firings short, overlong, misordered or never sent (firing timeout 3,000 cycles), frames of
-       intact groups only, FIRINGS_LOST and PACKETS_DISCARDED account for every fault
+     - 12% of firings short, overlong, misordered or never sent (firing timeout 3,000 cycles). Frames,
+       FIRINGS_LOST and PACKETS_DISCARDED equal the ingress model's, and firings in flight are counted with
+       the model's retire cycles.
+     - 1, 3
+   * - ShortPacketCount, OverlongPacketCount, OverlongPacketOneAngle
+     - one short or one overlong firing (group 2, angle 1) among six groups: FIRINGS_LOST 1,
+       PACKETS_DISCARDED 1, the five intact frames exact. OverlongPacketOneAngle uses one angle, so the next
+       group's grant has the TUSER of the overlong packet's tail and must not be taken by it.
      - 1, 3
    * - BeyondSamples
      - delays below zero and beyond the recorded samples on the same frame, bit exact
@@ -172,6 +210,17 @@ review document.
    * - WriteErrorResponse
      - SLVERR on a ring buffer: dead with event 3, frames before the kill exact
      - 2
+   * - DescriptorReadError
+     - SLVERR on the first ring block: dead with event 1, no frame written
+     - 2
+   * - StatusWriteError
+     - SLVERR on the status word of ring buffer 1: dead with event 4, the four frames of buffers 0 and 1 exact
+       (a fifth may complete before the kill)
+     - 2
+   * - MalformedDescriptor
+     - ring buffer 2 with req_count not a multiple of 256: dead with event 6, three or four frames before the
+       kill exact (see Model assumptions)
+     - 2
    * - TwoContextEndToEnd (multi)
      - two contexts with weights 1 and 2, hop 4 and 8, with bus backpressure, both bit exact
      -
@@ -186,6 +235,16 @@ review document.
    * - RunClearedWhileOtherFilters (multi)
      - context 2's run cleared mid-ensemble while context 1 keeps filtering, context 1 exact
      - 4, 5
+   * - AllContextFaults (multi)
+     - all eight contexts on 8x8 grids with 15% of firings short, misordered or never sent, ten groups each,
+       then run clear. Frames, FIRINGS_LOST and PACKETS_DISCARDED of every context equal the ingress model's.
+     - 1, 3
+   * - BackToBackFlood (multi)
+     - every firing of context 2 overlong, and twelve bursts of 40 one-beat unmatched packets sent back to
+       back (the first 20 of a burst for one TUSER, then a mix of contexts 1, 2, 3 and 5). Contexts 1 and 3
+       run beside it with exact frames and an image, and FIRINGS_LOST and PACKETS_DISCARDED of contexts 1, 2,
+       3 and 5 equal the ingress model's.
+     - 1, 3
    * - IsolationTargets (faults)
      - contexts 0 and 1 run alone, then beside a context flooded with packets of an ungranted angle (context 2),
        one killed by an SLVERR on a ring buffer (context 3) and one killed by a window violation (context 4),
@@ -212,16 +271,27 @@ review document.
        run refused cause is raised, no grant and no bus request follow. RING_FRAMES 12 is then accepted and
        the run is exact.
      -
-   * - BeamformerBusy (targets)
+   * - SlowNeighbourTiming (faults)
+     - BeamformerBusyShort with context 7 at BUS_LIMITS.WRITES 1, its descriptor blocks returned 2,000
+       cycles late and every write response in its window 400 cycles late. Busy and GROUP_WAIT_MAX of
+       contexts 0 to 6 are held to the limits of BeamformerBusyShort, and context 7 never has more than one
+       write outstanding.
+     -
+   * - SlowNeighbourBacklog (top_isolation_backlog, slow)
+     - as SlowNeighbourTiming with write responses 2,000 and descriptor blocks 4,000 cycles late, so context 7
+       writes frames more slowly than its share of groups produces them. It runs by name, because the
+       simulation stops on a design assertion, which the runner reports as an error of the whole suite.
+     -
+   * - BeamformerBusy (targets), BeamformerBusyShort (ci)
      - beamformer busy in steady state, with the GROUP_WAIT_MAX bound (see Performance and fairness)
      - 9, 13
-   * - ContextSwitch (targets)
+   * - ContextSwitch (ci)
      - idle beamformer cycles per group with one context and with two alternating contexts
      - 6
-   * - FairnessBeamformer (targets)
+   * - FairnessBeamformer (targets), FairnessBeamformerShort (ci)
      - pixel-firing shares with weights 1:2:4:8 and the GROUP_WAIT_MAX bound
      - 12
-   * - FairnessSvd (targets)
+   * - FairnessSvd (targets), FairnessSvdShort (ci)
      - SVD_CYCLES shares with weights 1:2:4:8
      - 11, 12, 16
 
@@ -258,6 +328,64 @@ quick board of the other runs starts within 8 cycles of the grant when the strea
      - as FairnessBeamformer with 1 angle, QUANTUM 64, N = 8, H = 4, RING_FRAMES 32 and JACOBI_TOLERANCE 0,
        so every job runs exactly one sweep
      - 300 jobs after 24
+   * - BeamformerBusyShort
+     - as BeamformerBusy with RING_FRAMES 12
+     - 30,000 cycles, opened as for BeamformerBusy
+   * - FairnessBeamformerShort
+     - as FairnessBeamformer
+     - 300 groups after 30
+   * - FairnessSvdShort
+     - as FairnessSvd
+     - 100 jobs after 24
+   * - SlowNeighbourTiming
+     - as BeamformerBusyShort, with context 7 at BUS_LIMITS.WRITES 1, reads of its descriptor blocks answered
+       2,000 cycles late and write responses in its window 400 cycles late
+     - as BeamformerBusyShort
+   * - SlowNeighbourBacklog
+     - as SlowNeighbourTiming with descriptor reads 4,000 and write responses 2,000 cycles late
+     - as BeamformerBusyShort
+
+Every target of the requirements is asserted by a test of ``make test``, as listed below. The runs that
+need many scheduling rounds are shortened there, and their full runs are in the slow suite ``top_targets``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - target
+     - test in ``make test`` (suite)
+     - full run
+   * - beamformer busy at least 90%
+     - BeamformerBusyShort (top_targets_ci)
+     - BeamformerBusy
+   * - context switch at most 64 cycles per group
+     - ContextSwitch (top_targets_ci)
+     - the same run
+   * - pixel-firing shares within 5%, weights 1:2:4:8
+     - FairnessBeamformerShort (top_targets_ci)
+     - FairnessBeamformer
+   * - SVD time shares within 5%, weights 1:2:4:8
+     - FairnessSvdShort (top_targets_ci)
+     - FairnessSvd
+   * - no group wait beyond the register bound
+     - BeamformerBusyShort, FairnessBeamformerShort (top_targets_ci), SlowNeighbourTiming
+       (top_targets_faults)
+     - BeamformerBusy, FairnessBeamformer
+   * - power Doppler NRMSE at most -50 dB
+     - every test that writes an image, for example EndToEnd (top)
+     - the same runs
+   * - isolation bit-identical to solo runs
+     - IsolationFlood, IsolationKill (top_multi), IsolationTargets (top_targets_faults)
+     - the same runs
+
+A window that opens and closes at arbitrary points can count one scheduling unit (a group or an SVD job) more
+or less for each context at its edges. The design review sized the full fairness windows, 600 groups and 300
+jobs, so that this error on the 1/15 share of weight 1 is the 5% target, and the error falls as the inverse of
+the window. A short window of n units is therefore allowed 5% times the full window over n: 10% for 300
+groups and 15% for 100 jobs. A 30,000-cycle busy window can also cut one gap between groups at an edge, and
+that gap is limited by the 64-cycle switch allowance, so BeamformerBusyShort requires at least
+90% - 64 / 30,000 (89.8%). The GROUP_WAIT_MAX bound and the switch limit do not depend on the window and are
+asserted unchanged. These allowances follow from the requirements' figures and the window lengths alone.
 
 The ring and image programs of these runs branch from their last block back to the first, so that no
 program ends in a long run. A program holds at least RING_FRAMES frames, so no frame is overwritten while it
@@ -296,8 +424,9 @@ pixels can hold the RF slots. The bound in cycles is
 
    B_c = r_c (sum over j != c of n_j (G_j + 64) + 4 x 8) + 2 (G_max + 64) + 3 P_max
 
-where 4 x 8 covers the four cycles of each pointer visit to the eight contexts. BeamformerBusy and
-FairnessBeamformer check every context's GROUP_WAIT_MAX against B_c.
+where 4 x 8 covers the four cycles of each pointer visit to the eight contexts. BeamformerBusy,
+FairnessBeamformer and their short runs check every context's GROUP_WAIT_MAX against B_c. The slow-neighbour
+runs check contexts 0 to 6 and record context 7.
 
 The specification bounds the stop of a context with a stalled packet only through FIRE_TIMEOUT. StalledPacket
 allows 2 x FIRE_TIMEOUT + 2,000 cycles from run clear to ACTIVE low: the remaining grants of the group and of
@@ -308,9 +437,9 @@ cycles.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured with the simulation build (32 lanes), testbench seed 41 and zero initial
-register values (see Status). On a loaded host BeamformerBusy took 3 minutes, FairnessBeamformer 3.5 minutes
-and FairnessSvd 5.5 minutes.
+The figures below were measured with the simulation build (32 lanes), random initial register values and
+testbench seed 41, by ``python dv/run.py top_targets`` (full runs, 269 s for the suite),
+``python dv/run.py top_targets_ci`` (122 s for the suite) and ``python dv/run.py top_targets_faults``.
 
 .. list-table::
    :header-rows: 1
@@ -321,12 +450,13 @@ and FairnessSvd 5.5 minutes.
      - result
    * - BeamformerBusy (top_targets)
      - BF_BUSY 50,004 of CYCLES 50,332, 99.3% busy, 5.0 idle cycles per group, SVD_BUSY 77.9%, rings filled
-       after 105,672 cycles
-     - pass (target 90%)
-   * - BeamformerBusy (top_targets)
-     - GROUP_WAIT_MAX 6,143 cycles in every context, bound 8,288
-     - pass
-   * - ContextSwitch (top_targets)
+       after 105,672 cycles, GROUP_WAIT_MAX 6,143 cycles in every context against the bound 8,288
+     - pass (90%, bound)
+   * - BeamformerBusyShort (top_targets_ci)
+     - BF_BUSY 30,004 of CYCLES 30,332, 98.9% busy, 8.4 idle cycles per group, SVD_BUSY 81.1%, rings filled
+       after 81,072 cycles, GROUP_WAIT_MAX 6,143 cycles in every context against the bound 8,288
+     - pass (89.8%, bound)
+   * - ContextSwitch (top_targets_ci)
      - 26.9 idle cycles per group with one context, 27.5 with two contexts alternating every group
      - pass (limit 64)
    * - FairnessBeamformer (top_targets)
@@ -334,10 +464,27 @@ and FairnessSvd 5.5 minutes.
        -0.26%, BF_BUSY 89.3%, SVD_BUSY 51.8%, at least 55 ring frames free; GROUP_WAIT_MAX 4,303, 4,020,
        3,444 and 2,298 cycles against bounds 5,344, 5,024, 4,384 and 3,104
      - pass (±5%, bounds)
+   * - FairnessBeamformerShort (top_targets_ci)
+     - PIXEL_FIRINGS 5,376, 10,304, 20,480 and 41,024 over 301 groups, deviations +4.48%, +0.12%, -0.50% and
+       -0.34%, GROUP_WAIT_MAX as in the full run
+     - pass (±10%, bounds)
    * - FairnessSvd (top_targets)
      - SVD_CYCLES 23,780, 47,560, 96,309 and 192,044 over 302 jobs (362,044 cycles), deviations -0.83%,
        -0.83%, +0.41% and +0.11%, SVD_BUSY 99.3%, BF_BUSY 21.4%
      - pass (±5%)
+   * - FairnessSvdShort (top_targets_ci)
+     - SVD_CYCLES 8,323, 15,457, 33,292 and 65,650 over 103 jobs (123,548 cycles), deviations +1.73%,
+       -5.54%, +1.73% and +0.30%, SVD_BUSY 99.2%
+     - pass (±15%)
+   * - SlowNeighbourTiming (top_targets_faults)
+     - 98.9% busy, GROUP_WAIT_MAX 6,143 cycles in contexts 0 to 6 against 8,288, 3 descriptor reads and 86
+       write responses of context 7 delayed, at most one of its writes outstanding
+     - pass
+   * - SlowNeighbourBacklog (top_isolation_backlog)
+     - the assertion one_context_per_image of the DMA image path stops the simulation near cycle 95,000. The
+       same run with 1,000-cycle responses stops near cycle 70,000, and with 400-cycle responses and
+       4,000-cycle descriptor reads it passes.
+     - fail
    * - StalledPacket (top_targets_faults)
      - ACTIVE low 5,192 cycles after run clear with FIRE_TIMEOUT 2,000
      - pass (allowance 6,000)
@@ -355,8 +502,9 @@ and FairnessSvd 5.5 minutes.
 Cover points
 ------------
 
-Cover points are sampled with cocotb-coverage and written to ``coverage_<test>.yml`` in the simulation
-folder.
+Cover points are sampled with cocotb-coverage at the end of every top-level test, from the grants, beats
+and bus requests that the testbench recorded and from the kills and run clears of the test. A cross of the
+context with an outcome has one bin for every pair of context 0 to 7 and outcome.
 
 .. list-table::
    :header-rows: 1
@@ -365,19 +513,44 @@ folder.
    * - cover point
      - bins
    * - top.firing.fault
-     - none, short, overlong, misorder, skip
+     - none, short, overlong, misorder, skip, stall
    * - top.firing.angle, top.firing.context
-     - angles 0 to 2, contexts 0 to 7, crossed with the fault
+     - angles 0 to 2, contexts 0 to 7, and the cross top.firing.context_x_fault
    * - top.bus.class
-     - descriptor read, status write, frame write, tile read, image write
-   * - top.context.event
-     - event codes 0 to 8
+     - descriptor_read, status_write, frame_write, tile_read, image_write
+   * - top.bus.error, top.bus.error_context
+     - the traffic class of a request answered with an error response (descriptor, status, frame, tile,
+       image), its context, and the cross top.bus.context_x_error
+   * - top.context.event, top.kill.context
+     - event codes 1 to 8 and the context of every kill, crossed in top.kill.context_x_event
+   * - top.kill.phase, top.clear.phase
+     - the context's job phase (none, gram, solve, power) at a kill and at a run clear, crossed with the
+       context in top.kill.context_x_phase and top.clear.context_x_phase
+   * - top.descriptor.kind, top.descriptor.context
+     - every descriptor that a descriptor read fetched: ring_buffer, ring_branch, ring_end, image_buffer,
+       image_branch, image_end (a branch is the last descriptor of a block with Z above 0, an end one with
+       Z = 0), crossed with the context in top.descriptor.context_x_kind
    * - top.frame.outcome
      - exact, dropped, broken
    * - top.image.outcome
      - within the NRMSE limit, zero ensemble, after a stale wake
    * - top.scenario
      - one bin per scenario in the test table
+
+The job phase is taken from the context's own tile reads and image writes. Tile reads after the last
+complete image count the job's reads. No read is phase none, fewer than N x tiles reads is the Gram phase,
+exactly N x tiles is the solve, and more, or an image write not yet complete, is the projection and power
+Doppler phase (power). A kill is placed at the first request of the context that received an error
+response, or at the register read that first found the context dead. A run clear is placed at the write of
+RUN to CONTROL_CLEAR.
+
+Each test writes its own hits to ``coverage_<test>.tsv`` in the build folder of its suite (for example
+``build/verilator/top``), overwriting the file of an earlier run of that test. The file has one line per
+bin and no header. A line holds three fields separated by one tab: the cover point name, the bin and the hit
+count of that test alone, a decimal integer of zero or more. A bin of a cross joins the bins of its points
+with ``/`` (``2/overlong``). Names and bins contain no tab, space or newline. Bins that were not hit are
+written with count 0, so every file lists every bin. Runs are merged by adding the counts of equal point and
+bin, and a line that does not have this form is an error.
 
 Not covered
 -----------
@@ -389,16 +562,41 @@ after a context is stopped and run again) have no top-level test. Sizes beyond o
 because the tests take the build configuration as it stands. The performance figures are those of the
 simulation build and one seed.
 
+The cover points below were not hit by the suites of ``make test`` and ``top_targets`` together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - cover point or bins
+     - reason
+   * - top.context.event 7 and 8, and their crosses
+     - no cause of the timeout and flushed codes is given at the ports
+   * - top.kill.phase solve
+     - no test kills a context while its job is in the Jacobi solver, which issues no bus request that could
+       fail
+   * - top.image.outcome zero
+     - no top-level test sends an all-zero ensemble; the SVD unit tests cover it
+   * - top.firing.context_x_fault, overlong on contexts 1 and 3 to 7, stall on contexts 1 to 7
+     - overlong firings are sent for contexts 0 and 2 only, and a stalled packet for context 0 only
+   * - top.bus.context_x_error, top.kill.context_x_event and top.kill.context_x_phase beyond the hit pairs
+     - error responses are injected for contexts 0, 2 and 3 and a window violation for contexts 0, 2 and 4,
+       each in one phase
+   * - top.clear.context_x_phase beyond the hit pairs
+     - every context is stopped, but most in one phase only
+   * - top.descriptor.context_x_kind ring_end and image_end of contexts 1 to 7
+     - only the single-context tests let a program end, and they use context 0
+
 Status
 ------
 
-The model tests pass (``python -m pytest dv/model/test_model.py``, 26 tests). Started from random register
-values, the top-level build stops on an assertion in the first clock edge of reset. Two such stops were seen
-on successive versions of the design: ``ports_quiet_in_reset`` in ysr_top, with m_axi_wvalid, m_axi_arvalid,
-m_axi_bready and m_axi_rready at 1 while rst_n was low, and then ``quiet_in_reset`` of the register port.
-Both disagree with section Reset of the specification, by which every ready and valid output is low while
-rst_n is low. Every test of the suites ``top_targets`` and ``top_targets_faults`` stops there when run as the
-suites are defined, with random initial values. The same tests were therefore run with zero initial values
-on both versions, and every one of them passed with the figures above, which did not change between the
-versions. EndToEnd of the suite ``top`` was run once and stopped at the same assertion. The other tests of
-the suites ``top`` and ``top_multi`` have not been run against the design.
+The model tests pass (``python -m pytest dv/model/test_model.py``, 32 tests). The suites ``top``,
+``top_multi``, ``top_targets_ci`` and ``top_targets_faults`` were run in one process with ``python dv/run.py
+top top_multi top_targets_ci top_targets_faults``, as ``make test`` runs them, from random initial register
+values, and took 8 minutes beside another simulation. Every test passed except the four listed as known
+failures. FiringFaults, OverlongPacketCount and BackToBackFlood fail only on PACKETS_DISCARDED, which counts
+an overlong packet twice where the specification counts it once. OverlongPacketOneAngle also loses the next
+group's firing to the overlong packet's tail (FIRINGS_LOST 2, PACKETS_DISCARDED 3, four frames of five).
+SlowNeighbourBacklog, run by name with ``python dv/run.py top_isolation_backlog``, stops on the DMA engine's
+assertion ``one_context_per_image``. The slow suite ``top_targets`` was run by name and passed with the
+figures above. No other seed was run. The cover points were merged by hand from the files of these runs.

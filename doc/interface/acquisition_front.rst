@@ -131,8 +131,10 @@ stays outstanding until a packet takes it or it is retired.
      - its grants stay outstanding; a packet that matches one is dropped and the grant is retired, or the
        grant times out
 
-A grant is retired in the cycle of the event that decides it, as given below, and it returns its slot credit
-to the scheduler at once. The cycle of the fire handshake is h and the cycle of a packet's last beat is l.
+A grant is retired in the cycle of the event that decides it, as given below, and its slot credit is
+returned to the scheduler from that cycle on, never before it (the timeout rows above give the cycle of
+``slot_release`` for those cases). The cycle of the fire handshake is h and the cycle of a packet's last beat
+is l.
 
 .. list-table::
    :header-rows: 1

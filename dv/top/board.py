@@ -124,8 +124,8 @@ class Board(uvm_component):
         angles = scene.setup.acq.angle_count
         if angle >= angles:
             self.log_errors.append(f"context {ctx} granted angle {angle} of {angles}")
-            self.grants.append(Grant(ctx, angle, self.cycle, self.groups.get(ctx, 0), len(self.grants), "invalid",
-                                     offered=self.offer_cycle))
+            self.grants.append(Grant(ctx, angle, self.cycle, self.groups.get(ctx, 0), len(self.grants),
+                                     "invalid", offered=self.offer_cycle))
             return
         expected = self.angle_expected.get(ctx, 0)
         if angle != expected and angle != 0:
