@@ -599,4 +599,5 @@ an overlong packet twice where the specification counts it once. OverlongPacketO
 group's firing to the overlong packet's tail (FIRINGS_LOST 2, PACKETS_DISCARDED 3, four frames of five).
 SlowNeighbourBacklog, run by name with ``python dv/run.py top_isolation_backlog``, stops on the DMA engine's
 assertion ``one_context_per_image``. The slow suite ``top_targets`` was run by name and passed with the
-figures above. No other seed was run. The cover points were merged by hand from the files of these runs.
+figures above. No other seed was run. The list of cover points not hit comes from adding the counts in the
+files of these runs.
