@@ -486,7 +486,7 @@ testbench seed 41, by ``python dv/run.py top_targets`` (full runs, 269 s for the
        4,000-cycle descriptor reads it passes.
      - fail
    * - StalledPacket (top_targets_faults)
-     - ACTIVE low 5,192 cycles after run clear with FIRE_TIMEOUT 2,000
+     - ACTIVE low 5,228 cycles after run clear with FIRE_TIMEOUT 2,000 (read every 32 cycles)
      - pass (allowance 6,000)
    * - KillDuringTileRead, KillDuringImageWrite (top_targets_faults)
      - ACTIVE low 44 cycles after run clear of the dead context, neighbour exact
