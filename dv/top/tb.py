@@ -1,3 +1,4 @@
+import bisect
 import logging
 import os
 import random
@@ -21,7 +22,8 @@ from board import Board  # noqa: E402
 from host_memory import HostMemory  # noqa: E402
 from regmap import (ACTIVE_BIT, DEAD_BIT, EVENT_FIELD, REGMAP, RUN_BIT, WAKE_BIT)  # noqa: E402
 from scene import Scene  # noqa: E402
-from ysr_model import memory, svd  # noqa: E402
+from ysr_model import acq as acquisition  # noqa: E402
+from ysr_model import ingress, memory, svd  # noqa: E402
 
 CLOCK_NS = 2
 NRMSE_LIMIT_DB = -50.0
@@ -31,23 +33,57 @@ AXI_SLVERR = 2
 
 # coverage points
 
-@CoverPoint("top.firing.fault", xf=lambda grant: grant.fault or "none",
-            bins=["none", "short", "overlong", "misorder", "skip"])
+CONTEXTS = list(range(8))
+FAULTS = ["none", "short", "overlong", "misorder", "skip", "stall"]
+REQUESTS = ["descriptor_read", "status_write", "frame_write", "tile_read", "image_write"]
+ERRORS = ["descriptor", "status", "frame", "tile", "image"]
+JOB_PHASES = ["none", "gram", "solve", "power"]
+DESCRIPTORS = ["ring_buffer", "ring_branch", "ring_end", "image_buffer", "image_branch", "image_end"]
+CLASS_NAMES = {0: "descriptor", 1: "status", 2: "frame", 3: "tile", 4: "image"}
+
+
+@CoverPoint("top.firing.fault", xf=lambda grant: grant.fault or "none", bins=FAULTS)
 @CoverPoint("top.firing.angle", xf=lambda grant: grant.angle, bins=list(range(3)))
-@CoverPoint("top.firing.context", xf=lambda grant: grant.ctx, bins=list(range(8)))
+@CoverPoint("top.firing.context", xf=lambda grant: grant.ctx, bins=CONTEXTS)
 @CoverCross("top.firing.context_x_fault", items=["top.firing.context", "top.firing.fault"])
 def cover_grant(grant):
     pass
 
 
-@CoverPoint("top.bus.class", xf=lambda request: (request.write, request.traffic_class),
-            bins=[(False, 0), (True, 1), (True, 2), (False, 3), (True, 4)])
+@CoverPoint("top.bus.class",
+            xf=lambda request: f"{CLASS_NAMES.get(request.traffic_class)}_{'write' if request.write else 'read'}",
+            bins=REQUESTS)
 def cover_request(request):
     pass
 
 
-@CoverPoint("top.context.event", xf=lambda event: event, bins=list(range(9)))
-def cover_event(event):
+@CoverPoint("top.bus.error", xf=lambda request: CLASS_NAMES.get(request.traffic_class), bins=ERRORS)
+@CoverPoint("top.bus.error_context", xf=lambda request: request.ctx, bins=CONTEXTS)
+@CoverCross("top.bus.context_x_error", items=["top.bus.error_context", "top.bus.error"])
+def cover_bus_error(request):
+    pass
+
+
+@CoverPoint("top.context.event", xf=lambda ctx, event, phase: event, bins=list(range(1, 9)))
+@CoverPoint("top.kill.context", xf=lambda ctx, event, phase: ctx, bins=CONTEXTS)
+@CoverPoint("top.kill.phase", xf=lambda ctx, event, phase: phase, bins=JOB_PHASES)
+@CoverCross("top.kill.context_x_event", items=["top.kill.context", "top.context.event"])
+@CoverCross("top.kill.context_x_phase", items=["top.kill.context", "top.kill.phase"])
+def cover_kill(ctx, event, phase):
+    pass
+
+
+@CoverPoint("top.clear.context", xf=lambda ctx, phase: ctx, bins=CONTEXTS)
+@CoverPoint("top.clear.phase", xf=lambda ctx, phase: phase, bins=JOB_PHASES)
+@CoverCross("top.clear.context_x_phase", items=["top.clear.context", "top.clear.phase"])
+def cover_clear(ctx, phase):
+    pass
+
+
+@CoverPoint("top.descriptor.kind", xf=lambda ctx, kind: kind, bins=DESCRIPTORS)
+@CoverPoint("top.descriptor.context", xf=lambda ctx, kind: ctx, bins=CONTEXTS)
+@CoverCross("top.descriptor.context_x_kind", items=["top.descriptor.context", "top.descriptor.kind"])
+def cover_descriptor(ctx, kind):
     pass
 
 
@@ -63,9 +99,29 @@ def cover_image(outcome):
 
 @CoverPoint("top.scenario", xf=lambda name: name,
             bins=["end_to_end", "backpressure", "reset_traffic", "first_cycle", "beyond_samples", "run_clear",
-                  "stale_wake", "window_kill", "write_error", "isolation_flood", "isolation_kill", "credits"])
+                  "stale_wake", "window_kill", "write_error", "isolation_flood", "isolation_kill", "credits",
+                  "packet_count", "flood_burst", "slow_neighbour", "target_busy", "target_switch",
+                  "target_fairness", "bus_error", "program_error"])
 def cover_scenario(name):
     pass
+
+
+def coverage_counts():
+    counts = {}
+    for name, item in coverage_db.items():
+        if not isinstance(item, (CoverPoint, CoverCross)):
+            continue
+        for key, hits in item.detailed_coverage.items():
+            label = "/".join(str(part) for part in key) if isinstance(key, tuple) else str(key)
+            counts[(name, label)] = hits
+    return counts
+
+
+def write_coverage(path, counts, baseline):
+    # one line per bin: point, bin and the hits of this test alone, separated by tabs
+    lines = [f"{name}\t{label}\t{hits - baseline.get((name, label), 0)}"
+             for (name, label), hits in sorted(counts.items())]
+    Path(path).write_text("\n".join(lines) + "\n")
 
 
 # host
@@ -76,6 +132,7 @@ class Host:
                                     reset_active_level=False)
         self.master.write_if.log.setLevel(logging.WARNING)
         self.master.read_if.log.setLevel(logging.WARNING)
+        self.on_stop = None
 
     async def write(self, address, value, expect=AXI_OKAY):
         response = await self.master.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little"))
@@ -147,6 +204,8 @@ class Host:
             raise AssertionError(f"run of context {ctx} refused: cause {refused:#x}, control {state['raw']:#x}")
 
     async def stop(self, ctx):
+        if self.on_stop is not None:
+            self.on_stop(ctx)
         await self.write_context(ctx, "CONTROL_CLEAR", RUN_BIT)
 
     async def wake(self, ctx):
@@ -180,6 +239,9 @@ class TopTest(uvm_test):
         self.scenes = {}
         self.cycle_limit = 400_000
         self.rng = random.Random(self.seed)
+        self.coverage_baseline = coverage_counts()
+        self.clears = []
+        self.kills = []
 
     @property
     def host(self):
@@ -192,6 +254,9 @@ class TopTest(uvm_test):
     @property
     def memory(self):
         return self.env.memory
+
+    def end_of_elaboration_phase(self):
+        self.host.on_stop = lambda ctx: self.clears.append((ctx, self.memory.cycle))
 
     async def run_phase(self):
         self.raise_objection()
@@ -213,16 +278,84 @@ class TopTest(uvm_test):
             self.drop_objection()
 
     def check_phase(self):
-        for request in self.memory.requests:
-            cover_request(request)
-        for grant in self.board.grants:
-            cover_grant(grant)
+        self.sample_coverage()
         problems = self.errors + self.board.log_errors + self.memory.violations
-        coverage_db.export_to_yaml(filename=os.path.join(os.environ.get("YSR_BUILD_DIR", os.getcwd()), f"coverage_{type(self).__name__}.yml"))
         if problems:
             for problem in problems[:40]:
                 self.logger.error(problem)
             raise AssertionError(f"{len(problems)} check failures, first: {problems[0]}")
+
+    def sample_coverage(self):
+        for request in self.memory.requests:
+            cover_request(request)
+            if self.memory.errored(request):
+                cover_bus_error(request)
+            if not request.write and request.traffic_class == 0:
+                for kind in self.descriptor_kinds(request):
+                    cover_descriptor(request.ctx, kind)
+        for grant in self.board.history + self.board.grants:
+            cover_grant(grant)
+        for ctx, cycle in self.clears:
+            cover_clear(ctx, self.job_phase(ctx, cycle))
+        for ctx, event, cycle in self.kills:
+            cover_kill(ctx, event, self.job_phase(ctx, cycle))
+        folder = os.environ.get("YSR_BUILD_DIR", os.getcwd())
+        write_coverage(os.path.join(folder, f"coverage_{type(self).__name__}.tsv"), coverage_counts(),
+                       self.coverage_baseline)
+
+    def note_kill(self, ctx, event):
+        # the kill is placed at the first failing request of the context, or where dead was first read
+        failing = [r.cycle for r in self.memory.requests_of(ctx) if self.memory.errored(r)]
+        self.kills.append((ctx, event, min(failing) if failing else self.memory.cycle))
+
+    def job_phase(self, ctx, cycle):
+        # from the context's own requests: tile reads up to one pass of N rows per tile are the Gram phase, a
+        # completed pass with no further read the solve, and a second pass and the image writes the power phase
+        setup = self.setups.get(ctx)
+        if setup is None:
+            return "none"
+        tiles = memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
+        reads = 0
+        image_bursts = 0
+        for request in self.memory.requests_of(ctx):
+            if request.cycle > cycle:
+                break
+            if not request.write and request.traffic_class == 3:
+                if image_bursts:
+                    reads, image_bursts = 0, 0
+                reads += 1
+            elif request.write and request.traffic_class == 4:
+                image_bursts += 1
+                if image_bursts == tiles:
+                    reads, image_bursts = 0, 0
+        if image_bursts:
+            return "power"
+        if reads == 0:
+            return "none"
+        if reads < setup.frames * tiles:
+            return "gram"
+        if reads == setup.frames * tiles:
+            return "solve"
+        return "power"
+
+    def descriptor_kinds(self, request):
+        setup = self.setups.get(request.ctx)
+        if setup is None:
+            return []
+        kinds = []
+        for name, program in (("ring", setup.ring_program), ("image", setup.image_program)):
+            for address, count in program.blocks:
+                for index in range(count):
+                    where = address + memory.DESCRIPTOR_BYTES * index
+                    if not request.address <= where < request.address + request.bytes:
+                        continue
+                    if index < count - 1:
+                        kinds.append(f"{name}_buffer")
+                        continue
+                    offset = where - request.address
+                    branch = int.from_bytes(request.data[offset + 8:offset + 12], "little")
+                    kinds.append(f"{name}_branch" if branch & 15 else f"{name}_end")
+        return kinds
 
     async def scenario(self):
         raise NotImplementedError
@@ -326,6 +459,48 @@ class TopTest(uvm_test):
 
     # checks
 
+    def model_frames(self, ctx, result):
+        # groups whose every grant ended with a full token, as paired by the ingress model, each with the
+        # board grants whose packets filled its angles; a misordered packet fills another grant's angle
+        sent = sorted((g for g in self.board.grants if g.start_cycle >= 0 and g.end_cycle >= 0),
+                      key=lambda g: g.start_cycle)
+        starts = [g.start_cycle for g in sent]
+        angles = self.board.configs(ctx).angle_count
+        groups = {}
+        for record in result.grants:
+            if record.ctx != ctx:
+                continue
+            sender = None
+            if record.outcome == "full":
+                packet = result.packets[record.packet]
+                index = bisect.bisect_right(starts, packet.start) - 1
+                if index >= 0 and packet.start <= sent[index].end_cycle:
+                    sender = sent[index]
+            groups.setdefault(record.key.group, {})[record.key.angle] = sender
+        return [(group, [senders[a] for a in range(angles)]) for group, senders in sorted(groups.items())
+                if len(senders) == angles and all(senders.values())]
+
+    def check_model_frames(self, setup, result):
+        # the frames written must be exactly those of the model's full groups, beamformed from the packets
+        # that filled them
+        scene = self.scenes[setup.ctx]
+        expected = self.model_frames(setup.ctx, result)
+        count = self.frames_written(setup)
+        if count != len(expected):
+            self.errors.append(f"context {setup.ctx}: {count} frames written, {len(expected)} groups complete in "
+                               f"the ingress model")
+        captured = []
+        for number in range(min(count, len(expected))):
+            group, senders = expected[number]
+            frame = self.captured_frame(setup, number)
+            captured.append(frame)
+            reference = acquisition.acquire_group([scene.rf(g.group, g.angle) for g in senders], setup.acq)
+            if np.array_equal(frame, reference):
+                cover_frame("exact")
+            else:
+                self.errors.append(self._frame_difference(setup, number, group, reference, frame))
+        return captured
+
     def check_frames(self, setup, allowed_skips=0, required=1):
         # written frames must be the model frames of complete groups, in order, skipping only dropped groups
         scene = self.scenes[setup.ctx]
@@ -400,41 +575,25 @@ class TopTest(uvm_test):
                 cover_image("within")
         return results
 
-    def check_credits(self, contexts):
-        # as seen at the ports: grants in angle order, each answered once, at most three firings in flight
-        in_flight = 0
-        events = []
-        release = {}
-        for grant in self.board.grants:
-            if grant.fault in ("short", "overlong") and grant.start_cycle >= 0:
-                # the ingress may retire a faulty packet's grant before the packet ends
-                release[id(grant)] = grant.start_cycle
-            elif grant.end_cycle >= 0:
-                release[id(grant)] = grant.end_cycle
-            elif grant.fault == "skip":
-                release[id(grant)] = grant.cycle + self.board.fire_timeout
-        # a misordered packet takes the oldest open grant of its context at the angle it names, and retires the
-        # older grants of that context, its own included
-        for grant in self.board.grants:
-            if grant.fault != "misorder" or grant.start_cycle < 0:
-                continue
-            angles = max(self.board.configs(grant.ctx).angle_count, 2)
-            target = (grant.angle + 1) % angles
-            for other in self.board.grants:
-                if (other.ctx == grant.ctx and other.angle == target and other.cycle < grant.start_cycle
-                        and release.get(id(other), grant.end_cycle) >= grant.end_cycle and other is not grant):
-                    release[id(other)] = grant.end_cycle
-                    release[id(grant)] = min(release.get(id(grant), grant.end_cycle), grant.start_cycle)
-                    break
-        for grant in self.board.grants:
-            events.append((grant.cycle, 1))
-            if id(grant) in release:
-                events.append((release[id(grant)], -1))
-        for _, change in sorted(events, key=lambda item: (item[0], item[1])):
-            in_flight += change
-            if in_flight > 3:
-                self.errors.append(f"more than three firings granted and not yet delivered ({in_flight})")
-                break
+    def ingress(self, doomed=()):
+        # the ingress model over this epoch's grants and beats; doomed contexts are treated as dead throughout,
+        # which releases their slots at the earliest point the rules allow
+        counts = {ctx: ingress.packet_beats(setup.acq.channels, setup.acq.samples)
+                  for ctx, setup in self.setups.items()}
+        grants = [ingress.GrantRecord(g.ctx, g.angle, g.cycle, g.offered, key=g) for g in self.board.grants
+                  if g.fault != "invalid"]
+        model = ingress.Ingress(counts, self.board.fire_timeout, dead=doomed)
+        return model.run(grants, self.board.beats, self.board.cycle)
+
+    def check_credits(self, contexts, doomed=()):
+        # as seen at the ports: grants in angle order, at most three firings granted and not yet delivered or
+        # retired by the rules of the ingress model
+        result = self.ingress(doomed)
+        peak, cycle = ingress.in_flight_peak(result, self.board.cycle)
+        self.logger.info(f"at most {peak} firings granted and not yet delivered or retired")
+        if peak > 3:
+            self.errors.append(f"more than three firings granted and not yet delivered or retired ({peak} at "
+                               f"cycle {cycle})")
         for ctx in contexts:
             setup = self.setups[ctx]
             started = [g for g in self.board.grants if g.ctx == ctx and g.angle == 0]
@@ -442,6 +601,12 @@ class TopTest(uvm_test):
             if len(started) > setup.ring_frames + setup.hop * (images + 1):
                 self.errors.append(f"context {ctx}: {len(started)} groups granted with a ring of "
                                    f"{setup.ring_frames} and {images} images")
+        return result
+
+    async def check_ingress_counters(self, result, contexts):
+        for ctx in contexts:
+            await self.check_counters(ctx, firings_lost=result.lost.get(ctx, 0),
+                                      packets_discarded=result.discarded.get(ctx, 0))
 
     async def check_counters(self, ctx, **expected):
         for name, value in expected.items():

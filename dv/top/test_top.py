@@ -5,8 +5,9 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import AxiStreamFrame
 
-from tb import TopTest, cover_event, cover_image, cover_scenario
-from regmap import DEAD_BIT, EVENT_DATA_WRITE, EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, REGMAP
+from tb import TopTest, cover_image, cover_scenario
+from regmap import (DEAD_BIT, EVENT_DATA_WRITE, EVENT_DESCRIPTOR_READ, EVENT_PROGRAM, EVENT_STATUS_WRITE,
+                    EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, REGMAP)
 from scene import ContextSetup, Scene, default_acq
 from ysr_model import acq, memory
 
@@ -140,23 +141,64 @@ class FiringFaults(SingleContextTest):
         faults = [g for g in self.board.grants if g.fault]
         if not faults:
             self.errors.append("fault plan produced no faulty firing")
-        frames = self.check_frames(setup, allowed_skips=2 * len(faults))
+        result = self.check_credits([0])
+        frames = self.check_model_frames(setup, result)
         self.check_images(setup, frames, required=0)
-        self.check_credits([0])
-        skipped = len([g for g in faults if g.fault == "skip"])
-        lost = await self.host.read_context(0, "FIRINGS_LOST")
-        discarded = await self.host.read_context(0, "PACKETS_DISCARDED")
+        await self.check_ingress_counters(result, [0])
+        kinds = {kind: len([g for g in faults if g.fault == kind]) for kind in self.board.plan.kinds}
+        self.logger.info(f"faults {kinds}, model FIRINGS_LOST {result.lost.get(0, 0)}, "
+                         f"PACKETS_DISCARDED {result.discarded.get(0, 0)}")
         written = await self.host.read_context(0, "FRAMES_WRITTEN")
-        if lost < skipped:
-            self.errors.append(f"FIRINGS_LOST {lost} below the {skipped} firings never sent")
-        if lost + discarded < len(faults):
-            self.errors.append(f"lost {lost} plus discarded {discarded} below {len(faults)} faulty firings")
         if written != len(frames):
             self.errors.append(f"FRAMES_WRITTEN {written}, {len(frames)} frames seen in memory")
-        broken = {(g.ctx, g.group) for g in faults}
-        complete = len([g for g in range(40) if (0, g) not in broken])
-        if len(frames) > complete:
-            self.errors.append(f"{len(frames)} frames from {complete} unbroken groups")
+
+
+class PacketFaultCount(SingleContextTest):
+    # one faulty firing in an otherwise clean run; it must count once in each counter
+    fault = ""
+    seed = 22
+    angles = 3
+
+    async def scenario(self):
+        cover_scenario("packet_count")
+        cfg = default_acq()
+        cfg.angles = cfg.angles[:self.angles]
+        setup = ContextSetup(0, cfg, ring_frames=16)
+        self.board.rng.seed(self.seed)
+        self.board.plan.fixed[(0, 2, min(1, self.angles - 1))] = self.fault
+        self.board.stop_after[0] = 6
+        await self.start_context(setup)
+
+        async def settled():
+            return len([g for g in self.board.grants if g.angle == 0]) >= 6 and not self.board.pending
+
+        await self.wait_for(settled, "6 groups granted and sent", 200_000, step=256)
+        await ClockCycles(self.dut.clk, 3000)
+        frames = self.check_frames(setup, required=5)
+        if len(frames) != 5:
+            self.errors.append(f"{len(frames)} frames written, expected the 5 intact groups")
+        result = self.check_credits([0])
+        if result.lost.get(0, 0) != 1 or result.discarded.get(0, 0) != 1:
+            self.errors.append(f"model counts {result.lost} lost and {result.discarded} discarded for one "
+                               f"{self.fault} packet")
+        await self.check_counters(0, firings_lost=1, packets_discarded=1, frames_written=5)
+
+
+@pyuvm.test()
+class ShortPacketCount(PacketFaultCount):
+    fault = "short"
+
+
+@pyuvm.test()
+class OverlongPacketCount(PacketFaultCount):
+    fault = "overlong"
+
+
+@pyuvm.test()
+class OverlongPacketOneAngle(PacketFaultCount):
+    # with one angle the next group's grant has the same TUSER, so the beats past the count must not take it
+    fault = "overlong"
+    angles = 1
 
 
 @pyuvm.test()
@@ -329,7 +371,7 @@ class KillTest(SingleContextTest):
 
         await self.wait_for(dead, f"context {setup.ctx} dead", 200_000, step=128)
         state = await self.host.control(0)
-        cover_event(state["event"])
+        self.note_kill(0, state["event"])
         if state["event"] != event:
             self.errors.append(f"event {state['event']:#x}, expected {event:#x}")
         cause = await self.host.read_context(0, "IRQ_CAUSE")
@@ -340,9 +382,10 @@ class KillTest(SingleContextTest):
         late = len([g for g in self.board.grants if g.angle == 0]) - started
         if late > 1:
             self.errors.append(f"{late} groups granted to a dead context")
-        frames = self.check_frames(setup, required=good_frames)
-        if len(frames) != good_frames:
-            self.errors.append(f"{len(frames)} frames written, {good_frames} expected before the kill")
+        allowed = good_frames if isinstance(good_frames, range) else range(good_frames, good_frames + 1)
+        frames = self.check_frames(setup, required=allowed.start)
+        if len(frames) not in allowed:
+            self.errors.append(f"{len(frames)} frames written, {list(allowed)} expected before the kill")
 
         await self.host.write_context(0, "CONTROL_CLEAR", DEAD_BIT, expect=None)
         if not (await self.host.control(0))["dead"]:
@@ -374,3 +417,38 @@ class WriteErrorResponse(KillTest):
         bad = setup.ring[2]
         self.memory.error_ranges.append((bad.address, bad.address + bad.req_count, "write"))
         await self.kill_and_recover(setup, EVENT_DATA_WRITE, good_frames=2 * setup.frames_per_buffer)
+
+
+@pyuvm.test()
+class DescriptorReadError(KillTest):
+    async def scenario(self):
+        cover_scenario("bus_error")
+        setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
+        address, count = setup.ring_program.blocks[0]
+        self.memory.error_ranges.append((address, address + memory.DESCRIPTOR_BYTES * count, "read"))
+        await self.kill_and_recover(setup, EVENT_DESCRIPTOR_READ, good_frames=0)
+
+
+@pyuvm.test()
+class StatusWriteError(KillTest):
+    async def scenario(self):
+        cover_scenario("bus_error")
+        setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
+        status = setup.ring_program.buffer_address(1) + 12
+        self.memory.error_ranges.append((status, status + 4, "write"))
+        # the frames of buffer 2 may finish their data writes before the failed status kills the context
+        await self.kill_and_recover(setup, EVENT_STATUS_WRITE, good_frames=range(4, 6))
+
+
+@pyuvm.test()
+class MalformedDescriptor(KillTest):
+    async def scenario(self):
+        cover_scenario("program_error")
+        setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
+        where = setup.ring_program.buffer_address(2)
+        descriptor = memory.Descriptor.from_bytes(setup.ring_program.image[where])
+        descriptor.req_count += 16
+        setup.ring_program.image[where] = descriptor.to_bytes()
+        # buffer 2 becomes current either when frame 3 is placed in buffer 1 or when buffer 1's status is
+        # written, and the specification does not say which, so frame 3 may be cut off by the kill
+        await self.kill_and_recover(setup, EVENT_PROGRAM, good_frames=range(3, 5))
