@@ -47,6 +47,22 @@ package ysr_pkg;
     out_fifo_depth: 64
   };
 
+  // reduced build for place and route; the tile stays at 64 pixels because a tile is one 256-byte burst
+  localparam ysr_cfg_t YsrLayoutCfg = '{
+    num_contexts: 2,
+    num_channels: 16,
+    num_samples: 128,
+    max_pixels: 1024,
+    max_angles: 4,
+    max_frames: 16,
+    ring_frames: 32,
+    rot_lanes: 16,
+    tile_pixels: 64,
+    rf_slots: 3,
+    column_interleave: 8,
+    out_fifo_depth: 64
+  };
+
   // field widths, fixed at full size so that reduced builds share every type
   localparam int unsigned CtxW = 3;
   localparam int unsigned AngleW = 4;
