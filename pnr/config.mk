@@ -1,0 +1,35 @@
+export PLATFORM = asap7
+export DESIGN_NAME = $(LAYOUT_TOP)
+export DESIGN_NICKNAME = $(LAYOUT_TOP)
+
+# netlist from the project's own synthesis step
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE = $(LAYOUT_DIR)/constraint.sdc
+
+# SRAM macros behind the RAM wrappers
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow corner for the steps, both corners for the reports
+# the macros have one Liberty view each, so it is used at both corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# hold is repaired with a small margin at the fast corner
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
