@@ -49,7 +49,11 @@ regs:
 synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)
 
-coverage formal pnr:
+# place and route of the reduced build, outside the per-landing CI
+pnr:
+	$(MAKE) -k -f tools/pnr.mk BUILD=$(BUILD)
+
+coverage formal:
 	@echo "$@: not built yet, see doc/known_issues.rst"; exit 1
 
 clean:
