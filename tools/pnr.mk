@@ -21,7 +21,7 @@ LAYOUT_MACRO_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(LAYOUT_LIB_DIR)/$(macro).
 LAYOUT_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 layout_list = $(word 2,$(subst :, ,$(filter $(1):%,$(LAYOUT_UNITS))))
-layout_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
+layout_flow = $(MAKE) --no-print-directory --no-keep-going -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
   WORK_HOME=$(abspath $(LAYOUT_OUT)/$(1)/flow) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(LAYOUT_CORES) \
   LAYOUT_TOP=$(1) LAYOUT_NETLIST=$(abspath $(LAYOUT_OUT)/$(1)/synth/$(1).v) LAYOUT_DIR=$(abspath pnr)
 
