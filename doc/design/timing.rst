@@ -132,3 +132,181 @@ pointers to frames_written.
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square one
 stage earlier, so the square is a two-operand add of about 36 bits. The new slack of ysr_delay_gen has not been
 measured (its synthesis takes about 24 minutes); the table still gives the figure from before the change.
+
+Layout
+------
+
+The release sign-off places and routes the design with the stock OpenROAD flow on the ASAP7 platform, with the
+SRAM macros that the RAM wrappers map to. The design is far above the 40,000 cells that a layout run takes
+whole, and ``ysr_top`` cannot be reduced below that, because a tile stays at 64 pixels (one 256-byte burst)
+and the Gram multiply array and the projection bank of the power Doppler unit scale with the tile alone. The
+units are therefore laid out one at a time, each from the reduced build ``ysr_pkg::YsrLayoutCfg``, which the
+flow selects through the ``Cfg`` parameter of the unit's top.
+
+.. list-table:: reduced build for layout
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - field
+     - full size
+     - layout build
+   * - num_contexts
+     - 8
+     - 2
+   * - num_channels
+     - 128
+     - 16
+   * - num_samples
+     - 384
+     - 128
+   * - max_pixels
+     - 32,768
+     - 1,024
+   * - max_angles
+     - 16
+     - 4
+   * - max_frames
+     - 256
+     - 16
+   * - ring_frames
+     - 512
+     - 32
+   * - rot_lanes, tile_pixels, rf_slots, column_interleave, out_fifo_depth
+     - 16, 64, 3, 8, 64
+     - unchanged
+
+Each unit is synthesized against the slow-corner RVT libraries with the platform's list of cells not to use,
+then placed, given its clock tree, routed and extracted by the flow, and timed at the slow (WC) and fast (BC)
+corners. The macros have a single Liberty view, which is used at both corners. The constraints in
+``pnr/constraint.sdc`` are shared by every unit and have no timing exception:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - constraint
+     - value
+   * - clock ``clk``
+     - 1667 ps (600 MHz)
+   * - uncertainty
+     - 50 ps for setup, 20 ps for hold
+   * - input delay, every input but ``clk`` (``rst_n`` included)
+     - 500 ps maximum, 50 ps minimum
+   * - output delay, every output
+     - 500 ps maximum, 50 ps minimum
+
+Port delays are given against a virtual clock that takes the insertion delay of the clock tree at each step,
+because the logic on the other side of a port is clocked from the same tree. A unit passes when every net is
+routed, the router reports no DRC violation, setup and hold slack are 0 ps or more at both corners, and the
+equivalence check proves the routed netlist equal to the RTL of the same build. ``pnr/check_layout.py`` reads
+the flow's reports and fails on a missing report or a line that it cannot parse.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Cells are standard cells after repair (port and hold buffers included, fillers, taps and decaps left out).
+Area is the standard-cell area and the die area in square micrometres. Slack is in picoseconds after
+extraction of the routed layout. The run time is that of the layout flow from floorplan to final report, on
+four cores of a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 7 14 9 9 9 9 7 9 7
+
+   * - unit
+     - cells
+     - macros
+     - area (cells / die)
+     - setup WC
+     - hold BC
+     - setup BC
+     - hold WC
+     - DRC
+     - nets routed
+     - minutes
+   * - ysr_rf_ingress
+     - 9,906
+     - 0
+     - 927 / 1,663
+     - +211.6
+     - +8.8
+     - +633.6
+     - +33.8
+     - 0
+     - 7,372
+     - 1.3
+   * - ysr_fire_sched
+     - 6,858
+     - 0
+     - 687 / 1,598
+     - +100.2
+     - +9.3
+     - +583.8
+     - +33.5
+     - 0
+     - 4,878
+     - 1.0
+   * - ysr_svd_sched
+     - 7,294
+     - 0
+     - 680 / 1,533
+     - +162.6
+     - +16.7
+     - +535.4
+     - +14.5
+     - 0
+     - 5,362
+     - 1.0
+   * - ysr_regs
+     - 35,736
+     - 0
+     - 3,480 / 7,212
+     - +212.2
+     - +14.1
+     - +456.1
+     - +33.1
+     - 0
+     - 23,581
+     - 1.5
+   * - ysr_compound
+     - not reached
+     - 25
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 1,583
+     - not reached
+     - 6.6
+
+Every figure is measured by ``make pnr``, which runs these five units in about 12 minutes. The equivalence
+check proves the routed netlists of ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched, ysr_regs and ysr_compound
+equal to their RTL, with registers free to be merged or moved and an x of the RTL (a read past the end of an
+array) taken as any value.
+
+ysr_compound does not pass. The router leaves 1,583 violations, of which 1,573 lie within a micrometre of the
+nine fakeregfile_128x64 macros of the output FIFO, 5 beside its 16 fakeram7_256x32 macros and 5 elsewhere.
+The extraction refuses a layout with shorts, so its timing is not reported. The likely cause lies in the
+macro's abstract, where each metal-4 power strap starts 0.048 um from the pin edge and lies 0.024 um beside a
+signal pin, which leaves a wire that reaches such a pin no room for the spacing and end-of-line rules. This
+has not been confirmed on the macro alone. A second run with other settings was not made.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - unit
+     - reason
+   * - ysr_rf_store
+     - At the layout build its banks fall below 4,096 bits, so they are built from registers (556,956 cells).
+       At full size they are 768 macros.
+   * - ysr_gram, ysr_jacobi, ysr_svd
+     - The Gram multiply array keeps its 64 pixels at any build, and ysr_jacobi synthesizes to 930,921 cells
+       at the layout build.
+   * - ysr_pd, ysr_svd, ysr_top
+     - Synthesis stops on ``bank_q`` of ysr_pd_power (24,576 bits in registers) at every build, because the
+       bank scales with the 64-pixel tile.
