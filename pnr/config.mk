@@ -15,8 +15,8 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
-# slow corner for the steps, both corners for the reports
-# the macros have one Liberty view each, so it is used at both corners
+# The steps work at the slow corner and the reports cover both. The macros have a single Liberty view, which
+# stands for both corners.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -29,7 +29,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# hold is repaired with a small margin at the fast corner
+# hold is repaired 10 ps past zero to cover the step from estimated to extracted wires
 export HOLD_SLACK_MARGIN ?= 10
-export SETUP_SLACK_MARGIN ?= 0
+
+# sign-off figures for pnr/check_layout.py
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/signoff.tcl
