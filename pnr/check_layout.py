@@ -53,6 +53,14 @@ def count_drc(report, route_log):
     return violations
 
 
+def read_gaps(path):
+    # each gap is a warning line, followed by the indented names behind it
+    lines = [line for line in path.read_text().splitlines() if line.strip()]
+    if lines and lines[0].startswith(" "):
+        raise LayoutError(f"{path}:1: unparsed line '{lines[0]}'")
+    return [line for line in lines if not line.startswith(" ")]
+
+
 def check(flow, top):
     reports = flow / "reports" / "asap7" / top / "base"
     logs = flow / "logs" / "asap7" / top / "base"
@@ -61,10 +69,11 @@ def check(flow, top):
         result[f"setup_{corner}"] = worst_path(reports / f"6_signoff_setup_{corner}.json")
         result[f"hold_{corner}"] = worst_path(reports / f"6_signoff_hold_{corner}.json")
     result["drc"] = count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+    result["constraint_gaps"] = read_gaps(reports / "6_signoff_constraints.rpt")
     start, end = (int((flow / name).read_text()) for name in ("start", "end"))
     result["minutes"] = round((end - start) / 60, 1)
 
-    failures = []
+    failures = [f"constraints: {gap}" for gap in result["constraint_gaps"]]
     if result["nets_open"]:
         failures.append(f"{int(result['nets_open'])} nets without a wire")
     if result["drc"]:

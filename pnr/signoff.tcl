@@ -6,6 +6,9 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -corner $corner -group_path_count 3 -format json > $reports/6_signoff_hold_$corner.json
 }
 
+# gaps in the constraints, such as a port without a minimum or maximum delay; a clean design leaves it empty
+check_setup -verbose > $reports/6_signoff_constraints.rpt
+
 set figures [open $reports/6_signoff.rpt w]
 
 # nets with two or more pins and no wire
