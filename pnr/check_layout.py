@@ -96,6 +96,14 @@ def main():
         result, failures = check(args.flow, args.top)
     except (LayoutError, OSError, ValueError, KeyError) as error:
         print(f"layout {args.top}: cannot be checked: {error}")
+        # the router's own count still tells how far a failed run got
+        base = Path("asap7") / args.top / "base"
+        try:
+            drc = count_drc(args.flow / "reports" / base / "5_route_drc.rpt",
+                            args.flow / "logs" / base / "5_2_route.log")
+            print(f"layout {args.top}: {drc} router DRC violations")
+        except (LayoutError, OSError) as drc_error:
+            print(f"layout {args.top}: no router DRC count: {drc_error}")
         return 1
     if args.out:
         args.out.write_text(json.dumps(result, indent=1) + "\n")
