@@ -1,4 +1,4 @@
-// behavioural views of the platform's SRAM macros for netlist simulation, which has none of its own
+// the platform has no simulation models of its SRAM macros, so netlist simulation uses these
 
 module fakeram7_256x32 (
     input  logic        clk,
