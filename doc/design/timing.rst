@@ -196,18 +196,22 @@ corners. The macros have a single Liberty view, which is used at both corners. T
      - 500 ps maximum, 50 ps minimum
 
 Port delays are given against a virtual clock that takes the insertion delay of the clock tree at each step,
-because the logic on the other side of a port is clocked from the same tree. A unit passes when every net is
-routed, the router reports no DRC violation, setup and hold slack are 0 ps or more at both corners, and the
-equivalence check proves the routed netlist equal to the RTL of the same build. ``pnr/check_layout.py`` reads
-the flow's reports and fails on a missing report or a line that it cannot parse.
+because the logic on the other side of a port is clocked from the same tree. ``rst_n`` of a unit comes from
+the reset synchronizer of the top, so its recovery and removal checks are timed like any other input.
+
+A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are 0 ps or
+more at both corners, no port lacks a minimum or maximum delay, the equivalence check proves the routed
+netlist equal to the RTL of the same build, and the routed netlist leaves reset with every control output
+known. ``pnr/check_layout.py`` reads the flow's reports and fails on a missing report or a line that it
+cannot parse.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-Cells are standard cells after repair (port and hold buffers included, fillers, taps and decaps left out).
-Area is the standard-cell area and the die area in square micrometres. Slack is in picoseconds after
-extraction of the routed layout. The run time is that of the layout flow from floorplan to final report, on
-four cores of a shared machine.
+Seven of the eight units pass. Cells are standard cells after repair (port and hold buffers included,
+fillers, taps and decaps left out). Area is the standard-cell area and the die area in square micrometres.
+Slack is in picoseconds after extraction of the routed layout. The run time is that of the layout flow from
+floorplan to final report, on four cores of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -234,7 +238,7 @@ four cores of a shared machine.
      - +33.8
      - 0
      - 7,372
-     - 1.3
+     - 0.8
    * - ysr_fire_sched
      - 6,858
      - 0
@@ -245,7 +249,7 @@ four cores of a shared machine.
      - +33.5
      - 0
      - 4,878
-     - 1.0
+     - 0.8
    * - ysr_svd_sched
      - 7,294
      - 0
@@ -256,7 +260,7 @@ four cores of a shared machine.
      - +14.5
      - 0
      - 5,362
-     - 1.0
+     - 0.8
    * - ysr_regs
      - 35,736
      - 0
@@ -267,7 +271,40 @@ four cores of a shared machine.
      - +33.1
      - 0
      - 23,581
-     - 1.5
+     - 1.3
+   * - ysr_bf_datapath
+     - 172,343
+     - 0
+     - 16,399 / 32,115
+     - +94.4
+     - +8.8
+     - +877.5
+     - +38.0
+     - 0
+     - 131,873
+     - 3.4
+   * - ysr_dma
+     - 117,366
+     - 0
+     - 11,618 / 22,351
+     - +78.1
+     - +12.5
+     - +322.3
+     - +33.9
+     - 0
+     - 80,801
+     - 2.5
+   * - ysr_delay_gen
+     - 289,253
+     - 0
+     - 28,060 / 55,693
+     - +95.2
+     - +9.2
+     - +650.4
+     - +30.2
+     - 0
+     - 204,379
+     - 7.8
    * - ysr_compound
      - not reached
      - 25
@@ -278,19 +315,35 @@ four cores of a shared machine.
      - not reached
      - 1,583
      - not reached
-     - 6.6
+     - 3.3
 
-Every figure is measured by ``make pnr``, which runs these five units in about 12 minutes. The equivalence
-check proves the routed netlists of ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched, ysr_regs and ysr_compound
-equal to their RTL, with registers free to be merged or moved and an x of the RTL (a read past the end of an
-array) taken as any value.
+Every figure is measured by ``make pnr``, which ran the eight units in 27 minutes, synthesis and checks
+included. The run time of ysr_compound is that of the flow up to the extraction, where it stopped. The
+equivalence check proves the routed netlist of every unit equal to its RTL (registers free to be merged or
+moved, and an x of the RTL, from a read past the end of an array, taken as any value).
+
+ysr_bf_datapath, ysr_dma and ysr_delay_gen stay above 40,000 cells at the layout build. They are laid out all
+the same, because their lanes and contexts are repeated logic and their synthesis estimates were the closest
+to the clock. At 16 lanes the beamforming datapath meets the clock with 94 ps to spare after routing, on the
+same lane path that synthesis gives (interp_q_s5 to high_qc_s6). The adder tree over 128 lanes and the wires of
+the full-size block are not covered by this build.
 
 ysr_compound does not pass. The router leaves 1,583 violations, of which 1,573 lie within a micrometre of the
 nine fakeregfile_128x64 macros of the output FIFO, 5 beside its 16 fakeram7_256x32 macros and 5 elsewhere.
 The extraction refuses a layout with shorts, so its timing is not reported. The likely cause lies in the
 macro's abstract, where each metal-4 power strap starts 0.048 um from the pin edge and lies 0.024 um beside a
 signal pin, which leaves a wire that reaches such a pin no room for the spacing and end-of-line rules. This
-has not been confirmed on the macro alone. A second run with other settings was not made.
+has not been confirmed on the macro alone. A second run with the platform's macro halo of 10 um, 30% core
+utilization and a placement density of 0.5 left 1,842 violations.
+
+Reset from an unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each routed netlist is simulated with the platform's cell models and without timing, from X on every net,
+with ``rst_n`` low for 10 clock cycles and every other input at 0, and then two cycles out of reset. Every
+output must then be known, except the data outputs listed in ``pnr/reset_data_outputs.txt``, each of which is
+qualified by a valid signal that is known. The SRAM macros are simulated by the behavioural models in
+``pnr/macro_models.sv``. Every unit of the table passes, ysr_compound included.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -304,9 +357,15 @@ Units not laid out
    * - ysr_rf_store
      - At the layout build its banks fall below 4,096 bits, so they are built from registers (556,956 cells).
        At full size they are 768 macros.
-   * - ysr_gram, ysr_jacobi, ysr_svd
-     - The Gram multiply array keeps its 64 pixels at any build, and ysr_jacobi synthesizes to 930,921 cells
-       at the layout build.
+   * - ysr_gram
+     - Its multiply array keeps the 64 pixels of a tile at any build (799,780 cells at full size). It was not
+       synthesized at the layout build.
+   * - ysr_jacobi
+     - It synthesizes to 930,921 cells at the layout build.
    * - ysr_pd, ysr_svd, ysr_top
      - Synthesis stops on ``bank_q`` of ysr_pd_power (24,576 bits in registers) at every build, because the
        bank scales with the 64-pixel tile.
+
+The top-level end-to-end test has not been run on a synthesized netlist, because no build of ``ysr_top``
+synthesizes while ``bank_q`` stays in registers. The top-level testbench also sets the ``Cfg`` parameter of
+``ysr_top``, which a netlist does not have.
