@@ -348,23 +348,40 @@ qualified by a valid signal that is known. The SRAM macros are simulated by the 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
+The figures below come from the synthesis step of ``make pnr`` alone, run for one unit as
+``make -f tools/pnr.mk pnr-synth-UNIT LAYOUT_UNITS=UNIT:LIST``, and the slack is the estimate of synthesis at
+the slow corner. ysr_svd contains ysr_gram, ysr_jacobi and ysr_pd, and ``ysr_top`` contains ysr_svd. Unlike
+``make synth``, this step leaves out the cells that the platform does not use (the xp and x1p sizes among
+them), so its estimates are not comparable with the results of full-size synthesis above.
+
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 16 12 12 60
 
    * - unit
-     - reason
+     - cells
+     - slack (ps)
+     - reason, and the latest path
    * - ysr_rf_store
-     - At the layout build its banks fall below 4,096 bits, so they are built from registers (556,956 cells).
-       At full size they are 768 macros.
-   * - ysr_gram
-     - Its multiply array keeps the 64 pixels of a tile at any build (799,780 cells at full size). It was not
-       synthesized at the layout build.
+     - 713,480
+     - +26
+     - At the layout build its banks fall below 4,096 bits, so they are built from registers. At full size they
+       are 768 macros.
    * - ysr_jacobi
-     - It synthesizes to 930,921 cells at the layout build.
-   * - ysr_pd, ysr_svd, ysr_top
-     - Synthesis stops on ``bank_q`` of ysr_pd_power (24,576 bits in registers) at every build, because the
-       bank scales with the 64-pixel tile.
+     - 887,929
+     - -37
+     - Too large. The path runs from ``item_data`` to the low partial product ``s1_low_low`` of a rotation
+       lane's multiplier (ysr_fp_mul).
+   * - ysr_gram
+     - 788,659
+     - -199
+     - Too large, because the multiply array keeps the 64 pixels of a tile at any build. The path is one level
+       of the adder tree in ysr_mac_array (``tree_im`` level 3 to level 4).
+   * - ysr_pd
+     - none
+     - none
+     - Synthesis stops on ``bank_q`` of ysr_pd_power (24,576 bits in registers). The bank scales with the
+       64-pixel tile, so it stops every build, and with it ysr_svd and ``ysr_top``.
 
 The top-level end-to-end test has not been run on a synthesized netlist, because no build of ``ysr_top``
 synthesizes while ``bank_q`` stays in registers. The top-level testbench also sets the ``Cfg`` parameter of
