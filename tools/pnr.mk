@@ -50,6 +50,8 @@ pnr-synth-%:
 
 # place and route from the netlist above; every run starts again from the floorplan
 pnr-flow-%:
+	@test -n "$(LAYOUT_EXE)" || (echo "pnr: laypnr is not on PATH"; exit 1)
+	@test -f "$(FLOW_HOME)/Makefile" || (echo "pnr: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1)
 	@rm -rf $(LAYOUT_OUT)/$*/flow
 	@mkdir -p $(LAYOUT_OUT)/$*/flow
 	@date +%s > $(LAYOUT_OUT)/$*/flow/start
