@@ -1,4 +1,3 @@
-# layout sign-off: gatesyn, then laypnr under OpenROAD-flow-scripts, then eqcheck on the routed netlist
 BUILD ?= build
 PYTHON ?= python3
 LAYOUT_OUT = $(BUILD)/pnr
@@ -24,8 +23,8 @@ LAYOUT_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RV
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
 layout_list = $(word 2,$(subst :, ,$(filter $(1):%,$(LAYOUT_UNITS))))
-layout_flow = $(MAKE) --no-print-directory --no-keep-going -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
-  WORK_HOME=$(abspath $(LAYOUT_OUT)/$(1)/flow) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(LAYOUT_CORES) \
+layout_flow = $(MAKE) --no-print-directory --no-keep-going -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(abspath $(LAYOUT_OUT)/$(1)/flow) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(LAYOUT_CORES) \
   LAYOUT_TOP=$(1) LAYOUT_NETLIST=$(abspath $(LAYOUT_OUT)/$(1)/synth/$(1).v) LAYOUT_DIR=$(abspath pnr)
 
 .PHONY: pnr pnr-synth-% pnr-flow-% pnr-check-% pnr-equiv-% pnr-reset-% pnr-unit-%
@@ -55,8 +54,8 @@ pnr-flow-%:
 	@rm -rf $(LAYOUT_OUT)/$*/flow
 	@mkdir -p $(LAYOUT_OUT)/$*/flow
 	@date +%s > $(LAYOUT_OUT)/$*/flow/start
-	$(call layout_flow,$*) PRE_FLOORPLAN_TCL=$(abspath tools/align_port_clocks.tcl) finish > $(LAYOUT_OUT)/$*/flow/make.log 2>&1 \
-	  || (tail -30 $(LAYOUT_OUT)/$*/flow/make.log; exit 1)
+	$(call layout_flow,$*) PRE_FLOORPLAN_TCL=$(abspath tools/align_port_clocks.tcl) finish \
+	  > $(LAYOUT_OUT)/$*/flow/make.log 2>&1 || (tail -30 $(LAYOUT_OUT)/$*/flow/make.log; exit 1)
 	@date +%s > $(LAYOUT_OUT)/$*/flow/end
 
 pnr-check-%:
