@@ -52,7 +52,11 @@ synth:
 formal:
 	$(PYTHON) formal/run.py --build $(BUILD)/formal
 
-coverage pnr:
+# place and route of the reduced build, outside the per-landing CI
+pnr:
+	$(MAKE) -k -f tools/pnr.mk BUILD=$(BUILD)
+
+coverage:
 	@echo "$@: not built yet, see doc/known_issues.rst"; exit 1
 
 clean:

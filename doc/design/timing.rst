@@ -141,3 +141,257 @@ pointers to frames_written.
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square one
 stage earlier, so the square is a two-operand add of about 36 bits. The new slack of ysr_delay_gen has not been
 measured (its synthesis takes about 24 minutes); the table still gives the figure from before the change.
+
+Layout
+------
+
+The release sign-off places and routes the design with the stock OpenROAD flow on the ASAP7 platform, with the
+SRAM macros that the RAM wrappers map to. The design is far above the 40,000 cells that a layout run takes
+whole, and ``ysr_top`` cannot be reduced below that, because a tile stays at 64 pixels (one 256-byte burst)
+and the Gram multiply array and the projection bank of the power Doppler unit scale with the tile alone. The
+units are therefore laid out one at a time, each from the reduced build ``ysr_pkg::YsrLayoutCfg``, which the
+flow selects through the ``Cfg`` parameter of the unit's top.
+
+.. list-table:: reduced build for layout
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - field
+     - full size
+     - layout build
+   * - num_contexts
+     - 8
+     - 2
+   * - num_channels
+     - 128
+     - 16
+   * - num_samples
+     - 384
+     - 128
+   * - max_pixels
+     - 32,768
+     - 1,024
+   * - max_angles
+     - 16
+     - 4
+   * - max_frames
+     - 256
+     - 16
+   * - ring_frames
+     - 512
+     - 32
+   * - rot_lanes, tile_pixels, rf_slots, column_interleave, out_fifo_depth
+     - 16, 64, 3, 8, 64
+     - unchanged
+
+Each unit is synthesized against the slow-corner RVT libraries with the platform's list of cells not to use,
+then placed, given its clock tree, routed and extracted by the flow, and timed at the slow (WC) and fast (BC)
+corners. The macros have a single Liberty view, which is used at both corners. The constraints in
+``pnr/constraint.sdc`` are shared by every unit and have no timing exception:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - constraint
+     - value
+   * - clock ``clk``
+     - 1667 ps (600 MHz)
+   * - uncertainty
+     - 50 ps for setup, 20 ps for hold
+   * - input delay, every input but ``clk`` (``rst_n`` included)
+     - 500 ps maximum, 50 ps minimum
+   * - output delay, every output
+     - 500 ps maximum, 50 ps minimum
+
+Port delays are given against a virtual clock that takes the insertion delay of the clock tree at each step,
+because the logic on the other side of a port is clocked from the same tree. ``rst_n`` of a unit comes from
+the reset synchronizer of the top, so its recovery and removal checks are timed like any other input.
+
+A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are 0 ps or
+more at both corners, no port lacks a minimum or maximum delay, the equivalence check proves the routed
+netlist equal to the RTL of the same build, and the routed netlist leaves reset with every control output
+known. ``pnr/check_layout.py`` reads the flow's reports and fails on a missing report or a line that it
+cannot parse.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Seven of the eight units pass. Cells are standard cells after repair (port and hold buffers included,
+fillers, taps and decaps left out). Area is the standard-cell area and the die area in square micrometres.
+Slack is in picoseconds after extraction of the routed layout. The run time is that of the layout flow from
+floorplan to final report, on four cores of a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 7 14 9 9 9 9 7 9 7
+
+   * - unit
+     - cells
+     - macros
+     - area (cells / die)
+     - setup WC
+     - hold BC
+     - setup BC
+     - hold WC
+     - DRC
+     - nets routed
+     - minutes
+   * - ysr_rf_ingress
+     - 9,906
+     - 0
+     - 927 / 1,663
+     - +211.6
+     - +8.8
+     - +633.6
+     - +33.8
+     - 0
+     - 7,372
+     - 0.8
+   * - ysr_fire_sched
+     - 6,858
+     - 0
+     - 687 / 1,598
+     - +100.2
+     - +9.3
+     - +583.8
+     - +33.5
+     - 0
+     - 4,878
+     - 0.8
+   * - ysr_svd_sched
+     - 7,294
+     - 0
+     - 680 / 1,533
+     - +162.6
+     - +16.7
+     - +535.4
+     - +14.5
+     - 0
+     - 5,362
+     - 0.8
+   * - ysr_regs
+     - 35,736
+     - 0
+     - 3,480 / 7,212
+     - +212.2
+     - +14.1
+     - +456.1
+     - +33.1
+     - 0
+     - 23,581
+     - 1.3
+   * - ysr_bf_datapath
+     - 172,343
+     - 0
+     - 16,399 / 32,115
+     - +94.4
+     - +8.8
+     - +877.5
+     - +38.0
+     - 0
+     - 131,873
+     - 3.4
+   * - ysr_dma
+     - 117,366
+     - 0
+     - 11,618 / 22,351
+     - +78.1
+     - +12.5
+     - +322.3
+     - +33.9
+     - 0
+     - 80,801
+     - 2.5
+   * - ysr_delay_gen
+     - 289,253
+     - 0
+     - 28,060 / 55,693
+     - +95.2
+     - +9.2
+     - +650.4
+     - +30.2
+     - 0
+     - 204,379
+     - 7.8
+   * - ysr_compound
+     - not reached
+     - 25
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - 1,583
+     - not reached
+     - 3.3
+
+Every figure is measured by ``make pnr``, which ran the eight units in 27 minutes, synthesis and checks
+included. The run time of ysr_compound is that of the flow up to the extraction, where it stopped. The
+equivalence check proves the routed netlist of every unit equal to its RTL (registers free to be merged or
+moved, and an x of the RTL, from a read past the end of an array, taken as any value).
+
+ysr_bf_datapath, ysr_dma and ysr_delay_gen stay above 40,000 cells at the layout build. They are laid out all
+the same, because their lanes and contexts are repeated logic and their synthesis estimates were the closest
+to the clock. At 16 lanes the beamforming datapath meets the clock with 94 ps to spare after routing, on the
+same lane path that synthesis gives (interp_q_s5 to high_qc_s6). The adder tree over 128 lanes and the wires of
+the full-size block are not covered by this build.
+
+ysr_compound does not pass. The router leaves 1,583 violations, of which 1,573 lie within a micrometre of the
+nine fakeregfile_128x64 macros of the output FIFO, 5 beside its 16 fakeram7_256x32 macros and 5 elsewhere.
+The extraction refuses a layout with shorts, so its timing is not reported. The likely cause lies in the
+macro's abstract, where each metal-4 power strap starts 0.048 um from the pin edge and lies 0.024 um beside a
+signal pin, which leaves a wire that reaches such a pin no room for the spacing and end-of-line rules. This
+has not been confirmed on the macro alone. A second run with the platform's macro halo of 10 um, 30% core
+utilization and a placement density of 0.5 left 1,842 violations.
+
+Reset from an unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each routed netlist is simulated with the platform's cell models and without timing, from X on every net,
+with ``rst_n`` low for 10 clock cycles and every other input at 0, and then two cycles out of reset. Every
+output must then be known, except the data outputs listed in ``pnr/reset_data_outputs.txt``, each of which is
+qualified by a valid signal that is known. The SRAM macros are simulated by the behavioural models in
+``pnr/macro_models.sv``. Every unit of the table passes, ysr_compound included.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+The figures below come from the synthesis step of ``make pnr`` alone, run for one unit as
+``make -f tools/pnr.mk pnr-synth-UNIT LAYOUT_UNITS=UNIT:LIST``, and the slack is the estimate of synthesis at
+the slow corner. ysr_svd contains ysr_gram, ysr_jacobi and ysr_pd, and ``ysr_top`` contains ysr_svd. Unlike
+``make synth``, this step leaves out the cells that the platform does not use (the xp and x1p sizes among
+them), so its estimates are not comparable with the results of full-size synthesis above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 60
+
+   * - unit
+     - cells
+     - slack (ps)
+     - reason, and the latest path
+   * - ysr_rf_store
+     - 713,480
+     - +26
+     - At the layout build its banks fall below 4,096 bits, so they are built from registers. At full size they
+       are 768 macros.
+   * - ysr_jacobi
+     - 887,929
+     - -37
+     - Too large. The path runs from ``item_data`` to the low partial product ``s1_low_low`` of a rotation
+       lane's multiplier (ysr_fp_mul).
+   * - ysr_gram
+     - 788,659
+     - -199
+     - Too large, because the multiply array keeps the 64 pixels of a tile at any build. The path is one level
+       of the adder tree in ysr_mac_array (``tree_im`` level 3 to level 4).
+   * - ysr_pd
+     - none
+     - none
+     - Synthesis stops on ``bank_q`` of ysr_pd_power (24,576 bits in registers). The bank scales with the
+       64-pixel tile, so it stops every build, and with it ysr_svd and ``ysr_top``.
+
+The top-level end-to-end test has not been run on a synthesized netlist, because no build of ``ysr_top``
+synthesizes while ``bank_q`` stays in registers. The top-level testbench also sets the ``Cfg`` parameter of
+``ysr_top``, which a netlist does not have.
