@@ -12,6 +12,9 @@ module ysr_bf_lane
   localparam int unsigned PhasorW = 16;
   localparam int unsigned MagnitudeW = PhasorW - 1;
   localparam int unsigned WeightedW = 2 * PhasorW;
+  localparam int unsigned MagnitudeSplit = 8;
+  localparam int unsigned WeightHighW = ApodW + MagnitudeW - MagnitudeSplit;
+  localparam int unsigned WeightLowW = ApodW + MagnitudeSplit + 1;
   localparam int unsigned DiffW = SampleDataW + 1;
   localparam int unsigned SplitW = 10;
   localparam int unsigned HighW = InterpW - SplitW;
@@ -96,42 +99,62 @@ module ysr_bf_lane
     valid_s3 <= state_s2.valid;
   end
 
-  // stage 4: weighted phasor, s[n+1] - s[n]
-  // floor(-P / 2^16) equals ~((P - 1) >>> 16), so the table sign is applied after the product by a
-  // decrement and XOR gates rather than by a negation behind the table
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [WeightedW-1:0] weighted_cos;
-  logic [WeightedW-1:0] weighted_sin;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // stage 4: weighted phasor partial products, s[n+1] - s[n]
+  // the table sign is applied after the product: floor(-P / 2^16) equals ~((P - 1) >>> 16), so the
+  // decrement rides on the low partial product here and the complement is a row of XOR gates in stage 5
+  logic [WeightHighW-1:0] cos_high_s4;
+  logic [WeightHighW-1:0] sin_high_s4;
+  logic signed [WeightLowW-1:0] cos_low_s4;
+  logic signed [WeightLowW-1:0] sin_low_s4;
+  logic cos_negate_s4;
+  logic sin_negate_s4;
   logic signed [SampleDataW-1:0] base_i_s4;
   logic signed [SampleDataW-1:0] base_q_s4;
   logic signed [DiffW-1:0] diff_i_s4;
   logic signed [DiffW-1:0] diff_q_s4;
-  logic signed [PhasorW-1:0] wc_s4;
-  logic signed [PhasorW-1:0] ws_s4;
   logic [DelayFracW-1:0] frac_s4;
   logic valid_s4;
 
-  assign weighted_cos = WeightedW'(weight_s3) * WeightedW'(cos_s3) - WeightedW'(cos_negate_s3);
-  assign weighted_sin = WeightedW'(weight_s3) * WeightedW'(sin_s3) - WeightedW'(sin_negate_s3);
+  function automatic logic [WeightHighW-1:0] weight_high(logic [ApodW-1:0] weight,
+                                                         logic [MagnitudeW-MagnitudeSplit-1:0] magnitude);
+    return WeightHighW'(weight) * WeightHighW'(magnitude);
+  endfunction
+
+  function automatic logic signed [WeightLowW-1:0] weight_low(logic [ApodW-1:0] weight,
+                                                              logic [MagnitudeSplit-1:0] magnitude,
+                                                              logic negate);
+    return WeightLowW'(weight) * WeightLowW'(magnitude) - WeightLowW'(negate);
+  endfunction
 
   always_ff @(posedge clk) begin
+    cos_high_s4 <= weight_high(weight_s3, cos_s3[MagnitudeW-1:MagnitudeSplit]);
+    sin_high_s4 <= weight_high(weight_s3, sin_s3[MagnitudeW-1:MagnitudeSplit]);
+    cos_low_s4 <= weight_low(weight_s3, cos_s3[MagnitudeSplit-1:0], cos_negate_s3);
+    sin_low_s4 <= weight_low(weight_s3, sin_s3[MagnitudeSplit-1:0], sin_negate_s3);
+    cos_negate_s4 <= cos_negate_s3;
+    sin_negate_s4 <= sin_negate_s3;
     base_i_s4 <= near_s3.i;
     base_q_s4 <= near_s3.q;
     diff_i_s4 <= DiffW'(far_s3.i) - DiffW'(near_s3.i);
     diff_q_s4 <= DiffW'(far_s3.q) - DiffW'(near_s3.q);
-    wc_s4 <= weighted_cos[WeightedW-1-:PhasorW] ^ {PhasorW{cos_negate_s3}};
-    ws_s4 <= weighted_sin[WeightedW-1-:PhasorW] ^ {PhasorW{sin_negate_s3}};
     frac_s4 <= frac_s3;
     valid_s4 <= valid_s3;
   end
 
-  // stage 5: interpolation, v = 16 s[n] + f (s[n+1] - s[n])
+  // stage 5: weighted phasor sum and sign, interpolation v = 16 s[n] + f (s[n+1] - s[n])
+  // the sum wraps modulo 2^32 like the unsplit product, which keeps a zero product with the sign at zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WeightedW-1:0] weighted_cos;
+  logic [WeightedW-1:0] weighted_sin;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [InterpW-1:0] interp_i_s5;
   logic signed [InterpW-1:0] interp_q_s5;
   logic signed [PhasorW-1:0] wc_s5;
   logic signed [PhasorW-1:0] ws_s5;
   logic valid_s5;
+
+  assign weighted_cos = (WeightedW'(cos_high_s4) << MagnitudeSplit) + WeightedW'(cos_low_s4);
+  assign weighted_sin = (WeightedW'(sin_high_s4) << MagnitudeSplit) + WeightedW'(sin_low_s4);
 
   function automatic logic signed [InterpW-1:0] interpolate(logic signed [SampleDataW-1:0] base,
                                                             logic signed [DiffW-1:0] diff,
@@ -146,8 +169,8 @@ module ysr_bf_lane
   always_ff @(posedge clk) begin
     interp_i_s5 <= interpolate(base_i_s4, diff_i_s4, frac_s4);
     interp_q_s5 <= interpolate(base_q_s4, diff_q_s4, frac_s4);
-    wc_s5 <= wc_s4;
-    ws_s5 <= ws_s4;
+    wc_s5 <= weighted_cos[WeightedW-1-:PhasorW] ^ {PhasorW{cos_negate_s4}};
+    ws_s5 <= weighted_sin[WeightedW-1-:PhasorW] ^ {PhasorW{sin_negate_s4}};
     valid_s5 <= valid_s4;
   end
 
