@@ -8,7 +8,7 @@ import cocotb
 import numpy as np
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from pyuvm import uvm_component, uvm_env, uvm_test
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
@@ -191,7 +191,7 @@ class Bench(uvm_component):
         for ctx, cfg in enumerate(self.configs):
             self.dut.acq_cfg[ctx].value = acq_word(cfg)
 
-    async def reset(self, cycles=5):
+    async def reset(self, cycles=5, from_start=False):
         dut = self.dut
         self.in_reset = True
         dut.rst_n.value = 0
@@ -201,6 +201,9 @@ class Bench(uvm_component):
         dut.tbl_rd_angle.value = 0
         dut.tbl_rd_window.value = 0
         self.apply_configs()
+        # a reset held low from time zero has no falling edge, so the flops take it at the first clock edge
+        if from_start:
+            await RisingEdge(dut.clk)
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             self.check_quiet()
@@ -431,8 +434,9 @@ class DelayTest(uvm_test):
     async def run_phase(self):
         self.raise_objection()
         bench = self.env.bench
+        bench.dut.rst_n.value = 0
         cocotb.start_soon(Clock(bench.dut.clk, 10, unit="ns").start())
-        await bench.reset()
+        await bench.reset(from_start=True)
         await self.scenario(bench)
         bench.finish()
         self.drop_objection()
