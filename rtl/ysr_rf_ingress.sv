@@ -201,6 +201,20 @@ module ysr_rf_ingress #(
   assign complete = beat_valid && hit && at_count && beat_last && !dead[beat_ctx];
   assign broken_end = beat_valid && hit && ends && !complete;
 
+  // the beats after an overlong packet's count form a packet of their own, counted with the overlong one
+  logic overlong_tail;
+  logic tail_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overlong_tail <= 1'b0;
+    end else if (beat_valid) begin
+      overlong_tail <= at_count && !beat_last;
+    end
+  end
+
+  assign tail_start = overlong_tail && beat_user == packet_user;
+
   // idle timeout of an open packet
   logic idle_expired;
   assign idle_expired = packet_open && !beat_valid && packet_idle == fire_timeout;
@@ -409,7 +423,7 @@ module ysr_rf_ingress #(
       discard_next[c] = '0;
       lost_next[c] = '0;
       busy_next[c] = 1'b0;
-      if (starts && !matched && 32'(beat_ctx) == 32'(c)) begin
+      if (starts && !matched && !tail_start && 32'(beat_ctx) == 32'(c)) begin
         discard_next[c] = discard_next[c] + 1'b1;
       end
       if (cut && packet_hit && 32'(packet_ctx) == 32'(c)) begin

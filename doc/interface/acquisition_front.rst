@@ -114,7 +114,8 @@ its fire handshake, and a packet whose first beat is transferred in that cycle o
      - short packet, discarded; its grant is retired
    * - the count is reached on a beat without TLAST
      - overlong packet, discarded; its grant is retired, and the beats that follow form a packet of their
-       own, which normally matches nothing and is discarded too
+       own, which normally matches nothing and is discarded too. That packet is not counted again when it
+       starts on the next beat with the same TUSER and matches no grant
    * - no first beat within FIRE_TIMEOUT cycles of the grant
      - the grant is retired as lost; ``slot_release`` is asserted FIRE_TIMEOUT + 2 cycles after the cycle
        of its issue record

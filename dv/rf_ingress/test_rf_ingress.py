@@ -13,6 +13,8 @@ LANES = 128
 MAX_CHANNELS = 128
 MAX_SAMPLES = 384
 BEAT_CHANNELS = 16
+DISCARD_BACKLOG_MAX = 2
+LOST_BACKLOG_MAX = 3
 HALF_ADDR_BITS = 8
 ACQ_FIELDS = [("channels", 8), ("samples", 10), ("cols", 9), ("rows", 9), ("angles", 5),
               ("grid_x0", 16), ("grid_z0", 16), ("grid_dx", 5), ("grid_dz", 5), ("elem_x0", 16),
@@ -75,6 +77,7 @@ class IngressModel:
         self.table = []
         self.tokens = []
         self.open = None
+        self.tail_of = None
         self.discards = [0] * CONTEXTS
         self.lost = [0] * CONTEXTS
         self.released = []
@@ -125,7 +128,9 @@ class IngressModel:
             waiting = [g for g in self.table if not g.active]
             match = next((g for g in waiting if (g.ctx, g.angle) == (ctx, angle)), None)
             if match is None:
-                self.discards[ctx] += 1
+                # the rest of an overlong packet is counted with it
+                if self.tail_of != (ctx, angle):
+                    self.discards[ctx] += 1
                 packet = Packet(ctx, angle, False, None)
             else:
                 for grant in waiting[:waiting.index(match)]:
@@ -145,6 +150,7 @@ class IngressModel:
             self.slot_data[packet.grant.slot][index] = data
         packet.index += 1
         at_count = index == count - 1
+        self.tail_of = (ctx, angle) if at_count and not last else None
         if last or at_count:
             if packet.hit:
                 if at_count and last and not self.dead[ctx]:
@@ -218,6 +224,9 @@ class Bench(uvm_component):
         self.releases = []
         self.discards = [0] * CONTEXTS
         self.lost = [0] * CONTEXTS
+        self.discard_backlog = [0] * CONTEXTS
+        self.lost_backlog = [0] * CONTEXTS
+        self.peak_discard_backlog = [0] * CONTEXTS
         self.writes = []
         self.busy = 0
         self.tready_before = 0
@@ -256,10 +265,12 @@ class Bench(uvm_component):
         for slot in range(SLOTS):
             if mask >> slot & 1:
                 self.releases.append((slot, self.cycle))
-        for context, amount in enumerate(unpack_array(int(dut.discard_count.value), 2, CONTEXTS)):
-            self.discards[context] += amount
-        for context, amount in enumerate(unpack_array(int(dut.lost_count.value), 2, CONTEXTS)):
-            self.lost[context] += amount
+        discard_now = unpack_array(int(dut.discard_count.value), 2, CONTEXTS)
+        lost_now = unpack_array(int(dut.lost_count.value), 2, CONTEXTS)
+        for context in range(CONTEXTS):
+            self.discards[context] += discard_now[context]
+            self.lost[context] += lost_now[context]
+            self.count_backlog(context, discard_now[context], lost_now[context])
         if int(dut.wr_valid.value):
             self.writes.append((int(dut.wr_slot.value), int(dut.wr_group.value), int(dut.wr_sample.value)))
         self.busy = int(dut.busy.value)
@@ -310,6 +321,19 @@ class Bench(uvm_component):
             dut.rd_even_addr.value = address
             dut.rd_odd_addr.value = address
             self.pending_reads.append((self.cycle + 2, slot, pair))
+
+    def count_backlog(self, context, discards, lost):
+        """The top level feeds these counts to one-event-a-cycle counters through backlogs with these bounds."""
+        discard_backlog = self.discard_backlog[context]
+        lost_backlog = self.lost_backlog[context]
+        self.discard_backlog[context] = discard_backlog + discards - int(discard_backlog != 0)
+        self.lost_backlog[context] = lost_backlog + lost - int(lost_backlog != 0)
+        self.peak_discard_backlog[context] = max(self.peak_discard_backlog[context],
+                                                 self.discard_backlog[context])
+        assert self.discard_backlog[context] <= DISCARD_BACKLOG_MAX, \
+            f"discard backlog of context {context} reached {self.discard_backlog[context]}"
+        assert self.lost_backlog[context] <= LOST_BACKLOG_MAX, \
+            f"lost backlog of context {context} reached {self.lost_backlog[context]}"
 
     async def drain(self, limit=20000):
         for _ in range(limit):
@@ -560,6 +584,49 @@ class ShortAndOverlong(IngressTest):
         assert [t["full"] for t in bench.tokens] == [0, 0, 1]
         assert sum(1 for w in bench.writes if w[0] == 1) == count_b
         assert bench.lost[a] == 1 and bench.lost[b] == 1
+        assert bench.discards[a] == 1 and bench.discards[b] == 1
+
+
+@pyuvm.test()
+class OverlongCountsOnce(IngressTest):
+    """Overlong packets, matched or not, count once however long their tails; cuts and floods in between."""
+
+    seed_offset = 9
+
+    async def scenario(self, dut, bench):
+        a, b = 4, 2
+        count_a = bench.model.beats_of(a)
+        bench.grant(a, 0, 0, first=1)
+        bench.grant(a, 1, 1)
+        bench.grant(a, 2, 2, last=1)
+        await bench.drain()
+        await bench.idle(3)
+        bench.packet(a, 0, beats=count_a + 1)
+        bench.packet(a, 1, beats=2 * count_a + 3)
+        bench.packet(a, 2, beats=count_a, last=False)
+        bench.packet(a, 2, beats=1)
+        bench.packet(a, 9, beats=count_a + 2)
+        await full_check(bench)
+        assert [t["full"] for t in bench.tokens] == [0, 0, 0]
+        assert bench.discards[a] == 4 and bench.lost[a] == 3
+
+        # a matched packet cut by a one-beat unmatched one of the same context: two events in one cycle
+        bench.tokens, bench.model.tokens = [], []
+        bench.discards, bench.lost = [0] * CONTEXTS, [0] * CONTEXTS
+        bench.model.discards, bench.model.lost = [0] * CONTEXTS, [0] * CONTEXTS
+        for slot, angle in enumerate([3, 4, 5]):
+            bench.grant(b, angle, slot, first=int(slot == 0), last=int(slot == 2))
+        await bench.drain()
+        await bench.idle(3)
+        for angle in [3, 4, 5]:
+            bench.packet(b, angle, beats=1, last=False)
+            bench.packet(b, 11, beats=1)
+        for index in range(40):
+            bench.packet(b, 12 + index % 2, beats=1)
+            bench.packet(b, 14, beats=bench.model.beats_of(b) + 1 + index % 3)
+        await full_check(bench)
+        assert bench.discards[b] == 3 + 3 + 80 and bench.lost[b] == 3
+        assert max(bench.peak_discard_backlog) == DISCARD_BACKLOG_MAX
 
 
 @pyuvm.test()
