@@ -18,7 +18,7 @@ package ysr_delay_pkg;
   localparam int unsigned ColumnGroupW = 6;
   localparam int unsigned SlotCount = 8;
   localparam int unsigned SlotIndexW = 3;
-  localparam int unsigned StartLanesPerUnit = 4;
+  localparam int unsigned StartLanesPerUnit = 8;
   localparam int unsigned StartLaneW = $clog2(StartLanesPerUnit);
   localparam int unsigned ReadAddrW = SampleW - 1;
   localparam int unsigned RecipLatency = 17;

@@ -48,9 +48,17 @@ result is r - x + 1.
 The row-0 values of each column are kept in eight side registers per lane and feed the lateral step of the next
 column group. A grid of one row has no depth steps, so its lateral steps take the value straight from the loop.
 The first column group of every firing starts from start values that the loader computes when the group's
-parameters are loaded: R and e of row 0 of columns 0 to 7 for every lane. Thirty-two ysr_isqrt units (four lanes
-each) produce them in 32 cycles plus their latency. The start registers are single-banked. The loader writes
+parameters are loaded: R and e of row 0 of columns 0 to 7 for every lane. Sixteen ysr_isqrt units (eight lanes
+each) produce them in 64 cycles plus their latency. The start registers are single-banked. The loader writes
 them only after the last firing of the current group has passed its first row.
+
+The start values are needed once per compound group, so their units are sized by the smallest group, one
+firing of a 64-pixel grid. Its load starts about 22 cycles into the firing, when the other bank is free, and
+the next group must start within 64 cycles of the firing's end to keep the context switch within the limit
+of the requirements. That leaves about 105 cycles for the load. Sixteen units take about 93, eight would take
+about 157. The recurrence search, in contrast, is sized by the column rate. A grid of 64 columns and one row
+makes every walk step a lateral step, so every lane takes a lateral step of up to 8 DX = 248 in every cycle,
+and the search has to cover 512 candidates.
 
 Pipeline
 --------
@@ -114,7 +122,7 @@ walk step carries its bank bit, and every stage reads the bank of its own step. 
 bank. The loader starts on the first
 token of a group, when the other bank is no longer used by any step in flight and the start registers are free.
 It captures acq_cfg, then reads the window table and the used angle entries, one per cycle, while the start
-value units run. The load finishes about 70 cycles after it starts.
+value units run. The load finishes about 93 cycles after it starts, when the last start value is written.
 
 .. list-table::
    :header-rows: 1
@@ -127,14 +135,14 @@ value units run. The load finishes about 70 cycles after it starts.
    * - reciprocal latency
      - 17 cycles
    * - start value units
-     - 32, 19 stages each
+     - 16, 19 stages each
    * - cycles from the last pixel of a group to the first of the next, 16x16 and 16x8 grids, three angles,
        tokens waiting
      - 1 (``make test``, test BackToBack)
    * - the same with 8x8 grids of one angle
-     - 27 (``make test``, test ContextSwitch)
+     - 51 (``make test``, test ContextSwitch)
    * - registers, by count of register bits in the RTL
-     - about 1,470 per lane, about 235,000 in all
+     - about 1,470 per lane, about 220,000 in all
 
 The register count is taken from the declarations and has not been checked against a synthesized netlist.
 

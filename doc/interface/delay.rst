@@ -156,9 +156,9 @@ between the load and the group's last token. The parameters must lie within the 
 (Z0 at least 16, DX and DZ from 1 to 31, COLS a multiple of 8, angle indices below ANGLES). The generator does
 not check them.
 
-The load takes about 70 cycles. It starts once the last firing of the current group has issued its first row
+The load takes about 93 cycles. It starts once the last firing of the current group has issued its first row
 and the bank is no longer used by pixels in flight. When the next group's first token is waiting, a group
 therefore follows the previous one with no idle cycle unless the last firing is short. Measured by ``make
 test`` (suite delay_gen), the first pixel of a group came in the cycle after the last pixel of the previous
-group with 16x16 and 16x8 grids and three angles (test BackToBack), and 27 cycles after it with 8x8 grids of
+group with 16x16 and 16x8 grids and three angles (test BackToBack), and 51 cycles after it with 8x8 grids of
 one angle (test ContextSwitch).
