@@ -664,6 +664,10 @@ module ysr_top
   end
 
   // ingress events may come two at a time; a small backlog per context feeds the one-bit counter inputs
+  // bounds from the design chapter on the RF ingress: two discards, and one lost firing per slot
+  localparam int unsigned DiscardBacklogMax = 2;
+  localparam int unsigned LostBacklogMax = Slots;
+
   logic [Contexts-1:0][2:0] discard_backlog;
   logic [Contexts-1:0][2:0] lost_backlog;
 
@@ -719,6 +723,16 @@ module ysr_top
     assert property (@(posedge clk) disable iff (!rst_n_sync)
         group_closed[c] |-> acq_groups[c] != '0 || group_opened[c])
     else $error("ysr_top: context %0d closed a compound group it never opened", c);
+  end
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_event_backlog
+    discard_backlog_bound :
+    assert property (@(posedge clk) disable iff (!rst_n_sync) 32'(discard_backlog[c]) <= DiscardBacklogMax)
+    else $error("ysr_top: context %0d discard backlog above its bound", c);
+
+    lost_backlog_bound :
+    assert property (@(posedge clk) disable iff (!rst_n_sync) 32'(lost_backlog[c]) <= LostBacklogMax)
+    else $error("ysr_top: context %0d lost backlog above its bound", c);
   end
 
   no_unknown_grant :

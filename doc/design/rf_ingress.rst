@@ -83,6 +83,37 @@ A retirement in one cycle can hit up to three entries (a TUSER change that ends 
 entries of the next packet's context, and a timer), so slot credits leave as a mask and the counters as
 2-bit increments per context.
 
+Event counts
+------------
+
+A packet counts once in discard_count, however long it is. A beat that brings a packet to its count without
+TLAST ends an overlong packet and sets a flag, which the next beat clears. If that next beat starts a packet
+with the same TUSER and matches no grant, the new packet is the tail of the overlong one and is not counted
+again. A tail that matches a grant is treated like any other packet.
+
+The top level feeds the increments to counter inputs that take one event a cycle, through a 3-bit backlog
+per context and counter that drains by one every cycle. The backlogs stay within the bounds below, which the
+assertions discard_backlog_bound and lost_backlog_bound of ysr_top check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - backlog
+     - bound
+     - reason
+   * - PACKETS_DISCARDED
+     - 2
+     - At most one beat arrives per cycle, and a beat counts one discard at most, except a beat whose TUSER
+       change ends a packet that holds a grant, which counts two. That packet started on a beat that counted
+       nothing, later than the last beat that counted two. Any n consecutive cycles therefore bring at most
+       n + 1 discards, while the backlog drains n - 1 of them.
+   * - FIRINGS_LOST
+     - 3
+     - Every lost firing retires a grant. At most three grants are outstanding, at most one is issued per
+       cycle, and a grant is retired one cycle after its issue at the earliest, so n consecutive cycles
+       retire at most n + 2 grants.
+
 Token queue
 -----------
 
