@@ -117,7 +117,8 @@ module ysr_delay_walk
   assign finishing = issue_tag || (issue_pixel && last_pixel);
   assign take = advance && nxt_valid && nxt_prepared && ((state == WalkIdle) || finishing);
   assign accept = token_valid && token_ready;
-  assign token_ready = alive && (!nxt_valid || take);
+  // a token enters only an empty waiting register, which keeps the walk decisions off the token_ready port
+  assign token_ready = alive && !nxt_valid;
 
   // bank load requests
   assign start_pending = ((state == WalkArmed) && cur_tok.full) ||

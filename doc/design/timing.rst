@@ -23,9 +23,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - worst slack (ps)
      - measured by
    * - ysr_bf_datapath
-     - 790,897
-     - 100,673.0
-     - -138
+     - 813,019
+     - 103,746.7
+     - -94
      - ``make synth TOP=ysr_bf_datapath LIST=rtl/bf_datapath.f``
    * - ysr_compound
      - 10,080
@@ -48,9 +48,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +24
      - ``make synth TOP=ysr_rf_store LIST=rtl/rf_ingress.f``
    * - ysr_delay_gen
-     - 1,143,527
-     - 148,268.5
-     - -4, before the change below; not measured since
+     - 1,057,230
+     - 138,922.9
+     - +1
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
      - 91,148
@@ -76,7 +76,8 @@ includes the SRAM macros. Cells count standard cells and macros.
 ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_128x64 macros
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
 fakeregfile_128x64 macros. ysr_gram and ysr_svd_sched are parts of the SVD engine and are built from its file
-list. The synthesis of ysr_delay_gen takes about 24 minutes and that of ysr_bf_datapath about 5 minutes.
+list. The synthesis of ysr_delay_gen takes about 10 minutes and that of ysr_bf_datapath about 2 minutes, with
+four threads.
 
 Three units are not in the table, because synthesis stops before mapping:
 
@@ -98,25 +99,38 @@ Paths that miss
      - latest path
      - logic on the path and remedy
    * - ysr_bf_datapath
-     - g_lane[41].u_lane.weight_s3 to wc_s4
-     - the weighted phasor, a 16 by 15 bit product with its sign. Every lane stage is built to just fit the
-       period, and the miss comes from the wire load that is estimated over the whole 100,000 square micrometre
-       block. Timed without wire load, the same netlist meets the clock. A layout of the unit, where each lane
-       is placed together, is needed to decide whether a further stage is worth its registers.
-   * - ysr_delay_gen
-     - u_load.z0_square to u_load.g_unit[23].square_d
-     - a three-operand add of about 36 bits, with z0_square read by every unit, measured before the change
-       below that leaves a two-operand add. The slack after the change has not been measured.
+     - g_lane[127].u_lane.interp_q_s5 to high_qc_s6
+     - the high half of a rotation product, the signed 10 bits of v times the 16-bit phasor. Synthesis sizes
+       every lane stage to just fit the period, so each one has only a few picoseconds to spare before the wire
+       load of the whole block is counted. Splitting v into three parts, or copying the phasor registers, did
+       not help (below).
 
 Changes for timing
 ------------------
 
+The weighted phasor of the beamforming lane, which missed by 138 ps, is now formed as two partial products in
+stage 4 (the weight times the upper 7 and the lower 8 bits of the table magnitude) and summed in stage 5,
+which before only delayed it (design chapter on the beamforming datapath). The latency stays at 16 cycles,
+and the unit has 102,892 registers against 96,492. The phasor paths now meet the clock, and the latest path
+of the unit moved to the rotation products of stage 6, with -94 ps. Two further changes were built and not
+kept. A split of v into a signed 6-bit part and two unsigned 7-bit parts, with the two lower parts summed in
+stage 7, gave -210 ps on a 6 by 16 bit product (``interp_q_s5`` to ``high_qs_s6``). A second copy of the
+phasor registers for the low halves of the rotation gave -87 ps, with the latest path back on the phasor
+partial products (``sin_s3`` to ``sin_low_s4``).
+
+The -359 ps of the earlier variant is the figure that the line "worst slack" of tools/synth_report.tcl
+gives on every build of this unit, so that variant was most likely judged by it. That line times the netlist
+before repair, with ideal clocks and wire load by fan-out alone, and it always points at the sine table
+(``cos_index_s2`` to ``cos_s3``): -368 ps on the unsplit lane and -359 ps after the split above. The results
+table gives the layout estimate of the synthesis log instead. The variant's other change does make the unit
+worse: rebuilt with the output register taken out and the lane as now, the unit gave -280 ps by the layout
+estimate on the same rotation path, and synthesis reported the clock out of reach. The output register
+therefore stays.
+
 In the beamforming lane the sine table now gives magnitudes, and the sign is applied after the weighted phasor
 product (design chapter on the beamforming datapath). This removed a 16-bit negation behind the table and
 turned the 17 by 16 bit signed product into a 16 by 15 bit unsigned one. The selection of s[n] and s[n+1] moved
-in front of the sample registers. The latency is unchanged at 16 cycles. A variant that split the phasor and
-the rotation products further (latency still 16, with the output register removed) gave 129,844 registers
-instead of 96,492 and a worst slack of -359 ps, so it was not kept.
+in front of the sample registers. The latency is unchanged at 16 cycles.
 
 The output FIFO of the compound accumulator (64 beats of 517 bits) was built from registers and exceeded the
 4,096 bits that synthesis builds from registers, so the unit did not synthesize. It now keeps its entries in a
@@ -130,5 +144,56 @@ than before. The unit now meets the clock with 1 ps to spare, and its latest pat
 pointers to frames_written.
 
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square one
-stage earlier, so the square is a two-operand add of about 36 bits. The new slack of ysr_delay_gen has not been
-measured (its synthesis takes about 24 minutes); the table still gives the figure from before the change.
+stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with the
+sixteen start value units of the next section, the loader met the clock, and the latest path ran from the
+walk's bank bit through the last-pixel compare and the take decision to the token_ready port, -48 ps with
+the 500 ps output delay. token_ready now comes from registers alone: a token is taken only into an empty
+waiting register, one cycle after the previous one has left it. This costs no cycle between full firings,
+because the walk prepares the waiting token during the firing. The unit now meets the clock with 1 ps to
+spare, and its latest path runs from the common pipeline into the lanes' step registers. Its area is
+138,922.9 square micrometres, against 148,268.5 before these changes.
+
+Area of the delay generator
+---------------------------
+
+The parts of ysr_delay_gen were synthesized alone, with the same libraries and constraints, to find where its
+area goes. The lane was built for Lane = 77, once as it is and once each without the trial subtractions of its
+recurrence search and without its window table read, and the loader was built with 32 and with 16 start value
+units. Parts built alone are optimized less across their boundaries than the whole unit, so their sum is about
+1% above the whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - part
+     - each (um2)
+     - all (um2)
+     - share of 148,268.5
+   * - recurrence search, per lane (stages 10 to 16)
+     - 511.6
+     - 65,485
+     - 44%
+   * - window table read, per lane
+     - 68.5
+     - 8,768
+     - 6%
+   * - rest of the lane (registers, delay, phase, window index)
+     - 455.8
+     - 58,342
+     - 39%
+   * - start value units with their squares, 32
+     - 470
+     - 15,039
+     - 10%
+   * - parameter banks, window and angle tables of the loader
+     -
+     - 2,288
+     - 2%
+
+The recurrence search is nearly half of the unit. It is sized for a lateral step in every cycle, which the
+walk needs on a grid of one row, and its span of 512 candidates follows from the largest lateral step of
+8 DX = 248 (design chapter on the delay generator). The start value units are needed once per compound group,
+and sixteen of them meet the context switch limit on the smallest group, so the loader now has 16 units
+instead of 32. Built alone, the loader went from 17,327.4 to 9,807.9 square micrometres and from 34,246 to
+19,695 registers.
