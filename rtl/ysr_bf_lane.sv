@@ -115,14 +115,13 @@ module ysr_bf_lane
   logic [DelayFracW-1:0] frac_s4;
   logic valid_s4;
 
-  function automatic logic [WeightHighW-1:0] weight_high(logic [ApodW-1:0] weight,
-                                                         logic [MagnitudeW-MagnitudeSplit-1:0] magnitude);
+  function automatic logic [WeightHighW-1:0] weight_high(
+      logic [ApodW-1:0] weight, logic [MagnitudeW-MagnitudeSplit-1:0] magnitude);
     return WeightHighW'(weight) * WeightHighW'(magnitude);
   endfunction
 
-  function automatic logic signed [WeightLowW-1:0] weight_low(logic [ApodW-1:0] weight,
-                                                              logic [MagnitudeSplit-1:0] magnitude,
-                                                              logic negate);
+  function automatic logic signed [WeightLowW-1:0] weight_low(
+      logic [ApodW-1:0] weight, logic [MagnitudeSplit-1:0] magnitude, logic negate);
     return WeightLowW'(weight) * WeightLowW'(magnitude) - WeightLowW'(negate);
   endfunction
 
