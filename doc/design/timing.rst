@@ -118,13 +118,13 @@ stage 7, gave -210 ps on a 6 by 16 bit product (``interp_q_s5`` to ``high_qs_s6`
 phasor registers for the low halves of the rotation gave -87 ps, with the latest path back on the phasor
 partial products (``sin_s3`` to ``sin_low_s4``).
 
-The -359 ps of the earlier variant is the figure that the line "worst slack" of tools/synth_report.tcl
-gives on every build of this unit, so that variant was most likely judged by it. That line times the netlist
-before repair, with ideal clocks and wire load by fan-out alone, and it always points at the sine table
-(``cos_index_s2`` to ``cos_s3``): -368 ps on the unsplit lane and -359 ps after the split above. The results
-table gives the layout estimate of the synthesis log instead. The variant's other change does make the unit
-worse: rebuilt with the output register taken out and the lane as now, the unit gave -280 ps by the layout
-estimate on the same rotation path, and synthesis reported the clock out of reach. The output register
+The -359 ps of the earlier variant is the figure that the line "worst slack" of tools/synth_report.tcl gives
+on every build of this unit, so that variant was most likely judged by it. That line times the netlist before
+repair, with ideal clocks and wire load by fan-out alone, and it always points at the sine table
+(``cos_index_s2`` to ``cos_s3``), with -368 ps on the unsplit lane and -359 ps after the split above. The
+results table gives the layout estimate of the synthesis log instead. The variant's other change does make the
+unit worse. Rebuilt with the output register taken out and the lane as now, the unit gave -280 ps by the
+layout estimate on the same rotation path, and synthesis reported the clock out of reach. The output register
 therefore stays.
 
 In the beamforming lane the sine table now gives magnitudes, and the sign is applied after the weighted phasor
@@ -143,15 +143,15 @@ full rate. A frame that is dropped or refused is taken from the cycle after the 
 than before. The unit now meets the clock with 1 ps to spare, and its latest path runs from the record
 pointers to frames_written.
 
-In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square one
-stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with the
-sixteen start value units of the next section, the loader met the clock, and the latest path ran from the
-walk's bank bit through the last-pixel compare and the take decision to the token_ready port, -48 ps with
-the 500 ps output delay. token_ready now comes from registers alone: a token is taken only into an empty
+In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
+one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with
+the sixteen start value units of the next section, the loader met the clock, and the latest path ran from the
+walk's bank bit through the last-pixel compare and the take decision to the token_ready port, -48 ps with the
+500 ps output delay. token_ready now comes from registers alone, because a token is taken only into an empty
 waiting register, one cycle after the previous one has left it. This costs no cycle between full firings,
 because the walk prepares the waiting token during the firing. The unit now meets the clock with 1 ps to
-spare, and its latest path runs from the common pipeline into the lanes' step registers. Its area is
-138,922.9 square micrometres, against 148,268.5 before these changes.
+spare, and its latest path runs from the common pipeline into the lanes' step registers. Its area is 138,922.9
+square micrometres, against 148,268.5 before these changes.
 
 Area of the delay generator
 ---------------------------
