@@ -12,14 +12,13 @@ module ysr_bf_lane
   localparam int unsigned PhasorW = 16;
   localparam int unsigned MagnitudeW = PhasorW - 1;
   localparam int unsigned WeightedW = 2 * PhasorW;
-  localparam int unsigned MagnitudeSplit = 8;
-  localparam int unsigned WeightHighW = ApodW + MagnitudeW - MagnitudeSplit;
-  localparam int unsigned WeightLowW = ApodW + MagnitudeSplit + 1;
+  localparam int unsigned MagnitudePartW = 5;
+  localparam int unsigned WeightPartW = ApodW + MagnitudePartW;
   localparam int unsigned DiffW = SampleDataW + 1;
-  localparam int unsigned SplitW = 10;
-  localparam int unsigned HighW = InterpW - SplitW;
-  localparam int unsigned HighProductW = HighW + PhasorW;
-  localparam int unsigned LowProductW = SplitW + 1 + PhasorW;
+  localparam int unsigned SplitW = 8;
+  localparam int unsigned HighW = PhasorW - SplitW;
+  localparam int unsigned HighProductW = InterpW + HighW;
+  localparam int unsigned LowProductW = InterpW + SplitW + 1;
   localparam int unsigned ProductW = InterpW + PhasorW;
   localparam int unsigned RotateShift = 15;
   localparam int unsigned QuarterTurn = 256;
@@ -102,10 +101,12 @@ module ysr_bf_lane
   // stage 4: weighted phasor partial products, s[n+1] - s[n]
   // the table sign is applied after the product: floor(-P / 2^16) equals ~((P - 1) >>> 16), so the
   // decrement rides on the low partial product here and the complement is a row of XOR gates in stage 5
-  logic [WeightHighW-1:0] cos_high_s4;
-  logic [WeightHighW-1:0] sin_high_s4;
-  logic signed [WeightLowW-1:0] cos_low_s4;
-  logic signed [WeightLowW-1:0] sin_low_s4;
+  logic [WeightPartW-1:0] cos_top_s4;
+  logic [WeightPartW-1:0] sin_top_s4;
+  logic [WeightPartW-1:0] cos_middle_s4;
+  logic [WeightPartW-1:0] sin_middle_s4;
+  logic signed [WeightPartW:0] cos_low_s4;
+  logic signed [WeightPartW:0] sin_low_s4;
   logic cos_negate_s4;
   logic sin_negate_s4;
   logic signed [SampleDataW-1:0] base_i_s4;
@@ -115,21 +116,23 @@ module ysr_bf_lane
   logic [DelayFracW-1:0] frac_s4;
   logic valid_s4;
 
-  function automatic logic [WeightHighW-1:0] weight_high(
-      logic [ApodW-1:0] weight, logic [MagnitudeW-MagnitudeSplit-1:0] magnitude);
-    return WeightHighW'(weight) * WeightHighW'(magnitude);
+  function automatic logic [WeightPartW-1:0] weight_part(logic [ApodW-1:0] weight,
+                                                         logic [MagnitudePartW-1:0] magnitude);
+    return WeightPartW'(weight) * WeightPartW'(magnitude);
   endfunction
 
-  function automatic logic signed [WeightLowW-1:0] weight_low(
-      logic [ApodW-1:0] weight, logic [MagnitudeSplit-1:0] magnitude, logic negate);
-    return WeightLowW'(weight) * WeightLowW'(magnitude) - WeightLowW'(negate);
+  function automatic logic signed [WeightPartW:0] weight_low(
+      logic [ApodW-1:0] weight, logic [MagnitudePartW-1:0] magnitude, logic negate);
+    return (WeightPartW + 1)'(weight) * (WeightPartW + 1)'(magnitude) - (WeightPartW + 1)'(negate);
   endfunction
 
   always_ff @(posedge clk) begin
-    cos_high_s4 <= weight_high(weight_s3, cos_s3[MagnitudeW-1:MagnitudeSplit]);
-    sin_high_s4 <= weight_high(weight_s3, sin_s3[MagnitudeW-1:MagnitudeSplit]);
-    cos_low_s4 <= weight_low(weight_s3, cos_s3[MagnitudeSplit-1:0], cos_negate_s3);
-    sin_low_s4 <= weight_low(weight_s3, sin_s3[MagnitudeSplit-1:0], sin_negate_s3);
+    cos_top_s4 <= weight_part(weight_s3, cos_s3[MagnitudeW-1-:MagnitudePartW]);
+    sin_top_s4 <= weight_part(weight_s3, sin_s3[MagnitudeW-1-:MagnitudePartW]);
+    cos_middle_s4 <= weight_part(weight_s3, cos_s3[2*MagnitudePartW-1-:MagnitudePartW]);
+    sin_middle_s4 <= weight_part(weight_s3, sin_s3[2*MagnitudePartW-1-:MagnitudePartW]);
+    cos_low_s4 <= weight_low(weight_s3, cos_s3[MagnitudePartW-1:0], cos_negate_s3);
+    sin_low_s4 <= weight_low(weight_s3, sin_s3[MagnitudePartW-1:0], sin_negate_s3);
     cos_negate_s4 <= cos_negate_s3;
     sin_negate_s4 <= sin_negate_s3;
     base_i_s4 <= near_s3.i;
@@ -152,8 +155,10 @@ module ysr_bf_lane
   logic signed [PhasorW-1:0] ws_s5;
   logic valid_s5;
 
-  assign weighted_cos = (WeightedW'(cos_high_s4) << MagnitudeSplit) + WeightedW'(cos_low_s4);
-  assign weighted_sin = (WeightedW'(sin_high_s4) << MagnitudeSplit) + WeightedW'(sin_low_s4);
+  assign weighted_cos = (WeightedW'(cos_top_s4) << (2 * MagnitudePartW)) +
+      (WeightedW'(cos_middle_s4) << MagnitudePartW) + WeightedW'(cos_low_s4);
+  assign weighted_sin = (WeightedW'(sin_top_s4) << (2 * MagnitudePartW)) +
+      (WeightedW'(sin_middle_s4) << MagnitudePartW) + WeightedW'(sin_low_s4);
 
   function automatic logic signed [InterpW-1:0] interpolate(logic signed [SampleDataW-1:0] base,
                                                             logic signed [DiffW-1:0] diff,
@@ -173,7 +178,7 @@ module ysr_bf_lane
     valid_s5 <= valid_s4;
   end
 
-  // stage 6: rotation partial products, 20x16 split into 10-bit halves
+  // stage 6: rotation partial products, the phasor split into a signed high and an unsigned low byte
   logic signed [HighProductW-1:0] high_ic_s6;
   logic signed [HighProductW-1:0] high_qs_s6;
   logic signed [HighProductW-1:0] high_is_s6;
@@ -184,25 +189,25 @@ module ysr_bf_lane
   logic signed [LowProductW-1:0] low_qc_s6;
   logic valid_s6;
 
-  function automatic logic signed [HighProductW-1:0] high_product(logic signed [HighW-1:0] value,
-                                                                  logic signed [PhasorW-1:0] coef);
+  function automatic logic signed [HighProductW-1:0] high_product(logic signed [InterpW-1:0] value,
+                                                                  logic signed [HighW-1:0] coef);
     return HighProductW'(value) * HighProductW'(coef);
   endfunction
 
-  function automatic logic signed [LowProductW-1:0] low_product(logic [SplitW-1:0] value,
-                                                                logic signed [PhasorW-1:0] coef);
-    return $signed({1'b0, value}) * LowProductW'(coef);
+  function automatic logic signed [LowProductW-1:0] low_product(logic signed [InterpW-1:0] value,
+                                                                logic [SplitW-1:0] coef);
+    return LowProductW'(value) * $signed({1'b0, coef});
   endfunction
 
   always_ff @(posedge clk) begin
-    high_ic_s6 <= high_product(interp_i_s5[InterpW-1-:HighW], wc_s5);
-    high_qs_s6 <= high_product(interp_q_s5[InterpW-1-:HighW], ws_s5);
-    high_is_s6 <= high_product(interp_i_s5[InterpW-1-:HighW], ws_s5);
-    high_qc_s6 <= high_product(interp_q_s5[InterpW-1-:HighW], wc_s5);
-    low_ic_s6  <= low_product(interp_i_s5[SplitW-1:0], wc_s5);
-    low_qs_s6  <= low_product(interp_q_s5[SplitW-1:0], ws_s5);
-    low_is_s6  <= low_product(interp_i_s5[SplitW-1:0], ws_s5);
-    low_qc_s6  <= low_product(interp_q_s5[SplitW-1:0], wc_s5);
+    high_ic_s6 <= high_product(interp_i_s5, wc_s5[PhasorW-1-:HighW]);
+    high_qs_s6 <= high_product(interp_q_s5, ws_s5[PhasorW-1-:HighW]);
+    high_is_s6 <= high_product(interp_i_s5, ws_s5[PhasorW-1-:HighW]);
+    high_qc_s6 <= high_product(interp_q_s5, wc_s5[PhasorW-1-:HighW]);
+    low_ic_s6  <= low_product(interp_i_s5, wc_s5[SplitW-1:0]);
+    low_qs_s6  <= low_product(interp_q_s5, ws_s5[SplitW-1:0]);
+    low_is_s6  <= low_product(interp_i_s5, ws_s5[SplitW-1:0]);
+    low_qc_s6  <= low_product(interp_q_s5, wc_s5[SplitW-1:0]);
     valid_s6   <= valid_s5;
   end
 
