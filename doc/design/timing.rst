@@ -23,9 +23,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - worst slack (ps)
      - measured by
    * - ysr_bf_datapath
-     - 813,019
-     - 103,746.7
-     - -94
+     - 837,740
+     - 107,317.9
+     - -14
      - ``make synth TOP=ysr_bf_datapath LIST=rtl/bf_datapath.f``
    * - ysr_compound
      - 10,080
@@ -99,33 +99,35 @@ Paths that miss
      - latest path
      - logic on the path and remedy
    * - ysr_bf_datapath
-     - g_lane[127].u_lane.interp_q_s5 to high_qc_s6
-     - the high half of a rotation product, the signed 10 bits of v times the 16-bit phasor. Synthesis sizes
-       every lane stage to just fit the period, so each one has only a few picoseconds to spare before the wire
-       load of the whole block is counted. Splitting v into three parts, or copying the phasor registers, did
-       not help (below).
+     - g_lane[70].u_lane.wc_s5 to low_qc_s6
+     - the low part of a rotation product, the 20 bits of v times the unsigned low byte of the phasor. Synthesis
+       sizes every lane stage to just fit the period, so each one has only a few picoseconds to spare before
+       the wire load of the whole block is counted, and every split tried so far moved the latest path from
+       one product stage to another (below). A further split of this 20 by 9 bit product is next.
 
 Changes for timing
 ------------------
 
-The weighted phasor of the beamforming lane, which missed by 138 ps, is now formed as two partial products in
-stage 4 (the weight times the upper 7 and the lower 8 bits of the table magnitude) and summed in stage 5,
-which before only delayed it (design chapter on the beamforming datapath). The latency stays at 16 cycles,
-and the unit has 102,892 registers against 96,492. The phasor paths now meet the clock, and the latest path
-of the unit moved to the rotation products of stage 6, with -94 ps. Two further changes were built and not
-kept. A split of v into a signed 6-bit part and two unsigned 7-bit parts, with the two lower parts summed in
-stage 7, gave -210 ps on a 6 by 16 bit product (``interp_q_s5`` to ``high_qs_s6``). A second copy of the
-phasor registers for the low halves of the rotation gave -87 ps, with the latest path back on the phasor
-partial products (``sin_s3`` to ``sin_low_s4``).
+The weighted phasor of the beamforming lane, which missed by 138 ps, is now formed in stage 4 as three partial
+products, the weight times each 5-bit part of the table magnitude, and summed in stage 5, which before only
+delayed it. The rotation products of stage 6 now split the phasor instead of v, into its signed high byte and
+its unsigned low byte (design chapter on the beamforming datapath). The latency stays at 16 cycles. The unit
+has 111,340 registers against 96,492 and misses by 14 ps, on the low rotation product. The steps on the way
+were synthesized the same way, with tools/synth_report.tcl. The phasor in two partial products (7 and 8 bits
+of the magnitude) moved the latest path to the rotation, at -94 ps. A second copy of the phasor registers for
+the low rotation products then gave -87 ps, with the latest path back on the phasor partial products.
+Splitting v into three parts gave -210 ps, and the phasor split into 9 and 7 bits for the rotation gave -43
+ps, both on rotation products. The next step is a further split of the low rotation product, which is still 20
+by 9 bits.
 
-The -359 ps of the earlier variant is the figure that the line "worst slack" of tools/synth_report.tcl gives
-on every build of this unit, so that variant was most likely judged by it. That line times the netlist before
-repair, with ideal clocks and wire load by fan-out alone, and it always points at the sine table
-(``cos_index_s2`` to ``cos_s3``), with -368 ps on the unsplit lane and -359 ps after the split above. The
-results table gives the layout estimate of the synthesis log instead. The variant's other change does make the
-unit worse. Rebuilt with the output register taken out and the lane as now, the unit gave -280 ps by the
-layout estimate on the same rotation path, and synthesis reported the clock out of reach. The output register
-therefore stays.
+The -359 ps of the earlier variant matches the line "worst slack" of tools/synth_report.tcl, so that variant
+was most likely judged by that line. It times the netlist before repair, with ideal clocks and wire load by
+fan-out alone, and on the two builds read for this it pointed at the sine table (``cos_index_s2`` to
+``cos_s3``), with -368 ps on the unsplit lane and -359 ps with the phasor in two partial products, while the
+layout estimate of the same builds gave -138 ps and -94 ps. The results table gives the layout estimate. The
+variant's other change does make the unit worse. Rebuilt with the output register taken out and the phasor in
+two partial products, the unit gave -280 ps by the layout estimate against -94 ps with the register, and
+synthesis reported the clock out of reach. The output register therefore stays.
 
 In the beamforming lane the sine table now gives magnitudes, and the sign is applied after the weighted phasor
 product (design chapter on the beamforming datapath). This removed a 16-bit negation behind the table and
