@@ -23,9 +23,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - worst slack (ps)
      - measured by
    * - ysr_bf_datapath
-     - 790,897
-     - 100,673.0
-     - -138
+     - 837,740
+     - 107,317.9
+     - -14
      - ``make synth TOP=ysr_bf_datapath LIST=rtl/bf_datapath.f``
    * - ysr_compound
      - 10,080
@@ -48,9 +48,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +24
      - ``make synth TOP=ysr_rf_store LIST=rtl/rf_ingress.f``
    * - ysr_delay_gen
-     - 1,143,527
-     - 148,268.5
-     - -4, before the change below; not measured since
+     - 1,057,230
+     - 138,922.9
+     - +1
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
      - 91,148
@@ -82,7 +82,8 @@ ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
 fakeregfile_128x64 macros. ysr_gram, ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its
 file list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a
-power lane's square. The synthesis of ysr_delay_gen takes about 24 minutes and that of ysr_bf_datapath about 5 minutes.
+power lane's square. The synthesis of ysr_delay_gen takes about 10 minutes and that of ysr_bf_datapath about 2
+minutes, with four threads.
 
 Two units are not in the table, because synthesis stops before mapping: ysr_jacobi, and so ysr_svd, which
 contains it. The rotation table rot_cos (2 x BlocksMax words of 32 bits, 8,192 bits) is inferred as a memory above
@@ -102,25 +103,40 @@ Paths that miss
      - latest path
      - logic on the path and remedy
    * - ysr_bf_datapath
-     - g_lane[41].u_lane.weight_s3 to wc_s4
-     - the weighted phasor, a 16 by 15 bit product with its sign. Every lane stage is built to just fit the
-       period, and the miss comes from the wire load that is estimated over the whole 100,000 square micrometre
-       block. Timed without wire load, the same netlist meets the clock. A layout of the unit, where each lane
-       is placed together, is needed to decide whether a further stage is worth its registers.
-   * - ysr_delay_gen
-     - u_load.z0_square to u_load.g_unit[23].square_d
-     - a three-operand add of about 36 bits, with z0_square read by every unit, measured before the change
-       below that leaves a two-operand add. The slack after the change has not been measured.
+     - g_lane[70].u_lane.wc_s5 to low_qc_s6
+     - the low part of a rotation product, the 20 bits of v times the unsigned low byte of the phasor. Synthesis
+       sizes every lane stage to just fit the period, so each one has only a few picoseconds to spare before
+       the wire load of the whole block is counted, and every split tried so far moved the latest path from
+       one product stage to another (below). A further split of this 20 by 9 bit product is next.
 
 Changes for timing
 ------------------
 
+The weighted phasor of the beamforming lane, which missed by 138 ps, is now formed in stage 4 as three partial
+products, the weight times each 5-bit part of the table magnitude, and summed in stage 5, which before only
+delayed it. The rotation products of stage 6 now split the phasor instead of v, into its signed high byte and
+its unsigned low byte (design chapter on the beamforming datapath). The latency stays at 16 cycles. The unit
+has 111,340 registers against 96,492 and misses by 14 ps, on the low rotation product. The steps on the way
+were synthesized the same way, with tools/synth_report.tcl. The phasor in two partial products (7 and 8 bits
+of the magnitude) moved the latest path to the rotation, at -94 ps. A second copy of the phasor registers for
+the low rotation products then gave -87 ps, with the latest path back on the phasor partial products.
+Splitting v into three parts gave -210 ps, and the phasor split into 9 and 7 bits for the rotation gave -43
+ps, both on rotation products. The next step is a further split of the low rotation product, which is still 20
+by 9 bits.
+
+The -359 ps of the earlier variant matches the line "worst slack" of tools/synth_report.tcl, so that variant
+was most likely judged by that line. It times the netlist before repair, with ideal clocks and wire load by
+fan-out alone, and on the two builds read for this it pointed at the sine table (``cos_index_s2`` to
+``cos_s3``), with -368 ps on the unsplit lane and -359 ps with the phasor in two partial products, while the
+layout estimate of the same builds gave -138 ps and -94 ps. The results table gives the layout estimate. The
+variant's other change does make the unit worse. Rebuilt with the output register taken out and the phasor in
+two partial products, the unit gave -280 ps by the layout estimate against -94 ps with the register, and
+synthesis reported the clock out of reach. The output register therefore stays.
+
 In the beamforming lane the sine table now gives magnitudes, and the sign is applied after the weighted phasor
 product (design chapter on the beamforming datapath). This removed a 16-bit negation behind the table and
 turned the 17 by 16 bit signed product into a 16 by 15 bit unsigned one. The selection of s[n] and s[n+1] moved
-in front of the sample registers. The latency is unchanged at 16 cycles. A variant that split the phasor and
-the rotation products further (latency still 16, with the output register removed) gave 129,844 registers
-instead of 96,492 and a worst slack of -359 ps, so it was not kept.
+in front of the sample registers. The latency is unchanged at 16 cycles.
 
 The projection banks of the power Doppler unit (24,576 bits) were a register array above the 4,096 bits that
 synthesis builds from registers, so ysr_pd did not synthesize. They are now 16 instances of ysr_ram_1r1w of 1,536
@@ -138,9 +154,60 @@ full rate. A frame that is dropped or refused is taken from the cycle after the 
 than before. The unit now meets the clock with 1 ps to spare, and its latest path runs from the record
 pointers to frames_written.
 
-In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square one
-stage earlier, so the square is a two-operand add of about 36 bits. The new slack of ysr_delay_gen has not been
-measured (its synthesis takes about 24 minutes); the table still gives the figure from before the change.
+In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
+one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with
+the sixteen start value units of the next section, the loader met the clock, and the latest path ran from the
+walk's bank bit through the last-pixel compare and the take decision to the token_ready port, -48 ps with the
+500 ps output delay. token_ready now comes from registers alone, because a token is taken only into an empty
+waiting register, one cycle after the previous one has left it. This costs no cycle between full firings,
+because the walk prepares the waiting token during the firing. The unit now meets the clock with 1 ps to
+spare, and its latest path runs from the common pipeline into the lanes' step registers. Its area is 138,922.9
+square micrometres, against 148,268.5 before these changes.
+
+Area of the delay generator
+---------------------------
+
+The parts of ysr_delay_gen were synthesized alone, with the same libraries and constraints, to find where its
+area goes. The lane was built for Lane = 77, once as it is and once each without the trial subtractions of its
+recurrence search and without its window table read, and the loader was built with 32 and with 16 start value
+units. Parts built alone are optimized less across their boundaries than the whole unit, so their sum is about
+1% above the whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - part
+     - each (um2)
+     - all (um2)
+     - share of 148,268.5
+   * - recurrence search, per lane (stages 10 to 16)
+     - 511.6
+     - 65,485
+     - 44%
+   * - window table read, per lane
+     - 68.5
+     - 8,768
+     - 6%
+   * - rest of the lane (registers, delay, phase, window index)
+     - 455.8
+     - 58,342
+     - 39%
+   * - start value units with their squares, 32
+     - 470
+     - 15,039
+     - 10%
+   * - parameter banks, window and angle tables of the loader
+     -
+     - 2,288
+     - 2%
+
+The recurrence search is nearly half of the unit. It is sized for a lateral step in every cycle, which the
+walk needs on a grid of one row, and its span of 512 candidates follows from the largest lateral step of
+8 DX = 248 (design chapter on the delay generator). The start value units are needed once per compound group,
+and sixteen of them meet the context switch limit on the smallest group, so the loader now has 16 units
+instead of 32. Built alone, the loader went from 17,327.4 to 9,807.9 square micrometres and from 34,246 to
+19,695 registers.
 
 Layout
 ------
@@ -217,7 +284,9 @@ cannot parse.
 Layout results
 ~~~~~~~~~~~~~~
 
-Seven of the eight units pass. Cells are standard cells after repair (port and hold buffers included,
+Seven of the eight units pass. These runs used the RTL from before the two-stage split of the weighted phasor,
+the sixteen start value units of the delay generator, the projection banks of ysr_pd behind the RAM wrapper
+and the rotation tables of the eigensolver behind the RAM wrapper, and ``make pnr`` has not been run since. Cells are standard cells after repair (port and hold buffers included,
 fillers, taps and decaps left out). Area is the standard-cell area and the die area in square micrometres.
 Slack is in picoseconds after extraction of the routed layout. The run time is that of the layout flow from
 floorplan to final report, on four cores of a shared machine.
@@ -393,5 +462,5 @@ them), so its estimates are not comparable with the results of full-size synthes
        64-pixel tile, so it stops every build, and with it ysr_svd and ``ysr_top``.
 
 The top-level end-to-end test has not been run on a synthesized netlist, because no build of ``ysr_top``
-synthesizes while ``bank_q`` stays in registers. The top-level testbench also sets the ``Cfg`` parameter of
+synthesized while ``bank_q`` stayed in registers. The top-level testbench also sets the ``Cfg`` parameter of
 ``ysr_top``, which a netlist does not have.
