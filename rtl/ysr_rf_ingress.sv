@@ -201,23 +201,9 @@ module ysr_rf_ingress #(
   assign complete = beat_valid && hit && at_count && beat_last && !dead[beat_ctx];
   assign broken_end = beat_valid && hit && ends && !complete;
 
-  // the beats after an overlong packet's count form a packet of their own, counted with the overlong one
-  logic overlong_tail;
-  logic tail_start;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      overlong_tail <= 1'b0;
-    end else if (beat_valid) begin
-      overlong_tail <= at_count && !beat_last;
-    end
-  end
-
-  assign tail_start = overlong_tail && beat_user == packet_user;
-
   // idle timeout of an open packet
   logic idle_expired;
-  assign idle_expired = packet_open && !beat_valid && packet_idle == fire_timeout;
+  assign idle_expired = packet_open && !beat_valid && packet_idle >= fire_timeout;
 
   // retirement of grants
   logic [Slots-1:0] expired;
@@ -229,7 +215,7 @@ module ysr_rf_ingress #(
 
   always_comb begin
     for (int s = 0; s < int'(Slots); s++) begin
-      expired[s] = entry_state[s] == EntryWaiting && entry_timer[s] == fire_timeout;
+      expired[s] = entry_state[s] == EntryWaiting && entry_timer[s] >= fire_timeout;
       retire_lost[s] = ((expired[s] || stale[s]) && !(starts && chosen[s])) ||
           (idle_expired && packet_hit && 32'(packet_slot) == 32'(s));
       retire_broken[s] = (starts && chosen[s] && !live) ||
@@ -372,7 +358,8 @@ module ysr_rf_ingress #(
       packet_sample <= '0;
       packet_idle <= '0;
     end else if (beat_valid) begin
-      packet_open <= !ends;
+      // an overlong packet stays open without its grant, so its tail up to TLAST is dropped uncounted
+      packet_open <= !beat_last;
       packet_user <= beat_user;
       packet_hit <= hit && !ends;
       packet_slot <= slot;
@@ -423,7 +410,7 @@ module ysr_rf_ingress #(
       discard_next[c] = '0;
       lost_next[c] = '0;
       busy_next[c] = 1'b0;
-      if (starts && !matched && !tail_start && 32'(beat_ctx) == 32'(c)) begin
+      if (starts && !matched && 32'(beat_ctx) == 32'(c)) begin
         discard_next[c] = discard_next[c] + 1'b1;
       end
       if (cut && packet_hit && 32'(packet_ctx) == 32'(c)) begin

@@ -74,10 +74,11 @@ The oldest matching entry is the one that no other matching entry is older than,
 with it are the waiting entries of the same context that are older than it. At most one entry is active.
 
 A waiting entry's timer counts from zero in the cycle after its issue record and retires the entry when it
-equals FIRE_TIMEOUT. The open packet has an idle counter that restarts at every beat. When it reaches
+reaches FIRE_TIMEOUT. The open packet has an idle counter that restarts at every beat. When it reaches
 FIRE_TIMEOUT, a packet with a grant loses it and stays open without one, and a packet without a grant is
 closed. The late tail of a stalled packet is therefore dropped for one more timeout, and the context's busy
-bit clears as soon as its grant is retired.
+bit clears as soon as its grant is retired. Both compares are greater-or-equal, so a lower FIRE_TIMEOUT
+written while a grant waits retires it in the next cycle instead of after the 24-bit timer wraps.
 
 A retirement in one cycle can hit up to three entries (a TUSER change that ends a short packet, older
 entries of the next packet's context, and a timer), so slot credits leave as a mask and the counters as
@@ -86,10 +87,10 @@ entries of the next packet's context, and a timer), so slot credits leave as a m
 Event counts
 ------------
 
-A packet counts once in discard_count, however long it is. A beat that brings a packet to its count without
-TLAST ends an overlong packet and sets a flag, which the next beat clears. If that next beat starts a packet
-with the same TUSER and matches no grant, the new packet is the tail of the overlong one and is not counted
-again. A tail that matches a grant is treated like any other packet.
+A packet counts once in discard_count, however long it is. A beat that brings a packet with a grant to its
+count without TLAST retires the grant, and the packet stays open without it until TLAST or a change of TUSER.
+The tail is therefore dropped, never takes a grant of the same context and angle, and is not counted again.
+An unmatched packet ends the same way, at TLAST or a change of TUSER.
 
 The top level feeds the increments to counter inputs that take one event a cycle, through a 3-bit backlog
 per context and counter that drains by one every cycle. The backlogs stay within the bounds below, which the

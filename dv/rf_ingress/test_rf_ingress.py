@@ -77,7 +77,6 @@ class IngressModel:
         self.table = []
         self.tokens = []
         self.open = None
-        self.tail_of = None
         self.discards = [0] * CONTEXTS
         self.lost = [0] * CONTEXTS
         self.released = []
@@ -128,9 +127,7 @@ class IngressModel:
             waiting = [g for g in self.table if not g.active]
             match = next((g for g in waiting if (g.ctx, g.angle) == (ctx, angle)), None)
             if match is None:
-                # the rest of an overlong packet is counted with it
-                if self.tail_of != (ctx, angle):
-                    self.discards[ctx] += 1
+                self.discards[ctx] += 1
                 packet = Packet(ctx, angle, False, None)
             else:
                 for grant in waiting[:waiting.index(match)]:
@@ -150,15 +147,16 @@ class IngressModel:
             self.slot_data[packet.grant.slot][index] = data
         packet.index += 1
         at_count = index == count - 1
-        self.tail_of = (ctx, angle) if at_count and not last else None
-        if last or at_count:
-            if packet.hit:
-                if at_count and last and not self.dead[ctx]:
-                    self.retire(packet.grant, full=True, lost=False)
-                else:
-                    if not self.dead[ctx]:
-                        self.discards[ctx] += 1
-                    self.retire(packet.grant, full=False, lost=True)
+        if (last or at_count) and packet.hit:
+            if at_count and last and not self.dead[ctx]:
+                self.retire(packet.grant, full=True, lost=False)
+            else:
+                if not self.dead[ctx]:
+                    self.discards[ctx] += 1
+                self.retire(packet.grant, full=False, lost=True)
+            packet.hit, packet.grant = False, None
+        # an overlong packet keeps its tail up to TLAST, without a grant and uncounted
+        if last:
             self.open = None
 
     def stall(self):
