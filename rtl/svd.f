@@ -13,6 +13,9 @@ rtl/ysr_fp_from_fixed.sv
 rtl/ysr_jacobi_lane.sv
 rtl/ysr_jacobi_param.sv
 rtl/ysr_jacobi_unit.sv
+rtl/ysr_jacobi_issue.sv
+rtl/ysr_jacobi_apply.sv
+rtl/ysr_jacobi_access.sv
 rtl/ysr_jacobi.sv
 rtl/ysr_svd_store.sv
 rtl/ysr_eigensolver.sv

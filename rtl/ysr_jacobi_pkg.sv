@@ -8,6 +8,14 @@ package ysr_jacobi_pkg;
   localparam int unsigned FpFromFixedLatency = 3;
   localparam int unsigned ParamLatency = 73;
 
+  // solver pipeline: crossbar read, two lane ranks, write-back in place
+  localparam int unsigned SolverReadLatency = 3;
+  localparam int unsigned LaneLatency = FpMulLatency + 2 * FpAddLatency;
+  localparam int unsigned ApplyLatency = 2 * LaneLatency;
+  localparam int unsigned WriteLatency = SolverReadLatency + ApplyLatency;
+  localparam int unsigned LandGuard = WriteLatency + 1;
+  localparam int unsigned ReserveAhead = ParamLatency - WriteLatency;
+
   // store layout: 2x2 blocks, four quarter banks times sixteen groups
   localparam int unsigned BankGroups = 16;
   localparam int unsigned Quarters = 4;
@@ -20,6 +28,9 @@ package ysr_jacobi_pkg;
   localparam int unsigned BlockUnits = 4;
   localparam int unsigned EntriesPerUnit = 8;
   localparam int unsigned Entries = BlockUnits * EntriesPerUnit;
+
+  // items that feed the parameter unit are issued at least this far apart
+  localparam int unsigned FeedSpacing = BlockUnits;
 
   localparam logic [31:0] FpOne = 32'h3F800000;
   localparam logic [31:0] FpHalfSqrt2 = 32'h3F3504F3;
@@ -38,6 +49,54 @@ package ysr_jacobi_pkg;
 
   typedef struct packed {store_word_t [Banks-1:0] rd_data;} bank_rsp_t;
 
+  typedef enum logic [3:0] {
+    StIdle,
+    StConvert,
+    StTrace,
+    StParam,
+    StParamWait,
+    StStep,
+    StDrain,
+    StDiagOut,
+    StCopy,
+    StFinish
+  } state_e;
+
+  // solver items
+  typedef enum logic [3:0] {
+    KindConvert,
+    KindDiag,
+    KindA1,
+    KindA,
+    KindV,
+    KindDiagOut,
+    KindCopy,
+    KindEdgeRow,
+    KindEdgeCol
+  } kind_e;
+
+  // an item carries the pair count of its step, because its writes may land after the next step began
+  typedef struct packed {
+    logic valid;
+    kind_e kind;
+    logic odd;
+    logic forward;
+    logic [BlockW-1:0] pairs;
+    logic [BlockW-1:0] row;
+    logic [BlockW-1:0] col;
+  } item_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [$clog2(Banks)-1:0] bank;
+    bank_addr_t addr;
+  } entry_t;
+
+  // per block unit and slot
+  typedef entry_t unit_entries_t[BlockUnits][EntriesPerUnit];
+  typedef store_word_t unit_words_t[BlockUnits][EntriesPerUnit];
+  typedef cfp32_t unit_results_t[BlockUnits][EntriesPerUnit];
+
   // group of block (row, col)
   function automatic logic [3:0] group_of(logic [3:0] row, logic [3:0] col);
     return row + 4'(3 * col);
@@ -46,6 +105,94 @@ package ysr_jacobi_pkg;
   function automatic bank_addr_t addr_of(logic [BlockW-1:0] row, logic [BlockW-1:0] col,
                                          int unsigned col_groups);
     return bank_addr_t'(32'(row) * col_groups + 32'(col >> 4));
+  endfunction
+
+  function automatic entry_t index_entry(logic [SizeW-1:0] row, logic [SizeW-1:0] col, logic enable,
+                                         int unsigned col_groups);
+    entry_t entry;
+    logic [BlockW-1:0] row_block;
+    logic [BlockW-1:0] col_block;
+    row_block   = BlockW'(row >> 1);
+    col_block   = BlockW'(col >> 1);
+    entry.valid = enable;
+    entry.bank  = {row[0], col[0], group_of(row_block[3:0], col_block[3:0])};
+    entry.addr  = addr_of(row_block, col_block, col_groups);
+    return entry;
+  endfunction
+
+  // entry of one slot of one block unit for an item
+  function automatic entry_t item_entry(item_t item, int unsigned unit, int unsigned slot,
+                                        logic [SizeW-1:0] padded, int unsigned col_groups);
+    entry_t entry;
+    logic [SizeW-1:0] first;
+    logic [SizeW-1:0] row;
+    logic [SizeW-1:0] col;
+    logic [BlockW-1:0] partner;
+    entry   = '0;
+    first   = SizeW'(item.odd);
+    partner = BlockW'(4 * 32'(item.col) + unit);
+    unique case (item.kind)
+      KindConvert: begin
+        if (unit == 0 && slot < 4) begin
+          row   = SizeW'({item.row, 1'b0}) + SizeW'(slot >> 1);
+          col   = SizeW'({item.col, 1'b0}) + SizeW'(slot & 1);
+          entry = index_entry(row, col, item.valid, col_groups);
+        end
+      end
+      KindDiag: begin
+        if (unit == 0 && slot < 3) begin
+          row   = SizeW'({item.row, 1'b0}) + first + SizeW'(slot == 2);
+          col   = SizeW'({item.row, 1'b0}) + first + SizeW'(slot != 0);
+          entry = index_entry(row, col, item.valid, col_groups);
+        end
+      end
+      KindA1: begin
+        if (slot < 4) begin
+          row = SizeW'({partner, 1'b0}) + first + SizeW'(slot >> 1);
+          col = SizeW'({partner, 1'b0}) + SizeW'(2) + first + SizeW'(slot & 1);
+          entry =
+              index_entry(row, col, item.valid && (32'(partner) + 1 < 32'(item.pairs)), col_groups);
+        end
+      end
+      KindA: begin
+        if (slot < 4) begin
+          row = SizeW'({item.row, 1'b0}) + first + SizeW'(slot >> 1);
+          col = SizeW'({partner, 1'b0}) + first + SizeW'(slot & 1);
+          entry = index_entry(
+              row,
+              col,
+              item.valid && (32'(partner) > 32'(item.row) + 1) && (partner < item.pairs),
+              col_groups
+          );
+        end
+      end
+      KindV: begin
+        row = SizeW'({item.row, 2'b00}) + SizeW'(slot >> 1);
+        col = SizeW'({partner, 1'b0}) + first + SizeW'(slot & 1);
+        entry = index_entry(row, col, item.valid && (partner < item.pairs) && (row < padded),
+                            col_groups);
+      end
+      KindEdgeRow: begin
+        if (slot < 2) begin
+          col   = SizeW'({partner, 1'b0}) + first + SizeW'(slot);
+          entry = index_entry('0, col, item.valid && (partner < item.pairs), col_groups);
+        end
+      end
+      KindEdgeCol: begin
+        if (slot < 2) begin
+          row   = SizeW'({partner, 1'b0}) + first + SizeW'(slot);
+          entry = index_entry(row, padded - 1, item.valid && (partner < item.pairs), col_groups);
+        end
+      end
+      KindDiagOut: begin
+        if (unit == 0 && slot < 2) begin
+          row   = SizeW'({item.row, 1'b0}) + SizeW'(slot);
+          entry = index_entry(row, row, item.valid, col_groups);
+        end
+      end
+      default: entry = '0;
+    endcase
+    return entry;
   endfunction
 
   function automatic logic [31:0] fp_negate(logic [31:0] value);

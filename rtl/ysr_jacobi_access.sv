@@ -1,0 +1,341 @@
+module ysr_jacobi_access #(
+    parameter int unsigned ColGroups = 8,
+    parameter type bank_req_t = ysr_jacobi_pkg::bank_req_t,
+    parameter type bank_rsp_t = ysr_jacobi_pkg::bank_rsp_t
+) (
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                                                       kill,
+    input  logic                                                       idle,
+    input  logic                          [ ysr_jacobi_pkg::SizeW-1:0] size,
+    input  logic                          [ ysr_jacobi_pkg::SizeW-1:0] size_padded,
+    input  ysr_jacobi_pkg::item_t                                      issue,
+    input  ysr_jacobi_pkg::item_t                                      item_read,
+    input  ysr_jacobi_pkg::item_t                                      item_return,
+    input  ysr_jacobi_pkg::item_t                                      item_data,
+    input  ysr_jacobi_pkg::unit_entries_t                              read_entry,
+    input  ysr_jacobi_pkg::item_t                                      applied,
+    input  ysr_jacobi_pkg::unit_results_t                              result,
+    input  logic                                                       param_valid,
+    input  logic                          [  ysr_jacobi_pkg::BlockW:0] param_index,
+    input  logic                          [                      31:0] param_app,
+    input  logic                          [                      31:0] param_aqq,
+    input  ysr_pkg::cfp32_t                                            param_offdiag,
+    output ysr_jacobi_pkg::unit_words_t                                data,
+    output logic                          [                      31:0] trace,
+    output bank_req_t                                                  a_req,
+    input  bank_rsp_t                                                  a_rsp,
+    output bank_req_t                                                  v_req,
+    input  bank_rsp_t                                                  v_rsp,
+    output logic                                                       d_wr_valid,
+    output logic                          [ysr_jacobi_pkg::BlockW-1:0] d_wr_block,
+    output logic                          [                      31:0] d_wr_data    [2]
+);
+
+  import ysr_pkg::*;
+  import ysr_jacobi_pkg::*;
+
+  localparam int unsigned BankW = $clog2(Banks);
+
+  typedef logic [BankW-1:0] bank_index_t;
+
+  // crossbar from the banks to the block units
+  bank_index_t read_bank_held [BlockUnits][EntriesPerUnit];
+  bank_addr_t  copy_addr_held;
+
+  always_ff @(posedge clk) begin
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        read_bank_held[unit][slot] <= read_entry[unit][slot].bank;
+      end
+    end
+    copy_addr_held <= bank_addr_t'(32'(item_read.row) * ColGroups + 32'(item_read.col));
+  end
+
+  logic item_data_next_is_v;
+
+  assign item_data_next_is_v = (item_return.kind == KindV);
+
+  always_ff @(posedge clk) begin
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        if (item_data_next_is_v) begin
+          data[unit][slot] <= v_rsp.rd_data[read_bank_held[unit][slot]];
+        end else begin
+          data[unit][slot] <= a_rsp.rd_data[read_bank_held[unit][slot]];
+        end
+      end
+    end
+  end
+
+  // conversion
+  logic [31:0] converted[4][2];
+  item_t convert_line[FpFromFixedLatency];
+
+  for (genvar slot = 0; slot < 4; slot++) begin : g_convert
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      ysr_fp_from_fixed #(
+          .Width(GramW)
+      ) u_convert (
+          .clk(clk),
+          .a  (data[0][slot][part*GramW+:GramW]),
+          .y  (converted[slot][part])
+      );
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < FpFromFixedLatency; stage++) begin
+        convert_line[stage] <= '0;
+      end
+    end else if (kill) begin
+      for (int stage = 0; stage < FpFromFixedLatency; stage++) begin
+        convert_line[stage] <= '0;
+      end
+    end else begin
+      convert_line[0] <= (item_data.kind == KindConvert) ? item_data : '0;
+      for (int stage = 1; stage < FpFromFixedLatency; stage++) begin
+        convert_line[stage] <= convert_line[stage-1];
+      end
+    end
+  end
+
+  // only the position and valid of the item are needed after the conversion
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_t converted_item;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign converted_item = convert_line[FpFromFixedLatency-1];
+
+  // trace, exact, from the diagonal of the Gram matrix
+  localparam int unsigned TraceW = 64;
+  logic signed [TraceW-1:0] trace_fixed;
+  logic signed [GramW:0] diag_pair;
+  logic diag_pair_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trace_fixed <= '0;
+      diag_pair <= '0;
+      diag_pair_valid <= 1'b0;
+    end else begin
+      diag_pair_valid <= 1'b0;
+      if (idle) begin
+        trace_fixed <= '0;
+      end
+      if (item_data.valid && (item_data.kind == KindConvert) && (item_data.row == item_data.col)) begin
+        diag_pair_valid <= 1'b1;
+        diag_pair <= ((SizeW'({item_data.row, 1'b0}) < size) ?
+            {data[0][0][GramW-1], data[0][0][GramW-1:0]} : '0)
+            + ((SizeW'({item_data.row, 1'b1}) < size) ? {data[0][3][GramW-1], data[0][3][GramW-1:0]} : '0);
+      end
+      if (diag_pair_valid) begin
+        trace_fixed <= trace_fixed + TraceW'(diag_pair);
+      end
+    end
+  end
+
+  ysr_fp_from_fixed #(
+      .Width(TraceW)
+  ) u_trace (
+      .clk(clk),
+      .a  (trace_fixed),
+      .y  (trace)
+  );
+
+  // writes
+  entry_t write_entry[BlockUnits][EntriesPerUnit];
+  store_word_t write_word[BlockUnits][EntriesPerUnit];
+  logic write_to_v[BlockUnits][EntriesPerUnit];
+  logic [SizeW-1:0] convert_row;
+  logic [SizeW-1:0] convert_col;
+  logic [SizeW-1:0] diag_first;
+  entry_t diag_entry[3];
+  store_word_t diag_word[3];
+  logic is_v_result;
+
+  assign is_v_result = (applied.kind == KindV) || (applied.kind == KindEdgeRow) || (applied.kind == KindEdgeCol);
+
+  // diagonal blocks, exchanged, on write entries of their own because they share cycles with V items
+  always_comb begin
+    diag_first = SizeW'({param_index[BlockW-1:0], 1'b0}) + SizeW'(param_index[BlockW]);
+    diag_entry[0] = index_entry(diag_first, diag_first, param_valid, ColGroups);
+    diag_word[0] = StoreEntryW'(param_aqq);
+    diag_entry[1] = index_entry(diag_first, diag_first + 1, param_valid, ColGroups);
+    diag_word[1] = StoreEntryW'(param_offdiag);
+    diag_entry[2] = index_entry(diag_first + 1, diag_first + 1, param_valid, ColGroups);
+    diag_word[2] = StoreEntryW'(param_app);
+  end
+
+  always_comb begin
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        write_entry[unit][slot] = '0;
+        write_word[unit][slot]  = '0;
+        write_to_v[unit][slot]  = 1'b0;
+      end
+    end
+
+    // identity into V while A converts
+    if (issue.valid && issue.kind == KindConvert) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        write_entry[1][slot] = index_entry(
+          SizeW'({issue.row, 1'b0}) + SizeW'(slot >> 1),
+          SizeW'({issue.col, 1'b0}) + SizeW'(slot & 1),
+          1'b1,
+          ColGroups
+        );
+        write_to_v[1][slot] = 1'b1;
+        write_word[1][slot] = ((issue.row == issue.col) && (slot == 0 || slot == 3)) ?
+            StoreEntryW'(FpOne) : '0;
+      end
+    end
+
+    // converted upper triangle of A
+    convert_row = '0;
+    convert_col = '0;
+    if (converted_item.valid && (converted_item.row <= converted_item.col)) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        convert_row = SizeW'({converted_item.row, 1'b0}) + SizeW'(slot >> 1);
+        convert_col = SizeW'({converted_item.col, 1'b0}) + SizeW'(slot & 1);
+        write_entry[0][slot] = index_entry(convert_row, convert_col, 1'b1, ColGroups);
+        if (convert_row < size && convert_col < size) begin
+          write_word[0][slot] = StoreEntryW'({
+            (convert_row == convert_col) ? 32'd0 : converted[slot][1], converted[slot][0]
+          });
+        end
+      end
+    end
+
+    // rotated blocks, exchanged
+    if (applied.valid) begin
+      for (int unit = 0; unit < BlockUnits; unit++) begin
+        for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+          write_entry[unit][slot] = item_entry(applied, unit, slot, size_padded, ColGroups);
+          write_to_v[unit][slot]  = (applied.kind == KindV);
+          write_word[unit][slot]  = StoreEntryW'(result[unit][is_v_result?(slot^1) : (slot^3)]);
+        end
+      end
+    end
+  end
+
+  // bank requests
+  always_comb begin
+    a_req = '0;
+    v_req = '0;
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        if (read_entry[unit][slot].valid && item_read.valid && item_read.kind != KindCopy) begin
+          if (item_read.kind == KindV) begin
+            v_req.rd_en[read_entry[unit][slot].bank]   = 1'b1;
+            v_req.rd_addr[read_entry[unit][slot].bank] = read_entry[unit][slot].addr;
+          end else begin
+            a_req.rd_en[read_entry[unit][slot].bank]   = 1'b1;
+            a_req.rd_addr[read_entry[unit][slot].bank] = read_entry[unit][slot].addr;
+          end
+        end
+        if (write_entry[unit][slot].valid) begin
+          if (write_to_v[unit][slot]) begin
+            v_req.wr_en[write_entry[unit][slot].bank]   = 1'b1;
+            v_req.wr_addr[write_entry[unit][slot].bank] = write_entry[unit][slot].addr;
+            v_req.wr_data[write_entry[unit][slot].bank] = write_word[unit][slot];
+          end else begin
+            a_req.wr_en[write_entry[unit][slot].bank]   = 1'b1;
+            a_req.wr_addr[write_entry[unit][slot].bank] = write_entry[unit][slot].addr;
+            a_req.wr_data[write_entry[unit][slot].bank] = write_word[unit][slot];
+          end
+        end
+      end
+    end
+
+    for (int slot = 0; slot < 3; slot++) begin
+      if (diag_entry[slot].valid) begin
+        a_req.wr_en[diag_entry[slot].bank]   = 1'b1;
+        a_req.wr_addr[diag_entry[slot].bank] = diag_entry[slot].addr;
+        a_req.wr_data[diag_entry[slot].bank] = diag_word[slot];
+      end
+    end
+
+    // eigenvectors copied into A for the second projection read
+    if (item_read.valid && item_read.kind == KindCopy) begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        v_req.rd_en[bank]   = 1'b1;
+        v_req.rd_addr[bank] = bank_addr_t'(32'(item_read.row) * ColGroups + 32'(item_read.col));
+      end
+    end
+    if (item_return.valid && item_return.kind == KindCopy) begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        a_req.wr_en[bank]   = 1'b1;
+        a_req.wr_addr[bank] = copy_addr_held;
+        a_req.wr_data[bank] = v_rsp.rd_data[bank];
+      end
+    end
+  end
+
+  // eigenvalues into the diagonal store
+  always_comb begin
+    d_wr_valid   = item_data.valid && (item_data.kind == KindDiagOut);
+    d_wr_block   = item_data.row;
+    d_wr_data[0] = data[0][0][31:0];
+    d_wr_data[1] = data[0][1][31:0];
+  end
+
+  // every bank sees at most one read and one write per cycle
+  typedef logic [$clog2(Entries+1)-1:0] count_t;
+  count_t a_read_count  [Banks];
+  count_t v_read_count  [Banks];
+  count_t a_write_count [Banks];
+  count_t v_write_count [Banks];
+  logic   bank_conflict;
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      a_read_count[bank]  = '0;
+      v_read_count[bank]  = '0;
+      a_write_count[bank] = '0;
+      v_write_count[bank] = '0;
+    end
+    bank_conflict = 1'b0;
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        if (read_entry[unit][slot].valid && item_read.valid && item_read.kind != KindCopy) begin
+          if (item_read.kind == KindV) begin
+            v_read_count[read_entry[unit][slot].bank] += 1'b1;
+          end else begin
+            a_read_count[read_entry[unit][slot].bank] += 1'b1;
+          end
+        end
+        if (write_entry[unit][slot].valid) begin
+          if (write_to_v[unit][slot]) begin
+            v_write_count[write_entry[unit][slot].bank] += 1'b1;
+          end else begin
+            a_write_count[write_entry[unit][slot].bank] += 1'b1;
+          end
+        end
+      end
+    end
+    for (int slot = 0; slot < 3; slot++) begin
+      if (diag_entry[slot].valid) begin
+        a_write_count[diag_entry[slot].bank] += 1'b1;
+      end
+    end
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (a_read_count[bank] > 1 || v_read_count[bank] > 1 || a_write_count[bank] > 1
+          || v_write_count[bank] > 1) begin
+        bank_conflict = 1'b1;
+      end
+    end
+  end
+
+  // the diagonal write-back shares the A write ports with the lanes only in reserved slots
+  diagonal_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      param_valid |-> !(applied.valid && applied.kind != KindV))
+  else $error("ysr_jacobi_access: diagonal write-back met a lane write");
+
+  no_bank_conflict :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_conflict)
+  else $error("ysr_jacobi_access: two requests to one bank in a cycle");
+
+endmodule

@@ -1,0 +1,385 @@
+module ysr_jacobi_apply #(
+    parameter int unsigned BlocksMax = 128
+) (
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     kill,
+    input  logic                                                     flush,
+    input  ysr_jacobi_pkg::item_t                                    item_return,
+    input  ysr_jacobi_pkg::item_t                                    item_data,
+    input  ysr_jacobi_pkg::unit_words_t                              data,
+    input  logic                          [                    31:0] skip_level,
+    output ysr_jacobi_pkg::unit_results_t                            result,
+    output ysr_jacobi_pkg::item_t                                    applied,
+    output logic                                                     param_valid,
+    output logic                          [ysr_jacobi_pkg::BlockW:0] param_index,
+    output logic                          [                    31:0] param_app,
+    output logic                          [                    31:0] param_aqq,
+    output logic                          [                    31:0] param_magnitude,
+    output ysr_pkg::cfp32_t                                          param_offdiag,
+    output logic                                                     param_skip,
+    output logic                                                     param_equal,
+    output logic                                                     reserve,
+    output logic                                                     rotations_settled
+);
+
+  import ysr_pkg::*;
+  import ysr_jacobi_pkg::*;
+
+  localparam int unsigned RotDepth = 2 * BlocksMax;
+  localparam int unsigned RotAddrW = $clog2(RotDepth);
+  localparam int unsigned DiagAddrW = $clog2(BlocksMax);
+  localparam int unsigned RotW = 3 * Fp32W;
+
+  typedef logic [BlockW-1:0] block_t;
+  typedef logic [RotAddrW-1:0] rot_addr_t;
+
+  typedef struct packed {
+    logic [Fp32W-1:0] sin_im;
+    logic [Fp32W-1:0] sin_re;
+    logic [Fp32W-1:0] cos;
+  } rotation_t;
+
+  function automatic rot_addr_t rot_addr(logic odd_step, block_t pair);
+    return rot_addr_t'(32'(odd_step) * BlocksMax + 32'(pair));
+  endfunction
+
+  // parameter unit
+  logic param_in_valid;
+  logic [BlockW:0] param_in_index;
+  logic [31:0] param_in_app;
+  logic [31:0] param_in_aqq;
+  cfp32_t param_in_apq;
+  logic [31:0] param_cos;
+  cfp32_t param_sin;
+
+  ysr_jacobi_param #(
+      .IndexW(BlockW + 1)
+  ) u_param (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .in_valid     (param_in_valid),
+      .in_index     (param_in_index),
+      .in_app       (param_in_app),
+      .in_aqq       (param_in_aqq),
+      .in_apq       (param_in_apq),
+      .skip_level   (skip_level),
+      .out_valid    (param_valid),
+      .out_index    (param_index),
+      .out_cosine   (param_cos),
+      .out_sine     (param_sin),
+      .out_app      (param_app),
+      .out_aqq      (param_aqq),
+      .out_magnitude(param_magnitude),
+      .out_offdiag  (param_offdiag),
+      .out_skip     (param_skip),
+      .out_equal    (param_equal)
+  );
+
+  // rotation copies: one per block unit for its column pair, one for the row pair of the item
+  rotation_t rotation_word;
+  rot_addr_t rotation_waddr;
+  rot_addr_t col_raddr[BlockUnits];
+  rot_addr_t row_raddr;
+  rotation_t col_rotation[BlockUnits];
+  rotation_t row_rotation;
+
+  assign rotation_word  = '{sin_im: param_sin.im, sin_re: param_sin.re, cos: param_cos};
+  assign rotation_waddr = rot_addr(param_index[BlockW], param_index[BlockW-1:0]);
+
+  // near-diagonal items pair 4j+u with the next pair, so a row rotation is the column rotation of the unit before
+  always_comb begin
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      col_raddr[unit] = rot_addr(
+        item_return.odd,
+        block_t'(4 * 32'(item_return.col) + unit + ((item_return.kind == KindA1) ? 1 : 0))
+      );
+    end
+    row_raddr = rot_addr(
+      item_return.odd,
+      (item_return.kind == KindA1) ? block_t'(4 * 32'(item_return.col)) : item_return.row
+    );
+  end
+
+  for (genvar unit = 0; unit < BlockUnits; unit++) begin : g_col_copy
+    ysr_ram_1r1w #(
+        .Depth(RotDepth),
+        .Width(RotW)
+    ) u_copy (
+        .clk  (clk),
+        .re   (item_return.valid),
+        .raddr(col_raddr[unit]),
+        .rdata(col_rotation[unit]),
+        .we   (param_valid),
+        .waddr(rotation_waddr),
+        .wdata(rotation_word)
+    );
+  end
+
+  ysr_ram_1r1w #(
+      .Depth(RotDepth),
+      .Width(RotW)
+  ) u_row_copy (
+      .clk  (clk),
+      .re   (item_return.valid),
+      .raddr(row_raddr),
+      .rdata(row_rotation),
+      .we   (param_valid),
+      .waddr(rotation_waddr),
+      .wdata(rotation_word)
+  );
+
+  // block units
+  logic data_is_v;
+  logic [31:0] unit_cos[BlockUnits];
+  cfp32_t unit_sin[BlockUnits];
+  logic [31:0] row_cos[BlockUnits];
+  cfp32_t row_sin[BlockUnits];
+
+  // V and the unpaired edges of an odd step use the first rank only
+  assign data_is_v = (item_data.kind == KindV) || (item_data.kind == KindEdgeRow)
+      || (item_data.kind == KindEdgeCol);
+
+  for (genvar unit = 0; unit < BlockUnits; unit++) begin : g_units
+    rotation_t row_word;
+    cfp32_t unit_data[EntriesPerUnit];
+
+    assign row_word = (item_data.kind == KindA1 && unit > 0) ? col_rotation[(unit+BlockUnits-1)%BlockUnits]
+        : row_rotation;
+    assign unit_cos[unit] = col_rotation[unit].cos;
+    assign unit_sin[unit] = '{
+            re: col_rotation[unit].sin_re,
+            im:
+            (
+            item_data.kind == KindEdgeCol
+            ) ?
+            fp_negate(col_rotation[unit].sin_im)
+            :
+            col_rotation[unit].sin_im
+        };
+    assign row_cos[unit] = row_word.cos;
+    assign row_sin[unit] = '{re: row_word.sin_re, im: fp_negate(row_word.sin_im)};
+
+    for (genvar slot = 0; slot < EntriesPerUnit; slot++) begin : g_slot
+      assign unit_data[slot] = data[unit][slot][2*Fp32W-1:0];
+    end
+
+    ysr_jacobi_unit u_unit (
+        .clk       (clk),
+        .direct    (data_is_v),
+        .col_cosine(unit_cos[unit]),
+        .col_sine  (unit_sin[unit]),
+        .row_cosine(row_cos[unit]),
+        .row_sine  (row_sin[unit]),
+        .data      (unit_data),
+        .result    (result[unit])
+    );
+  end
+
+  // item at the lane outputs
+  item_t apply_line[ApplyLatency];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < ApplyLatency; stage++) begin
+        apply_line[stage] <= '0;
+      end
+    end else if (kill) begin
+      for (int stage = 0; stage < ApplyLatency; stage++) begin
+        apply_line[stage] <= '0;
+      end
+    end else begin
+      apply_line[0] <= ((item_data.kind == KindA) || (item_data.kind == KindA1) || data_is_v) ? item_data : '0;
+      for (int stage = 1; stage < ApplyLatency; stage++) begin
+        apply_line[stage] <= apply_line[stage-1];
+      end
+    end
+  end
+
+  assign applied = apply_line[ApplyLatency-1];
+
+  // next step's off-diagonal elements, taken from the near-diagonal and edge results as they are written
+  typedef struct packed {
+    logic   valid;
+    logic   odd;
+    block_t pair;
+    cfp32_t apq;
+  } feed_t;
+
+  feed_t arriving[BlockUnits];
+  feed_t queue[BlockUnits];
+  feed_t feed_read;
+  logic arriving_any;
+  logic queue_tail_busy;
+  block_t partner[BlockUnits];
+  block_t last_pair;
+  block_t last_col;
+  logic [1:0] last_unit;
+
+  assign last_pair = applied.pairs - 1'b1;
+  assign last_col  = last_pair >> 2;
+  assign last_unit = last_pair[1:0];
+
+  always_comb begin
+    arriving_any = 1'b0;
+    queue_tail_busy = 1'b0;
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      partner[unit] = block_t'(4 * 32'(applied.col) + unit);
+      if (unit > 0) begin
+        queue_tail_busy |= queue[unit].valid;
+      end
+      arriving[unit] = '0;
+      arriving[unit].odd = !applied.odd;
+      unique case (applied.kind)
+        KindA1: begin
+          arriving[unit].valid = (32'(partner[unit]) + 1 < 32'(applied.pairs));
+          arriving[unit].pair  = applied.odd ? partner[unit] + 1'b1 : partner[unit];
+          arriving[unit].apq   = result[unit][1];
+        end
+        KindEdgeRow: begin
+          arriving[unit].valid = (unit == 0) && (applied.col == '0) && (applied.pairs != '0);
+          arriving[unit].pair  = '0;
+          arriving[unit].apq   = result[unit][1];
+        end
+        // the last pair's element goes to the head of the queue, so it enters the parameter unit at once
+        KindEdgeCol: begin
+          arriving[unit].valid = (unit == 0) && (applied.pairs != '0) && (applied.col == last_col);
+          arriving[unit].pair  = applied.pairs;
+          arriving[unit].apq   = result[last_unit][0];
+        end
+        default: arriving[unit] = '0;
+      endcase
+      if (!(applied.valid && applied.forward)) begin
+        arriving[unit].valid = 1'b0;
+      end
+      arriving_any |= arriving[unit].valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unit = 0; unit < BlockUnits; unit++) begin
+        queue[unit] <= '0;
+      end
+      feed_read <= '0;
+    end else if (kill || flush) begin
+      for (int unit = 0; unit < BlockUnits; unit++) begin
+        queue[unit] <= '0;
+      end
+      feed_read <= '0;
+    end else begin
+      if (arriving_any) begin
+        queue <= arriving;
+      end else begin
+        for (int unit = 0; unit < BlockUnits - 1; unit++) begin
+          queue[unit] <= queue[unit+1];
+        end
+        queue[BlockUnits-1] <= '0;
+      end
+      feed_read <= queue[0];
+    end
+  end
+
+  // rotated diagonals by position, even and odd banks, written with every rotation
+  logic [DiagAddrW-1:0] even_raddr;
+  logic [DiagAddrW-1:0] odd_raddr;
+  logic [DiagAddrW-1:0] even_waddr;
+  logic [DiagAddrW-1:0] odd_waddr;
+  logic [31:0] even_wdata;
+  logic [31:0] odd_wdata;
+  logic [31:0] even_rdata;
+  logic [31:0] odd_rdata;
+
+  always_comb begin
+    odd_raddr  = DiagAddrW'(queue[0].pair);
+    even_raddr = DiagAddrW'(queue[0].pair + block_t'(queue[0].odd));
+    odd_waddr  = DiagAddrW'(param_index[BlockW-1:0]);
+    even_waddr = DiagAddrW'(param_index[BlockW-1:0] + block_t'(param_index[BlockW]));
+    // the pair is written exchanged, so position p takes the new a_qq
+    even_wdata = param_index[BlockW] ? param_app : param_aqq;
+    odd_wdata  = param_index[BlockW] ? param_aqq : param_app;
+  end
+
+  ysr_ram_1r1w #(
+      .Depth(BlocksMax),
+      .Width(Fp32W)
+  ) u_even_diag (
+      .clk  (clk),
+      .re   (queue[0].valid),
+      .raddr(even_raddr),
+      .rdata(even_rdata),
+      .we   (param_valid),
+      .waddr(even_waddr),
+      .wdata(even_wdata)
+  );
+
+  ysr_ram_1r1w #(
+      .Depth(BlocksMax),
+      .Width(Fp32W)
+  ) u_odd_diag (
+      .clk  (clk),
+      .re   (queue[0].valid),
+      .raddr(odd_raddr),
+      .rdata(odd_rdata),
+      .we   (param_valid),
+      .waddr(odd_waddr),
+      .wdata(odd_wdata)
+  );
+
+  // parameter inputs: diagonal items from the store at a sweep start, forwarded elements within a sweep
+  logic diag_item;
+
+  assign diag_item = item_data.valid && (item_data.kind == KindDiag);
+
+  always_comb begin
+    if (feed_read.valid) begin
+      param_in_valid = 1'b1;
+      param_in_index = {feed_read.odd, feed_read.pair};
+      param_in_app   = feed_read.odd ? odd_rdata : even_rdata;
+      param_in_aqq   = feed_read.odd ? even_rdata : odd_rdata;
+      param_in_apq   = feed_read.apq;
+    end else begin
+      param_in_valid = diag_item;
+      param_in_index = {item_data.odd, item_data.row};
+      param_in_app   = data[0][0][31:0];
+      param_in_aqq   = data[0][2][31:0];
+      param_in_apq   = data[0][1][63:0];
+    end
+  end
+
+  assign reserve = feed_read.valid;
+
+  // rotations in flight
+  logic [BlockW+1:0] pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= '0;
+    end else if (kill || flush) begin
+      pending <= '0;
+    end else begin
+      pending <= pending + (BlockW + 2)'(param_in_valid) - (BlockW + 2)'(param_valid);
+    end
+  end
+
+  always_comb begin
+    rotations_settled = (pending == '0) && !arriving_any && !feed_read.valid;
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      rotations_settled &= !queue[unit].valid;
+    end
+  end
+
+  // an item that feeds the parameter unit finds the queue drained
+  feed_queue_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) arriving_any |-> !queue_tail_busy)
+  else $error("ysr_jacobi_apply: forwarded elements overran the feed queue");
+
+  one_parameter_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(feed_read.valid && diag_item))
+  else $error("ysr_jacobi_apply: a diagonal item met a forwarded element");
+
+  pending_never_wraps :
+  assert property (@(posedge clk) disable iff (!rst_n) param_valid |-> (pending != '0));
+
+endmodule
