@@ -74,6 +74,8 @@ class AllZeroEnsemble(JacobiTest):
         assert result["sweeps"] == 1
         assert result["offdiag"] == 0
         assert result["skips"] == padded * (padded - 1) // 2
+        # every diagonal is zero, but a skipped pair is not a rotation, so none counts as a 45-degree one
+        assert result["equal"] == 0
 
 
 @pyuvm.test()
@@ -87,6 +89,7 @@ class DiagonalGram(JacobiTest):
         _, result = await self.solve_case(size, "orthogonal", name="diagonal_10")
         assert result["sweeps"] == 1
         assert result["skips"] == size * (size - 1) // 2
+        assert result["equal"] == 0
 
 
 @pyuvm.test()
