@@ -9,9 +9,12 @@ module ysr_jacobi_access #(
     input  logic                                                       idle,
     input  logic                          [ ysr_jacobi_pkg::SizeW-1:0] size,
     input  logic                          [ ysr_jacobi_pkg::SizeW-1:0] size_padded,
+    // only the kind, position and valid of the earlier stages are read here
+    // verilator lint_off UNUSEDSIGNAL
     input  ysr_jacobi_pkg::item_t                                      issue,
     input  ysr_jacobi_pkg::item_t                                      item_read,
     input  ysr_jacobi_pkg::item_t                                      item_return,
+    // verilator lint_on UNUSEDSIGNAL
     input  ysr_jacobi_pkg::item_t                                      item_data,
     input  ysr_jacobi_pkg::unit_entries_t                              read_entry,
     input  ysr_jacobi_pkg::item_t                                      applied,

@@ -5,7 +5,10 @@ module ysr_jacobi_apply #(
     input  logic                                                     rst_n,
     input  logic                                                     kill,
     input  logic                                                     flush,
+    // the pair count of this stage is not needed
+    // verilator lint_off UNUSEDSIGNAL
     input  ysr_jacobi_pkg::item_t                                    item_return,
+    // verilator lint_on UNUSEDSIGNAL
     input  ysr_jacobi_pkg::item_t                                    item_data,
     input  ysr_jacobi_pkg::unit_words_t                              data,
     input  logic                          [                    31:0] skip_level,

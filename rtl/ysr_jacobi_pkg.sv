@@ -120,7 +120,8 @@ package ysr_jacobi_pkg;
     return entry;
   endfunction
 
-  // entry of one slot of one block unit for an item
+  // entry of one slot of one block unit for an item, which does not depend on its forward flag
+  // verilator lint_off UNUSEDSIGNAL
   function automatic entry_t item_entry(item_t item, int unsigned unit, int unsigned slot,
                                         logic [SizeW-1:0] padded, int unsigned col_groups);
     entry_t entry;
@@ -194,6 +195,7 @@ package ysr_jacobi_pkg;
     endcase
     return entry;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [31:0] fp_negate(logic [31:0] value);
     return {~value[31], value[30:0]};

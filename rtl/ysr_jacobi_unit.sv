@@ -12,8 +12,6 @@ module ysr_jacobi_unit (
   import ysr_pkg::*;
   import ysr_jacobi_pkg::*;
 
-  localparam int unsigned LaneLatency = FpMulLatency + 2 * FpAddLatency;
-
   // a block goes through both ranks, rows then columns; V and edge items give each rank two rows of their own
   cfp32_t first_x[2];
   cfp32_t first_y[2];
@@ -49,7 +47,7 @@ module ysr_jacobi_unit (
     row_sin_line[0] <= row_sine;
     col_cos_line[0] <= col_cosine;
     col_sin_line[0] <= col_sine;
-    direct_line[0] <= direct;
+    direct_line[0]  <= direct;
     for (int slot = 0; slot < 4; slot++) begin
       upper_line[slot][0] <= data[4+slot];
     end
