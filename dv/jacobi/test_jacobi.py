@@ -38,6 +38,17 @@ class RandomEnsembles(JacobiTest):
 
 
 @pyuvm.test()
+class SmallEnsembles(JacobiTest):
+    """sizes where an odd step has no pair, one pair or one partial group of four"""
+
+    seed = 24
+
+    async def scenario(self):
+        for size in (2, 3, 4, 5, 6, 7):
+            await self.solve_case(size, "random", name=f"random_{size}")
+
+
+@pyuvm.test()
 class RandomEnsemble32(JacobiTest):
     """the largest size in CI, where diagonal write-backs share cycles with V items"""
 
