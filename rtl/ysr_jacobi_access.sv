@@ -17,7 +17,7 @@ module ysr_jacobi_access #(
     // verilator lint_on UNUSEDSIGNAL
     input  ysr_jacobi_pkg::item_t                                      item_data,
     input  ysr_jacobi_pkg::unit_entries_t                              read_entry,
-    input  ysr_jacobi_pkg::item_t                                      applied,
+    input  ysr_jacobi_pkg::item_t                                      applying,
     input  ysr_jacobi_pkg::unit_results_t                              result,
     input  logic                                                       param_valid,
     input  logic                          [  ysr_jacobi_pkg::BlockW:0] param_index,
@@ -147,50 +147,42 @@ module ysr_jacobi_access #(
       .y  (trace)
   );
 
-  // writes
+  // writes, with entries formed a cycle ahead so that the crossbar selects come from registers
+  entry_t entry_next[BlockUnits][EntriesPerUnit];
+  store_word_t word_next[BlockUnits][EntriesPerUnit];
+  logic to_v_next[BlockUnits][EntriesPerUnit];
   entry_t write_entry[BlockUnits][EntriesPerUnit];
+  store_word_t early_word[BlockUnits][EntriesPerUnit];
   store_word_t write_word[BlockUnits][EntriesPerUnit];
   logic write_to_v[BlockUnits][EntriesPerUnit];
+  logic write_from_lanes;
   logic [SizeW-1:0] convert_row;
   logic [SizeW-1:0] convert_col;
-  logic [SizeW-1:0] diag_first;
-  entry_t diag_entry[3];
-  store_word_t diag_word[3];
+  kind_e write_kind;
   logic is_v_result;
 
-  assign is_v_result = (applied.kind == KindV) || (applied.kind == KindEdgeRow) || (applied.kind == KindEdgeCol);
-
-  // diagonal blocks, exchanged, on write entries of their own because they share cycles with V items
-  always_comb begin
-    diag_first = SizeW'({param_index[BlockW-1:0], 1'b0}) + SizeW'(param_index[BlockW]);
-    diag_entry[0] = index_entry(diag_first, diag_first, param_valid, ColGroups);
-    diag_word[0] = StoreEntryW'(param_aqq);
-    diag_entry[1] = index_entry(diag_first, diag_first + 1, param_valid, ColGroups);
-    diag_word[1] = StoreEntryW'(param_offdiag);
-    diag_entry[2] = index_entry(diag_first + 1, diag_first + 1, param_valid, ColGroups);
-    diag_word[2] = StoreEntryW'(param_app);
-  end
+  assign is_v_result = (write_kind == KindV) || (write_kind == KindEdgeRow) || (write_kind == KindEdgeCol);
 
   always_comb begin
     for (int unit = 0; unit < BlockUnits; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-        write_entry[unit][slot] = '0;
-        write_word[unit][slot]  = '0;
-        write_to_v[unit][slot]  = 1'b0;
+        entry_next[unit][slot] = '0;
+        word_next[unit][slot]  = '0;
+        to_v_next[unit][slot]  = 1'b0;
       end
     end
 
     // identity into V while A converts
     if (issue.valid && issue.kind == KindConvert) begin
       for (int slot = 0; slot < 4; slot++) begin
-        write_entry[1][slot] = index_entry(
+        entry_next[1][slot] = index_entry(
           SizeW'({issue.row, 1'b0}) + SizeW'(slot >> 1),
           SizeW'({issue.col, 1'b0}) + SizeW'(slot & 1),
           1'b1,
           ColGroups
         );
-        write_to_v[1][slot] = 1'b1;
-        write_word[1][slot] = ((issue.row == issue.col) && (slot == 0 || slot == 3)) ?
+        to_v_next[1][slot] = 1'b1;
+        word_next[1][slot] = ((issue.row == issue.col) && (slot == 0 || slot == 3)) ?
             StoreEntryW'(FpOne) : '0;
       end
     end
@@ -202,25 +194,103 @@ module ysr_jacobi_access #(
       for (int slot = 0; slot < 4; slot++) begin
         convert_row = SizeW'({converted_item.row, 1'b0}) + SizeW'(slot >> 1);
         convert_col = SizeW'({converted_item.col, 1'b0}) + SizeW'(slot & 1);
-        write_entry[0][slot] = index_entry(convert_row, convert_col, 1'b1, ColGroups);
+        entry_next[0][slot] = index_entry(convert_row, convert_col, 1'b1, ColGroups);
         if (convert_row < size && convert_col < size) begin
-          write_word[0][slot] = StoreEntryW'({
+          word_next[0][slot] = StoreEntryW'({
             (convert_row == convert_col) ? 32'd0 : converted[slot][1], converted[slot][0]
           });
         end
       end
     end
 
-    // rotated blocks, exchanged
-    if (applied.valid) begin
+    // rotated blocks, whose words arrive from the lanes in the write cycle
+    if (applying.valid) begin
       for (int unit = 0; unit < BlockUnits; unit++) begin
         for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-          write_entry[unit][slot] = item_entry(applied, unit, slot, size_padded, ColGroups);
-          write_to_v[unit][slot]  = (applied.kind == KindV);
-          write_word[unit][slot]  = StoreEntryW'(result[unit][is_v_result?(slot^1) : (slot^3)]);
+          entry_next[unit][slot] = item_entry(applying, unit, slot, size_padded, ColGroups);
+          to_v_next[unit][slot]  = (applying.kind == KindV);
         end
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unit = 0; unit < BlockUnits; unit++) begin
+        for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+          write_entry[unit][slot] <= '0;
+        end
+      end
+      write_from_lanes <= 1'b0;
+    end else if (kill) begin
+      for (int unit = 0; unit < BlockUnits; unit++) begin
+        for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+          write_entry[unit][slot] <= '0;
+        end
+      end
+      write_from_lanes <= 1'b0;
+    end else begin
+      write_entry <= entry_next;
+      write_from_lanes <= applying.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    early_word <= word_next;
+    write_to_v <= to_v_next;
+    write_kind <= applying.kind;
+  end
+
+  // exchanged rotated blocks
+  always_comb begin
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        write_word[unit][slot] = write_from_lanes ?
+            StoreEntryW'(result[unit][is_v_result ? (slot ^ 1) : (slot ^ 3)]) : early_word[unit][slot];
+      end
+    end
+  end
+
+  // diagonal blocks, exchanged, on write entries of their own because they share cycles with V items
+  logic diag_valid_held;
+  logic [BlockW:0] diag_index_held;
+  store_word_t diag_held[3];
+  logic [SizeW-1:0] diag_first;
+  entry_t diag_entry_next[3];
+  entry_t diag_entry[3];
+  store_word_t diag_word[3];
+
+  assign diag_first = SizeW'({diag_index_held[BlockW-1:0], 1'b0}) + SizeW'(diag_index_held[BlockW]);
+
+  always_comb begin
+    diag_entry_next[0] = index_entry(diag_first, diag_first, diag_valid_held, ColGroups);
+    diag_entry_next[1] = index_entry(diag_first, diag_first + 1, diag_valid_held, ColGroups);
+    diag_entry_next[2] = index_entry(diag_first + 1, diag_first + 1, diag_valid_held, ColGroups);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diag_valid_held <= 1'b0;
+      for (int slot = 0; slot < 3; slot++) begin
+        diag_entry[slot] <= '0;
+      end
+    end else if (kill) begin
+      diag_valid_held <= 1'b0;
+      for (int slot = 0; slot < 3; slot++) begin
+        diag_entry[slot] <= '0;
+      end
+    end else begin
+      diag_valid_held <= param_valid;
+      diag_entry <= diag_entry_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    diag_index_held <= param_index;
+    diag_held[0] <= StoreEntryW'(param_aqq);
+    diag_held[1] <= StoreEntryW'(param_offdiag);
+    diag_held[2] <= StoreEntryW'(param_app);
+    diag_word <= diag_held;
   end
 
   // bank requests
@@ -334,7 +404,7 @@ module ysr_jacobi_access #(
   // the diagonal write-back shares the A write ports with the lanes only in reserved slots
   diagonal_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      param_valid |-> !(applied.valid && applied.kind != KindV))
+      diag_entry[0].valid |-> !(write_from_lanes && write_kind != KindV))
   else $error("ysr_jacobi_access: diagonal write-back met a lane write");
 
   no_bank_conflict :

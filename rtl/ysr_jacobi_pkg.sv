@@ -14,7 +14,9 @@ package ysr_jacobi_pkg;
   localparam int unsigned ApplyLatency = 2 * LaneLatency;
   localparam int unsigned WriteLatency = SolverReadLatency + ApplyLatency;
   localparam int unsigned LandGuard = WriteLatency + 1;
-  localparam int unsigned ReserveAhead = ParamLatency - WriteLatency;
+  // the diagonal write-back is registered twice on its way to the banks
+  localparam int unsigned DiagWriteDelay = 2;
+  localparam int unsigned ReserveAhead = ParamLatency + DiagWriteDelay - WriteLatency;
 
   // store layout: 2x2 blocks, four quarter banks times sixteen groups
   localparam int unsigned BankGroups = 16;
