@@ -11,7 +11,9 @@ package ysr_jacobi_pkg;
   // solver pipeline: crossbar read, two lane ranks, write-back in place
   localparam int unsigned SolverReadLatency = 3;
   localparam int unsigned LaneLatency = FpMulLatency + 2 * FpAddLatency;
-  localparam int unsigned ApplyLatency = 2 * LaneLatency;
+  // the second rank takes its operands from registers, one cycle after the first rank's results
+  localparam int unsigned RankHandoff = 1;
+  localparam int unsigned ApplyLatency = 2 * LaneLatency + RankHandoff;
   localparam int unsigned WriteLatency = SolverReadLatency + ApplyLatency;
   localparam int unsigned LandGuard = WriteLatency + 1;
   // the diagonal write-back is registered twice on its way to the banks

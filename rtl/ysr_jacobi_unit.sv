@@ -25,9 +25,9 @@ module ysr_jacobi_unit (
   cfp32_t row_sin_line[LaneLatency];
   logic [31:0] col_cos_line[LaneLatency];
   cfp32_t col_sin_line[LaneLatency];
-  logic direct_line[2 * LaneLatency];
+  logic direct_line[ApplyLatency];
   cfp32_t upper_line[4][LaneLatency];
-  cfp32_t first_line[4][LaneLatency];
+  cfp32_t first_line[4][LaneLatency+RankHandoff];
 
   // first rank
   for (genvar row = 0; row < 2; row++) begin : g_first
@@ -62,30 +62,34 @@ module ysr_jacobi_unit (
       col_sin_line[stage] <= col_sin_line[stage-1];
       for (int slot = 0; slot < 4; slot++) begin
         upper_line[slot][stage] <= upper_line[slot][stage-1];
+      end
+    end
+    for (int stage = 1; stage < LaneLatency + RankHandoff; stage++) begin
+      for (int slot = 0; slot < 4; slot++) begin
         first_line[slot][stage] <= first_line[slot][stage-1];
       end
     end
-    for (int stage = 1; stage < 2 * LaneLatency; stage++) begin
+    for (int stage = 1; stage < ApplyLatency; stage++) begin
       direct_line[stage] <= direct_line[stage-1];
     end
   end
 
-  // second rank
-  always_comb begin
+  // second rank, with its operands registered because the select would otherwise sit in front of the multipliers
+  always_ff @(posedge clk) begin
     if (direct_line[LaneLatency-1]) begin
-      second_cos = col_cos_line[LaneLatency-1];
-      second_sin = col_sin_line[LaneLatency-1];
-      second_x_in[0] = upper_line[0][LaneLatency-1];
-      second_y_in[0] = upper_line[1][LaneLatency-1];
-      second_x_in[1] = upper_line[2][LaneLatency-1];
-      second_y_in[1] = upper_line[3][LaneLatency-1];
+      second_cos <= col_cos_line[LaneLatency-1];
+      second_sin <= col_sin_line[LaneLatency-1];
+      second_x_in[0] <= upper_line[0][LaneLatency-1];
+      second_y_in[0] <= upper_line[1][LaneLatency-1];
+      second_x_in[1] <= upper_line[2][LaneLatency-1];
+      second_y_in[1] <= upper_line[3][LaneLatency-1];
     end else begin
-      second_cos = row_cos_line[LaneLatency-1];
-      second_sin = row_sin_line[LaneLatency-1];
-      second_x_in[0] = first_x[0];
-      second_y_in[0] = first_x[1];
-      second_x_in[1] = first_y[0];
-      second_y_in[1] = first_y[1];
+      second_cos <= row_cos_line[LaneLatency-1];
+      second_sin <= row_sin_line[LaneLatency-1];
+      second_x_in[0] <= first_x[0];
+      second_y_in[0] <= first_x[1];
+      second_x_in[1] <= first_y[0];
+      second_y_in[1] <= first_y[1];
     end
   end
 
@@ -103,9 +107,9 @@ module ysr_jacobi_unit (
 
   // results in block order, before the exchange
   always_comb begin
-    if (direct_line[2*LaneLatency-1]) begin
+    if (direct_line[ApplyLatency-1]) begin
       for (int slot = 0; slot < 4; slot++) begin
-        result[slot] = first_line[slot][LaneLatency-1];
+        result[slot] = first_line[slot][LaneLatency+RankHandoff-1];
       end
       result[4] = second_x[0];
       result[5] = second_y[0];
