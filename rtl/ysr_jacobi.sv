@@ -108,7 +108,7 @@ module ysr_jacobi #(
   // rotations, block units and parameter unit
   unit_words_t data;
   unit_results_t result;
-  item_t applying;
+  item_t applied;
   logic param_valid;
   logic [BlockW:0] param_index;
   logic [31:0] param_app;
@@ -131,7 +131,7 @@ module ysr_jacobi #(
       .data             (data),
       .skip_level       (skip_level),
       .result           (result),
-      .applying         (applying),
+      .applied          (applied),
       .param_valid      (param_valid),
       .param_index      (param_index),
       .param_app        (param_app),
@@ -163,7 +163,7 @@ module ysr_jacobi #(
       .item_return  (item_return),
       .item_data    (item_data),
       .read_entry   (read_entry),
-      .applying     (applying),
+      .applied      (applied),
       .result       (result),
       .param_valid  (param_valid),
       .param_index  (param_index),

@@ -17,7 +17,7 @@ module ysr_jacobi_access #(
     // verilator lint_on UNUSEDSIGNAL
     input  ysr_jacobi_pkg::item_t                                      item_data,
     input  ysr_jacobi_pkg::unit_entries_t                              read_entry,
-    input  ysr_jacobi_pkg::item_t                                      applying,
+    input  ysr_jacobi_pkg::item_t                                      applied,
     input  ysr_jacobi_pkg::unit_results_t                              result,
     input  logic                                                       param_valid,
     input  logic                          [  ysr_jacobi_pkg::BlockW:0] param_index,
@@ -147,21 +147,20 @@ module ysr_jacobi_access #(
       .y  (trace)
   );
 
-  // writes, with entries formed a cycle ahead so that the crossbar selects come from registers
+  // writes, registered so that the crossbar sees registered selects and words
   entry_t entry_next[BlockUnits][EntriesPerUnit];
   store_word_t word_next[BlockUnits][EntriesPerUnit];
   logic to_v_next[BlockUnits][EntriesPerUnit];
   entry_t write_entry[BlockUnits][EntriesPerUnit];
-  store_word_t early_word[BlockUnits][EntriesPerUnit];
   store_word_t write_word[BlockUnits][EntriesPerUnit];
   logic write_to_v[BlockUnits][EntriesPerUnit];
   logic write_from_lanes;
+  logic applied_is_v;
   logic [SizeW-1:0] convert_row;
   logic [SizeW-1:0] convert_col;
   kind_e write_kind;
-  logic is_v_result;
 
-  assign is_v_result = (write_kind == KindV) || (write_kind == KindEdgeRow) || (write_kind == KindEdgeCol);
+  assign applied_is_v = (applied.kind == KindV) || (applied.kind == KindEdgeRow) || (applied.kind == KindEdgeCol);
 
   always_comb begin
     for (int unit = 0; unit < BlockUnits; unit++) begin
@@ -203,12 +202,13 @@ module ysr_jacobi_access #(
       end
     end
 
-    // rotated blocks, whose words arrive from the lanes in the write cycle
-    if (applying.valid) begin
+    // rotated blocks, exchanged
+    if (applied.valid) begin
       for (int unit = 0; unit < BlockUnits; unit++) begin
         for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-          entry_next[unit][slot] = item_entry(applying, unit, slot, size_padded, ColGroups);
-          to_v_next[unit][slot]  = (applying.kind == KindV);
+          entry_next[unit][slot] = item_entry(applied, unit, slot, size_padded, ColGroups);
+          to_v_next[unit][slot]  = (applied.kind == KindV);
+          word_next[unit][slot]  = StoreEntryW'(result[unit][applied_is_v?(slot^1) : (slot^3)]);
         end
       end
     end
@@ -231,24 +231,14 @@ module ysr_jacobi_access #(
       write_from_lanes <= 1'b0;
     end else begin
       write_entry <= entry_next;
-      write_from_lanes <= applying.valid;
+      write_from_lanes <= applied.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    early_word <= word_next;
+    write_word <= word_next;
     write_to_v <= to_v_next;
-    write_kind <= applying.kind;
-  end
-
-  // exchanged rotated blocks
-  always_comb begin
-    for (int unit = 0; unit < BlockUnits; unit++) begin
-      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-        write_word[unit][slot] = write_from_lanes ?
-            StoreEntryW'(result[unit][is_v_result ? (slot ^ 1) : (slot ^ 3)]) : early_word[unit][slot];
-      end
-    end
+    write_kind <= applied.kind;
   end
 
   // diagonal blocks, exchanged, on write entries of their own because they share cycles with V items

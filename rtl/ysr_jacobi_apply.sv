@@ -13,7 +13,7 @@ module ysr_jacobi_apply #(
     input  ysr_jacobi_pkg::unit_words_t                              data,
     input  logic                          [                    31:0] skip_level,
     output ysr_jacobi_pkg::unit_results_t                            result,
-    output ysr_jacobi_pkg::item_t                                    applying,
+    output ysr_jacobi_pkg::item_t                                    applied,
     output logic                                                     param_valid,
     output logic                          [ysr_jacobi_pkg::BlockW:0] param_index,
     output logic                          [                    31:0] param_app,
@@ -200,13 +200,7 @@ module ysr_jacobi_apply #(
     end
   end
 
-  // the feed reads the column and pair count of a written item, not its row
-  // verilator lint_off UNUSEDSIGNAL
-  item_t applied;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign applying = apply_line[ApplyLatency-2];
-  assign applied  = apply_line[ApplyLatency-1];
+  assign applied = apply_line[ApplyLatency-1];
 
   // next step's off-diagonal elements, taken from the near-diagonal and edge results as they are written
   typedef struct packed {

@@ -14,7 +14,9 @@ package ysr_jacobi_pkg;
   // the second rank takes its operands from registers, one cycle after the first rank's results
   localparam int unsigned RankHandoff = 1;
   localparam int unsigned ApplyLatency = 2 * LaneLatency + RankHandoff;
-  localparam int unsigned WriteLatency = SolverReadLatency + ApplyLatency;
+  // lane results are registered once more before the crossbar to the banks
+  localparam int unsigned WriteStage = 1;
+  localparam int unsigned WriteLatency = SolverReadLatency + ApplyLatency + WriteStage;
   localparam int unsigned LandGuard = WriteLatency + 1;
   // the diagonal write-back is registered twice on its way to the banks
   localparam int unsigned DiagWriteDelay = 2;
