@@ -68,10 +68,13 @@ module ysr_jacobi #(
 
   // issue and address generation
   item_t issue;
-  item_t item_read;
   item_t item_return;
   item_t item_data;
   unit_entries_t read_entry;
+  logic read_live;
+  logic read_to_v;
+  logic copy_read;
+  bank_addr_t copy_read_addr;
   logic phase_last;
   logic step_issued;
   logic param_reads_idle;
@@ -94,10 +97,13 @@ module ysr_jacobi #(
       .forward         (forward),
       .reserve         (reserve),
       .issue           (issue),
-      .item_read       (item_read),
       .item_return     (item_return),
       .item_data       (item_data),
       .read_entry      (read_entry),
+      .read_live       (read_live),
+      .read_to_v       (read_to_v),
+      .copy_read       (copy_read),
+      .copy_read_addr  (copy_read_addr),
       .phase_last      (phase_last),
       .step_issued     (step_issued),
       .param_reads_idle(param_reads_idle),
@@ -152,33 +158,36 @@ module ysr_jacobi #(
       .bank_req_t(bank_req_t),
       .bank_rsp_t(bank_rsp_t)
   ) u_access (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .kill         (kill),
-      .idle         (state == StIdle),
-      .size         (size),
-      .size_padded  (size_padded),
-      .issue        (issue),
-      .item_read    (item_read),
-      .item_return  (item_return),
-      .item_data    (item_data),
-      .read_entry   (read_entry),
-      .applied      (applied),
-      .result       (result),
-      .param_valid  (param_valid),
-      .param_index  (param_index),
-      .param_app    (param_app),
-      .param_aqq    (param_aqq),
-      .param_offdiag(param_offdiag),
-      .data         (data),
-      .trace        (trace),
-      .a_req        (a_req),
-      .a_rsp        (a_rsp),
-      .v_req        (v_req),
-      .v_rsp        (v_rsp),
-      .d_wr_valid   (d_wr_valid),
-      .d_wr_block   (d_wr_block),
-      .d_wr_data    (d_wr_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .kill          (kill),
+      .idle          (state == StIdle),
+      .size          (size),
+      .size_padded   (size_padded),
+      .issue         (issue),
+      .item_return   (item_return),
+      .item_data     (item_data),
+      .read_entry    (read_entry),
+      .read_live     (read_live),
+      .read_to_v     (read_to_v),
+      .copy_read     (copy_read),
+      .copy_read_addr(copy_read_addr),
+      .applied       (applied),
+      .result        (result),
+      .param_valid   (param_valid),
+      .param_index   (param_index),
+      .param_app     (param_app),
+      .param_aqq     (param_aqq),
+      .param_offdiag (param_offdiag),
+      .data          (data),
+      .trace         (trace),
+      .a_req         (a_req),
+      .a_rsp         (a_rsp),
+      .v_req         (v_req),
+      .v_rsp         (v_rsp),
+      .d_wr_valid    (d_wr_valid),
+      .d_wr_block    (d_wr_block),
+      .d_wr_data     (d_wr_data)
   );
 
   // skip and stop levels

@@ -12,11 +12,14 @@ module ysr_jacobi_access #(
     // only the kind, position and valid of the earlier stages are read here
     // verilator lint_off UNUSEDSIGNAL
     input  ysr_jacobi_pkg::item_t                                      issue,
-    input  ysr_jacobi_pkg::item_t                                      item_read,
     input  ysr_jacobi_pkg::item_t                                      item_return,
     // verilator lint_on UNUSEDSIGNAL
     input  ysr_jacobi_pkg::item_t                                      item_data,
     input  ysr_jacobi_pkg::unit_entries_t                              read_entry,
+    input  logic                                                       read_live,
+    input  logic                                                       read_to_v,
+    input  logic                                                       copy_read,
+    input  ysr_jacobi_pkg::bank_addr_t                                 copy_read_addr,
     input  ysr_jacobi_pkg::item_t                                      applied,
     input  ysr_jacobi_pkg::unit_results_t                              result,
     input  logic                                                       param_valid,
@@ -32,7 +35,7 @@ module ysr_jacobi_access #(
     input  bank_rsp_t                                                  v_rsp,
     output logic                                                       d_wr_valid,
     output logic                          [ysr_jacobi_pkg::BlockW-1:0] d_wr_block,
-    output logic                          [                      31:0] d_wr_data    [2]
+    output logic                          [                      31:0] d_wr_data     [2]
 );
 
   import ysr_pkg::*;
@@ -52,7 +55,7 @@ module ysr_jacobi_access #(
         read_bank_held[unit][slot] <= read_entry[unit][slot].bank;
       end
     end
-    copy_addr_held <= bank_addr_t'(32'(item_read.row) * ColGroups + 32'(item_read.col));
+    copy_addr_held <= copy_read_addr;
   end
 
   logic item_data_next_is_v;
@@ -289,8 +292,8 @@ module ysr_jacobi_access #(
     v_req = '0;
     for (int unit = 0; unit < BlockUnits; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-        if (read_entry[unit][slot].valid && item_read.valid && item_read.kind != KindCopy) begin
-          if (item_read.kind == KindV) begin
+        if (read_entry[unit][slot].valid && read_live) begin
+          if (read_to_v) begin
             v_req.rd_en[read_entry[unit][slot].bank]   = 1'b1;
             v_req.rd_addr[read_entry[unit][slot].bank] = read_entry[unit][slot].addr;
           end else begin
@@ -321,10 +324,10 @@ module ysr_jacobi_access #(
     end
 
     // eigenvectors copied into A for the second projection read
-    if (item_read.valid && item_read.kind == KindCopy) begin
+    if (copy_read) begin
       for (int bank = 0; bank < Banks; bank++) begin
         v_req.rd_en[bank]   = 1'b1;
-        v_req.rd_addr[bank] = bank_addr_t'(32'(item_read.row) * ColGroups + 32'(item_read.col));
+        v_req.rd_addr[bank] = copy_read_addr;
       end
     end
     if (item_return.valid && item_return.kind == KindCopy) begin
@@ -362,8 +365,8 @@ module ysr_jacobi_access #(
     bank_conflict = 1'b0;
     for (int unit = 0; unit < BlockUnits; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-        if (read_entry[unit][slot].valid && item_read.valid && item_read.kind != KindCopy) begin
-          if (item_read.kind == KindV) begin
+        if (read_entry[unit][slot].valid && read_live) begin
+          if (read_to_v) begin
             v_read_count[read_entry[unit][slot].bank] += 1'b1;
           end else begin
             a_read_count[read_entry[unit][slot].bank] += 1'b1;

@@ -13,10 +13,13 @@ module ysr_jacobi_issue #(
     input  logic                                                       forward,
     input  logic                                                       reserve,
     output ysr_jacobi_pkg::item_t                                      issue,
-    output ysr_jacobi_pkg::item_t                                      item_read,
     output ysr_jacobi_pkg::item_t                                      item_return,
     output ysr_jacobi_pkg::item_t                                      item_data,
     output ysr_jacobi_pkg::unit_entries_t                              read_entry,
+    output logic                                                       read_live,
+    output logic                                                       read_to_v,
+    output logic                                                       copy_read,
+    output ysr_jacobi_pkg::bank_addr_t                                 copy_read_addr,
     output logic                                                       phase_last,
     output logic                                                       step_issued,
     output logic                                                       param_reads_idle,
@@ -368,20 +371,34 @@ module ysr_jacobi_issue #(
   end
 
   // read stage
+  item_t item_read;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       item_read   <= '0;
       item_return <= '0;
       item_data   <= '0;
+      read_live   <= 1'b0;
+      copy_read   <= 1'b0;
     end else if (kill) begin
       item_read   <= '0;
       item_return <= '0;
       item_data   <= '0;
+      read_live   <= 1'b0;
+      copy_read   <= 1'b0;
     end else begin
       item_read   <= issue;
       item_return <= item_read;
       item_data   <= item_return;
+      read_live   <= issue.valid && (issue.kind != KindCopy);
+      copy_read   <= issue.valid && (issue.kind == KindCopy);
     end
+  end
+
+  // the store side of a read is decided here, so that its crossbar selects come from registers
+  always_ff @(posedge clk) begin
+    read_to_v <= (issue.kind == KindV);
+    copy_read_addr <= bank_addr_t'(32'(issue.row) * ColGroups + 32'(issue.col));
   end
 
   always_ff @(posedge clk) begin
