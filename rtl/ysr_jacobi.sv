@@ -165,7 +165,6 @@ module ysr_jacobi #(
       .size          (size),
       .size_padded   (size_padded),
       .issue         (issue),
-      .item_return   (item_return),
       .item_data     (item_data),
       .read_entry    (read_entry),
       .read_live     (read_live),

@@ -9,10 +9,9 @@ module ysr_jacobi_access #(
     input  logic                                                       idle,
     input  logic                          [ ysr_jacobi_pkg::SizeW-1:0] size,
     input  logic                          [ ysr_jacobi_pkg::SizeW-1:0] size_padded,
-    // only the kind, position and valid of the earlier stages are read here
+    // only the kind, position and valid of the issued item are read here
     // verilator lint_off UNUSEDSIGNAL
     input  ysr_jacobi_pkg::item_t                                      issue,
-    input  ysr_jacobi_pkg::item_t                                      item_return,
     // verilator lint_on UNUSEDSIGNAL
     input  ysr_jacobi_pkg::item_t                                      item_data,
     input  ysr_jacobi_pkg::unit_entries_t                              read_entry,
@@ -58,9 +57,22 @@ module ysr_jacobi_access #(
     copy_addr_held <= copy_read_addr;
   end
 
+  // read side of the stage after the request, held from the issue stage's decision
   logic item_data_next_is_v;
+  logic copy_write;
 
-  assign item_data_next_is_v = (item_return.kind == KindV);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_data_next_is_v <= 1'b0;
+      copy_write <= 1'b0;
+    end else if (kill) begin
+      item_data_next_is_v <= 1'b0;
+      copy_write <= 1'b0;
+    end else begin
+      item_data_next_is_v <= read_to_v;
+      copy_write <= copy_read;
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int unit = 0; unit < BlockUnits; unit++) begin
@@ -330,7 +342,7 @@ module ysr_jacobi_access #(
         v_req.rd_addr[bank] = copy_read_addr;
       end
     end
-    if (item_return.valid && item_return.kind == KindCopy) begin
+    if (copy_write) begin
       for (int bank = 0; bank < Banks; bank++) begin
         a_req.wr_en[bank]   = 1'b1;
         a_req.wr_addr[bank] = copy_addr_held;
