@@ -72,20 +72,23 @@ includes the SRAM macros. Cells count standard cells and macros.
      - 1,581.3
      - +3
      - ``make synth TOP=ysr_svd_sched LIST=rtl/svd.f``
+   * - ysr_jacobi
+     - 1,051,360
+     - 130,611.8
+     - -91
+     - ``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``
 
 ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_128x64 macros
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
-fakeregfile_128x64 macros. ysr_gram and ysr_svd_sched are parts of the SVD engine and are built from its file
+fakeregfile_128x64 macros. ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and
+138,923 registers. ysr_gram and ysr_svd_sched are parts of the SVD engine and are built from its file
 list. The synthesis of ysr_delay_gen takes about 24 minutes and that of ysr_bf_datapath about 5 minutes.
 
-Three units are not in the table, because synthesis stops before mapping:
+Two units are not in the table, because synthesis stops before mapping:
 
-- ysr_jacobi, and so ysr_svd, which contains it: the rotation table rot_cos (2 x BlocksMax words of 32 bits,
-  8,192 bits) is inferred as a memory above the 4,096 bits that are built from registers, and rot_sin beside it
-  (16,384 bits) is written the same way. They are read by every rotation unit, so they belong in packed
-  register banks rather than behind a RAM wrapper.
 - ysr_pd: the projection bank pair bank_q of ysr_pd_power (24,576 bits) is inferred as a memory in registers.
   It has to move behind ysr_ram_1r1w or ysr_ram_sp, or be cut below the limit.
+- ysr_svd, which contains ysr_pd. It has not been synthesized since ysr_jacobi was changed.
 
 Paths that miss
 ---------------
@@ -103,6 +106,12 @@ Paths that miss
        period, and the miss comes from the wire load that is estimated over the whole 100,000 square micrometre
        block. Timed without wire load, the same netlist meets the clock. A layout of the unit, where each lane
        is placed together, is needed to decide whether a further stage is worth its registers.
+   * - ysr_jacobi
+     - u_access.copy_write to a_req (write data of every bank)
+     - the copy of V into A at the end of a job writes every bank of A, so this one flag selects the copy in
+       front of all 64 write ports, behind the write crossbar and the 500 ps output delay of the unit. Every
+       other writer now reaches the crossbar from registers. A copy flag replicated per bank group, or a copy
+       that goes through the registered lane write entries, would remove the fan-out.
    * - ysr_delay_gen
      - u_load.z0_square to u_load.g_unit[23].square_d
      - a three-operand add of about 36 bits, with z0_square read by every unit, measured before the change
@@ -132,3 +141,12 @@ pointers to frames_written.
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square one
 stage earlier, so the square is a two-operand add of about 36 bits. The new slack of ysr_delay_gen has not been
 measured (its synthesis takes about 24 minutes); the table still gives the figure from before the change.
+
+The eigensolver's rotation tables were registers read by every block unit and stopped synthesis. They are now
+five copies behind ysr_ram_1r1w (Jacobi eigensolver and SVD store, section Rotation copies), and the unit synthesizes at full
+size. The first runs then missed by up to 434 ps on paths into the store crossbar: the identity writes formed
+from the issue stage, the result order select of the block units and the read port choice made from the item
+in its read stage. Each of these now comes from registers, and the select in front of the second rank's
+multipliers moved behind a register, which adds one cycle to the apply latency. The remaining miss is the copy
+path given above. Between runs the estimate moved by some tens of picoseconds for the same paths, so the
+figure is a guide to the size of the miss rather than a bound.
