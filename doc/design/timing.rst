@@ -142,11 +142,11 @@ In the delay generator's bank load, z0_square is now added to the low partial pr
 stage earlier, so the square is a two-operand add of about 36 bits. The new slack of ysr_delay_gen has not been
 measured (its synthesis takes about 24 minutes); the table still gives the figure from before the change.
 
-The eigensolver's rotation tables were registers read by every block unit and stopped synthesis. They are now
-five copies behind ysr_ram_1r1w (Jacobi eigensolver and SVD store, section Rotation copies), and the unit synthesizes at full
-size. The first runs then missed by up to 434 ps on paths into the store crossbar: the identity writes formed
-from the issue stage, the result order select of the block units and the read port choice made from the item
-in its read stage. Each of these now comes from registers, and the select in front of the second rank's
+The eigensolver's rotation tables were registers read by every block unit and stopped synthesis. They are now five
+copies behind ysr_ram_1r1w (Jacobi eigensolver and SVD store, section Rotation copies), and the unit synthesizes
+at full size. The first runs then missed by up to 434 ps on paths into the store crossbar: the identity writes
+formed from the issue stage, the result order select of the block units and the read port choice made from the
+item in its read stage. Each of these now comes from registers, and the select in front of the second rank's
 multipliers moved behind a register, which adds one cycle to the apply latency. The remaining miss is the copy
-path given above. Between runs the estimate moved by some tens of picoseconds for the same paths, so the
-figure is a guide to the size of the miss rather than a bound.
+path given above. Between runs the estimate moved by some tens of picoseconds for the same paths, so the figure is
+a guide to the size of the miss rather than a bound.
