@@ -77,20 +77,23 @@ includes the SRAM macros. Cells count standard cells and macros.
      - 25,279.7
      - +2
      - ``make synth TOP=ysr_pd LIST=rtl/svd.f``
+   * - ysr_jacobi
+     - 1,051,360
+     - 130,611.8
+     - -91
+     - ``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``
 
 ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_128x64 macros
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
-fakeregfile_128x64 macros. ysr_gram, ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its
-file list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a
-power lane's square. The synthesis of ysr_delay_gen takes about 10 minutes and that of ysr_bf_datapath about 2
+fakeregfile_128x64 macros. ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and
+138,923 registers. ysr_gram, ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its file
+list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a power
+lane's square. The synthesis of ysr_delay_gen takes about 10 minutes and that of ysr_bf_datapath about 2
 minutes, with four threads.
 
-Two units are not in the table, because synthesis stops before mapping: ysr_jacobi, and so ysr_svd, which
-contains it. The rotation table rot_cos (2 x BlocksMax words of 32 bits, 8,192 bits) is inferred as a memory above
-the 4,096 bits that are built from registers, and rot_sin beside it (16,384 bits) is written the same way. They
-are read by every rotation unit, so they belong in packed register banks rather than behind a RAM wrapper. With
-the projection banks of ysr_pd behind the RAM wrapper, rot_cos is the only memory that ``make synth TOP=ysr_svd
-LIST=rtl/svd.f`` reports.
+ysr_svd, which contains the eigensolver, the Gram accumulator and the power Doppler unit, is not in the table.
+It has not been synthesized alone since the rotation tables and the projection banks moved behind the RAM
+wrapper; the whole design is (section Full-size synthesis below).
 
 Paths that miss
 ---------------
@@ -108,6 +111,12 @@ Paths that miss
        sizes every lane stage to just fit the period, so each one has only a few picoseconds to spare before
        the wire load of the whole block is counted, and every split tried so far moved the latest path from
        one product stage to another (below). A further split of this 20 by 9 bit product is next.
+   * - ysr_jacobi
+     - u_access.copy_write to a_req (write data of every bank)
+     - the copy of V into A at the end of a job writes every bank of A, so this one flag selects the copy in
+       front of all 64 write ports, behind the write crossbar and the 500 ps output delay of the unit. Every
+       other writer now reaches the crossbar from registers. A copy flag replicated per bank group, or a copy
+       that goes through the registered lane write entries, would remove the fan-out.
 
 Changes for timing
 ------------------
@@ -163,6 +172,15 @@ waiting register, one cycle after the previous one has left it. This costs no cy
 because the walk prepares the waiting token during the firing. The unit now meets the clock with 1 ps to
 spare, and its latest path runs from the common pipeline into the lanes' step registers. Its area is 138,922.9
 square micrometres, against 148,268.5 before these changes.
+
+The eigensolver's rotation tables were registers read by every block unit and stopped synthesis. They are now five
+copies behind ysr_ram_1r1w (Jacobi eigensolver and SVD store, section Rotation copies), and the unit synthesizes
+at full size. The first runs then missed by up to 434 ps on paths into the store crossbar: the identity writes
+formed from the issue stage, the result order select of the block units and the read port choice made from the
+item in its read stage. Each of these now comes from registers, and the select in front of the second rank's
+multipliers moved behind a register, which adds one cycle to the apply latency. The remaining miss is the copy
+path given above. Between runs the estimate moved by some tens of picoseconds for the same paths, so the figure is
+a guide to the size of the miss rather than a bound.
 
 Area of the delay generator
 ---------------------------

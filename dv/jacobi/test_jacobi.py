@@ -38,6 +38,17 @@ class RandomEnsembles(JacobiTest):
 
 
 @pyuvm.test()
+class SmallEnsembles(JacobiTest):
+    """sizes where an odd step has no pair, one pair or one partial group of four"""
+
+    seed = 24
+
+    async def scenario(self):
+        for size in (2, 3, 4, 5, 6, 7):
+            await self.solve_case(size, "random", name=f"random_{size}")
+
+
+@pyuvm.test()
 class RandomEnsemble32(JacobiTest):
     """the largest size in CI, where diagonal write-backs share cycles with V items"""
 
@@ -74,6 +85,8 @@ class AllZeroEnsemble(JacobiTest):
         assert result["sweeps"] == 1
         assert result["offdiag"] == 0
         assert result["skips"] == padded * (padded - 1) // 2
+        # every diagonal is zero, but a skipped pair is not a rotation, so none counts as a 45-degree one
+        assert result["equal"] == 0
 
 
 @pyuvm.test()
@@ -87,6 +100,7 @@ class DiagonalGram(JacobiTest):
         _, result = await self.solve_case(size, "orthogonal", name="diagonal_10")
         assert result["sweeps"] == 1
         assert result["skips"] == size * (size - 1) // 2
+        assert result["equal"] == 0
 
 
 @pyuvm.test()

@@ -1,0 +1,419 @@
+module ysr_jacobi_access #(
+    parameter int unsigned ColGroups = 8,
+    parameter type bank_req_t = ysr_jacobi_pkg::bank_req_t,
+    parameter type bank_rsp_t = ysr_jacobi_pkg::bank_rsp_t
+) (
+    input  logic                                                       clk,
+    input  logic                                                       rst_n,
+    input  logic                                                       kill,
+    input  logic                                                       idle,
+    input  logic                          [ ysr_jacobi_pkg::SizeW-1:0] size,
+    input  logic                          [ ysr_jacobi_pkg::SizeW-1:0] size_padded,
+    // only the kind, position and valid of the issued item are read here
+    // verilator lint_off UNUSEDSIGNAL
+    input  ysr_jacobi_pkg::item_t                                      issue,
+    // verilator lint_on UNUSEDSIGNAL
+    input  ysr_jacobi_pkg::item_t                                      item_data,
+    input  ysr_jacobi_pkg::unit_entries_t                              read_entry,
+    input  logic                                                       read_live,
+    input  logic                                                       read_to_v,
+    input  logic                                                       copy_read,
+    input  ysr_jacobi_pkg::bank_addr_t                                 copy_read_addr,
+    input  ysr_jacobi_pkg::item_t                                      applied,
+    input  ysr_jacobi_pkg::unit_results_t                              result,
+    input  logic                                                       param_valid,
+    input  logic                          [  ysr_jacobi_pkg::BlockW:0] param_index,
+    input  logic                          [                      31:0] param_app,
+    input  logic                          [                      31:0] param_aqq,
+    input  ysr_pkg::cfp32_t                                            param_offdiag,
+    output ysr_jacobi_pkg::unit_words_t                                data,
+    output logic                          [                      31:0] trace,
+    output bank_req_t                                                  a_req,
+    input  bank_rsp_t                                                  a_rsp,
+    output bank_req_t                                                  v_req,
+    input  bank_rsp_t                                                  v_rsp,
+    output logic                                                       d_wr_valid,
+    output logic                          [ysr_jacobi_pkg::BlockW-1:0] d_wr_block,
+    output logic                          [                      31:0] d_wr_data     [2]
+);
+
+  import ysr_pkg::*;
+  import ysr_jacobi_pkg::*;
+
+  localparam int unsigned BankW = $clog2(Banks);
+
+  typedef logic [BankW-1:0] bank_index_t;
+
+  // crossbar from the banks to the block units
+  bank_index_t read_bank_held [BlockUnits][EntriesPerUnit];
+  bank_addr_t  copy_addr_held;
+
+  always_ff @(posedge clk) begin
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        read_bank_held[unit][slot] <= read_entry[unit][slot].bank;
+      end
+    end
+    copy_addr_held <= copy_read_addr;
+  end
+
+  // read side of the stage after the request, held from the issue stage's decision
+  logic item_data_next_is_v;
+  logic copy_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_data_next_is_v <= 1'b0;
+      copy_write <= 1'b0;
+    end else if (kill) begin
+      item_data_next_is_v <= 1'b0;
+      copy_write <= 1'b0;
+    end else begin
+      item_data_next_is_v <= read_to_v;
+      copy_write <= copy_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        if (item_data_next_is_v) begin
+          data[unit][slot] <= v_rsp.rd_data[read_bank_held[unit][slot]];
+        end else begin
+          data[unit][slot] <= a_rsp.rd_data[read_bank_held[unit][slot]];
+        end
+      end
+    end
+  end
+
+  // conversion
+  logic [31:0] converted[4][2];
+  item_t convert_line[FpFromFixedLatency];
+
+  for (genvar slot = 0; slot < 4; slot++) begin : g_convert
+    for (genvar part = 0; part < 2; part++) begin : g_part
+      ysr_fp_from_fixed #(
+          .Width(GramW)
+      ) u_convert (
+          .clk(clk),
+          .a  (data[0][slot][part*GramW+:GramW]),
+          .y  (converted[slot][part])
+      );
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < FpFromFixedLatency; stage++) begin
+        convert_line[stage] <= '0;
+      end
+    end else if (kill) begin
+      for (int stage = 0; stage < FpFromFixedLatency; stage++) begin
+        convert_line[stage] <= '0;
+      end
+    end else begin
+      convert_line[0] <= (item_data.kind == KindConvert) ? item_data : '0;
+      for (int stage = 1; stage < FpFromFixedLatency; stage++) begin
+        convert_line[stage] <= convert_line[stage-1];
+      end
+    end
+  end
+
+  // only the position and valid of the item are needed after the conversion
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_t converted_item;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign converted_item = convert_line[FpFromFixedLatency-1];
+
+  // trace, exact, from the diagonal of the Gram matrix
+  localparam int unsigned TraceW = 64;
+  logic signed [TraceW-1:0] trace_fixed;
+  logic signed [GramW:0] diag_pair;
+  logic diag_pair_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trace_fixed <= '0;
+      diag_pair <= '0;
+      diag_pair_valid <= 1'b0;
+    end else begin
+      diag_pair_valid <= 1'b0;
+      if (idle) begin
+        trace_fixed <= '0;
+      end
+      if (item_data.valid && (item_data.kind == KindConvert) && (item_data.row == item_data.col)) begin
+        diag_pair_valid <= 1'b1;
+        diag_pair <= ((SizeW'({item_data.row, 1'b0}) < size) ?
+            {data[0][0][GramW-1], data[0][0][GramW-1:0]} : '0)
+            + ((SizeW'({item_data.row, 1'b1}) < size) ? {data[0][3][GramW-1], data[0][3][GramW-1:0]} : '0);
+      end
+      if (diag_pair_valid) begin
+        trace_fixed <= trace_fixed + TraceW'(diag_pair);
+      end
+    end
+  end
+
+  ysr_fp_from_fixed #(
+      .Width(TraceW)
+  ) u_trace (
+      .clk(clk),
+      .a  (trace_fixed),
+      .y  (trace)
+  );
+
+  // writes, registered so that the crossbar sees registered selects and words
+  entry_t entry_next[BlockUnits][EntriesPerUnit];
+  store_word_t word_next[BlockUnits][EntriesPerUnit];
+  logic to_v_next[BlockUnits][EntriesPerUnit];
+  entry_t write_entry[BlockUnits][EntriesPerUnit];
+  store_word_t write_word[BlockUnits][EntriesPerUnit];
+  logic write_to_v[BlockUnits][EntriesPerUnit];
+  logic write_from_lanes;
+  logic applied_is_v;
+  logic [SizeW-1:0] convert_row;
+  logic [SizeW-1:0] convert_col;
+  kind_e write_kind;
+
+  assign applied_is_v = (applied.kind == KindV) || (applied.kind == KindEdgeRow) || (applied.kind == KindEdgeCol);
+
+  always_comb begin
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        entry_next[unit][slot] = '0;
+        word_next[unit][slot]  = '0;
+        to_v_next[unit][slot]  = 1'b0;
+      end
+    end
+
+    // identity into V while A converts
+    if (issue.valid && issue.kind == KindConvert) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        entry_next[1][slot] = index_entry(
+          SizeW'({issue.row, 1'b0}) + SizeW'(slot >> 1),
+          SizeW'({issue.col, 1'b0}) + SizeW'(slot & 1),
+          1'b1,
+          ColGroups
+        );
+        to_v_next[1][slot] = 1'b1;
+        word_next[1][slot] = ((issue.row == issue.col) && (slot == 0 || slot == 3)) ?
+            StoreEntryW'(FpOne) : '0;
+      end
+    end
+
+    // converted upper triangle of A
+    convert_row = '0;
+    convert_col = '0;
+    if (converted_item.valid && (converted_item.row <= converted_item.col)) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        convert_row = SizeW'({converted_item.row, 1'b0}) + SizeW'(slot >> 1);
+        convert_col = SizeW'({converted_item.col, 1'b0}) + SizeW'(slot & 1);
+        entry_next[0][slot] = index_entry(convert_row, convert_col, 1'b1, ColGroups);
+        if (convert_row < size && convert_col < size) begin
+          word_next[0][slot] = StoreEntryW'({
+            (convert_row == convert_col) ? 32'd0 : converted[slot][1], converted[slot][0]
+          });
+        end
+      end
+    end
+
+    // rotated blocks, exchanged
+    if (applied.valid) begin
+      for (int unit = 0; unit < BlockUnits; unit++) begin
+        for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+          entry_next[unit][slot] = item_entry(applied, unit, slot, size_padded, ColGroups);
+          to_v_next[unit][slot]  = (applied.kind == KindV);
+          word_next[unit][slot]  = StoreEntryW'(result[unit][applied_is_v?(slot^1) : (slot^3)]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unit = 0; unit < BlockUnits; unit++) begin
+        for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+          write_entry[unit][slot] <= '0;
+        end
+      end
+      write_from_lanes <= 1'b0;
+    end else if (kill) begin
+      for (int unit = 0; unit < BlockUnits; unit++) begin
+        for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+          write_entry[unit][slot] <= '0;
+        end
+      end
+      write_from_lanes <= 1'b0;
+    end else begin
+      write_entry <= entry_next;
+      write_from_lanes <= applied.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_word <= word_next;
+    write_to_v <= to_v_next;
+    write_kind <= applied.kind;
+  end
+
+  // diagonal blocks, exchanged, on write entries of their own because they share cycles with V items
+  logic diag_valid_held;
+  logic [BlockW:0] diag_index_held;
+  store_word_t diag_held[3];
+  logic [SizeW-1:0] diag_first;
+  entry_t diag_entry_next[3];
+  entry_t diag_entry[3];
+  store_word_t diag_word[3];
+
+  assign diag_first = SizeW'({diag_index_held[BlockW-1:0], 1'b0}) + SizeW'(diag_index_held[BlockW]);
+
+  always_comb begin
+    diag_entry_next[0] = index_entry(diag_first, diag_first, diag_valid_held, ColGroups);
+    diag_entry_next[1] = index_entry(diag_first, diag_first + 1, diag_valid_held, ColGroups);
+    diag_entry_next[2] = index_entry(diag_first + 1, diag_first + 1, diag_valid_held, ColGroups);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diag_valid_held <= 1'b0;
+      for (int slot = 0; slot < 3; slot++) begin
+        diag_entry[slot] <= '0;
+      end
+    end else if (kill) begin
+      diag_valid_held <= 1'b0;
+      for (int slot = 0; slot < 3; slot++) begin
+        diag_entry[slot] <= '0;
+      end
+    end else begin
+      diag_valid_held <= param_valid;
+      diag_entry <= diag_entry_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    diag_index_held <= param_index;
+    diag_held[0] <= StoreEntryW'(param_aqq);
+    diag_held[1] <= StoreEntryW'(param_offdiag);
+    diag_held[2] <= StoreEntryW'(param_app);
+    diag_word <= diag_held;
+  end
+
+  // bank requests
+  always_comb begin
+    a_req = '0;
+    v_req = '0;
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        if (read_entry[unit][slot].valid && read_live) begin
+          if (read_to_v) begin
+            v_req.rd_en[read_entry[unit][slot].bank]   = 1'b1;
+            v_req.rd_addr[read_entry[unit][slot].bank] = read_entry[unit][slot].addr;
+          end else begin
+            a_req.rd_en[read_entry[unit][slot].bank]   = 1'b1;
+            a_req.rd_addr[read_entry[unit][slot].bank] = read_entry[unit][slot].addr;
+          end
+        end
+        if (write_entry[unit][slot].valid) begin
+          if (write_to_v[unit][slot]) begin
+            v_req.wr_en[write_entry[unit][slot].bank]   = 1'b1;
+            v_req.wr_addr[write_entry[unit][slot].bank] = write_entry[unit][slot].addr;
+            v_req.wr_data[write_entry[unit][slot].bank] = write_word[unit][slot];
+          end else begin
+            a_req.wr_en[write_entry[unit][slot].bank]   = 1'b1;
+            a_req.wr_addr[write_entry[unit][slot].bank] = write_entry[unit][slot].addr;
+            a_req.wr_data[write_entry[unit][slot].bank] = write_word[unit][slot];
+          end
+        end
+      end
+    end
+
+    for (int slot = 0; slot < 3; slot++) begin
+      if (diag_entry[slot].valid) begin
+        a_req.wr_en[diag_entry[slot].bank]   = 1'b1;
+        a_req.wr_addr[diag_entry[slot].bank] = diag_entry[slot].addr;
+        a_req.wr_data[diag_entry[slot].bank] = diag_word[slot];
+      end
+    end
+
+    // eigenvectors copied into A for the second projection read
+    if (copy_read) begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        v_req.rd_en[bank]   = 1'b1;
+        v_req.rd_addr[bank] = copy_read_addr;
+      end
+    end
+    if (copy_write) begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        a_req.wr_en[bank]   = 1'b1;
+        a_req.wr_addr[bank] = copy_addr_held;
+        a_req.wr_data[bank] = v_rsp.rd_data[bank];
+      end
+    end
+  end
+
+  // eigenvalues into the diagonal store
+  always_comb begin
+    d_wr_valid   = item_data.valid && (item_data.kind == KindDiagOut);
+    d_wr_block   = item_data.row;
+    d_wr_data[0] = data[0][0][31:0];
+    d_wr_data[1] = data[0][1][31:0];
+  end
+
+  // every bank sees at most one read and one write per cycle
+  typedef logic [$clog2(Entries+1)-1:0] count_t;
+  count_t a_read_count  [Banks];
+  count_t v_read_count  [Banks];
+  count_t a_write_count [Banks];
+  count_t v_write_count [Banks];
+  logic   bank_conflict;
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      a_read_count[bank]  = '0;
+      v_read_count[bank]  = '0;
+      a_write_count[bank] = '0;
+      v_write_count[bank] = '0;
+    end
+    bank_conflict = 1'b0;
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        if (read_entry[unit][slot].valid && read_live) begin
+          if (read_to_v) begin
+            v_read_count[read_entry[unit][slot].bank] += 1'b1;
+          end else begin
+            a_read_count[read_entry[unit][slot].bank] += 1'b1;
+          end
+        end
+        if (write_entry[unit][slot].valid) begin
+          if (write_to_v[unit][slot]) begin
+            v_write_count[write_entry[unit][slot].bank] += 1'b1;
+          end else begin
+            a_write_count[write_entry[unit][slot].bank] += 1'b1;
+          end
+        end
+      end
+    end
+    for (int slot = 0; slot < 3; slot++) begin
+      if (diag_entry[slot].valid) begin
+        a_write_count[diag_entry[slot].bank] += 1'b1;
+      end
+    end
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (a_read_count[bank] > 1 || v_read_count[bank] > 1 || a_write_count[bank] > 1
+          || v_write_count[bank] > 1) begin
+        bank_conflict = 1'b1;
+      end
+    end
+  end
+
+  // the diagonal write-back shares the A write ports with the lanes only in reserved slots
+  diagonal_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      diag_entry[0].valid |-> !(write_from_lanes && write_kind != KindV))
+  else $error("ysr_jacobi_access: diagonal write-back met a lane write");
+
+  no_bank_conflict :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_conflict)
+  else $error("ysr_jacobi_access: two requests to one bank in a cycle");
+
+endmodule
