@@ -53,9 +53,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +1
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 91,148
-     - 22,667.1
-     - +1
+     - 99,593
+     - 23,871.6
+     - +16
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
      - 62,980
