@@ -227,8 +227,11 @@ class TargetTest(TopTest):
             if wait > bound and (contexts is None or ctx in contexts):
                 self.errors.append(f"context {ctx} GROUP_WAIT_MAX {wait} above the round robin bound {bound}")
 
-    def check_clean(self, seen, names=("FRAMES_DROPPED", "FIRINGS_LOST", "PACKETS_DISCARDED")):
+    def check_clean(self, seen, names=("FRAMES_DROPPED", "FIRINGS_LOST", "PACKETS_DISCARDED"), contexts=None):
         for ctx, values in seen.contexts.items():
+            if contexts is not None and ctx not in contexts:
+                self.record(f"context {ctx} " + ", ".join(f"{name} {values[name]}" for name in names))
+                continue
             for name in names:
                 if values[name]:
                     self.errors.append(f"context {ctx} {name} = {values[name]} in the measurement window")

@@ -35,8 +35,10 @@ class BeamformerBusy(TargetTest):
         await self.start_all(setups.values())
 
         # rings filled and released at least once
+        # a context that loses its own frames under the stream hold limit never fills its ring
         async def filled():
-            for ctx, setup in setups.items():
+            for ctx in self.measured(setups):
+                setup = setups[ctx]
                 if await self.host.read_context(ctx, "FRAMES_WRITTEN") < setup.ring_frames:
                     return False
                 if await self.host.read_context(ctx, "JOBS_DONE") < 1:
@@ -63,7 +65,7 @@ class BeamformerBusy(TargetTest):
         for ctx in self.measured(setups):
             if not seen.contexts[ctx]["JOBS_DONE"]:
                 self.errors.append(f"context {ctx} finished no SVD job in the window, so it was not in steady state")
-        self.check_clean(seen)
+        self.check_clean(seen, contexts=self.measured(setups))
         self.check_start_latency(mark)
         self.check_wait_bound(seen, setups, cost, self.measured(setups))
 
