@@ -49,7 +49,14 @@ regs:
 synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)
 
-coverage formal pnr:
+# the report runs even when a suite fails, and fails the target then
+coverage:
+	@rm -f $(BUILD)/cov_verilator/*/coverage_*.dat $(BUILD)/cov_verilator/*/coverage_*.yml
+	@$(PYTHON) dv/run.py --coverage --jobs $(TEST_JOBS) --build-root $(BUILD); \
+	status=$$?; \
+	$(PYTHON) scripts/coverage.py --build-root $(BUILD) --tests-exit $$status
+
+formal pnr:
 	@echo "$@: not built yet, see doc/known_issues.rst"; exit 1
 
 clean:

@@ -93,7 +93,7 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
     build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                   "--x-initial", "unique", "-O2", "--build-jobs", str(os.cpu_count() or 4)]
     if coverage:
-        build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+        build_args += ["--coverage-line"]
     build_args += suite["build_args"]
     runner = get_runner(simulator)
     if suite.get("ports_only"):
@@ -121,6 +121,11 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
         xml = build_dir / f"results_{name}_{seed}.xml"
         if xml.exists():
             xml.unlink()
+        if coverage:
+            # one data file per run, kept in the build folder and not in the test folder
+            coverage_file = build_dir / f"coverage_{name}_{seed}.dat"
+            coverage_file.unlink(missing_ok=True)
+            plusargs.append(f"+verilator+coverage+file+{coverage_file}")
         # the runner hands its own sys.path to the simulator as PYTHONPATH
         for path in (suite["test_dir"], str(DV / "model"), str(DV)):
             if path not in sys.path:
