@@ -17,6 +17,10 @@ BRANCH_TARGET = 90.0
 TOP_TESTBENCH = "ysr_top_tb"
 REASON_KINDS = ("unreachable", "debug")
 
+# labels of the points that --coverage-line places; every label but block is an arm of a decision
+BLOCK_LABEL = "block"
+ARM_LABELS = ("if", "elsif", "else", "case", "cond_then", "cond_else")
+
 # units of the report, by file name; a file goes to the first unit that names it
 UNITS = [
     ("packages", ["ysr_pkg.sv", "ysr_regmap_pkg.sv", "ysr_regs_pkg.sv", "ysr_delay_pkg.sv", "ysr_dma_pkg.sv",
@@ -95,6 +99,8 @@ def read_points(path):
         kind = fields["page"].split("/")[0]
         if kind not in ("v_line", "v_branch"):
             raise ReportError(f"{path}:{number}: point of kind {kind}, the build must count lines and branches only")
+        if fields["o"] != BLOCK_LABEL and fields["o"] not in ARM_LABELS:
+            raise ReportError(f"{path}:{number}: point with unknown label {fields['o']}")
         points.append((fields, int(match.group(2))))
     return points
 
@@ -151,7 +157,7 @@ def read_exclusions(path, shipped):
             name, span, kind = words[1], words[2], words[3]
             if name not in shipped:
                 raise ReportError(f"{where}: {name} is not a shipped RTL file")
-            if kind not in REASON_KINDS:
+            if kind.rstrip(":") not in REASON_KINDS:
                 raise ReportError(f"{where}: reason must start with one of {', '.join(REASON_KINDS)}")
             exclusions.append(dict(file=name, lines=parse_lines(span), span=span, reason=" ".join(words[3:]),
                                    where=where, points=0, hit=0))
@@ -174,7 +180,7 @@ def apply_exclusions(points, exclusions):
             # a block that starts outside an excluded range can still list lines inside it
             for other in rules:
                 point.lines -= other["lines"]
-            if point.lines or point.kind == "v_branch":
+            if point.lines or point.label in ARM_LABELS:
                 kept[key] = point
             continue
         rule["points"] += 1
@@ -192,7 +198,7 @@ def figures(points):
     for (name, kind, line, column, label), point in points.items():
         for source_line in point.lines:
             lines[(name, source_line)] = lines.get((name, source_line), False) or point.count > 0
-        if kind == "v_branch":
+        if label in ARM_LABELS:
             branches[1] += 1
             if point.count:
                 branches[0] += 1
@@ -339,6 +345,15 @@ def main():
     say("Missed lines, and lines holding a missed branch")
     for text in details:
         say(text)
+    say()
+
+    # the simulator counts no hit for an arm that leaves its function by return, even when it runs
+    say("Missed arms that end in a return statement")
+    for (name, kind, line, column, label), point in sorted(points.items(), key=lambda item: (item[0][0], item[0][2])):
+        if label in ARM_LABELS and not point.count:
+            text = shipped[name].read_text().splitlines()
+            if any(re.search(r"\breturn\b", text[number - 1]) for number in point.lines if number <= len(text)):
+                say(f"{name}:{line} {label}")
     say()
 
     say("Exclusions")
