@@ -159,8 +159,11 @@ def read_exclusions(path, shipped):
                 raise ReportError(f"{where}: {name} is not a shipped RTL file")
             if kind.rstrip(":") not in REASON_KINDS:
                 raise ReportError(f"{where}: reason must start with one of {', '.join(REASON_KINDS)}")
-            exclusions.append(dict(file=name, lines=parse_lines(span), span=span, reason=" ".join(words[3:]),
-                                   where=where, points=0, hit=0))
+            span_lines, _, label = span.partition(":")
+            if label and label not in ARM_LABELS + (BLOCK_LABEL,):
+                raise ReportError(f"{where}: unknown point label {label}")
+            exclusions.append(dict(file=name, lines=parse_lines(span_lines), label=label, span=span,
+                                   reason=" ".join(words[3:]), where=where, points=0, hit=0))
         elif words[0] == "gap" and len(words) >= 4:
             point, _, label = words[1].partition(":")
             if not label:
@@ -175,11 +178,13 @@ def apply_exclusions(points, exclusions):
     kept = {}
     for key, point in points.items():
         rules = [rule for rule in exclusions if rule["file"] == key[0]]
-        rule = next((rule for rule in rules if point.line in rule["lines"]), None)
+        rule = next((rule for rule in rules
+                     if point.line in rule["lines"] and rule["label"] in ("", point.label)), None)
         if rule is None:
             # a block that starts outside an excluded range can still list lines inside it
             for other in rules:
-                point.lines -= other["lines"]
+                if not other["label"]:
+                    point.lines -= other["lines"]
             if point.lines or point.label in ARM_LABELS:
                 kept[key] = point
             continue
