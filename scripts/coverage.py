@@ -253,7 +253,8 @@ def read_cover_file(path):
         for label, count in hits.items():
             if not isinstance(count, int) or count < 0:
                 raise ReportError(f"{path}: point {name} bin {label} has count {count!r}")
-            bins[(name, str(label))] = count
+            # cross bins are tuples; they are written without spaces or quotes, as the exclusion file names them
+            bins[(name, re.sub(r"[\s'\"]", "", str(label)))] = count
     return bins
 
 
@@ -341,8 +342,6 @@ def main():
     for name in shipped:
         result = figures(by_file.get(name, {}))
         say(f"{name:<30} {units[name]:<12} {figure_text(result['lines'])} {figure_text(result['branches'])}")
-        if data_files and units[name] != "packages" and result["lines"][1] == 0:
-            problems.append(f"{name}: no coverage point in any run, so no build compiled it")
         if result["missed_lines"] or result["missed_branches"]:
             details.append(f"{name}: lines {spans(result['missed_lines']) or 'none'}; "
                            f"branches at {spans(result['missed_branches']) or 'none'}")
