@@ -408,7 +408,7 @@ def main():
 if __name__ == "__main__":
     try:
         sys.exit(main())
-    except ReportError as error:
+    except (ReportError, OSError, subprocess.CalledProcessError, ElementTree.ParseError) as error:
         print(f"FAILED: {error}")
         print("coverage: FAIL")
         sys.exit(1)
