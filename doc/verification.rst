@@ -379,6 +379,162 @@ folder.
    * - top.scenario
      - one bin per scenario in the test table
 
+Line and branch coverage
+------------------------
+
+``make coverage`` measures the line and branch coverage of the shipped RTL, the files of ``rtl/ysr_top.f``.
+It runs every suite that ``make test`` runs, on the same seeds, in builds instrumented by Verilator
+(``dv/run.py --coverage``, in ``build/cov_verilator``). Suites that build the same top level with the same
+parameters share one build, so the four top-level suites compile ``ysr_top_tb`` once. Every run writes its own
+data file, ``coverage_<suite>_<seed>.dat`` in the build folder of its suite. ``scripts/coverage.py`` then merges
+the data files with ``verilator_coverage``, writes the report to ``build/coverage/report.txt`` and the annotated
+sources to ``build/coverage/annotated``, and prints the report.
+
+Testbench harnesses under ``dv`` and the behavioral models of the SRAM macros (``rtl/ysr_sram_sp_tiles.sv`` and
+``rtl/ysr_sram_1r1w_tiles.sv``) are not counted. Assertions carry no coverage points. Checker logic inside
+``ifndef SYNTHESIS`` that is made of ordinary statements is counted like the rest of the design.
+
+Counting
+~~~~~~~~
+
+The builds use ``--coverage-line``. Verilator then places a point on every block of statements that runs
+as a whole (the body of a process or a function) and on every arm of a decision, and gives each point its
+first line, its column, a label and the source lines of the statements it stands for. The arm labels are
+``if``, ``elsif``, ``else``, ``case``, ``cond_then`` and ``cond_else``. They mark the two arms of an ``if``
+(the arm of a missing ``else`` included), the arms of an ``if`` chain, every written ``case`` item (a
+missing ``default`` gets no point), and the two arms of a ``?:`` inside a procedural block. The label
+``block`` marks the rest.
+
+Points of the same file, line, column and label are one point, whatever the instance, parameter set or
+build they came from, and its count is the sum over all runs. The figures are defined as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - figure
+     - definition
+   * - line
+     - a source line of a file of ``rtl/ysr_top.f`` that belongs to at least one point. It is hit when at
+       least one of its points has a count of one or more.
+   * - branch
+     - a point with an arm label. It is hit when its count is one or more.
+
+Both figures are summed over the files of ``rtl/ysr_top.f``. Continuous assignments and code of a generate
+branch that no build elaborates carry no points and are not counted.
+
+Verilator 5.052 records no hit for an arm whose statements leave the function by ``return``, even when the
+arm runs. Such arms count as missed, and the report lists them under their own heading. They are the
+saturation arms of ``saturate`` and ``add_saturate`` in ``rtl/ysr_compound.sv`` and
+``rtl/ysr_compound_pack.sv``, the early returns of ``fp_scale`` in ``rtl/ysr_jacobi_pkg.sv`` and one arm in
+``rtl/ysr_pd_rank.sv``. Returning a result variable once at the end of the function would let them count.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/coverage_exclusions.txt``, for example::
+
+    exclude rtl/ysr_regs.sv 501 unreachable: the case names all thirteen select codes and decode returns no other
+
+It names a shipped file, a line or line range, optionally the label of one point on that line (as in
+``493:else``), and a reason that starts with ``unreachable`` (unreachable by construction) or ``debug`` (a
+path used only for debugging). A point whose first line lies in the range, and that carries the label where one is given, is
+left out of both figures. Without a label the lines of the range leave the line figure too. An exclusion
+that matches no point fails the target, and so does one whose points a test hits, because its reason then no
+longer holds. Reachable logic is not excluded, and a missed arm that only a power-up value can reach (the
+``else`` of the host read word in ``rtl/ysr_regs_tables.sv``) stays counted as missed.
+
+Cover points of the top-level tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every test of the top-level suites that ``make test`` runs, the report reads the cover point file
+``coverage_<test>.yml`` that the test wrote to its build folder (see Cover points). Each file must be a
+mapping of cover points, each point must carry ``type``, ``size``, ``coverage`` and ``cover_percentage``, and
+every point other than a bare parent must hold exactly ``size`` bins in ``bins:_hits`` with a count of zero or
+more. A bin is hit when any file counts it. A bin that no file counts must be listed in
+``dv/coverage_exclusions.txt`` as a known gap with its reason, for example::
+
+    gap top.image.outcome:zero no top-level test that make test runs filters an all-zero ensemble
+
+The bin of a cross is written without spaces or quotes, as in ``top.firing.context_x_fault:(2,skip)``.
+
+A gap that is hit, or that names a bin no file holds, fails the target.
+
+Pass and fail
+~~~~~~~~~~~~~
+
+The target is 90% of lines and 90% of branches over the whole of ``rtl/ysr_top.f``. ``make coverage`` fails
+in each of these cases, and writes the report all the same:
+
+* either figure is below the target,
+* a suite fails (a known failure counts as ``make test`` counts it),
+* a suite left no data file for one of its seeds, or a top-level test no cover point file,
+* a line of a data file, of a cover point file or of the exclusion file cannot be parsed,
+* a cover point bin is neither hit nor a known gap,
+* an exclusion or a known gap is stale as described above.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` on this version of the design (36 runs of 24 suites).
+The unit of a file follows its name, as ``scripts/coverage.py`` lists it, and the packages include the
+functions of ``rtl/ysr_jacobi_pkg.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - unit
+     - lines
+     - branches
+   * - packages
+     - 24 of 24 (100.0%)
+     - 4 of 8 (50.0%)
+   * - common cells
+     - 85 of 85 (100.0%)
+     - 48 of 48 (100.0%)
+   * - registers
+     - 308 of 308 (100.0%)
+     - 130 of 131 (99.2%)
+   * - firing scheduler
+     - 208 of 208 (100.0%)
+     - 65 of 65 (100.0%)
+   * - RF ingress and store
+     - 218 of 218 (100.0%)
+     - 70 of 70 (100.0%)
+   * - delay generator
+     - 462 of 469 (98.5%)
+     - 154 of 154 (100.0%)
+   * - beamforming datapath
+     - 343 of 343 (100.0%)
+     - 276 of 276 (100.0%)
+   * - compound accumulator
+     - 169 of 175 (96.6%)
+     - 61 of 66 (92.4%)
+   * - DMA engine
+     - 1,006 of 1,012 (99.4%)
+     - 359 of 368 (97.6%)
+   * - Jacobi eigensolver
+     - 991 of 996 (99.5%)
+     - 310 of 316 (98.1%)
+   * - Gram, power Doppler and SVD scheduler
+     - 764 of 773 (98.8%)
+     - 289 of 297 (97.3%)
+   * - top level
+     - 38 of 38 (100.0%)
+     - 4 of 4 (100.0%)
+   * - whole design
+     - 4,616 of 4,649 (99.3%)
+     - 1,770 of 1,803 (98.2%)
+
+Every missed line and branch of the registers, the firing scheduler, the compound accumulator, the RF store
+and the common cells is either one of the arms that end in ``return`` or the power-up arm of
+``rtl/ysr_regs_tables.sv`` named above. ``build/coverage/report.txt`` lists the missed lines of every file.
+
+Of the 88 cover point bins, 50 are hit and 38 are known gaps. The gaps are event codes that no top-level
+test of ``make test`` produces (0, 1, 4, 6, 7 and 8), firings of contexts 5 to 7, firing faults of contexts
+without a fault plan, a skipped firing of context 2, and an all-zero ensemble.
+
 Not covered
 -----------
 
