@@ -434,15 +434,21 @@ Exclusions
 
 Every exclusion is a line of ``dv/coverage_exclusions.txt``, for example::
 
-    exclude rtl/ysr_regs.sv 501 unreachable: the case names all thirteen select codes and decode returns no other
+    exclude rtl/ysr_regs.sv "default: rd_resp = AxiRespDecErr;" unreachable: the case names all thirteen ...
 
-It names a shipped file, a line or line range, optionally the label of one point on that line (as in
-``493:else``), and a reason that starts with ``unreachable`` (unreachable by construction) or ``debug`` (a
-path used only for debugging). A point whose first line lies in the range, and that carries the label where one is given, is
-left out of both figures. Without a label the lines of the range leave the line figure too. An exclusion
-that matches no point fails the target, and so does one whose points a test hits, because its reason then no
-longer holds. Reachable logic is not excluded, and a missed arm that only a power-up value can reach (the
-``else`` of the host read word in ``rtl/ysr_regs_tables.sv``) stays counted as missed.
+It names a shipped file, the text of the one line it applies to in double quotes (``+N`` adds the N lines
+below it) or a line number or range, optionally the label of one point on that line (as in ``:else``), and a
+reason that starts with ``unreachable`` (unreachable by construction) or ``debug`` (a path used only for
+debugging). The quoted text must occur on exactly one line of the file, so the exclusion follows the code
+when lines above it move. A point whose first line is picked, and that carries the label where one is
+given, is left out of both figures. Without a label the picked lines leave the line figure too. An
+exclusion that matches no point fails the target, and so does one whose points a test hits, because its
+reason then no longer holds. Reachable logic is not excluded, and a missed arm that only a power-up value
+can reach (the ``else`` of the host read word in ``rtl/ysr_regs_tables.sv``) stays counted as missed.
+
+The five exclusions are the run-time body of ``clog2_min1`` in ``rtl/ysr_pkg.sv``, which only parameter
+expressions call, the ``default`` arm of the round robin state in ``rtl/ysr_fire_drr.sv``, and three arms of
+the register read multiplexer in ``rtl/ysr_regs.sv`` that no decoded address reaches.
 
 Cover points of the top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

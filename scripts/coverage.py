@@ -144,6 +144,17 @@ def collect(data_files, shipped):
 
 # exclusions and known gaps
 
+EXCLUDE_LINE = re.compile(r'^exclude\s+(\S+)\s+(?:"([^"]+)"(?:\+(\d+))?|([\d,-]+))(?::(\w+))?\s+(\w+):?\s+(.+)$')
+
+
+def anchor_lines(source, text, extra, where):
+    # an anchor follows its line when edits above it move it
+    found = [number for number, line in enumerate(source.read_text().splitlines(), start=1) if text in line]
+    if len(found) != 1:
+        raise ReportError(f"{where}: anchor {text!r} is on {len(found)} lines of {source.name}, expected one")
+    return set(range(found[0], found[0] + int(extra or 0) + 1))
+
+
 def read_exclusions(path, shipped):
     exclusions = []
     gaps = {}
@@ -153,17 +164,21 @@ def read_exclusions(path, shipped):
             continue
         words = line.split()
         where = f"{path.name}:{number}"
-        if words[0] == "exclude" and len(words) >= 5:
-            name, span, kind = words[1], words[2], words[3]
+        if words[0] == "exclude":
+            match = EXCLUDE_LINE.match(line)
+            if not match:
+                raise ReportError(f"{where}: exclusion not understood: {line[:80]!r}")
+            name, anchor, extra, span, label, kind, reason = match.groups()
             if name not in shipped:
                 raise ReportError(f"{where}: {name} is not a shipped RTL file")
-            if kind.rstrip(":") not in REASON_KINDS:
+            if kind not in REASON_KINDS:
                 raise ReportError(f"{where}: reason must start with one of {', '.join(REASON_KINDS)}")
-            span_lines, _, label = span.partition(":")
             if label and label not in ARM_LABELS + (BLOCK_LABEL,):
                 raise ReportError(f"{where}: unknown point label {label}")
-            exclusions.append(dict(file=name, lines=parse_lines(span_lines), label=label, span=span,
-                                   reason=" ".join(words[3:]), where=where, points=0, hit=0))
+            lines = anchor_lines(shipped[name], anchor, extra, where) if anchor else parse_lines(span)
+            text = f"{min(lines)}-{max(lines)}" if len(lines) > 1 else f"{min(lines)}"
+            exclusions.append(dict(file=name, lines=lines, label=label or "", span=text + (f":{label}" if label else ""),
+                                   reason=f"{kind}: {reason}", where=where, points=0, hit=0))
         elif words[0] == "gap" and len(words) >= 4:
             point, _, label = words[1].partition(":")
             if not label:
