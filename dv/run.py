@@ -93,7 +93,9 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
     build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                   "--x-initial", "unique", "-O2", "--build-jobs", str(os.cpu_count() or 4)]
     if coverage:
-        build_args += ["--coverage-line"]
+        # instrumented modules stay out of line, and grouping puts the rotation units of ysr_top_tb into one
+        # C++ file; ungrouped they compile in parallel
+        build_args += ["--coverage-line", "--output-groups", "0"]
     build_args += suite["build_args"]
     runner = get_runner(simulator)
     if suite.get("ports_only"):
