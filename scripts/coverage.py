@@ -322,6 +322,10 @@ def main():
     if args.tests_exit != 0:
         problems.append(f"the coverage run of the suites failed (exit {args.tests_exit})")
 
+    # every run's file is read strictly here, before the merge tool sees it
+    for data_file in data_files:
+        read_points(data_file)
+
     merged = output / "merged.dat"
     if data_files:
         subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data_files)], check=True,
