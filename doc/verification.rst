@@ -541,6 +541,22 @@ Of the 88 cover point bins, 50 are hit and 38 are known gaps. The gaps are event
 test of ``make test`` produces (0, 1, 4, 6, 7 and 8), firings of contexts 5 to 7, firing faults of contexts
 without a fault plan, a skipped firing of context 2, and an all-zero ensemble.
 
+Run time
+~~~~~~~~
+
+A clean ``make coverage`` with ``TEST_JOBS=3`` took 21 minutes on the 8-core machine while other jobs kept
+its load between 11 and 21, and passed. A second run with the builds in place took 8 minutes, because
+Verilator's incremental build reuses the compiled models and only the simulations run again. The build of
+``ysr_top_tb`` sets the pace of a clean run: with the suite ``top`` it took 19 of the 21 minutes.
+
+Suites that build the same top level share one instrumented build, so the four top-level suites compile
+``ysr_top_tb`` once and the two SVD suites compile their harness once. Instrumented modules are not inlined,
+which makes the top-level build larger than the plain one. Built alone beside one suite
+(``top_targets_faults``), the plain build and run took 7 minutes and the instrumented one 13 minutes, or 12
+with ``--output-groups 0``, which lets the rotation units of the top level compile in parallel and is
+therefore used. The instrumented unit builds cost about the same as the plain ones (``regs``: 58 s against
+68 s). ``make test`` keeps its plain builds, so ``make coverage`` compiles its own.
+
 Not covered
 -----------
 
