@@ -402,8 +402,8 @@ as a whole (the body of a process or a function) and on every arm of a decision,
 first line, its column, a label and the source lines of the statements it stands for. The arm labels are
 ``if``, ``elsif``, ``else``, ``case``, ``cond_then`` and ``cond_else``. They mark the two arms of an ``if``
 (the arm of a missing ``else`` included), the arms of an ``if`` chain, every written ``case`` item (a
-missing ``default`` gets no point), and the two arms of a ``?:`` inside a procedural block. The label
-``block`` marks the rest.
+missing ``default`` gets no point), and the two arms of every ``?:``, in continuous assignments too. The
+label ``block`` marks the rest.
 
 Points of the same file, line, column and label are one point, whatever the instance, parameter set or
 build they came from, and its count is the sum over all runs. The figures are defined as follows.
@@ -420,8 +420,8 @@ build they came from, and its count is the sum over all runs. The figures are de
    * - branch
      - a point with an arm label. It is hit when its count is one or more.
 
-Both figures are summed over the files of ``rtl/ysr_top.f``. Continuous assignments and code of a generate
-branch that no build elaborates carry no points and are not counted.
+Both figures are summed over the files of ``rtl/ysr_top.f``. A continuous assignment without ``?:``, and
+code of a generate branch that no build elaborates, carry no points and are not counted.
 
 Verilator 5.052 records no hit for an arm whose statements leave the function by ``return``, even when the
 arm runs. Such arms count as missed, and the report lists them under their own heading. They are the
