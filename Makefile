@@ -11,7 +11,7 @@ BUILDS = ysr_top:rtl/ysr_top.f
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab coverage formal mutants
 
 lint:
 	@mkdir -p $(BUILD)/lint
@@ -23,8 +23,9 @@ lint:
 	  slang -q --top $$top -f $$list; \
 	done
 
+# instrumented builds, so that make coverage reuses them
 test:
-	$(PYTHON) dv/run.py --jobs $(TEST_JOBS)
+	$(PYTHON) dv/run.py --coverage --jobs $(TEST_JOBS)
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -56,8 +57,12 @@ formal:
 pnr:
 	$(MAKE) -k -f tools/pnr.mk BUILD=$(BUILD)
 
+# the report runs even when a suite fails, and fails the target then
 coverage:
-	@echo "$@: not built yet, see doc/known_issues.rst"; exit 1
+	@rm -f $(BUILD)/cov_verilator/*/coverage_*.dat $(BUILD)/cov_verilator/*/coverage_*.yml
+	@$(PYTHON) dv/run.py --coverage --jobs $(TEST_JOBS) --build-root $(BUILD); \
+	status=$$?; \
+	$(PYTHON) scripts/coverage.py --build-root $(BUILD) --tests-exit $$status
 
 clean:
 	rm -rf $(BUILD)
