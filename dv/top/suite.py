@@ -9,9 +9,6 @@ SUITES = [
          parameters={}, ports_only=True, timeout_minutes=30),
     dict(name="top_targets_faults", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
          test_module="test_targets_faults", parameters={}, ports_only=True, timeout_minutes=60),
-    # the design stops the simulation on an assertion in this test, which the runner reports as a suite
-    # error rather than a test failure, so it runs by name until the design is fixed
     dict(name="top_isolation_backlog", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
-         test_module="test_isolation_backlog", parameters={}, known_failures=["SlowNeighbourBacklog"],
-         ports_only=True, timeout_minutes=30, slow=True),
+         test_module="test_isolation_backlog", parameters={}, ports_only=True, timeout_minutes=30, slow=True),
 ]
