@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases
 through it and reported only faults they could show. A second reading of the plan and the requirements added
 four cases. Each row gives the failing case, its severity, the fix, and the test or run that covers it, as
-suite and test name of ``dv/run.py``. Suites marked slow are run by name and not by ``make test``.
+suite and test name of ``dv/run.py``, or as a proof of ``make formal``. Suites marked slow are run by name and
+not by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -21,46 +22,48 @@ suite and test name of ``dv/run.py``. Suites marked slow are run by name and not
      - high
      - A grant table of three entries is compared in parallel with TUSER. A packet takes the oldest entry of
        its own context and angle, and an unmatched packet is discarded and counted against its TUSER context.
-     - rf_ingress FloodDoesNotShift, SamePairOldestFirst, RandomRounds; top FiringFaults
+     - rf_ingress FloodDoesNotShift, SamePairOldestFirst, RandomRounds, OverlongCountsOnce; top FiringFaults,
+       ShortPacketCount, OverlongPacketCount, OverlongPacketOneAngle; top_multi BackToBackFlood, AllContextFaults;
+       make formal rf_ingress, credit_loop
    * - 2
      - A kill in mid-transfer left units waiting on bus data. A tile read of context A fails at row 5 of 32,
        rows 6 to 31 are never issued, and the Gram accumulator holds the SVD engine for every context.
      - high
      - After a kill the DMA engine finishes every pending item of the context locally within a fixed bound.
        Unissued reads complete as flushed, and frame and image streams are accepted and discarded.
-     - dma test_kill_flush_bound, test_kill_two_contexts, test_bus_error_read, test_bus_error_write, test_image_abort; top_targets_faults KillDuringTileRead, KillDuringImageWrite
+     - dma test_kill_flush_bound, test_kill_two_contexts, test_bus_error_read, test_bus_error_write, test_image_abort; top_targets_faults KillDuringTileRead, KillDuringImageWrite; make formal dma_tile, svd_kill
    * - 3
      - A group that lost its last firing never closed its compound buffer, so the acquisition path stalled or
        the reserved ring frame leaked.
      - high
      - Every grant becomes exactly one token in grant order. Lost, discarded and dead firings become empty
        broken tokens, buffers open and close on token boundaries, and the broken group's ring frame returns.
-     - fire_sched DeadMidGroup; rf_ingress ShortAndOverlong, TimeoutUnstarted; compound BrokenGroups and the open-once and close-once assertions
+     - fire_sched DeadMidGroup; rf_ingress ShortAndOverlong, TimeoutUnstarted; compound BrokenGroups and the open-once and close-once assertions; top FiringFaults; top_multi AllContextFaults; make formal compound, fire_sched, credit_loop
    * - 4
      - Late tile reads of an abandoned job landed in the next job's tile buffer.
      - high
      - Tile reads carry a job tag, returns of another tag are dropped, and an abandoned job's outstanding reads
        are counted down before the context goes inactive.
-     - svd KillTest, RunClearTest, ProjectionAbortTest
+     - svd StaleReturnsTest, KillTest, RunClearTest, ProjectionAbortTest; svd_gram stale_returns_dropped
    * - 5
      - Ring credits had no way back after dropped frames or a run clear, so an ensemble never completed and
        the context could not restart.
      - high
      - Frames are numbered only when written, an unwritten reserved frame returns at its drain's end, and a
        run clear releases every held frame before active clears. Free plus held equals the ring size.
-     - fire_sched RingFullOwnContext, RunSetReloadsRing and the ring assertion; dma test_buffer_fill, test_program_error; svd RunClearTest; the credit model of make model
+     - fire_sched RingFullOwnContext, RunSetReloadsRing and the ring assertion; dma test_buffer_fill, test_program_error; svd RunClearTest, KillTest; make formal fire_sched, svd_sched; the credit model of make model
    * - 6
      - A compound buffer was reused before its drain finished when a large group was followed by small ones.
      - high
      - The last angle streams its sums through shift, saturation and packing into the output FIFO, so a buffer
        is free when its group's last pixel passes.
-     - compound AlternateBuffers
+     - compound AlternateBuffers; make formal compound (a buffer closes when its group's last pixel passes)
    * - 7
      - Even and odd banks chosen by pixel address collide on odd grids across an angle boundary.
      - high
      - Banks are chosen by the parity of the walk position, the read-modify-write latency is odd, walks are
        even in length, and the minimum grid exceeds the latency. An assertion checks every cycle.
-     - compound OddGapRespected and the bank assertion; compound_conflict OddDistanceConflict
+     - compound OddGapRespected and the bank assertion; compound_conflict OddDistanceConflict; make formal compound (bank proof, under the delay generator's parity rule)
    * - 8
      - One wake bit served two programs. The ring program consumed the wake while the image program later
        ended on a stale prefetched block.
@@ -74,7 +77,7 @@ suite and test name of ``dv/run.py``. Suites marked slow are run by name and not
      - high
      - The next step's parameters are computed while the current step is applied, only the upper triangle of
        A is rotated, and the busy target is measured in steady state at stated sizes.
-     - top_targets BeamformerBusy (slow suite); jacobi cycle measurements. The N = 32 miss is a known issue.
+     - top_targets_ci BeamformerBusyShort; top_targets BeamformerBusy (slow suite); jacobi cycle measurements (a 7-sweep job at N = 32 takes 26,408 cycles against 26,600)
    * - 10
      - The Jacobi budget left out the per-step latency of the parameter unit.
      - medium
@@ -91,20 +94,20 @@ suite and test name of ``dv/run.py``. Suites marked slow are run by name and not
      - The fairness targets need hundreds of scheduling rounds, beyond a run at the sizes first assumed.
      - high
      - Each fairness target is measured where its scheduler is the bottleneck, at small sizes.
-     - svd_fairness FairnessTest; top_targets FairnessBeamformer, FairnessSvd (slow suite); fire_sched DrrShares
+     - svd_fairness FairnessTest, IntermittentTest; top_targets_ci FairnessBeamformerShort, FairnessSvdShort; top_targets FairnessBeamformer, FairnessSvd (slow suite); fire_sched DrrShares
    * - 13
      - Three RF slots reach the busy target on small grids only if the receive board answers quickly.
      - medium
      - The busy measurement uses a board model that starts each firing within 300 cycles of its grant and
        sends one beat per cycle.
-     - fire_sched CreditTurnaround; top_targets BeamformerBusy (slow suite)
+     - fire_sched CreditTurnaround; top_targets_ci BeamformerBusyShort; top_targets BeamformerBusy (slow suite)
    * - 14
      - A firing that starts after an odd gap shorter than the read-modify-write latency makes a read and a
        write meet in one compound bank. Even-length firings do not make the gap even.
      - high
      - The first pixel of a full firing enters only on an even cycle of a free-running parity bit, so firing
        starts are an even number of cycles apart.
-     - delay_gen firing-start parity checks; compound PhasePerGroup, OddGapRespected; compound_conflict OddDistanceConflict
+     - delay_gen firing-start parity checks; compound PhasePerGroup, OddGapRespected; compound_conflict OddDistanceConflict; make formal compound
    * - 15
      - A packet that stops part way is never timed out, so its group never closes and its context cannot stop.
      - high
