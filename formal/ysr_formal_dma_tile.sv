@@ -10,7 +10,7 @@ module ysr_formal_dma_tile
     input ctx_t                                         start_ctx,
     input logic         [YsrFormalCfg.num_contexts-1:0] kill_now,
     input frame_entry_t                                 table_read_entry,
-    input logic                                         rd_ready,
+    input logic         [YsrFormalCfg.num_contexts-1:0] rd_ready,
     input logic                                         r_valid,
     input dma_rsp_t                                     r_info,
     input logic         [                 AxiDataW-1:0] r_data
@@ -31,8 +31,8 @@ module ysr_formal_dma_tile
   logic tile_req_ready;
   logic table_read;
   logic [TableAddrW-1:0] table_read_addr;
-  logic rd_valid;
-  dma_req_t rd_req;
+  logic [Contexts-1:0] rd_valid;
+  dma_req_t rd_req[Contexts];
   logic r_hold;
   logic tile_rsp_valid;
   tile_rsp_t tile_rsp;
@@ -137,7 +137,7 @@ module ysr_formal_dma_tile
         flush_within_bound :
         assert (!dead[c] || age[c] == '0 || dut.tag_count[c] == '0 ||
                 32'(age[c]) <= FlushBound + (shared[c] ? FlushExtra * (Contexts - 1) : 0));
-        no_read_after_kill : assert (!(rd_valid && dead[rd_req.ctx]));
+        no_read_after_kill : assert (!rd_valid[c] || (rd_req[c].ctx == ctx_t'(c) && !dead[c]));
       end
     end
   end
