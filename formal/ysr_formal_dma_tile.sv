@@ -21,8 +21,8 @@ module ysr_formal_dma_tile
   localparam int unsigned CtxIndexW = clog2_min1(Contexts);
   localparam int unsigned RingIndexW = clog2_min1(Cfg.ring_frames);
   localparam int unsigned TableAddrW = CtxIndexW + RingIndexW;
-  // one context's reads are all answered within 20 cycles of its kill, and each other context killed
-  // while it flushes adds up to 18
+  // one context's reads, issued or waiting in its slot, are all answered within 20 cycles of its kill,
+  // and each other context killed while it flushes adds up to 18
   localparam int unsigned FlushBound = 20;
   localparam int unsigned FlushExtra = 18;
 
@@ -135,7 +135,7 @@ module ysr_formal_dma_tile
     always_comb begin
       if (rst_n) begin
         flush_within_bound :
-        assert (!dead[c] || age[c] == '0 || dut.tag_count[c] == '0 ||
+        assert (!dead[c] || age[c] == '0 || (dut.tag_count[c] == '0 && !dut.slot_valid[c]) ||
                 32'(age[c]) <= FlushBound + (shared[c] ? FlushExtra * (Contexts - 1) : 0));
         no_read_after_kill : assert (!rd_valid[c] || (rd_req[c].ctx == ctx_t'(c) && !dead[c]));
       end

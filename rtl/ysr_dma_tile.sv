@@ -333,7 +333,8 @@ module ysr_dma_tile
       r_valid && !r_info.error && !dead[r_ctx] |-> tag_count[r_ctx] != '0)
   else $error("ysr_dma_tile: read data without an outstanding read");
 
-  // reads of a killed context complete within 20 cycles, and 18 more for each other context flushing
+  // reads of a killed context, issued or in its slot, complete within 20 cycles, and 18 more for each
+  // other context flushing
   localparam int unsigned FlushCycles = 20 + 18 * (Contexts - 1);
 
   logic [Contexts-1:0][7:0] flush_age;
@@ -345,7 +346,7 @@ module ysr_dma_tile
       for (int c = 0; c < Contexts; c++) begin
         if (kill[c]) begin
           flush_age[c] <= 8'd1;
-        end else if (tag_count[c] == '0) begin
+        end else if (tag_count[c] == '0 && !slot_valid[c]) begin
           flush_age[c] <= '0;
         end else if (flush_age[c] != '0 && flush_age[c] != '1) begin
           flush_age[c] <= flush_age[c] + 1'b1;
@@ -357,7 +358,7 @@ module ysr_dma_tile
   for (genvar c = 0; c < Contexts; c++) begin : g_flush_checks
     flush_within_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tag_count[c] != '0 && flush_age[c] != '0 |-> 32'(flush_age[c]) <= FlushCycles)
+        (tag_count[c] != '0 || slot_valid[c]) && flush_age[c] != '0 |-> 32'(flush_age[c]) <= FlushCycles)
     else $error("ysr_dma_tile: reads of killed context %0d not flushed in time", c);
   end
 
