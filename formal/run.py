@@ -34,6 +34,9 @@ def kind_of(text):
         return "full"
     if mode.group(1) == "bmc" and depth:
         return f"bounded, depth {depth.group(1)}"
+    # a cover run passes only when every cover statement is reached within its depth
+    if mode.group(1) == "cover" and depth:
+        return f"cover, depth {depth.group(1)}"
     return None
 
 

@@ -321,4 +321,39 @@ module ysr_formal_rf_ingress
     end
   end
 
+`ifdef PACKET_TIMEOUT
+  // cycles since the last beat, counted at the input port
+  logic arrived;
+  logic arrived_last;
+  logic [7:0] stall;
+  logic hit_last;
+  slot_t hit_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrived <= 1'b0;
+      arrived_last <= 1'b0;
+      stall <= '0;
+      hit_last <= 1'b0;
+      hit_slot <= '0;
+    end else begin
+      arrived <= s_axis_tvalid && s_axis_tready;
+      arrived_last <= arrived;
+      stall <= arrived ? '0 : (stall == '1) ? stall : stall + 1'b1;
+      hit_last <= dut.packet_hit;
+      hit_slot <= dut.packet_slot;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      stalled_packet_times_out : assert (!dut.packet_hit || 32'(stall) <= 32'(fire_timeout));
+      stalled_packet_released :
+      assert (!hit_last || arrived_last || dut.packet_hit || slot_release[hit_slot]);
+      packet_idle_is_stall : assert (!dut.packet_hit || dut.packet_idle == 24'(stall));
+      timed_out : cover (hit_last && !arrived_last && !dut.packet_hit);
+    end
+  end
+`endif
+
 endmodule

@@ -536,6 +536,29 @@ module ysr_rf_ingress #(
     else $error("ysr_rf_ingress: grant in slot %0d waited past the firing timeout", s);
   end
 
+  // a started packet that stops loses its grant and its slot once FIRE_TIMEOUT cycles pass without a beat
+  logic [TimeoutW-1:0] packet_stall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_stall <= '0;
+    end else if (beat_valid) begin
+      packet_stall <= '0;
+    end else if (packet_stall != '1) begin
+      packet_stall <= packet_stall + 1'b1;
+    end
+  end
+
+  stalled_packet_times_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_hit && !timeout_rewritten |-> packet_stall <= fire_timeout)
+  else $error("ysr_rf_ingress: started packet kept its grant past the firing timeout");
+
+  stalled_packet_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_hit && !beat_valid |=> packet_hit || slot_release[$past(packet_slot)])
+  else $error("ysr_rf_ingress: timed-out packet did not release its slot");
+
 `endif
 
 `ifdef FORMAL
