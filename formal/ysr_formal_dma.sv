@@ -275,14 +275,19 @@ module ysr_formal_dma
         assume (window_base[c] == base_last[c] && window_limit[c] == limit_last[c]);
         assume (read_limit[c] == read_limit_last[c] && write_limit[c] == write_limit_last[c]);
       end
-      // the memory answers only open transactions, and holds a response until it is taken
+      // the memory answers only open transactions, and holds a response until it is taken, its data
+      // excepted
       assume (!m_axi_rsp.r_valid || id_reads[m_axi_rsp.r.id] != '0);
       assume (!m_axi_rsp.b_valid || id_writes[m_axi_rsp.b.id] != '0);
-      assume (!r_waiting || (m_axi_rsp.r_valid && m_axi_rsp.r == rsp_last.r));
+      assume (!r_waiting || (m_axi_rsp.r_valid && m_axi_rsp.r.id == rsp_last.r.id &&
+                             m_axi_rsp.r.resp == rsp_last.r.resp && m_axi_rsp.r.last == rsp_last.r.last));
       assume (!b_waiting || (m_axi_rsp.b_valid && m_axi_rsp.b == rsp_last.b));
-      // the acquisition and SVD sides hold a beat or request until it is taken
-      assume (!frame_waiting || (frame_valid && frame_beat == frame_last));
-      assume (!image_waiting || (image_valid && image_beat == image_last));
+      // the acquisition and SVD sides hold a beat or request until it is taken. The data of a waiting
+      // beat is left free, which only widens the proof and spares the solver a 512-bit copy per stream.
+      assume (!frame_waiting || (frame_valid && frame_beat.ctx == frame_last.ctx &&
+                                 frame_beat.last == frame_last.last && frame_beat.drop == frame_last.drop));
+      assume (!image_waiting || (image_valid && image_beat.ctx == image_last.ctx &&
+                                 image_beat.last == image_last.last));
       assume (!tile_waiting || (tile_req_valid && tile_req == tile_last));
       assume (!frame_valid || 32'(frame_beat.ctx) < Contexts);
       assume (!image_valid || 32'(image_beat.ctx) < Contexts);
@@ -294,10 +299,11 @@ module ysr_formal_dma
   logic [WideW-1:0] ar_end;
   logic [WideW-1:0] aw_end;
 
+  // burst bytes as a shift, because a multiplier in every unrolled step slows the solver
   assign ar_end = WideW'(m_axi_req.ar.addr) +
-      (WideW'(m_axi_req.ar.len) + WideW'(1)) * (WideW'(1) << m_axi_req.ar.size);
+      ((WideW'(m_axi_req.ar.len) + WideW'(1)) << m_axi_req.ar.size);
   assign aw_end = WideW'(m_axi_req.aw.addr) +
-      (WideW'(m_axi_req.aw.len) + WideW'(1)) * (WideW'(1) << m_axi_req.aw.size);
+      ((WideW'(m_axi_req.aw.len) + WideW'(1)) << m_axi_req.aw.size);
 
   always_comb begin
     if (rst_n) begin
@@ -317,6 +323,17 @@ module ysr_formal_dma
               aw_end[11:0] == '0 && aw_end[WideW-1:12] == (WideW'(m_axi_req.aw.addr) >> 12) + 1'b1);
     end
   end
+
+`ifdef BUS_COVER
+  // reach of the bounded proof
+  always_comb begin
+    if (rst_n) begin
+      read_accepted : cover (ar_take);
+      write_burst_accepted : cover (aw_take && m_axi_req.aw.len != '0);
+      write_burst_answered : cover (b_take && m_axi_rsp.b.id[2:0] == TcFrame);
+    end
+  end
+`endif
 
   for (genvar c = 0; c < int'(Contexts); c++) begin : g_context
     always_comb begin
