@@ -361,8 +361,11 @@ in ``formal/`` that instantiates the unit with the configuration ``YsrFormalCfg`
 contexts, three RF slots, a six-frame ring, ensembles of up to four frames, grids up to 64 pixels). The
 harness constrains the inputs to the interface rules of the unit, with a comment on each rule, and states the
 induction helpers that the proof needs. A full proof is k-induction (smtbmc with Yices) or PDR (abc pdr) and
-holds in every reachable state. A bounded proof checks every input sequence up to its depth from reset. The
-target fails on a proof that is not proved, a missing tool, an error or a log it cannot read. A proof that
+holds in every reachable state. A bounded proof checks every input sequence up to its depth from reset. A
+cover run (smtbmc with Yices) searches up to its depth for a trace to each cover statement of a harness, and
+passes only when every one is reached, so that it shows which behaviour a proof actually exercises. The
+target fails on a proof that is not proved, a cover statement not reached, a missing tool, an error or a log
+it cannot read. A proof that
 finds a real fault is listed in ``formal/run.py`` and in the known issues, is reported as a known failure, and
 must keep failing by a counterexample. No proof is listed at present.
 
@@ -382,7 +385,7 @@ must keep failing by a counterexample. No proof is listed at present.
        every non-empty issue record comes from a grant.
      - full, k = 8
      - pass
-     - 1.8 s
+     - 1.4 s
    * - rf_ingress
      - every issue record becomes exactly one token, in issue order and with its context, angle, flags and
        slot (one record picked at random is followed through the queue). A granted slot comes back once,
@@ -390,7 +393,7 @@ must keep failing by a counterexample. No proof is listed at present.
        written past its count, and a grant waits at most FIRE_TIMEOUT + 1 cycles for its packet.
      - full, k = 4
      - pass
-     - 11.0 s
+     - 13.0 s
    * - compound
      - for every well-framed tag stream, a group opens one buffer and closes it once, only one group is open
        at a time, and exactly the broken groups return one ring frame of their own context. When the pixels
@@ -399,7 +402,7 @@ must keep failing by a counterexample. No proof is listed at present.
        proof finds a conflict within 9 cycles.
      - full (PDR)
      - pass
-     - 0.8 s
+     - 1.0 s
    * - svd_sched
      - the job's context and tag do not change while a job runs, a job starts only when the engine is idle,
        and the units are started only in their phase. The frames held by a running context cover its ready
@@ -407,12 +410,12 @@ must keep failing by a counterexample. No proof is listed at present.
        so a frame is released only after the last ensemble that reads it has completed.
      - full, k = 10
      - pass
-     - 3.2 s
+     - 3.3 s
    * - svd_kill
      - a kill of the context whose job is running or being selected aborts that job in the next cycle.
      - bounded, depth 12
      - pass
-     - 6.1 s
+     - 4.7 s
    * - credit_loop
      - the scheduler and the ingress together, with a delay generator that returns the slots of full tokens
        it took: every slot is held by exactly one of the free set, the offered grant, the issue record, the
@@ -420,38 +423,57 @@ must keep failing by a counterexample. No proof is listed at present.
        into slots that came back, and the ingress properties above hold against the real scheduler.
      - full, k = 4
      - pass
-     - 8.6 s
+     - 9.6 s
    * - dma_window
      - every request leaves the window check unchanged and in order, and is flagged exactly when it starts
        below the base or ends above the limit of the window it was compared against.
      - full, k = 4
      - pass
-     - 4.5 s
+     - 4.4 s
    * - dma_tile
-     - after a kill, every tile read of the context still open completes as flushed within 20 cycles of the
-       unit's kill pulse, which comes at least a cycle before the kill output, or within 38 when the other
-       context flushes in that time, and no read of a dead context is issued. The
-       bus sends no new beat in the cycle after the unit holds it, and a context is killed once per run of
-       the proof.
+     - after a kill, every tile read of the context that is still open, or waits in the context's issue
+       slot, completes as flushed within 20 cycles of the unit's kill pulse, which comes at least a cycle
+       before the kill output, or within 38 when the other context flushes in that time, and no read of a
+       dead context is issued. The bus sends no new beat in the cycle after the unit holds it, and a context
+       is killed once per run of the proof. The per-context issue slots leave the bound unchanged, because a
+       slot is flushed only after the read queues, while rready is held low. The proof also holds with 18 and
+       17 cycles and fails with 17 and 16, so the stated bound keeps its margin.
      - full (PDR)
      - pass
-     - 6.0 s
+     - 26.4 s
    * - dma
      - at the AXI port of the whole DMA engine: every read and write address and burst lies inside the
        window of the context named in its ID, no burst crosses 4 KB, and no context has more reads or writes
-       open than its limits.
+       open than its limits. The head buffers that the descriptor programs hand to the frame and image paths
+       are cut to free values, which only adds behaviour and lets frames and images reach the bus early.
      - bounded, depth 14 (abc bmc3)
      - pass
-     - 92.7 s
+     - 128.8 s
+   * - dma_cover
+     - the model of the dma proof reaches, within its depth, a read accepted at the port (step 6), a write
+       burst of more than one beat accepted (step 9) and the write response of a frame burst (step 9).
+     - cover, depth 14
+     - pass
+     - 20.3 s
+   * - rf_stall
+     - the ingress harness with two more properties: a started packet that holds a grant and receives no beat
+       for FIRE_TIMEOUT cycles loses the grant, and its slot is released in the next cycle.
+     - full, k = 4
+     - pass
+     - 6.9 s
+   * - rf_stall_cover
+     - a started packet times out within 12 cycles (step 6).
+     - cover, depth 12
+     - pass
+     - 1.3 s
 
 The run times are those of one ``make formal`` on the build machine, shared with other jobs at a load average
-of about 12, with three proofs at a time. It took 93 s of wall-clock time, set by the DMA proof. Under a load
-of about 25 the same target took 290 s.
+of about 17, with three proofs at a time. It took 129 s of wall-clock time, set by the DMA proof.
 
 The rules of each unit are also written as concurrent assertions at the end of its module, so that the tests
 check them in simulation: grant_becomes_issue, issue_from_grant, empty_issue_only_dead and the slot and ring
-assertions in ysr_fire_sched; open_packet_owns_entry and waiting_within_timeout with the table assertions in
-ysr_rf_ingress; one_buffer_per_group with open_once and close_once in ysr_compound; one_job_at_a_time,
+assertions in ysr_fire_sched; open_packet_owns_entry, waiting_within_timeout, stalled_packet_times_out and
+stalled_packet_released with the table assertions in ysr_rf_ingress; one_buffer_per_group with open_once and close_once in ysr_compound; one_job_at_a_time,
 unit_starts_inside_job, job_frames_held and kill_aborts_job in ysr_svd_sched; request_inside_window in
 ysr_dma_window; flush_within_bound in ysr_dma_tile; read_inside_own_window, write_inside_own_window,
 reads_within_limit and writes_within_limit in ysr_dma. The rules that follow one record through a queue (token
@@ -459,7 +481,9 @@ order, the slot returned once, the frames released against completed jobs) exist
 these assertions in place, the suites fire_sched, rf_ingress, compound, svd, dma and top_targets_faults passed
 in Verilator, and EndToEnd of the suite top passed in the team simulator. With a planted fault that gives an
 issue record the wrong angle, grant_becomes_issue stopped the fire_sched suite in Verilator and in the team
-simulator.
+simulator. After flush_within_bound took in the issue slots and the two stall assertions were added, the
+suites dma (56 tests) and rf_ingress (33 tests) passed again in Verilator. The other suites were not run
+again.
 
 The harnesses assume the following interface rules. A slot or a ring frame is returned only by the unit that
 holds it, and a context's run is set only when it is inactive. FIRE_TIMEOUT is held at one value from 1 to 6
@@ -467,10 +491,15 @@ in the ingress proof. The SVD scheduler sees an ensemble size from 1 to 4, a hop
 a ring of at least N + H frames, settings that do not change while the context is active, and a kill that sets
 dead until run is set again. The DMA proof holds the window and limit registers constant, drives dead as the
 register block does, and has a memory that answers only open transactions and holds a response until it is
-taken.
+taken. The data of a waiting read response, frame beat or image beat is left free, which only widens the
+proof.
 
-The following are not proved. The DMA proof is bounded. Within depth 14 it reaches a read request at step 6,
-but a write burst was not shown to be reachable, so its write-side properties may hold only vacuously. The
+The following are not proved. The DMA proof is bounded at depth 14. Without the cut points the first write
+burst reaches the port at step 19 (a cover run to depth 40 found it), and a bounded proof of depth 20 had
+reached only depth 12 after a minute, so the cut model is proved instead. It holds every behaviour of the
+engine to depth 14, but a write that follows the real descriptor path starts later and is not reached. The
+stream hold limit has no proof, and neither has
+the tile tag filter of the SVD engine (returns of another job's tag never write the tile buffer). The
 full-rate discard of a dead context's frames and images has no proof, because the image start and abort rules
 of the SVD side are not modelled. The credit loop ends at a model of the delay generator and the beamformer,
 and the ring frames return from a model of the compound accumulator, the DMA engine and the SVD scheduler. The
