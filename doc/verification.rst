@@ -363,11 +363,10 @@ harness constrains the inputs to the interface rules of the unit, with a comment
 induction helpers that the proof needs. A full proof is k-induction (smtbmc with Yices) or PDR (abc pdr) and
 holds in every reachable state. A bounded proof checks every input sequence up to its depth from reset. A
 cover run (smtbmc with Yices) searches up to its depth for a trace to each cover statement of a harness, and
-passes only when every one is reached, so that it shows which behaviour a proof actually exercises. The
-target fails on a proof that is not proved, a cover statement not reached, a missing tool, an error or a log
-it cannot read. A proof that
-finds a real fault is listed in ``formal/run.py`` and in the known issues, is reported as a known failure, and
-must keep failing by a counterexample. No proof is listed at present.
+passes only when every one is reached, so that it shows which behaviour a proof actually exercises. The target
+fails on a proof that is not proved, a cover statement not reached, a missing tool, an error or a log it
+cannot read. A proof that finds a real fault is listed in ``formal/run.py`` and in the known issues, is
+reported as a known failure, and must keep failing by a counterexample. No proof is listed at present.
 
 .. list-table::
    :header-rows: 1
@@ -436,8 +435,8 @@ must keep failing by a counterexample. No proof is listed at present.
        before the kill output, or within 38 when the other context flushes in that time, and no read of a
        dead context is issued. The bus sends no new beat in the cycle after the unit holds it, and a context
        is killed once per run of the proof. The per-context issue slots leave the bound unchanged, because a
-       slot is flushed only after the read queues, while rready is held low. The proof also holds with 18 and
-       17 cycles and fails with 17 and 16, so the stated bound keeps its margin.
+       slot is flushed only after the read queues, while rready is held low. The proof also holds with 18
+       cycles and 17 for the other context, and fails with 17 and 16, so the stated bound keeps a margin.
      - full (PDR)
      - pass
      - 26.4 s
@@ -462,7 +461,7 @@ must keep failing by a counterexample. No proof is listed at present.
      - pass
      - 6.9 s
    * - rf_stall_cover
-     - a started packet times out within 12 cycles (step 6).
+     - a started packet that stops is timed out (reached at step 6).
      - cover, depth 12
      - pass
      - 1.3 s
@@ -473,17 +472,17 @@ of about 17, with three proofs at a time. It took 129 s of wall-clock time, set 
 The rules of each unit are also written as concurrent assertions at the end of its module, so that the tests
 check them in simulation: grant_becomes_issue, issue_from_grant, empty_issue_only_dead and the slot and ring
 assertions in ysr_fire_sched; open_packet_owns_entry, waiting_within_timeout, stalled_packet_times_out and
-stalled_packet_released with the table assertions in ysr_rf_ingress; one_buffer_per_group with open_once and close_once in ysr_compound; one_job_at_a_time,
-unit_starts_inside_job, job_frames_held and kill_aborts_job in ysr_svd_sched; request_inside_window in
-ysr_dma_window; flush_within_bound in ysr_dma_tile; read_inside_own_window, write_inside_own_window,
-reads_within_limit and writes_within_limit in ysr_dma. The rules that follow one record through a queue (token
-order, the slot returned once, the frames released against completed jobs) exist only in the harnesses. With
-these assertions in place, the suites fire_sched, rf_ingress, compound, svd, dma and top_targets_faults passed
-in Verilator, and EndToEnd of the suite top passed in the team simulator. With a planted fault that gives an
-issue record the wrong angle, grant_becomes_issue stopped the fire_sched suite in Verilator and in the team
-simulator. After flush_within_bound took in the issue slots and the two stall assertions were added, the
-suites dma (56 tests) and rf_ingress (33 tests) passed again in Verilator. The other suites were not run
-again.
+stalled_packet_released with the table assertions in ysr_rf_ingress; one_buffer_per_group with open_once and
+close_once in ysr_compound; one_job_at_a_time, unit_starts_inside_job, job_frames_held and kill_aborts_job in
+ysr_svd_sched; request_inside_window in ysr_dma_window; flush_within_bound in ysr_dma_tile;
+read_inside_own_window, write_inside_own_window, reads_within_limit and writes_within_limit in ysr_dma. The
+rules that follow one record through a queue (token order, the slot returned once, the frames released against
+completed jobs) exist only in the harnesses. With these assertions in place, the suites fire_sched,
+rf_ingress, compound, svd, dma and top_targets_faults passed in Verilator, and EndToEnd of the suite top
+passed in the team simulator. With a planted fault that gives an issue record the wrong angle,
+grant_becomes_issue stopped the fire_sched suite in Verilator and in the team simulator. After
+flush_within_bound took in the issue slots and the two stall assertions were added, the suites dma (56 tests)
+and rf_ingress (33 tests) passed again in Verilator. The other suites were not run again.
 
 The harnesses assume the following interface rules. A slot or a ring frame is returned only by the unit that
 holds it, and a context's run is set only when it is inactive. FIRE_TIMEOUT is held at one value from 1 to 6
