@@ -10,7 +10,7 @@ module ysr_formal_dma_tile
     input ctx_t                                         start_ctx,
     input logic         [YsrFormalCfg.num_contexts-1:0] kill_now,
     input frame_entry_t                                 table_read_entry,
-    input logic                                         rd_ready,
+    input logic         [YsrFormalCfg.num_contexts-1:0] rd_ready,
     input logic                                         r_valid,
     input dma_rsp_t                                     r_info,
     input logic         [                 AxiDataW-1:0] r_data
@@ -21,8 +21,8 @@ module ysr_formal_dma_tile
   localparam int unsigned CtxIndexW = clog2_min1(Contexts);
   localparam int unsigned RingIndexW = clog2_min1(Cfg.ring_frames);
   localparam int unsigned TableAddrW = CtxIndexW + RingIndexW;
-  // one context's reads are all answered within 20 cycles of its kill, and each other context killed
-  // while it flushes adds up to 18
+  // one context's reads, issued or waiting in its slot, are all answered within 20 cycles of its kill,
+  // and each other context killed while it flushes adds up to 18
   localparam int unsigned FlushBound = 20;
   localparam int unsigned FlushExtra = 18;
 
@@ -31,8 +31,8 @@ module ysr_formal_dma_tile
   logic tile_req_ready;
   logic table_read;
   logic [TableAddrW-1:0] table_read_addr;
-  logic rd_valid;
-  dma_req_t rd_req;
+  logic [Contexts-1:0] rd_valid;
+  dma_req_t rd_req[Contexts];
   logic r_hold;
   logic tile_rsp_valid;
   tile_rsp_t tile_rsp;
@@ -135,9 +135,9 @@ module ysr_formal_dma_tile
     always_comb begin
       if (rst_n) begin
         flush_within_bound :
-        assert (!dead[c] || age[c] == '0 || dut.tag_count[c] == '0 ||
+        assert (!dead[c] || age[c] == '0 || (dut.tag_count[c] == '0 && !dut.slot_valid[c]) ||
                 32'(age[c]) <= FlushBound + (shared[c] ? FlushExtra * (Contexts - 1) : 0));
-        no_read_after_kill : assert (!(rd_valid && dead[rd_req.ctx]));
+        no_read_after_kill : assert (!rd_valid[c] || (rd_req[c].ctx == ctx_t'(c) && !dead[c]));
       end
     end
   end
