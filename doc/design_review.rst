@@ -113,7 +113,7 @@ not by ``make test``.
      - high
      - The firing timeout also runs between beats of a started packet. On expiry the packet is discarded, the
        grant retired, the slot released and an empty broken token issued. Later beats are dropped.
-     - rf_ingress TimeoutStalledPacket; top_targets_faults StalledPacket
+     - rf_ingress TimeoutStalledPacket; top_targets_faults StalledPacket; make formal rf_stall
    * - 16
      - A context that briefly runs out of ready ensembles has its SVD debt erased when it becomes backlogged
        again, so a weight-1 context can take half of the engine.
