@@ -11,12 +11,20 @@ import mutants  # noqa: E402
 
 ROOT = mutants.ROOT
 
+# ports of the register block that only rename a context's settings or an input; matched bit by bit they
+# would add thousands of trivial partitions
+REGS_ALIASES = ["acq_cfg", "weight_acq", "weight_svd", "ring_cmdptr", "image_cmdptr", "window_base", "window_limit",
+                "bus_reads", "bus_writes", "ring_frames", "svd_frames", "svd_hop", "svd_cut_lo", "svd_cut_hi",
+                "jacobi_threshold", "jacobi_tolerance", "jacobi_sweeps", "unit_busy", "count_inc", "cause_set",
+                "group_wait_max", "dma_ring_cmdptr", "dma_image_cmdptr"]
+
 # top: the block in which the row is proved; blackbox: unchanged submodules kept whole, so that their storage
 # is not split into thousands of partitions; depth: induction depth of each partition; harness: a testbench file
 # that wraps the block as its only consumer sees it; unmatched: nets that are compared only through the outputs
 # they feed, because they differ in cycles where nothing reads them or because the range that makes the row
 # equivalent is set upstream of them; engine: the solver, where boolector proves multiplier ranges that
-# bitwuzla did not finish
+# bitwuzla did not finish; fallback: an engine for the partitions left open, where PDR finds the invariant
+# that k-induction cannot state
 PROOFS = {
     # about 80 s: the sine table and the operand widths keep the weighted phasor above -32768
     "8": dict(top="ysr_bf_lane", filelist="rtl/bf_datapath.f",
@@ -25,6 +33,12 @@ PROOFS = {
     "9": dict(top="ysr_compound_pack", filelist="rtl/compound.f", blackbox=["ysr_compound_fifo*"], depth=2),
     "25": dict(top="ysr_tile_fetch_writes", filelist="rtl/svd.f", harness="dv/gram/ysr_tile_fetch_writes.sv",
                unmatched=["*wr_valid", "*wr_half", "*wr_row", "*wr_data", "*complete_q"], depth=2),
+    # about 9 minutes: the decoder gives no angle word 3, so the tables never hold it
+    "15": dict(top="ysr_regs_reads", filelist="rtl/regs.f", harness="dv/regs/ysr_regs_reads.sv",
+               blackbox=["ysr_regs_ctx*", "ysr_ram_1r1w*"],
+               unmatched=["*rd_decode", "*table_rd_valid", "*host_rd_valid", "*host_rd_is_window", "*host_rd_word",
+                          "*host_issue", "*host_issued_q", "*host_is_window_q", "*host_word_q", "*rd_done", "*rd_data"]
+               + [f"u_regs.{name}" for name in REGS_ALIASES], depth=2, fallback="abc pdr"),
 }
 
 
@@ -78,7 +92,10 @@ def main():
             lines += ["", "[match *]"]
             lines += [f"{side}-nomatch {pattern}" for pattern in proof["unmatched"] for side in ("gold", "gate")]
         lines += ["", "[strategy sby]", "use sby", f"depth {proof['depth']}",
-                  f"engine {proof.get('engine', 'smtbmc bitwuzla')}", ""]
+                  f"engine {proof.get('engine', 'smtbmc bitwuzla')}"]
+        if "fallback" in proof:
+            lines += ["", "[strategy fallback]", "use sby", f"engine {proof['fallback']}"]
+        lines += [""]
         config = work / "proof.eqy"
         config.write_text("\n".join(lines))
         result = subprocess.run(["eqy", "-j", "2", "-f", "proof.eqy", "-d", "run"], cwd=work, capture_output=True,
