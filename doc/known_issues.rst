@@ -7,20 +7,7 @@ test name, and ``dv/run.py`` reports them as known failures without failing the 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - test
-     - reason
-   * - ``top`` FiringFaults
-     - The testbench's port-level count of firings granted and not yet delivered reaches four. The design's
-       own slot-credit assertion holds, so the count in the testbench does not yet follow every case in which
-       the ingress retires a faulty firing's grant early.
-   * - ``delay_gen`` SingleFiring on the team simulator
-     - With a random start state the team simulator also draws the input ports, so ``rst_n`` can start low
-       with no falling edge, and the reset check at 5 ns sees an output still at its drawn value. The test
-       passes on Verilator and on the team simulator without a random start.
+No test or proof is listed as a known failure.
 
 Targets not met
 ---------------
@@ -31,30 +18,35 @@ Targets not met
 
    * - item
      - reason and best figure
-   * - Jacobi throughput at N = 32
-     - The solver exposes about 62 cycles per step, so a sweep at N = 32 takes 4,047 cycles. With 7 sweeps a
-       job needs 28.3 k solver cycles against the 26.6 k that the beamformer allows per ensemble at the test
-       sizes. A sweep limit of 5 fits. Measured by the ``jacobi`` suite of ``make test``.
    * - full-size Jacobi sweep
-     - About 541 k cycles per sweep at N = 200 against a budget of 497.5 k, so the full-size SVD load is 60% at
-       9 sweeps and 74% at 15, inside the 80% limit but above the budget. Measured by the slow ``jacobi_slow``
-       suite (``dv/run.py jacobi_slow``).
+     - A steady sweep at N = 200 takes about 510 k cycles (521,232 for the first, with conversion and copies)
+       against a budget of 497.5 k. The excess comes from item packing (edge items use one lane of a block
+       unit, and some block items are partly empty), not from exposed step latency. The full-size SVD load is
+       59% at 9 sweeps and 72% at 15, inside the 80% limit. Measured by the slow ``jacobi_slow`` suite
+       (``dv/run.py jacobi_slow``).
    * - skipped rotation pairs
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
-       exchange of the odd-even ordering travels with it.
+       exchange of the odd-even ordering travels with its data.
    * - beamforming datapath timing
-     - Synthesis estimates a worst slack of -138 ps at 600 MHz (``make synth TOP=ysr_bf_datapath
-       LIST=rtl/bf_datapath.f``). The miss comes from the estimated wire load over the block, and a layout is
-       needed to judge it.
-   * - delay generator timing
-     - Synthesis found -4 ps on the three-operand add of the start values in the parameter loader (``make synth
-       TOP=ysr_delay_gen LIST=rtl/delay_gen.f``). The add was split one stage earlier, and the unit has not been
-       synthesized again since.
-   * - full-size synthesis of the whole design
-     - ``make synth`` has not been run on ``ysr_top``. Synthesis stops on ysr_jacobi, and so on ysr_svd,
-       because the rotation tables ``rot_cos`` and ``rot_sin`` (8,192 and 16,384 bits) are registers read by
-       every rotation unit, and on ysr_pd, whose ``bank_q`` array (24,576 bits) is not behind a RAM wrapper.
-       ysr_gram and ysr_svd_sched were synthesized alone.
+     - Synthesis estimates -14 ps at 600 MHz on the low rotation product (``wc_s5`` to ``low_qc_s6``, a 20 by
+       9 bit product) after the phasor and rotation splits (``make synth TOP=ysr_bf_datapath
+       LIST=rtl/bf_datapath.f``). The reduced 16-lane layout meets the clock with 94 ps to spare (``make
+       pnr``), so the miss depends on the wire load estimated over the full-size block.
+   * - eigensolver timing
+     - Synthesis estimates -91 ps on the copy flag of the V-to-A copy, which selects the write data of every
+       bank behind the store crossbar (``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``). A copy flag
+       replicated per bank group would remove the fan-out.
+   * - layout of ysr_compound
+     - The router leaves 1,583 violations, 1,573 of them at the metal-4 pins of the fakeregfile_128x64 macros
+       of the output FIFO. A second run with a wider halo and lower density left 1,842 (``make pnr``).
+   * - layout of the other units and of the top
+     - ``make pnr`` lays out seven units at the reduced layout build and passes them. ysr_rf_store (713,480
+       cells when its banks fall below the macro size), ysr_gram, ysr_jacobi, ysr_pd and ysr_svd are not laid
+       out, ``ysr_top`` is not laid out whole, and the layout figures predate the last changes to the lane,
+       the delay generator loader, the power unit's banks and the eigensolver's rotation tables.
+   * - netlist simulation of the top
+     - The end-to-end test has not been run on a synthesized netlist of ``ysr_top``. The top-level testbench
+       sets the ``Cfg`` parameter, which a netlist does not have.
 
 Deviations from the plan
 ------------------------
@@ -73,6 +65,11 @@ Deviations from the plan
      - The credit model finds no deadlock at a ring of N + H - 1 frames. A job needs only its own N frames and
        releases H at its end, so a ring of N to N + H - 1 frames only keeps the beamformer waiting for the SVD
        engine. The model finds the deadlock at a ring of N - 1 frames. Run is still refused below N + H.
+   * - stream hold limit of the DMA engine
+     - A frame or image that waits on its own context's account (descriptor fetch, record room, write limit)
+       is dropped or cut after 256 cycles, so one context cannot hold the shared frame and image streams. The
+       rule was added after the plan review and has not been through a review of its own. The limit is a
+       constant, not a register.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -83,38 +80,47 @@ Weaknesses found by reasoning
 
    * - item
      - reason
-   * - shared frame and image streams in the DMA engine
-     - A frame that waits for its context's descriptor fetch, or for record room (four frames in flight per
-       context), holds the frame stream for every context. The wait is bounded by the bus latency.
-   * - tile reads behind a read limit
-     - The tile pipeline stalls behind a context that is at its outstanding read limit.
+   * - slow context under the stream hold limit
+     - A context whose descriptor reads or write responses are slower than the hold limit loses its own frames
+       and images. Frame records stay at four and image records at two per context, so a context whose write
+       responses are slower than its frame pace waits for record room on its own account.
    * - host reads of the tables
      - A host read of the angle or window table waits while the delay generator uses the table port. The wait
        is bounded by the gap between parameter loads, about 80 cycles.
    * - context switch on the smallest groups
-     - On 8x8 one-angle groups the delay generator needs 27 cycles between groups, because the 64 window
-       reads of the next group's load start only after the last firing has issued its first row.
-   * - overlong packets
-     - An overlong packet counts as two discards in PACKETS_DISCARDED, one for the packet and one for the
-       beats past its count.
+     - On 8x8 one-angle groups the delay generator needs 51 cycles between groups, of the 64 allowed. The load
+       of the next group starts about 22 cycles into its only firing and takes about 93 cycles, of which 64
+       feed the sixteen start value units.
+   * - area of the delay generator
+     - The per-lane recurrence search is 44% of the unit. It is sized for a lateral step of up to 248 in every
+       cycle, which one-row grids need at one pixel per cycle.
+   * - virtual time on restart
+     - No test isolates the lift of a restarted context's virtual time. Subtracting the least backlogged value
+       already keeps a stopped context at the floor, so the lift changes the job order by at most one job.
+   * - formal proofs
+     - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
+       descriptor path first reaches the port at step 19 and has no proof. The stream hold limit, the tile tag
+       filter and the full-rate discard of a dead context's frames and images have no proof. The compound bank
+       proof assumes the delay generator's firing-start parity rule, which is proved only in simulation.
+   * - port-level firing count
+     - The top-level testbench releases a complete firing at its last beat and cannot see a slot that is held
+       until the beamformer's last read.
+   * - a simulation stopped by an assertion
+     - ``dv/run.py`` reads the results file of a suite only when the simulation ends normally, so a design
+       assertion that stops the simulation ends the whole suite as one failure.
+   * - next ring descriptor after a program error
+     - The specification does not say whether the next descriptor becomes current before or after the
+       previous buffer's status write, so ``top`` MalformedDescriptor accepts three or four frames before the
+       kill.
+   * - coverage of arms that end in return
+     - Verilator counts no hit for an arm that leaves a function by ``return``, so ten such arms count as
+       missed in ``make coverage``.
+   * - top-level cover points
+     - The bins that ``make test`` does not reach are listed with their reasons in
+       ``dv/coverage_exclusions.txt``. Among them are event codes 7 and 8, which no cause at the ports raises,
+       faults of the contexts without a fault plan, and an all-zero image at the top level.
 
-Planted faults of the SVD engine
---------------------------------
+Planted faults
+--------------
 
-Rows 21 to 30 of ``dv/mutants.tsv`` (Jacobi eigensolver, Gram accumulator, power Doppler and SVD job
-scheduler) were drawn and run once against their whole suites. Rows 22, 26 and 29 were killed. Rows 21, 23,
-24, 25, 27, 28 and 30 survived and need tests or proofs, so these four units are not yet in
-``dv/mutants_enabled.txt`` and ``make mutants`` does not run their rows.
-
-Not yet built
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - item
-     - reason
-   * - ``make coverage``, ``make formal``, ``make pnr``
-     - Line and branch coverage, the formal proofs and the layout flow are not built yet. The targets fail
-       with a message.
+The 30 planted faults of ``dv/mutants.tsv`` are all in ``dv/mutants_enabled.txt`` and run by ``make mutants``.
