@@ -95,6 +95,18 @@ ysr_svd, which contains the eigensolver, the Gram accumulator and the power Dopp
 It has not been synthesized alone since the rotation tables and the projection banks moved behind the RAM
 wrapper; the whole design is (section Full-size synthesis below).
 
+Full-size synthesis
+-------------------
+
+``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. The whole design
+has 4,441,844 cells, of which 664,001 are registers and 2,561 are macros (64 fakeram7_2048x39, 896
+fakeram7_256x32 and 1,601 fakeregfile_128x64), in 1,517,652.5 square micrometres, of which the macros take
+963,433. The estimate misses the clock by 123 ps. The latest path runs in the delay generator, from the common
+pipeline register ``stage[18]`` into the delay register of lane 44, which meets the clock with 1 ps to spare
+when the unit is synthesized alone. The difference comes from the wire load that synthesis estimates over the
+whole block, and a layout of the full design, which has not been run, is needed to judge it. The run takes
+about 25 minutes with four threads.
+
 Paths that miss
 ---------------
 
