@@ -920,14 +920,8 @@ The cover points below were not hit by the suites of ``make test`` and ``top_tar
 Status
 ------
 
-The model tests pass (``python -m pytest dv/model/test_model.py``, 32 tests). The suites ``top``,
-``top_multi``, ``top_targets_ci`` and ``top_targets_faults`` were run in one process with ``python dv/run.py
-top top_multi top_targets_ci top_targets_faults``, as ``make test`` runs them, from random initial register
-values, and took 8 minutes beside another simulation. Every test passed except the four listed as known
-failures. FiringFaults, OverlongPacketCount and BackToBackFlood fail only on PACKETS_DISCARDED, which counts
-an overlong packet twice where the specification counts it once. OverlongPacketOneAngle also loses the next
-group's firing to the overlong packet's tail (FIRINGS_LOST 2, PACKETS_DISCARDED 3, four frames of five).
-SlowNeighbourBacklog, run by name with ``python dv/run.py top_isolation_backlog``, stops on the DMA engine's
-assertion ``one_context_per_image``. The slow suite ``top_targets`` was run by name and passed with the
-figures above. No other seed was run. The list of cover points not hit comes from adding the counts in the
-files of these runs.
+The model tests pass (``python -m pytest dv/model/test_model.py``, 32 tests). ``make test`` runs every suite
+that is not marked slow, from random initial register values on the seeds of each suite, and no test is listed
+as a known failure. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
+design and passed with the figures of the README. No other seed was run. The cover points that no test reaches
+are listed with their reasons in ``dv/coverage_exclusions.txt``.
