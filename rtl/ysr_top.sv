@@ -213,7 +213,9 @@ module ysr_top
   logic [Contexts-1:0][GroupCountW-1:0] acq_groups;
   logic [Contexts-1:0] acq_busy;
   logic [Contexts-1:0] group_opened;
-  logic [Contexts-1:0] group_closed;
+  logic [Contexts-1:0] frame_closed;
+  logic [Contexts-1:0] group_released;
+  logic [Contexts-1:0][1:0] closed_backlog;
   logic [BusyPorts-1:0][Contexts-1:0] unit_busy;
   logic [Contexts-1:0][CountPulses-1:0] count_inc;
   logic [Contexts-1:0][CauseW-1:0] cause_set;
@@ -647,8 +649,8 @@ module ysr_top
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
       group_opened[c] = token_valid && token_ready && token.first && token.ctx == ctx_t'(c);
-      group_closed[c] = (frame_valid && frame_ready && frame_beat.last && frame_beat.ctx == ctx_t'(c))
-          || (ring_release_valid[0] && ring_release[0].ctx == ctx_t'(c));
+      frame_closed[c] = frame_valid && frame_ready && frame_beat.last && frame_beat.ctx == ctx_t'(c);
+      group_released[c] = ring_release_valid[0] && ring_release[0].ctx == ctx_t'(c);
       acq_busy[c] = acq_groups[c] != '0 || (token_valid && token.ctx == ctx_t'(c));
     end
   end
@@ -658,7 +660,8 @@ module ysr_top
       acq_groups <= '0;
     end else begin
       for (int c = 0; c < Contexts; c++) begin
-        acq_groups[c] <= acq_groups[c] + GroupCountW'(group_opened[c]) - GroupCountW'(group_closed[c]);
+        acq_groups[c] <= acq_groups[c] + GroupCountW'(group_opened[c]) - GroupCountW'(frame_closed[c])
+            - GroupCountW'(group_released[c]);
       end
     end
   end
@@ -667,6 +670,8 @@ module ysr_top
   // bounds from the design chapter on the RF ingress: two discards, and one lost firing per slot
   localparam int unsigned DiscardBacklogMax = 2;
   localparam int unsigned LostBacklogMax = Slots;
+  // a frame's last beat and a broken group's release can close two groups of one context in one cycle
+  localparam int unsigned ClosedBacklogMax = 2;
 
   logic [Contexts-1:0][2:0] discard_backlog;
   logic [Contexts-1:0][2:0] lost_backlog;
@@ -675,10 +680,13 @@ module ysr_top
     if (!rst_n_sync) begin
       discard_backlog <= '0;
       lost_backlog <= '0;
+      closed_backlog <= '0;
     end else begin
       for (int c = 0; c < Contexts; c++) begin
         discard_backlog[c] <= discard_backlog[c] + 3'(discard_count[c]) - 3'(discard_backlog[c] != '0);
         lost_backlog[c] <= lost_backlog[c] + 3'(lost_count[c]) - 3'(lost_backlog[c] != '0);
+        closed_backlog[c] <= closed_backlog[c] + 2'(frame_closed[c]) + 2'(group_released[c])
+            - 2'(closed_backlog[c] != '0);
       end
     end
   end
@@ -694,7 +702,7 @@ module ysr_top
       count_inc[c][CountImagesDropped] = images_dropped[c];
       count_inc[c][CountPacketsDiscarded] = discard_backlog[c] != '0;
       count_inc[c][CountFiringsLost] = lost_backlog[c] != '0;
-      count_inc[c][CountGroupsDone] = group_closed[c];
+      count_inc[c][CountGroupsDone] = closed_backlog[c] != '0;
       count_inc[c][CountSvdCycles] = svd_cycle_served[c];
       count_inc[c][CountJobsDone] = svd_job_completed[c];
       cause_set[c][CauseImageDone] = irq_image_done[c];
@@ -721,7 +729,7 @@ module ysr_top
   for (genvar c = 0; c < Contexts; c++) begin : g_group_count
     group_closed_after_open :
     assert property (@(posedge clk) disable iff (!rst_n_sync)
-        group_closed[c] |-> acq_groups[c] != '0 || group_opened[c])
+        32'(frame_closed[c]) + 32'(group_released[c]) <= 32'(acq_groups[c]) + 32'(group_opened[c]))
     else $error("ysr_top: context %0d closed a compound group it never opened", c);
   end
 
@@ -733,6 +741,10 @@ module ysr_top
     lost_backlog_bound :
     assert property (@(posedge clk) disable iff (!rst_n_sync) 32'(lost_backlog[c]) <= LostBacklogMax)
     else $error("ysr_top: context %0d lost backlog above its bound", c);
+
+    closed_backlog_bound :
+    assert property (@(posedge clk) disable iff (!rst_n_sync) 32'(closed_backlog[c]) <= ClosedBacklogMax)
+    else $error("ysr_top: context %0d closed group backlog above its bound", c);
   end
 
   no_unknown_grant :
