@@ -97,6 +97,10 @@ Weaknesses found by reasoning
    * - overlong packets
      - An overlong packet counts as two discards in PACKETS_DISCARDED, one for the packet and one for the
        beats past its count.
+   * - group count behind ACTIVE and GROUPS_DONE
+     - A frame's last beat and a broken group's ring release can close two groups of one context in the same
+       cycle. Only the top-level test KillDuringImageWrite is known to reach this case, no unit-level or
+       formal check covers the count, and no test compares GROUPS_DONE with an expected value.
 
 Planted faults of the SVD engine
 --------------------------------
