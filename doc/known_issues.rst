@@ -103,6 +103,10 @@ Weaknesses found by reasoning
    * - virtual time on restart
      - No test isolates the lift of a restarted context's virtual time. Subtracting the least backlogged value
        already keeps a stopped context at the floor, so the lift changes the job order by at most one job.
+   * - group count behind ACTIVE and GROUPS_DONE
+     - A frame's last beat and a broken group's ring release can close two groups of one context in the same
+       cycle. Only the top-level test KillDuringImageWrite is known to reach this case, no unit-level or
+       formal check covers the count, and no test compares GROUPS_DONE with an expected value.
    * - formal proofs
      - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
        descriptor path first reaches the port at step 19 and has no proof. The stream hold limit, the tile tag
