@@ -59,7 +59,7 @@ pnr:
 
 # the report runs even when a suite fails, and fails the target then
 coverage:
-	@rm -f $(BUILD)/cov_verilator/*/coverage_*.dat $(BUILD)/cov_verilator/*/coverage_*.yml
+	@rm -f $(BUILD)/cov_verilator/*/coverage_*.dat $(BUILD)/cov_verilator/*/coverage_*.tsv
 	@$(PYTHON) dv/run.py --coverage --jobs $(TEST_JOBS) --build-root $(BUILD); \
 	status=$$?; \
 	$(PYTHON) scripts/coverage.py --build-root $(BUILD) --tests-exit $$status

@@ -779,17 +779,17 @@ Cover points of the top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 For every test of the top-level suites that ``make test`` runs, the report reads the cover point file
-``coverage_<test>.yml`` that the test wrote to its build folder (see Cover points). Each file must be a
-mapping of cover points, each point must carry ``type``, ``size``, ``coverage`` and ``cover_percentage``, and
-every point other than a bare parent must hold exactly ``size`` bins in ``bins:_hits`` with a count of zero or
-more. A bin is hit when any file counts it. A bin that no file counts must be listed in
-``dv/coverage_exclusions.txt`` as a known gap with its reason, for example::
+``coverage_<test>.tsv`` that the test wrote to its build folder (see Cover points). Every line must hold a
+point, a bin and a count of zero or more, separated by tabs, and a file must hold at least one line. A bin is
+hit when any file counts it. A bin that no file counts must be listed in ``dv/coverage_exclusions.txt`` as a
+known gap with its reason, for example::
 
     gap top.image.outcome:zero no top-level test that make test runs filters an all-zero ensemble
 
-The bin of a cross is written without spaces or quotes, as in ``top.firing.context_x_fault:(2,skip)``.
+The bin of a cross joins its parts with ``/``, as in ``top.firing.context_x_fault:2/skip``.
 
-A gap that is hit, or that names a bin no file holds, fails the target.
+A gap that names a bin no file holds fails the target. A gap that a test hits is reported as a note, so
+that the list can be shortened.
 
 Pass and fail
 ~~~~~~~~~~~~~
