@@ -63,11 +63,12 @@ package ysr_pkg;
     out_fifo_depth: 4
   };
 
-  // reduced build for place and route; the tile stays at 64 pixels because a tile is one 256-byte burst
+  // reduced build for place and route; the tile stays at 64 pixels because a tile is one 256-byte burst, and
+  // the sample count stays at full size so that the RF banks map to SRAM macros as in the full build
   localparam ysr_cfg_t YsrLayoutCfg = '{
     num_contexts: 2,
     num_channels: 16,
-    num_samples: 128,
+    num_samples: 384,
     max_pixels: 1024,
     max_angles: 4,
     max_frames: 16,
