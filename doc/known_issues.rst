@@ -118,10 +118,6 @@ Weaknesses found by reasoning
    * - a simulation stopped by an assertion
      - ``dv/run.py`` reads the results file of a suite only when the simulation ends normally, so a design
        assertion that stops the simulation ends the whole suite as one failure.
-   * - next ring descriptor after a program error
-     - The specification does not say whether the next descriptor becomes current before or after the
-       previous buffer's status write, so ``top`` MalformedDescriptor accepts three or four frames before the
-       kill.
    * - coverage of arms that end in return
      - Verilator counts no hit for an arm that leaves a function by ``return``, so ten such arms count as
        missed in ``make coverage``.

@@ -78,8 +78,9 @@ The specification leaves these points open, and the model takes the reading give
    * - NRMSE of an all-zero reference
      - the image must be all zero.
    * - program error in the next ring descriptor
-     - the kill may come when the last frame of the buffer before it is placed or after that frame's
-       status, so that frame may be cut off. The tests accept both.
+     - the kill comes once the last frame of the buffer before it has left for the bus, and that frame is
+       counted only if its last write response arrived first. The memory's random latency decides, so the
+       tests accept both.
    * - event codes 0x07 and 0x08
      - no cause is given for them at the ports, so no test expects them.
    * - a retired grant's slot at the ports

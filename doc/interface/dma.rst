@@ -78,6 +78,12 @@ pixel. A ring buffer must hold a whole number of frames. Frames fill the current
 start. When a buffer is full its status is written (res_count 0, complete) and the next descriptor becomes
 current. A frame that would not fit in the space left is a program error.
 
+The next descriptor becomes current as soon as the bursts of the buffer's last frame have been handed to the
+bus. It does not wait for their write responses or for the buffer's status word. A program error in that
+descriptor can therefore kill the context while the last frame of the previous buffer still waits for its
+write responses. That frame is then counted only if its last write response arrived before the kill, and
+otherwise it is returned in a ring release like any frame not yet announced (section Errors and kill).
+
 Frames are numbered when they are written, starting at 0 when run is set, and the ring index of frame n is
 n mod RING_FRAMES. A dropped frame takes no number. After the last write response of a frame the engine
 records the frame's address and a gap-before bit in the frame table entry of its ring index, sends a frame
@@ -293,6 +299,10 @@ Where requests meet
    * - error response and window violation of one context in the same cycle
      - one kill is reported. Its code is the first present in the order read window, write window, read
        error response, write error response, program error.
+   * - program error in the next ring descriptor while the last frame of the previous buffer waits for its
+       write responses
+     - the frame is counted if its last write response arrived before the kill, and otherwise it is returned
+       in a ring release. The previous buffer's status word is written only if it was issued before the kill.
    * - run set while the context is still active
      - both programs restart from their CommandPtr and frame numbering restarts at 0. Frames already in flight
        complete under their earlier ring indices.

@@ -449,6 +449,6 @@ class MalformedDescriptor(KillTest):
         descriptor = memory.Descriptor.from_bytes(setup.ring_program.image[where])
         descriptor.req_count += 16
         setup.ring_program.image[where] = descriptor.to_bytes()
-        # buffer 2 becomes current either when frame 3 is placed in buffer 1 or when buffer 1's status is
-        # written, and the specification does not say which, so frame 3 may be cut off by the kill
+        # buffer 2 becomes current once frame 3 has left for the bus, so frame 3 counts only if its last write
+        # response beats the kill, which depends on the memory's latency
         await self.kill_and_recover(setup, EVENT_PROGRAM, good_frames=range(3, 5))
