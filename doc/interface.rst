@@ -12,7 +12,8 @@ accumulator sums the angles into one compound frame. The DMA engine writes the f
 in host memory. When a context has written the frames of an ensemble, the SVD engine reads them back as tiles,
 forms the Gram matrix, diagonalizes it, and writes one power Doppler image per ensemble.
 
-This document gives what is seen at the ports and registers. The units, pipelines and memories are described in the microarchitecture manual.
+This document gives what is seen at the ports and registers. The units, pipelines and memories are described in
+the microarchitecture manual.
 
 Ports
 -----
@@ -69,13 +70,14 @@ conventions and are named so that standard bus models connect by name.
 Reset
 -----
 
-While ``rst_n`` is low, and for the two cycles of the synchronizer after it rises, every ready and every valid
-output of the block is low, so no port accepts or offers a transfer. All registers return to their reset
-values, every context is stopped with run, active and dead clear, and every credit and count is at its
-initial value. In the first cycle after the synchronizer releases, every port accepts a transfer: the
-register port takes a read or write, the RF stream has TREADY high, and a context whose run is set may be
-granted a firing one cycle later. Reset is the only way to clear the block as a whole. There is one clock
-domain, so no part of the block is reset alone.
+``rst_n`` is asserted asynchronously and released through a two-flop synchronizer, so the block leaves reset
+at the second rising edge of ``clk`` with ``rst_n`` high. Until then ``irq`` and every ready and valid output
+of the block are low, so no port accepts or offers a transfer. All registers return to their reset values,
+every context is stopped with run, active and dead clear, and every credit and count is at its initial value.
+TREADY of the RF stream and the readies of the register port rise at the third rising edge with ``rst_n``
+high, so a beat or register request presented earlier is taken at the fourth. No context runs after reset,
+so no grant and no bus request is offered until software sets run. Reset is the only way to clear the block
+as a whole. There is one clock domain, so no part of the block is reset alone.
 
 .. include:: interface/registers.rst
 
@@ -109,8 +111,9 @@ read in every group and job.
      - discarded and counted against its TUSER context in PACKETS_DISCARDED, no grant consumed
    * - short or overlong packet, a grant that times out before its packet starts, or a packet that stops for
        FIRE_TIMEOUT cycles
-     - packet discarded, grant retired, slot released, empty broken token. The group closes, its frame is
-       dropped and its ring frame returned. FIRINGS_LOST counts it.
+     - grant retired, slot released, empty broken token, and the packet's beats dropped. The group closes,
+       its frame is dropped and its ring frame returned. FIRINGS_LOST counts the firing, and PACKETS_DISCARDED
+       also counts a short or overlong packet.
    * - ring full
      - context not admitted, others continue
    * - ring program ended
