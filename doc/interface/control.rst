@@ -32,8 +32,10 @@ ContextControl
      - EVENT
      - event code of the kill that set DEAD; 0 while DEAD is clear
 
-Event codes are those of the DMA interface: 0x01 descriptor read, 0x02 data read, 0x03 data write, 0x04
-status write, 0x05 window, 0x06 program, 0x07 timeout, 0x08 flushed. Bits 14:13 and 9:5 read zero.
+Every kill comes from the DMA engine, and EVENT holds one of its codes: 0x01 descriptor read, 0x02 data read,
+0x03 data write, 0x04 status write, 0x05 window and 0x06 program (chapter Descriptor programs and host memory,
+section Errors and kill). The package also names 0x07 (timeout) and 0x08 (flushed), but no event of the block
+raises them. Bits 14:13 and 9:5 read zero.
 
 Normal operation
 ----------------
@@ -131,10 +133,15 @@ Counters
 --------
 
 The per-context counters, CYCLES, BF_BUSY and SVD_BUSY are 32 bits wide and wrap. A write of 1 to
-COUNTER_CLEAR clears all of them. GROUP_WAIT_MAX is kept by the scheduler and clears one cycle after the
-other counters, so a read issued after the write's response finds it cleared. PIXEL_FIRINGS adds COLS x ROWS for every grant served, and every other
-counter adds 1 per event. JACOBI_RESULT and JACOBI_OFFDIAG hold the result of the context's last completed
-job and are not cleared by COUNTER_CLEAR.
+COUNTER_CLEAR clears all of them. GROUP_WAIT_MAX is kept by the scheduler and clears one cycle after the other
+counters, so a read issued after the write's response finds it cleared. A wait in progress is not restarted by
+the clear and is recorded at its admission. PIXEL_FIRINGS adds COLS x ROWS for every grant served, and every
+other counter adds 1 per event. GROUPS_DONE counts the context's compound groups that have closed, whether
+they gave a frame or were broken. PACKETS_DISCARDED, FIRINGS_LOST and GROUPS_DONE take at most one count per
+cycle, so events of a context that come faster are counted over the following cycles. The causes of discarded
+packets and lost firings are set at once. JACOBI_RESULT and JACOBI_OFFDIAG hold the result of the context's
+last job whose eigensolver finished, even if the job was then stopped in its projection phase, and are not
+cleared by COUNTER_CLEAR.
 
 Simultaneous requests
 ---------------------
@@ -161,15 +168,26 @@ the cycle in which it is asserted. When both meet at one edge the outcome is as 
      - the kill wins: DEAD stays set and EVENT records the new kill
    * - kill of a context that is already dead
      - ignored; EVENT keeps the first code
-   * - two kill ports naming the same context
-     - the lower port number (the DMA engine) is recorded
+   * - kills of two contexts
+     - the DMA engine reports them one per cycle, lowest context first, and each context records its own
+       code
+   * - COUNTER_CLEAR and an admission that ends the longest wait
+     - GROUP_WAIT_MAX is cleared in the cycle after the other counters, and an admission in that cycle is
+       not recorded
    * - configuration write and a unit raising busy
-     - the write is checked against ACTIVE as it stood before the edge; units raise busy only for a running
-       context, so this does not occur in operation
+     - the write is checked against ACTIVE as it stood before the edge. Units raise busy only for a running
+       context, so this does not occur in operation.
+   * - configuration write, run set or dead clear in the cycle in which ACTIVE falls
+     - the write is checked against ACTIVE as it stood before the edge, so the configuration write is
+       refused with SLVERR, the run set is refused with REFUSE_CAUSE.ACTIVE, and the dead clear has no
+       effect
    * - table read by the delay generator and a host table read
      - the delay generator is served; the host read waits for a cycle without a generator request
    * - register read and write of the same register
      - the read returns the value before the write
+   * - host read and host write of the same table entry
+     - the read returns the entry before the write when it reaches the table in the write's execute cycle,
+       and the entry written when the delay generator has held it back
 
 Bus timing
 ----------
@@ -177,16 +195,16 @@ Bus timing
 The register port takes a write when AWVALID and WVALID are both high, and holds one write and one read in
 flight. A write is executed in the cycle after its handshake and its response is valid from the next edge.
 The next write is taken in the cycle after the B handshake. A register read returns RVALID at the edge after
-its handshake. A table read returns one or more cycles later, depending on the delay generator's use of the
-table port. Reads and writes proceed independently.
+its handshake. A table read returns RVALID at least one edge later than a register read, and later still
+while the delay generator uses the table port. Reads and writes proceed independently.
 
 Reset
 -----
 
-While rst_n is low, AWREADY, WREADY and ARREADY are low, BVALID and RVALID are low, irq is low, and every
-control output (run, dead, active and the pulses) is low. A transfer in flight when reset is asserted is
-lost and gets no response. Every register takes its reset value from the register tables; the angle and
-window tables are not reset and must be written before a context that uses them is run. In the first cycle
-after reset release the readies are still low. They rise at the first rising edge with rst_n high, so a
-request presented in the first cycle is taken at the second edge. CYCLES counts rising edges from the first
-edge with rst_n high.
+While the block is in reset (rst_n low and the two cycles of its synchronizer), AWREADY, WREADY and ARREADY
+are low, BVALID and RVALID are low, irq is low, and every control output (run, dead, active and the pulses) is
+low. A transfer in flight when reset is asserted is lost and gets no response. Every register takes its reset
+value from the register tables. The angle and window tables are not reset and must be written before a context
+that uses them is run. The readies stay low in the first cycle after the block leaves reset and rise at the
+edge that ends it, so a request presented in that cycle is taken at the second edge. CYCLES counts the rising
+edges from the first one after the block leaves reset.
