@@ -294,5 +294,5 @@ Where requests meet
      - one kill is reported. Its code is the first present in the order read window, write window, read
        error response, write error response, program error.
    * - run set while the context is still active
-     - both programs restart from their CommandPtr and frame numbering restarts at 0. Frames already in flight
-       complete under their earlier ring indices.
+     - does not reach the engine. The register block refuses the run set (REFUSE_CAUSE.ACTIVE), so the
+       programs restart from their CommandPtr, with frame numbering at 0, only once the context is idle.
