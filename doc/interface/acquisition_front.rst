@@ -27,7 +27,8 @@ the group already admitted behind it. No further group of the context is admitte
    * - quantum of a context
      - WEIGHT.ACQ x QUANTUM
    * - eligible context
-     - RUN set, DEAD clear, at least one free ring frame, and a nonzero cost
+     - RUN set, DEAD clear, at least one free ring frame, and a nonzero cost, but not in the cycle of the
+       run_set pulse, in which the ring count is loaded
 
 A pointer visits the eligible contexts in the order 0, 1, ..., 7, 0. A visited context has its quantum added
 to its deficit counter and is admitted as long as its deficit is at least the cost, with the cost subtracted
