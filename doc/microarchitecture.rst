@@ -1,12 +1,12 @@
 Yser-fUS microarchitecture
 ==========================
 
-The block is one clock domain with one reset, synchronized on release by ``ysr_sync``. Eleven units are
-joined in ``ysr_top``. The acquisition path (firing-credit scheduler, RF ingress and store, delay and
-apodization generator, beamforming datapath, compound accumulator) runs at one pixel per cycle. The SVD engine
-(Gram accumulator, Jacobi eigensolver, subspace select and power Doppler, SVD job scheduler) runs one ensemble
-at a time. The DMA context engine joins the two through host memory, and the register block holds the context
-table that both read.
+The block is one clock domain with one reset, synchronized on release by ``ysr_sync``. ``ysr_top`` joins nine
+units. The acquisition path (firing-credit scheduler, RF ingress, RF store, delay and apodization generator,
+beamforming datapath, compound accumulator) runs at one pixel per cycle. The SVD engine ``ysr_svd`` runs one
+ensemble at a time and contains four more units (Gram accumulator, Jacobi eigensolver, subspace select and
+power Doppler, SVD job scheduler). The DMA context engine joins the two through host memory, and the register
+block holds the context table that both read.
 
 .. code-block:: text
 
@@ -34,7 +34,9 @@ table that both read.
 
 Shared types, the configuration struct ``ysr_cfg_t`` and the fixed latencies that units agree on are in
 ``ysr_pkg``. Memories sit behind ``ysr_ram_sp`` and ``ysr_ram_1r1w``, which map arrays above 4,096 bits to the
-PDK's SRAM macros at synthesis and use behavioural arrays in simulation.
+PDK's SRAM macros at synthesis (through ``ysr_sram_sp_tiles`` and ``ysr_sram_1r1w_tiles``) and use behavioural
+arrays in simulation. The other common cells are the reset synchronizer ``ysr_sync``, the FIFO ``ysr_fifo``,
+the skid buffer ``ysr_skid`` and the round robin arbiter ``ysr_rr_arb``.
 
 .. include:: design/fire_sched.rst
 
@@ -79,8 +81,14 @@ Memories at full size
      - 256 x 256 x 64, banked
      - 4.2 M
    * - frame table
-     - 8 x 512 x 24, single-port
+     - 8 x 512 x 25 (page and gap-before bit), one read and one write port
      - 0.1 M
+   * - compound output FIFO
+     - 64 x 517, one read and one write port
+     - 33 K
+   * - window table
+     - 8 x 64 x 16, one read and one write port
+     - 8 K
 
 Budgets
 -------
