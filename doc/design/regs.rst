@@ -156,7 +156,9 @@ per-context signals are unpacked arrays [Cfg.num_contexts].
      - out
      - table read data, the cycle after the request
 
-Parameters are Cfg (ysr_cfg_t), axil_req_t, axil_rsp_t, BusyPorts (4) and KillPorts (2).
+Parameters are Cfg (ysr_cfg_t), axil_req_t, axil_rsp_t, BusyPorts (4) and KillPorts (2). ysr_top sets
+BusyPorts to 5 (scheduler, ingress, DMA engine, SVD engine and the group count of the acquisition path) and
+KillPorts to 1, because every kill comes from the DMA engine.
 
 Assertions
 ----------
@@ -164,6 +166,7 @@ Assertions
 ysr_regs checks that irq equals the OR of IRQ_STATUS, that a run_set pulse only comes with RUN, that RUN
 implies ACTIVE, and that a configuration write to an active context is answered with SLVERR. ysr_regs_ctx
 checks that run_set only follows a clear RUN, that DEAD only clears while RUN and ACTIVE were clear, that
-EVENT is zero while DEAD is clear, and that no configuration word is written while the context is active. The front end checks that B and R hold while not accepted, that
-executed writes are never back to back, and that no ready or valid is high in reset. The table block checks
-the unit's table index and that a host read is issued once.
+EVENT is zero while DEAD is clear, and that no configuration word is written while the context is active. The
+front end checks that B and R hold while not accepted, that executed writes are never back to back, and that
+no ready or valid is high in reset. The table block checks the unit's table index and that a host read is
+issued once.
