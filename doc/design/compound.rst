@@ -77,8 +77,9 @@ Buffers and banks
 -----------------
 
 Each buffer holds Cfg.max_pixels sums of 24+24 bits in two single-port banks (ysr_ram_sp) of max_pixels / 2
-words. A pixel lives in the bank given by the parity of its walk position, at word position / 2. A read and a
-write can therefore share a cycle only if they address different banks.
+words. The four banks of the two buffers are kept in ysr_compound_buffer. A pixel lives in the bank given by
+the parity of its walk position, at word position / 2. A read and a write can therefore share a cycle only if
+they address different banks.
 
 Within a firing, the pixel read in a cycle and the pixel written in the same cycle are 3 walk positions apart,
 so they fall in different banks. Between firings of one group this holds if every pixel p of the group enters
@@ -100,9 +101,10 @@ ring_release_valid for one cycle with {ctx, 1}. Tags outside an open group are i
 Output packing and hold
 -----------------------
 
-A beat collects pixels by position mod 16 and is pushed when slot 15 or the frame's last pixel is filled. A
-pixel in slot 0 clears the rest of the beat, so the unused slots of a final partial beat are zero. After the
-last pixel, 3 - (floor(p_last / 16) mod 4) zero beats follow, and the final beat of the frame carries last.
+Stages 4 to 6 and the output FIFO are in ysr_compound_pack. A beat collects pixels by position mod 16 and is
+pushed when slot 15 or the frame's last pixel is filled. A pixel in slot 0 clears the rest of the beat, so the
+unused slots of a final partial beat are zero. After the last pixel, 3 - (floor(p_last / 16) mod 4) zero beats
+follow, and the final beat of the frame carries last.
 
 The output FIFO (ysr_compound_fifo) has Cfg.out_fifo_depth entries of 517 bits. They are kept in a
 one-read, one-write RAM (ysr_ram_1r1w), because at full size the FIFO holds 33,088 bits, far above the 4,096 bits
