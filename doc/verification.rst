@@ -279,8 +279,8 @@ slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or
      -
    * - SlowNeighbourBacklog (top_isolation_backlog, slow)
      - as SlowNeighbourTiming with write responses 2,000 and descriptor blocks 4,000 cycles late, so context 7
-       writes frames more slowly than its share of groups produces them. It runs by name, because the
-       simulation stops on a design assertion, which the runner reports as an error of the whole suite.
+       writes frames more slowly than its share of groups produces them. The suite is slow and runs by
+       name.
      -
    * - BeamformerBusy (targets), BeamformerBusyShort (ci)
      - beamformer busy in steady state, with the GROUP_WAIT_MAX bound (see Performance and fairness)
@@ -481,10 +481,10 @@ testbench seed 41, by ``python dv/run.py top_targets`` (full runs, 269 s for the
        write responses of context 7 delayed, at most one of its writes outstanding
      - pass
    * - SlowNeighbourBacklog (top_isolation_backlog)
-     - the assertion one_context_per_image of the DMA image path stops the simulation near cycle 95,000. The
-       same run with 1,000-cycle responses stops near cycle 70,000, and with 400-cycle responses and
-       4,000-cycle descriptor reads it passes.
-     - fail
+     - before the stream hold limit, the assertion one_context_per_image of the DMA image path stopped the
+       simulation near cycle 95,000. With the limit the run passes (section Status), and its figures were not
+       recorded.
+     - pass
    * - StalledPacket (top_targets_faults)
      - ACTIVE low 5,228 cycles after run clear with FIRE_TIMEOUT 2,000 (read every 32 cycles)
      - pass (allowance 6,000)
@@ -862,9 +862,11 @@ Every missed line and branch of the registers, the firing scheduler, the compoun
 and the common cells is either one of the arms that end in ``return`` or the power-up arm of
 ``rtl/ysr_regs_tables.sv`` named above. ``build/coverage/report.txt`` lists the missed lines of every file.
 
-Of the 88 cover point bins, 50 are hit and 38 are known gaps. The gaps are event codes that no top-level
-test of ``make test`` produces (0, 1, 4, 6, 7 and 8), firings of contexts 5 to 7, firing faults of contexts
-without a fault plan, a skipped firing of context 2, and an all-zero ensemble.
+The top-level cover points have 371 bins, of which ``dv/coverage_exclusions.txt`` lists 175 as known gaps.
+Most gaps are crosses with the context: error responses, kills and run clears in contexts or job phases
+that the fault plans do not reach, program ends outside context 0, and firing faults of contexts without a
+fault plan. The others are error responses in contexts 1 and 4 to 7, kills in contexts 1 and 5 to 7, event
+codes 7 and 8, a kill in the solve phase and an all-zero ensemble.
 
 Run time
 ~~~~~~~~
@@ -923,5 +925,5 @@ Status
 The model tests pass (``python -m pytest dv/model/test_model.py``, 32 tests). ``make test`` runs every suite
 that is not marked slow, from random initial register values on the seeds of each suite, and no test is listed
 as a known failure. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
-design and passed with the figures of the README. No other seed was run. The cover points that no test reaches
+design and passed. No other seed was run. The cover points that no test reaches
 are listed with their reasons in ``dv/coverage_exclusions.txt``.
