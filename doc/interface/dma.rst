@@ -304,5 +304,5 @@ Where requests meet
      - the frame is counted if its last write response arrived before the kill, and otherwise it is returned
        in a ring release. The previous buffer's status word is written only if it was issued before the kill.
    * - run set while the context is still active
-     - both programs restart from their CommandPtr and frame numbering restarts at 0. Frames already in flight
-       complete under their earlier ring indices.
+     - does not reach the engine. The register block refuses the run set (REFUSE_CAUSE.ACTIVE), so the
+       programs restart from their CommandPtr, with frame numbering at 0, only once the context is idle.
