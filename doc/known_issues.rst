@@ -123,8 +123,8 @@ Weaknesses found by reasoning
        missed in ``make coverage``.
    * - top-level cover points
      - The bins that ``make test`` does not reach are listed with their reasons in
-       ``dv/coverage_exclusions.txt``. Among them are event codes 7 and 8, which no cause at the ports raises,
-       faults of the contexts without a fault plan, and an all-zero image at the top level.
+       ``dv/coverage_exclusions.txt``. Among them are faults of the contexts without a fault plan and an
+       all-zero image at the top level.
 
 Planted faults
 --------------

@@ -81,8 +81,6 @@ The specification leaves these points open, and the model takes the reading give
      - the kill comes once the last frame of the buffer before it has left for the bus, and that frame is
        counted only if its last write response arrived first. The memory's random latency decides, so the
        tests accept both.
-   * - event codes 0x07 and 0x08
-     - no cause is given for them at the ports, so no test expects them.
    * - a retired grant's slot at the ports
      - the count of firings in flight releases a complete firing at its last beat, because the slot's return
        after the beamformer's read is not seen at the ports, so the count can be below the slots in use but
@@ -675,7 +673,7 @@ context with an outcome has one bin for every pair of context 0 to 7 and outcome
      - the traffic class of a request answered with an error response (descriptor, status, frame, tile,
        image), its context, and the cross top.bus.context_x_error
    * - top.context.event, top.kill.context
-     - event codes 1 to 8 and the context of every kill, crossed in top.kill.context_x_event
+     - event codes 1 to 6 and the context of every kill, crossed in top.kill.context_x_event
    * - top.kill.phase, top.clear.phase
      - the context's job phase (none, gram, solve, power) at a kill and at a run clear, crossed with the
        context in top.kill.context_x_phase and top.clear.context_x_phase
@@ -863,11 +861,11 @@ Every missed line and branch of the registers, the firing scheduler, the compoun
 and the common cells is either one of the arms that end in ``return`` or the power-up arm of
 ``rtl/ysr_regs_tables.sv`` named above. ``build/coverage/report.txt`` lists the missed lines of every file.
 
-The top-level cover points have 371 bins, of which ``dv/coverage_exclusions.txt`` lists 175 as known gaps.
+The top-level cover points have 353 bins, of which ``dv/coverage_exclusions.txt`` lists 157 as known gaps.
 Most gaps are crosses with the context: error responses, kills and run clears in contexts or job phases
 that the fault plans do not reach, program ends outside context 0, and firing faults of contexts without a
-fault plan. The others are error responses in contexts 1 and 4 to 7, kills in contexts 1 and 5 to 7, event
-codes 7 and 8, a kill in the solve phase and an all-zero ensemble.
+fault plan. The others are error responses in contexts 1 and 4 to 7, kills in contexts 1 and 5 to 7, a kill
+in the solve phase and an all-zero ensemble.
 
 Run time
 ~~~~~~~~

@@ -185,9 +185,7 @@ package ysr_pkg;
     EvtDataWrite = 5'h03,
     EvtStatusWrite = 5'h04,
     EvtWindow = 5'h05,
-    EvtProgram = 5'h06,
-    EvtTimeout = 5'h07,
-    EvtFlushed = 5'h08
+    EvtProgram = 5'h06
   } event_e;
 
   // AXI4 master, as request and response structs

@@ -34,8 +34,7 @@ ContextControl
 
 Every kill comes from the DMA engine, and EVENT holds one of its codes: 0x01 descriptor read, 0x02 data read,
 0x03 data write, 0x04 status write, 0x05 window and 0x06 program (chapter Descriptor programs and host memory,
-section Errors and kill). The package also names 0x07 (timeout) and 0x08 (flushed), but no event of the block
-raises them. Bits 14:13 and 9:5 read zero.
+section Errors and kill). Bits 14:13 and 9:5 read zero.
 
 Normal operation
 ----------------

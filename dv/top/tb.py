@@ -64,7 +64,7 @@ def cover_bus_error(request):
     pass
 
 
-@CoverPoint("top.context.event", xf=lambda ctx, event, phase: event, bins=list(range(1, 9)))
+@CoverPoint("top.context.event", xf=lambda ctx, event, phase: event, bins=list(range(1, 7)))
 @CoverPoint("top.kill.context", xf=lambda ctx, event, phase: ctx, bins=CONTEXTS)
 @CoverPoint("top.kill.phase", xf=lambda ctx, event, phase: phase, bins=JOB_PHASES)
 @CoverCross("top.kill.context_x_event", items=["top.kill.context", "top.context.event"])
