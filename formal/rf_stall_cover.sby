@@ -6,7 +6,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D PACKET_TIMEOUT --top ysr_formal_rf_ingress ysr_pkg.sv ysr_ram_sp.sv ysr_rf_store.sv ysr_rf_ingress.sv ysr_formal_rf_ingress.sv
+read_slang -D FORMAL -D PACKET_TIMEOUT --top ysr_formal_rf_ingress ysr_pkg.sv ysr_ram_sp.sv ysr_rf_store.sv ysr_rf_ingress.sv ysr_formal_ingress_check.sv ysr_formal_rf_ingress.sv
 prep -top ysr_formal_rf_ingress
 
 [files]
@@ -14,4 +14,5 @@ rtl/ysr_pkg.sv
 rtl/ysr_ram_sp.sv
 rtl/ysr_rf_store.sv
 rtl/ysr_rf_ingress.sv
+formal/ysr_formal_ingress_check.sv
 formal/ysr_formal_rf_ingress.sv

@@ -24,8 +24,6 @@ module ysr_formal_fire_sched
   localparam ysr_cfg_t Cfg = YsrFormalCfg;
   localparam int unsigned Contexts = Cfg.num_contexts;
   localparam int unsigned Slots = Cfg.rf_slots;
-  localparam int unsigned RingPorts = 3;
-  localparam int unsigned SumW = RingCountW + 2;
 
   logic fire_valid;
   fire_grant_t fire;
@@ -71,15 +69,11 @@ module ysr_formal_fire_sched
   // slots held downstream, as the ingress and delay generator see them
   logic [Slots-1:0] owned;
   logic [Slots-1:0] issuing;
-  logic [Slots-1:0] offered;
   logic [Slots-1:0] returned;
 
   always_comb begin
     for (int s = 0; s < int'(Slots); s++) begin
-      issuing[s] = issue_valid && !issue.empty && 32'(issue.slot) == 32'(s);
-      offered[s] = fire_valid && 32'(dut.offer_slot) == 32'(s);
-      returned[s] = ingress_slot_release[s] ||
-          (bf_slot_release_valid && 32'(bf_slot_release_slot) == 32'(s));
+      returned[s] = ingress_slot_release[s] || (bf_slot_release_valid && 32'(bf_slot_release_slot) == 32'(s));
     end
   end
 
@@ -88,42 +82,6 @@ module ysr_formal_fire_sched
       owned <= '0;
     end else begin
       owned <= (owned & ~returned) | issuing;
-    end
-  end
-
-  // ring frames whose group has reached the ingress, and releases still in the scheduler's input register
-  logic [Contexts-1:0][SumW-1:0] frames_out;
-  logic [Contexts-1:0][SumW-1:0] release_now;
-  logic [Contexts-1:0][SumW-1:0] release_pending;
-  logic [Contexts-1:0][SumW-1:0] admitted;
-  logic [Contexts-1:0] opened;
-
-  always_comb begin
-    for (int c = 0; c < int'(Contexts); c++) begin
-      release_now[c] = '0;
-      release_pending[c] = '0;
-      for (int p = 0; p < int'(RingPorts); p++) begin
-        if (ring_release_valid[p] && 32'(ring_release[p].ctx) == 32'(c)) begin
-          release_now[c] = release_now[c] + SumW'(ring_release[p].count);
-        end
-        if (dut.release_valid[p] && 32'(dut.release_record[p].ctx) == 32'(c)) begin
-          release_pending[c] = release_pending[c] + SumW'(dut.release_record[p].count);
-        end
-      end
-      opened[c] = issue_valid && issue.first && 32'(issue.ctx) == 32'(c);
-      admitted[c] = SumW'(dut.next_valid && 32'(dut.next_ctx) == 32'(c)) +
-          SumW'(dut.current_valid && 32'(dut.current_ctx) == 32'(c) && dut.current_angle == '0) +
-          SumW'(fire_valid && 32'(fire.ctx) == 32'(c) && dut.offer_first) + SumW'(opened[c]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frames_out <= '0;
-    end else begin
-      for (int c = 0; c < int'(Contexts); c++) begin
-        frames_out[c] <= frames_out[c] + SumW'(opened[c]) - release_now[c];
-      end
     end
   end
 
@@ -142,58 +100,42 @@ module ysr_formal_fire_sched
       for (int s = 0; s < int'(Slots); s++) begin
         // only a slot that went out with a grant comes back, and from one port
         assume (!returned[s] || owned[s]);
-        assume (!(ingress_slot_release[s] && bf_slot_release_valid &&
-                  32'(bf_slot_release_slot) == 32'(s)));
+        assume (!(ingress_slot_release[s] && bf_slot_release_valid && 32'(bf_slot_release_slot) == 32'(s)));
       end
       assume (!bf_slot_release_valid || 32'(bf_slot_release_slot) < Slots);
-      for (int c = 0; c < int'(Contexts); c++) begin
-        // register ranges of the context table
-        assume (acq_cfg[c].angles != '0 && 32'(acq_cfg[c].angles) <= Cfg.max_angles);
-        assume (32'(ring_frames[c]) <= Cfg.ring_frames);
-        // a unit returns only frames of groups it has seen
-        assume (release_now[c] <= frames_out[c]);
-        // run is set again only once the context has gone inactive
-        assume (!run_set[c] || (!busy[c] && frames_out[c] == '0 && release_pending[c] == '0 &&
-                                !opened[c]));
-      end
-      for (int p = 0; p < int'(RingPorts); p++) begin
-        assume (!ring_release_valid[p] || 32'(ring_release[p].ctx) < Contexts);
-      end
     end
   end
 
-  // proof
-  for (genvar s = 0; s < int'(Slots); s++) begin : g_slot
-    always_comb begin
-      if (rst_n) begin
-        credit_held_once :
-        assert (32'(dut.slot_free[s]) + 32'(offered[s]) + 32'(issuing[s]) + 32'(owned[s]) == 1);
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      contexts_in_range :
-      assert (32'(dut.drr.pointer) < Contexts && (!dut.next_valid || 32'(dut.next_ctx) < Contexts) &&
-              (!dut.current_valid || 32'(dut.current_ctx) < Contexts) &&
-              (!fire_valid || 32'(fire.ctx) < Contexts) &&
-              (!issue_valid || 32'(issue.ctx) < Contexts));
-      slots_in_range :
-      assert ((!fire_valid || 32'(dut.offer_slot) < Slots) &&
-              (!issue_valid || issue.empty || 32'(issue.slot) < Slots));
-    end
-  end
-
-  for (genvar c = 0; c < int'(Contexts); c++) begin : g_context
-    always_comb begin
-      if (rst_n) begin
-        ring_held_matches_groups :
-        assert (SumW'(dut.ring_held[c]) == frames_out[c] + admitted[c] + release_pending[c]);
-        ring_size_in_range :
-        assert (32'(dut.ring_size[c]) <= Cfg.ring_frames && SumW'(frames_out[c]) <= SumW'(dut.ring_size[c]));
-      end
-    end
-  end
+  ysr_formal_sched_check #(
+      .Holders(1)
+  ) check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run_set(run_set),
+      .acq_cfg(acq_cfg),
+      .ring_frames(ring_frames),
+      .ring_release_valid(ring_release_valid),
+      .ring_release(ring_release),
+      .busy(busy),
+      .fire_valid(fire_valid),
+      .fire(fire),
+      .issue_valid(issue_valid),
+      .issue(issue),
+      .held(owned),
+      .slot_free(dut.slot_free),
+      .offer_slot(dut.offer_slot),
+      .offer_first(dut.offer_first),
+      .release_valid(dut.release_valid),
+      .release_record(dut.release_record),
+      .next_valid(dut.next_valid),
+      .next_ctx(dut.next_ctx),
+      .current_valid(dut.current_valid),
+      .current_ctx(dut.current_ctx),
+      .current_angle(dut.current_angle),
+      .drr_pointer(dut.drr.pointer),
+      .ring_held(dut.ring_held),
+      .ring_size(dut.ring_size),
+      .issuing(issuing)
+  );
 
 endmodule
