@@ -79,7 +79,23 @@ def simulator_hook(simulator):
     return module
 
 
-def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
+def share_make_jobs(runner, jobs):
+    # the runner compiles the model in its own make step, capped at four jobs; Verilator's --build-jobs would
+    # only reach a make started by verilator --build
+    build_commands = runner._build_command
+
+    def shared_commands():
+        commands = build_commands()
+        makes = [command for command in commands if command[:2] == ["make", "-j"]]
+        if len(makes) != 1:
+            raise RuntimeError("the runner's build has no make -j step to share the cores with")
+        makes[0][2] = str(jobs)
+        return commands
+
+    runner._build_command = shared_commands
+
+
+def run_suite(suite, simulator, coverage, seed_override, build_root, testcase, build_jobs=None):
     if simulator != "verilator":
         return simulator_hook(simulator).run_suite(sys.modules[__name__], suite, coverage, seed_override,
                                                    build_root, testcase)
@@ -91,7 +107,7 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
     name = suite["name"]
     build_dir = build_root / (("cov_" if coverage else "") + simulator) / suite["build_name"]
     build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                  "--x-initial", "unique", "-O2", "--build-jobs", str(os.cpu_count() or 4)]
+                  "--x-initial", "unique", "-O2"]
     if coverage:
         # instrumented modules stay out of line, and grouping puts the rotation units of ysr_top_tb into one
         # C++ file; ungrouped they compile in parallel
@@ -107,6 +123,7 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
                     if "--public-flat-rw" in command else command for command in full_command()]
 
         runner._build_command = ports_command
+    share_make_jobs(runner, build_jobs or build_share(1))
     try:
         sources = read_filelist(suite["filelist"])
         runner.build(sources=sources, hdl_toplevel=suite["toplevel"], parameters=suite["parameters"],
@@ -147,12 +164,19 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
     return outcome
 
 
+def build_share(running):
+    # the suites that run at once split the cores between their model builds
+    return max(1, (os.cpu_count() or 4) // max(1, running))
+
+
 def run_parallel(suites, args):
     # suites that share a build folder stay in one process, in order
     batches = {}
     for suite in suites:
         batches.setdefault(suite["build_name"], []).append(suite["name"])
-    options = ["--build-root", str(Path(args.build_root).resolve()), "--sim", args.sim]
+    build_jobs = args.build_jobs or build_share(min(args.jobs, len(batches)))
+    options = ["--build-root", str(Path(args.build_root).resolve()), "--sim", args.sim,
+               "--build-jobs", str(build_jobs)]
     if args.coverage:
         options.append("--coverage")
     if args.seed is not None:
@@ -187,6 +211,8 @@ def main():
     parser.add_argument("--testcase")
     parser.add_argument("--build-root", default=str(ROOT / "build"))
     parser.add_argument("--jobs", type=int, default=1, help="suites run at once, each in its own process")
+    parser.add_argument("--build-jobs", type=int,
+                        help="compile jobs of each model build (default: the cores shared among the suites run at once)")
     args = parser.parse_args()
 
     suites = discover()
@@ -214,7 +240,7 @@ def main():
         start = time.time()
         try:
             outcome = run_suite(suite, args.sim, args.coverage, args.seed, Path(args.build_root).resolve(),
-                                args.testcase)
+                                args.testcase, args.build_jobs or build_share(1))
         except Exception as error:
             outcome = {f"<suite error: {error}>": "fail"}
         for test, status in outcome.items():
