@@ -156,7 +156,7 @@ def apply(row, copy_root):
     return True
 
 
-def run_one(row, python, wall):
+def run_one(row, python, wall, build_jobs):
     work = ROOT / "build" / "mutants" / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -165,7 +165,7 @@ def run_one(row, python, wall):
     if not apply(row, work):
         return row, "line gone"
     command = [python, str(ROOT / "dv" / "run.py"), row["suite"], "--build-root", str(work / "build"),
-               "--seed", "1"]
+               "--seed", "1", "--build-jobs", str(build_jobs)]
     if row["test"]:
         command += ["--testcase", row["test"]]
     environment = dict(os.environ, YSR_RTL_ROOT=str(work))
@@ -200,8 +200,10 @@ def run(args):
         return 1
     rows = [row for row in rows if not row["waiver"]]
     outcome = []
+    # the mutants that run at once share the cores between their model builds
+    build_jobs = max(1, (os.cpu_count() or 2) // max(1, min(args.jobs, len(rows))))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, sys.executable, args.wall) for row in rows]
+        futures = [pool.submit(run_one, row, sys.executable, args.wall, build_jobs) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, status = future.result()
             outcome.append((int(row["id"]), row, status))
