@@ -71,6 +71,12 @@ def read_results(xml_path):
     return results
 
 
+def stopping_tests(xml_path):
+    # cocotb fails the test that was running when the simulator stopped, and every later test, with SimFailure
+    return [case.get("name") for case in ElementTree.parse(xml_path).iter("testcase")
+            if case.find("failure") is not None and case.find("failure").get("type") == "SimFailure"]
+
+
 def simulator_hook(simulator):
     path = ROOT / "tools" / f"{simulator}_run.py"
     spec = importlib.util.spec_from_file_location(f"{simulator}_run", path)
@@ -150,17 +156,34 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase, b
             if path not in sys.path:
                 sys.path.insert(0, path)
         env = {"YSR_BUILD_DIR": str(build_dir)}
-        runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"], testcase=testcase,
-                    test_dir=suite["test_dir"], build_dir=build_dir, seed=seed, plusargs=plusargs,
-                    extra_env=env, results_xml=str(xml), log_file=build_dir / f"test_{name}_{seed}.log")
+        exit_error = None
+        try:
+            runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"], testcase=testcase,
+                        test_dir=suite["test_dir"], build_dir=build_dir, seed=seed, plusargs=plusargs,
+                        extra_env=env, results_xml=str(xml), log_file=build_dir / f"test_{name}_{seed}.log")
+        except (Exception, SystemExit) as error:
+            # a simulator stopped by an assertion exits non-zero, but cocotb has written the results by then
+            exit_error = f"exit code {error.code}" if isinstance(error, SystemExit) else str(error)
         if not xml.exists():
-            outcome[f"<no results, seed {seed}>"] = "fail"
+            outcome[f"<no results, seed {seed}" + (f": {exit_error}>" if exit_error else ">")] = "fail"
             continue
-        results = read_results(xml)
+        try:
+            results = read_results(xml)
+            stopping = stopping_tests(xml)
+        except ElementTree.ParseError as error:
+            outcome[f"<unreadable results, seed {seed}: {error}>"] = "fail"
+            continue
         if not results:
             outcome[f"<no tests ran, seed {seed}>"] = "fail"
         for test, status in results.items():
-            outcome[f"{test}[seed {seed}]"] = status
+            if stopping and test == stopping[0]:
+                outcome[f"{test}[seed {seed}, stopped the simulation]"] = "fail"
+            elif test in stopping:
+                outcome[f"{test}[seed {seed}, not run after the stop]"] = "fail"
+            else:
+                outcome[f"{test}[seed {seed}]"] = status
+        if exit_error and not stopping:
+            outcome[f"<simulator stopped after the recorded tests, seed {seed}: {exit_error}>"] = "fail"
     return outcome
 
 
