@@ -71,6 +71,12 @@ def read_results(xml_path):
     return results
 
 
+def stopping_tests(xml_path):
+    # cocotb fails the test that was running when the simulator stopped, and every later test, with SimFailure
+    return [case.get("name") for case in ElementTree.parse(xml_path).iter("testcase")
+            if case.find("failure") is not None and case.find("failure").get("type") == "SimFailure"]
+
+
 def simulator_hook(simulator):
     path = ROOT / "tools" / f"{simulator}_run.py"
     spec = importlib.util.spec_from_file_location(f"{simulator}_run", path)
@@ -79,7 +85,23 @@ def simulator_hook(simulator):
     return module
 
 
-def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
+def share_make_jobs(runner, jobs):
+    # the runner compiles the model in its own make step, capped at four jobs; Verilator's --build-jobs would
+    # only reach a make started by verilator --build
+    build_commands = runner._build_command
+
+    def shared_commands():
+        commands = build_commands()
+        makes = [command for command in commands if command[:2] == ["make", "-j"]]
+        if len(makes) != 1:
+            raise RuntimeError("the runner's build has no make -j step to share the cores with")
+        makes[0][2] = str(jobs)
+        return commands
+
+    runner._build_command = shared_commands
+
+
+def run_suite(suite, simulator, coverage, seed_override, build_root, testcase, build_jobs=None):
     if simulator != "verilator":
         return simulator_hook(simulator).run_suite(sys.modules[__name__], suite, coverage, seed_override,
                                                    build_root, testcase)
@@ -91,7 +113,7 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
     name = suite["name"]
     build_dir = build_root / (("cov_" if coverage else "") + simulator) / suite["build_name"]
     build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                  "--x-initial", "unique", "-O2", "--build-jobs", str(os.cpu_count() or 4)]
+                  "--x-initial", "unique", "-O2"]
     if coverage:
         # instrumented modules stay out of line, and grouping puts the rotation units of ysr_top_tb into one
         # C++ file; ungrouped they compile in parallel
@@ -107,6 +129,7 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
                     if "--public-flat-rw" in command else command for command in full_command()]
 
         runner._build_command = ports_command
+    share_make_jobs(runner, build_jobs or build_share(1))
     try:
         sources = read_filelist(suite["filelist"])
         runner.build(sources=sources, hdl_toplevel=suite["toplevel"], parameters=suite["parameters"],
@@ -133,18 +156,40 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase):
             if path not in sys.path:
                 sys.path.insert(0, path)
         env = {"YSR_BUILD_DIR": str(build_dir)}
-        runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"], testcase=testcase,
-                    test_dir=suite["test_dir"], build_dir=build_dir, seed=seed, plusargs=plusargs,
-                    extra_env=env, results_xml=str(xml), log_file=build_dir / f"test_{name}_{seed}.log")
+        exit_error = None
+        try:
+            runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"], testcase=testcase,
+                        test_dir=suite["test_dir"], build_dir=build_dir, seed=seed, plusargs=plusargs,
+                        extra_env=env, results_xml=str(xml), log_file=build_dir / f"test_{name}_{seed}.log")
+        except (Exception, SystemExit) as error:
+            # a simulator stopped by an assertion exits non-zero, but cocotb has written the results by then
+            exit_error = f"exit code {error.code}" if isinstance(error, SystemExit) else str(error)
         if not xml.exists():
-            outcome[f"<no results, seed {seed}>"] = "fail"
+            outcome[f"<no results, seed {seed}" + (f": {exit_error}>" if exit_error else ">")] = "fail"
             continue
-        results = read_results(xml)
+        try:
+            results = read_results(xml)
+            stopping = stopping_tests(xml)
+        except ElementTree.ParseError as error:
+            outcome[f"<unreadable results, seed {seed}: {error}>"] = "fail"
+            continue
         if not results:
             outcome[f"<no tests ran, seed {seed}>"] = "fail"
         for test, status in results.items():
-            outcome[f"{test}[seed {seed}]"] = status
+            if stopping and test == stopping[0]:
+                outcome[f"{test}[seed {seed}, stopped the simulation]"] = "fail"
+            elif test in stopping:
+                outcome[f"{test}[seed {seed}, not run after the stop]"] = "fail"
+            else:
+                outcome[f"{test}[seed {seed}]"] = status
+        if exit_error and not stopping:
+            outcome[f"<simulator stopped after the recorded tests, seed {seed}: {exit_error}>"] = "fail"
     return outcome
+
+
+def build_share(running):
+    # the suites that run at once split the cores between their model builds
+    return max(1, (os.cpu_count() or 4) // max(1, running))
 
 
 def run_parallel(suites, args):
@@ -152,7 +197,9 @@ def run_parallel(suites, args):
     batches = {}
     for suite in suites:
         batches.setdefault(suite["build_name"], []).append(suite["name"])
-    options = ["--build-root", str(Path(args.build_root).resolve()), "--sim", args.sim]
+    build_jobs = args.build_jobs or build_share(min(args.jobs, len(batches)))
+    options = ["--build-root", str(Path(args.build_root).resolve()), "--sim", args.sim,
+               "--build-jobs", str(build_jobs)]
     if args.coverage:
         options.append("--coverage")
     if args.seed is not None:
@@ -187,6 +234,8 @@ def main():
     parser.add_argument("--testcase")
     parser.add_argument("--build-root", default=str(ROOT / "build"))
     parser.add_argument("--jobs", type=int, default=1, help="suites run at once, each in its own process")
+    parser.add_argument("--build-jobs", type=int,
+                        help="compile jobs of each model build (default: the cores shared among the suites run at once)")
     args = parser.parse_args()
 
     suites = discover()
@@ -214,7 +263,7 @@ def main():
         start = time.time()
         try:
             outcome = run_suite(suite, args.sim, args.coverage, args.seed, Path(args.build_root).resolve(),
-                                args.testcase)
+                                args.testcase, args.build_jobs or build_share(1))
         except Exception as error:
             outcome = {f"<suite error: {error}>": "fail"}
         for test, status in outcome.items():
