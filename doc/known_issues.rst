@@ -116,8 +116,10 @@ Weaknesses found by reasoning
      - The top-level testbench releases a complete firing at its last beat and cannot see a slot that is held
        until the beamformer's last read.
    * - a simulation stopped by an assertion
-     - ``dv/run.py`` reads the results file of a suite only when the simulation ends normally, so a design
-       assertion that stops the simulation ends the whole suite as one failure.
+     - A design assertion that stops the simulator ends the run of that seed. ``dv/run.py`` reports the tests
+       that finished with their results, the running test as failed (stopped the simulation) and every later
+       test of the seed as failed (not run after the stop), so those tests are not checked until the assertion
+       is fixed. A missing or unreadable results file is one failure of the seed.
    * - coverage of arms that end in return
      - Verilator counts no hit for an arm that leaves a function by ``return``, so ten such arms count as
        missed in ``make coverage``.
