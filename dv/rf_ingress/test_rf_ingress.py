@@ -6,6 +6,7 @@ import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from pyuvm import uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber, uvm_test
+from ysr_model import ingress as reference
 
 CONTEXTS = 8
 SLOTS = 3
@@ -716,6 +717,110 @@ class TimeoutStalledPacket(IngressTest):
         bench.packet(ctx, 0)
         await full_check(bench)
         assert bench.tokens[0]["full"] == 1
+
+
+async def boundary_case(bench, ctx, angle, slot, first_delay, stall=None):
+    """One grant and its packet, with the first beat first_delay cycles after the fire handshake and, with
+    stall, a gap of that many cycles in the middle of the packet."""
+    timeout = bench.timeout
+    count = bench.model.beats_of(ctx)
+    user = (ctx << 4) | angle
+
+    # the scheduler registers the issue record in the cycle after the handshake
+    issued = bench.cycle + 1
+    handshake = issued - 1
+    start = handshake + first_delay
+    assert start >= issued, "the first beat would come before the issue record"
+    paused = None
+    if stall is None:
+        cycles = [start + index for index in range(count)]
+    else:
+        head = count // 2
+        cycles = [start + index for index in range(head)]
+        paused = cycles[-1]
+        cycles += [paused + stall + index for index in range(count - head)]
+
+    bench.grant(ctx, angle, slot)
+    schedule = [None] * (start - issued)
+    for index, cycle in enumerate(cycles):
+        if index:
+            schedule += [None] * (cycle - cycles[index - 1] - 1)
+        schedule.append((ctx, angle, int(index == count - 1), bench.rng.getrandbits(512)))
+    bench.beats = schedule
+    tokens, releases, writes = len(bench.tokens), len(bench.releases), len(bench.writes)
+    lost, discards = list(bench.lost), list(bench.discards)
+
+    await bench.tick()
+    assert not bench.issues, "issue record not taken"
+    await bench.drain()
+    assert bench.cycle == cycles[-1], f"last beat in cycle {bench.cycle}, planned for {cycles[-1]}"
+    await bench.idle(timeout + 8)
+    for _ in range(200):
+        if len(bench.tokens) > tokens:
+            break
+        await bench.tick()
+
+    grant = reference.GrantRecord(ctx, angle, handshake)
+    model = reference.Ingress({ctx: count}, timeout)
+    result = model.run([grant], [(cycle, user, int(index == count - 1)) for index, cycle in
+                                 enumerate(cycles)], bench.cycle)
+    assert grant.outcome in ("full", "lost"), f"model outcome {grant.outcome}"
+    taken = grant.packet >= 0
+
+    label = f"timeout {timeout}, first beat at h + {first_delay}, gap {stall}"
+    got = bench.tokens[tokens:]
+    assert len(got) == 1, f"{label}: {len(got)} tokens"
+    assert got[0]["full"] == int(grant.outcome == "full"), f"{label}: token {got[0]}, model {grant.outcome}"
+    assert bench.lost[ctx] - lost[ctx] == result.lost.get(ctx, 0), \
+        f"{label}: {bench.lost[ctx] - lost[ctx]} lost, model {result.lost.get(ctx, 0)}"
+    assert bench.discards[ctx] - discards[ctx] == result.discarded.get(ctx, 0), \
+        f"{label}: {bench.discards[ctx] - discards[ctx]} discarded, model {result.discarded.get(ctx, 0)}"
+
+    # credits of timed-out grants
+    expected = []
+    if grant.outcome == "lost":
+        if taken:
+            expected = [(slot, paused + timeout + 3)]
+        else:
+            expected = [(slot, issued + timeout + 2)]
+    assert bench.releases[releases:] == expected, f"{label}: releases {bench.releases[releases:]}, " \
+        f"expected {expected}"
+
+    written = len(bench.writes) - writes
+    if grant.outcome == "full":
+        assert written == count, f"{label}: {written} beats written of {count}"
+    elif taken:
+        assert written == count // 2, f"{label}: {written} beats written, {count // 2} before the stall"
+    else:
+        assert written == 0, f"{label}: {written} beats written without a grant"
+    await bench.idle(timeout + 8)
+    return grant.outcome, result
+
+
+@pyuvm.test()
+class TimeoutBoundary(IngressTest):
+    """First beats at h + FIRE_TIMEOUT and one cycle later, and a packet resumed at l + FIRE_TIMEOUT and one
+    cycle later."""
+
+    seed_offset = 11
+
+    async def scenario(self, dut, bench):
+        ctx, angle = 5, 2
+        for timeout in (12, 1):
+            bench.timeout = timeout
+            bench.drive_static()
+            await bench.idle(4)
+            bench.tokens = []
+
+            outcome, result = await boundary_case(bench, ctx, angle, 0, timeout)
+            assert outcome == "full" and not result.lost and not result.discarded
+            outcome, result = await boundary_case(bench, ctx, angle, 1, timeout + 1)
+            assert outcome == "lost" and result.lost[ctx] == 1 and result.discarded[ctx] == 1
+
+            outcome, result = await boundary_case(bench, ctx, angle, 2, 1, stall=timeout)
+            assert outcome == "full" and not result.lost and not result.discarded
+            outcome, result = await boundary_case(bench, ctx, angle, 0, 1, stall=timeout + 1)
+            assert outcome == "lost" and result.lost[ctx] == 1 and not result.discarded
 
 
 @pyuvm.test()
