@@ -38,7 +38,7 @@ not by ``make test``.
      - high
      - Every grant becomes exactly one token in grant order. Lost, discarded and dead firings become empty
        broken tokens, buffers open and close on token boundaries, and the broken group's ring frame returns.
-     - fire_sched DeadMidGroup; rf_ingress ShortAndOverlong, TimeoutUnstarted; compound BrokenGroups and the open-once and close-once assertions; top FiringFaults; top_multi AllContextFaults; make formal compound, fire_sched, credit_loop
+     - fire_sched DeadMidGroup; rf_ingress ShortAndOverlong, TimeoutUnstarted, TimeoutBoundary; compound BrokenGroups and the open-once and close-once assertions; top FiringFaults; top_multi AllContextFaults; make formal compound, fire_sched, credit_loop
    * - 4
      - Late tile reads of an abandoned job landed in the next job's tile buffer.
      - high
@@ -113,7 +113,7 @@ not by ``make test``.
      - high
      - The firing timeout also runs between beats of a started packet. On expiry the packet is discarded, the
        grant retired, the slot released and an empty broken token issued. Later beats are dropped.
-     - rf_ingress TimeoutStalledPacket; top_targets_faults StalledPacket; make formal rf_stall
+     - rf_ingress TimeoutStalledPacket, TimeoutBoundary; top_targets_faults StalledPacket; make formal rf_stall
    * - 16
      - A context that briefly runs out of ready ensembles has its SVD debt erased when it becomes backlogged
        again, so a weight-1 context can take half of the engine.

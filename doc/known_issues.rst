@@ -7,16 +7,7 @@ test name, and ``dv/run.py`` reports them as known failures without failing the 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - test
-     - reason
-   * - ``rf_ingress`` TimeoutBoundary
-     - The firing timeout of the RF ingress is one cycle more lenient than the interface chapter on firing
-       grants and channel data. A first beat in cycle h + FIRE_TIMEOUT + 1 still takes its grant, and a
-       started packet whose next beat comes in cycle l + FIRE_TIMEOUT + 1 keeps its grant.
+No test or proof is listed as a known failure.
 
 Targets not met
 ---------------

@@ -137,6 +137,7 @@ module ysr_rf_ingress #(
   // matching of a first beat
   logic starts;
   logic cut;
+  logic [Slots-1:0] expired;
   logic [Slots-1:0] candidate;
   logic [Slots-1:0] same_ctx;
   logic [Slots-1:0] chosen;
@@ -145,9 +146,11 @@ module ysr_rf_ingress #(
   slot_t chosen_slot;
   logic live;
 
+  // an entry that reaches FIRE_TIMEOUT is retired in that cycle and no first beat can take it
   always_comb begin
     for (int s = 0; s < int'(Slots); s++) begin
-      same_ctx[s]  = entry_state[s] == EntryWaiting && entry_ctx[s] == beat_ctx;
+      expired[s]   = entry_state[s] == EntryWaiting && entry_timer[s] >= fire_timeout;
+      same_ctx[s]  = entry_state[s] == EntryWaiting && !expired[s] && entry_ctx[s] == beat_ctx;
       candidate[s] = same_ctx[s] && entry_angle[s] == beat_angle;
     end
     for (int s = 0; s < int'(Slots); s++) begin
@@ -174,6 +177,12 @@ module ysr_rf_ingress #(
   assign matched = |chosen;
   assign live = matched && !dead[beat_ctx] && shape_ok[beat_ctx];
 
+  // idle timeout of an open packet; a beat in the cycle of the timeout comes too late to keep the grant
+  logic idle_expired;
+  logic holding;
+  assign idle_expired = packet_open && packet_idle >= fire_timeout;
+  assign holding = packet_hit && !idle_expired;
+
   // position of this beat
   logic hit;
   slot_t slot;
@@ -189,7 +198,7 @@ module ysr_rf_ingress #(
   ctx_t packet_ctx;
 
   assign packet_ctx = packet_user[RfUserW-1:AngleW];
-  assign hit = starts ? live : packet_hit;
+  assign hit = starts ? live : holding;
   assign slot = starts ? chosen_slot : packet_slot;
   assign index = starts ? '0 : packet_index;
   assign index_final = starts ? beat_final[beat_ctx] : packet_final;
@@ -201,12 +210,7 @@ module ysr_rf_ingress #(
   assign complete = beat_valid && hit && at_count && beat_last && !dead[beat_ctx];
   assign broken_end = beat_valid && hit && ends && !complete;
 
-  // idle timeout of an open packet
-  logic idle_expired;
-  assign idle_expired = packet_open && !beat_valid && packet_idle >= fire_timeout;
-
   // retirement of grants
-  logic [Slots-1:0] expired;
   logic [Slots-1:0] retire_lost;
   logic [Slots-1:0] retire_broken;
   logic [Slots-1:0] retire_full;
@@ -215,11 +219,10 @@ module ysr_rf_ingress #(
 
   always_comb begin
     for (int s = 0; s < int'(Slots); s++) begin
-      expired[s] = entry_state[s] == EntryWaiting && entry_timer[s] >= fire_timeout;
-      retire_lost[s] = ((expired[s] || stale[s]) && !(starts && chosen[s])) ||
+      retire_lost[s] = expired[s] || stale[s] ||
           (idle_expired && packet_hit && 32'(packet_slot) == 32'(s));
       retire_broken[s] = (starts && chosen[s] && !live) ||
-          (cut && packet_hit && 32'(packet_slot) == 32'(s)) ||
+          (cut && holding && 32'(packet_slot) == 32'(s)) ||
           (broken_end && 32'(slot) == 32'(s));
       retire_full[s] = complete && 32'(slot) == 32'(s);
       retire_counted[s] = (retire_lost[s] || retire_broken[s]) && !dead[entry_ctx[s]];
@@ -413,7 +416,7 @@ module ysr_rf_ingress #(
       if (starts && !matched && 32'(beat_ctx) == 32'(c)) begin
         discard_next[c] = discard_next[c] + 1'b1;
       end
-      if (cut && packet_hit && 32'(packet_ctx) == 32'(c)) begin
+      if (cut && holding && 32'(packet_ctx) == 32'(c)) begin
         discard_next[c] = discard_next[c] + 1'b1;
       end
       if (broken_end && !dead[c] && 32'(beat_ctx) == 32'(c)) begin

@@ -74,11 +74,13 @@ The oldest matching entry is the one that no other matching entry is older than,
 with it are the waiting entries of the same context that are older than it. At most one entry is active.
 
 A waiting entry's timer counts from zero in the cycle after its issue record and retires the entry when it
-reaches FIRE_TIMEOUT. The open packet has an idle counter that restarts at every beat. When it reaches
-FIRE_TIMEOUT, a packet with a grant loses it and stays open without one, and a packet without a grant is
-closed. The late tail of a stalled packet is therefore dropped for one more timeout, and the context's busy
-bit clears as soon as its grant is retired. Both compares are greater-or-equal, so a lower FIRE_TIMEOUT
-written while a grant waits retires it in the next cycle instead of after the 24-bit timer wraps.
+reaches FIRE_TIMEOUT. An entry is not matched in the cycle in which it is retired. The open packet has an
+idle counter that restarts at every beat. When it reaches FIRE_TIMEOUT, a packet with a grant loses it and
+stays open without one, even if a beat arrives in that cycle, and that beat is dropped. A packet without a
+grant is closed when its counter reaches FIRE_TIMEOUT in a cycle without a beat. The late tail of a stalled
+packet is therefore dropped for one more timeout, and the context's busy bit clears as soon as its grant is
+retired. Both compares are greater-or-equal, so a lower FIRE_TIMEOUT written while a grant waits retires it
+in the next cycle instead of after the 24-bit timer wraps.
 
 A retirement in one cycle can hit up to three entries (a TUSER change that ends a short packet, older
 entries of the next packet's context, and a timer), so slot credits leave as a mask and the counters as
