@@ -823,6 +823,100 @@ class TimeoutBoundary(IngressTest):
             assert outcome == "lost" and result.lost[ctx] == 1 and not result.discarded
 
 
+async def play(bench, grants, plan):
+    """Grants issued in consecutive cycles and beats at set cycles after the first issue record; returns the
+    reference model's result and the events counted at the ports."""
+    base = bench.cycle + 1
+    records = []
+    for index, (ctx, angle, slot) in enumerate(grants):
+        bench.grant(ctx, angle, slot)
+        records.append(reference.GrantRecord(ctx, angle, base + index - 1))
+    plan = sorted(plan)
+    schedule = []
+    previous = base - 1
+    for offset, ctx, angle, last in plan:
+        schedule += [None] * (base + offset - previous - 1)
+        schedule.append((ctx, angle, last, bench.rng.getrandbits(512)))
+        previous = base + offset
+    bench.beats = schedule
+    tokens = len(bench.tokens)
+    lost, discards = list(bench.lost), list(bench.discards)
+
+    await bench.drain()
+    await bench.idle(3 * bench.timeout + 10)
+    for _ in range(200):
+        if len(bench.tokens) >= tokens + len(grants):
+            break
+        await bench.tick()
+
+    counts = {ctx: bench.model.beats_of(ctx) for ctx in range(CONTEXTS)}
+    beats = [(base + offset, (ctx << 4) | angle, last) for offset, ctx, angle, last in plan]
+    result = reference.Ingress(counts, bench.timeout).run(records, beats, bench.cycle)
+    seen = dict(lost=[now - before for now, before in zip(bench.lost, lost)],
+                discarded=[now - before for now, before in zip(bench.discards, discards)],
+                full=[token["full"] for token in bench.tokens[tokens:]])
+    want = dict(lost=[result.lost.get(ctx, 0) for ctx in range(CONTEXTS)],
+                discarded=[result.discarded.get(ctx, 0) for ctx in range(CONTEXTS)],
+                full=[int(record.outcome == "full") for record in records])
+    return seen, want
+
+
+async def compare_cases(bench, cases):
+    mismatches = []
+    for label, grants, plan in cases:
+        seen, want = await play(bench, grants, plan)
+        if seen != want:
+            mismatches.append(f"{label}: ports {seen}, model {want}")
+    assert not mismatches, "\n".join(mismatches)
+
+
+@pyuvm.test()
+class TimeoutStalledTail(IngressTest):
+    """The tail of a packet that lost its grant ends after one more FIRE_TIMEOUT without a beat."""
+
+    seed_offset = 12
+
+    async def scenario(self, dut, bench):
+        timeout = bench.timeout = 10
+        bench.drive_static()
+        await bench.idle(4)
+        ctx, angle = 3, 1
+        count = bench.model.beats_of(ctx)
+        cases = []
+
+        # one long gap after two beats
+        for gap in range(2 * timeout, 2 * timeout + 4):
+            tail = [(2 + gap + index, ctx, angle, int(index == count - 3)) for index in range(count - 2)]
+            cases.append((f"tail after a gap of {gap}", [(ctx, angle, 0)],
+                          [(1, ctx, angle, 0), (2, ctx, angle, 0)] + tail))
+
+        # a late beat that is dropped, then a second gap
+        for gap in (timeout, timeout + 1):
+            late = 3 + timeout
+            tail = [(late + gap + index, ctx, angle, int(index == count - 4)) for index in range(count - 3)]
+            cases.append((f"second gap of {gap}", [(ctx, angle, 1)],
+                          [(1, ctx, angle, 0), (2, ctx, angle, 0), (late, ctx, angle, 0)] + tail))
+        await compare_cases(bench, cases)
+
+
+@pyuvm.test()
+class UnmatchedPacketPause(IngressTest):
+    """A packet that matches no grant and pauses without TLAST is still one packet when its beats resume."""
+
+    seed_offset = 13
+
+    async def scenario(self, dut, bench):
+        timeout = bench.timeout = 10
+        bench.drive_static()
+        await bench.idle(4)
+        ctx, angle = 6, 9
+        cases = []
+        for gap in (timeout + 1, timeout + 2, 3 * timeout):
+            beats = [(1, ctx, angle, 0), (2, ctx, angle, 0), (2 + gap, ctx, angle, 0), (3 + gap, ctx, angle, 1)]
+            cases.append((f"gap of {gap}", [], beats))
+        await compare_cases(bench, cases)
+
+
 @pyuvm.test()
 class ResetMidPacket(IngressTest):
     """Reset in the middle of a packet; a grant and a packet in the first cycle after reset."""
