@@ -6,6 +6,7 @@ import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from pyuvm import uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber, uvm_test
+from ysr_model import ingress as reference
 
 CONTEXTS = 8
 SLOTS = 3
@@ -716,6 +717,204 @@ class TimeoutStalledPacket(IngressTest):
         bench.packet(ctx, 0)
         await full_check(bench)
         assert bench.tokens[0]["full"] == 1
+
+
+async def boundary_case(bench, ctx, angle, slot, first_delay, stall=None):
+    """One grant and its packet, with the first beat first_delay cycles after the fire handshake and, with
+    stall, a gap of that many cycles in the middle of the packet."""
+    timeout = bench.timeout
+    count = bench.model.beats_of(ctx)
+    user = (ctx << 4) | angle
+
+    # the scheduler registers the issue record in the cycle after the handshake
+    issued = bench.cycle + 1
+    handshake = issued - 1
+    start = handshake + first_delay
+    assert start >= issued, "the first beat would come before the issue record"
+    paused = None
+    if stall is None:
+        cycles = [start + index for index in range(count)]
+    else:
+        head = count // 2
+        cycles = [start + index for index in range(head)]
+        paused = cycles[-1]
+        cycles += [paused + stall + index for index in range(count - head)]
+
+    bench.grant(ctx, angle, slot)
+    schedule = [None] * (start - issued)
+    for index, cycle in enumerate(cycles):
+        if index:
+            schedule += [None] * (cycle - cycles[index - 1] - 1)
+        schedule.append((ctx, angle, int(index == count - 1), bench.rng.getrandbits(512)))
+    bench.beats = schedule
+    tokens, releases, writes = len(bench.tokens), len(bench.releases), len(bench.writes)
+    lost, discards = list(bench.lost), list(bench.discards)
+
+    await bench.tick()
+    assert not bench.issues, "issue record not taken"
+    await bench.drain()
+    assert bench.cycle == cycles[-1], f"last beat in cycle {bench.cycle}, planned for {cycles[-1]}"
+    await bench.idle(timeout + 8)
+    for _ in range(200):
+        if len(bench.tokens) > tokens:
+            break
+        await bench.tick()
+
+    grant = reference.GrantRecord(ctx, angle, handshake)
+    model = reference.Ingress({ctx: count}, timeout)
+    result = model.run([grant], [(cycle, user, int(index == count - 1)) for index, cycle in
+                                 enumerate(cycles)], bench.cycle)
+    assert grant.outcome in ("full", "lost"), f"model outcome {grant.outcome}"
+    taken = grant.packet >= 0
+
+    label = f"timeout {timeout}, first beat at h + {first_delay}, gap {stall}"
+    got = bench.tokens[tokens:]
+    assert len(got) == 1, f"{label}: {len(got)} tokens"
+    assert got[0]["full"] == int(grant.outcome == "full"), f"{label}: token {got[0]}, model {grant.outcome}"
+    assert bench.lost[ctx] - lost[ctx] == result.lost.get(ctx, 0), \
+        f"{label}: {bench.lost[ctx] - lost[ctx]} lost, model {result.lost.get(ctx, 0)}"
+    assert bench.discards[ctx] - discards[ctx] == result.discarded.get(ctx, 0), \
+        f"{label}: {bench.discards[ctx] - discards[ctx]} discarded, model {result.discarded.get(ctx, 0)}"
+
+    # credits of timed-out grants
+    expected = []
+    if grant.outcome == "lost":
+        if taken:
+            expected = [(slot, paused + timeout + 3)]
+        else:
+            expected = [(slot, issued + timeout + 2)]
+    assert bench.releases[releases:] == expected, f"{label}: releases {bench.releases[releases:]}, " \
+        f"expected {expected}"
+
+    written = len(bench.writes) - writes
+    if grant.outcome == "full":
+        assert written == count, f"{label}: {written} beats written of {count}"
+    elif taken:
+        assert written == count // 2, f"{label}: {written} beats written, {count // 2} before the stall"
+    else:
+        assert written == 0, f"{label}: {written} beats written without a grant"
+    await bench.idle(timeout + 8)
+    return grant.outcome, result
+
+
+@pyuvm.test()
+class TimeoutBoundary(IngressTest):
+    """First beats at h + FIRE_TIMEOUT and one cycle later, and a packet resumed at l + FIRE_TIMEOUT and one
+    cycle later."""
+
+    seed_offset = 11
+
+    async def scenario(self, dut, bench):
+        ctx, angle = 5, 2
+        for timeout in (12, 1):
+            bench.timeout = timeout
+            bench.drive_static()
+            await bench.idle(4)
+            bench.tokens = []
+
+            outcome, result = await boundary_case(bench, ctx, angle, 0, timeout)
+            assert outcome == "full" and not result.lost and not result.discarded
+            outcome, result = await boundary_case(bench, ctx, angle, 1, timeout + 1)
+            assert outcome == "lost" and result.lost[ctx] == 1 and result.discarded[ctx] == 1
+
+            outcome, result = await boundary_case(bench, ctx, angle, 2, 1, stall=timeout)
+            assert outcome == "full" and not result.lost and not result.discarded
+            outcome, result = await boundary_case(bench, ctx, angle, 0, 1, stall=timeout + 1)
+            assert outcome == "lost" and result.lost[ctx] == 1 and not result.discarded
+
+
+async def play(bench, grants, plan):
+    """Grants issued in consecutive cycles and beats at set cycles after the first issue record; returns the
+    reference model's result and the events counted at the ports."""
+    base = bench.cycle + 1
+    records = []
+    for index, (ctx, angle, slot) in enumerate(grants):
+        bench.grant(ctx, angle, slot)
+        records.append(reference.GrantRecord(ctx, angle, base + index - 1))
+    plan = sorted(plan)
+    schedule = []
+    previous = base - 1
+    for offset, ctx, angle, last in plan:
+        schedule += [None] * (base + offset - previous - 1)
+        schedule.append((ctx, angle, last, bench.rng.getrandbits(512)))
+        previous = base + offset
+    bench.beats = schedule
+    tokens = len(bench.tokens)
+    lost, discards = list(bench.lost), list(bench.discards)
+
+    await bench.drain()
+    await bench.idle(3 * bench.timeout + 10)
+    for _ in range(200):
+        if len(bench.tokens) >= tokens + len(grants):
+            break
+        await bench.tick()
+
+    counts = {ctx: bench.model.beats_of(ctx) for ctx in range(CONTEXTS)}
+    beats = [(base + offset, (ctx << 4) | angle, last) for offset, ctx, angle, last in plan]
+    result = reference.Ingress(counts, bench.timeout).run(records, beats, bench.cycle)
+    seen = dict(lost=[now - before for now, before in zip(bench.lost, lost)],
+                discarded=[now - before for now, before in zip(bench.discards, discards)],
+                full=[token["full"] for token in bench.tokens[tokens:]])
+    want = dict(lost=[result.lost.get(ctx, 0) for ctx in range(CONTEXTS)],
+                discarded=[result.discarded.get(ctx, 0) for ctx in range(CONTEXTS)],
+                full=[int(record.outcome == "full") for record in records])
+    return seen, want
+
+
+async def compare_cases(bench, cases):
+    mismatches = []
+    for label, grants, plan in cases:
+        seen, want = await play(bench, grants, plan)
+        if seen != want:
+            mismatches.append(f"{label}: ports {seen}, model {want}")
+    assert not mismatches, "\n".join(mismatches)
+
+
+@pyuvm.test()
+class TimeoutStalledTail(IngressTest):
+    """The tail of a packet that lost its grant ends after one more FIRE_TIMEOUT without a beat."""
+
+    seed_offset = 12
+
+    async def scenario(self, dut, bench):
+        timeout = bench.timeout = 10
+        bench.drive_static()
+        await bench.idle(4)
+        ctx, angle = 3, 1
+        count = bench.model.beats_of(ctx)
+        cases = []
+
+        # one long gap after two beats
+        for gap in range(2 * timeout, 2 * timeout + 4):
+            tail = [(2 + gap + index, ctx, angle, int(index == count - 3)) for index in range(count - 2)]
+            cases.append((f"tail after a gap of {gap}", [(ctx, angle, 0)],
+                          [(1, ctx, angle, 0), (2, ctx, angle, 0)] + tail))
+
+        # a late beat that is dropped, then a second gap
+        for gap in (timeout, timeout + 1):
+            late = 3 + timeout
+            tail = [(late + gap + index, ctx, angle, int(index == count - 4)) for index in range(count - 3)]
+            cases.append((f"second gap of {gap}", [(ctx, angle, 1)],
+                          [(1, ctx, angle, 0), (2, ctx, angle, 0), (late, ctx, angle, 0)] + tail))
+        await compare_cases(bench, cases)
+
+
+@pyuvm.test()
+class UnmatchedPacketPause(IngressTest):
+    """A packet that matches no grant and pauses without TLAST is still one packet when its beats resume."""
+
+    seed_offset = 13
+
+    async def scenario(self, dut, bench):
+        timeout = bench.timeout = 10
+        bench.drive_static()
+        await bench.idle(4)
+        ctx, angle = 6, 9
+        cases = []
+        for gap in (timeout + 1, timeout + 2, 3 * timeout):
+            beats = [(1, ctx, angle, 0), (2, ctx, angle, 0), (2 + gap, ctx, angle, 0), (3 + gap, ctx, angle, 1)]
+            cases.append((f"gap of {gap}", [], beats))
+        await compare_cases(bench, cases)
 
 
 @pyuvm.test()
