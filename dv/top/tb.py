@@ -603,6 +603,34 @@ class TopTest(uvm_test):
                                    f"{setup.ring_frames} and {images} images")
         return result
 
+    def granted_groups(self, ctx, grants=None):
+        grants = self.board.grants if grants is None else grants
+        return len([g for g in grants if g.ctx == ctx and g.angle == 0])
+
+    async def group_counters(self, ctx):
+        return (await self.host.read_context(ctx, "GROUPS_DONE"), await self.host.read_context(ctx, "PIXEL_FIRINGS"))
+
+    async def check_group_counters(self, ctx, base=(0, 0), unpresented=0, grants=None):
+        # every group whose angle 0 was granted closes once, broken or not, and every grant adds one grid of
+        # pixel-firings; a kill can leave up to two admitted groups that are never presented and close on empty
+        # tokens, which is the allowance given by unpresented
+        grants = self.board.grants if grants is None else grants
+        groups = self.granted_groups(ctx, grants)
+        firings = len([g for g in grants if g.ctx == ctx and g.fault != "invalid"])
+        done, pixel_firings = await self.group_counters(ctx)
+        done -= base[0]
+        pixel_firings -= base[1]
+        self.logger.info(f"context {ctx}: GROUPS_DONE {done} for {groups} groups granted, PIXEL_FIRINGS "
+                         f"{pixel_firings} for {firings} grants")
+        if not groups <= done <= groups + unpresented:
+            allowed = f"{groups}" if not unpresented else f"{groups} to {groups + unpresented}"
+            self.errors.append(f"context {ctx} GROUPS_DONE counts {done} groups, expected {allowed} for "
+                               f"{groups} groups granted")
+        expected = firings * self.setups[ctx].pixels
+        if pixel_firings != expected:
+            self.errors.append(f"context {ctx} PIXEL_FIRINGS counts {pixel_firings}, expected {expected} for "
+                               f"{firings} grants of {self.setups[ctx].pixels} pixels")
+
     async def check_ingress_counters(self, result, contexts):
         for ctx in contexts:
             await self.check_counters(ctx, firings_lost=result.lost.get(ctx, 0),

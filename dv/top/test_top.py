@@ -15,6 +15,7 @@ from ysr_model import acq, memory
 class SingleContextTest(TopTest):
     async def end_to_end(self, setup, groups, images, scene=None):
         self.board.stop_after[setup.ctx] = groups
+        base = await self.group_counters(setup.ctx)
         await self.start_context(setup, scene)
         await self.wait_frames(setup, groups)
         await self.wait_images(setup, images)
@@ -22,6 +23,7 @@ class SingleContextTest(TopTest):
         frames = self.check_frames(setup, required=groups)
         self.check_images(setup, frames, required=images)
         self.check_credits([setup.ctx])
+        await self.check_group_counters(setup.ctx, base)
         return frames
 
     async def wait_state(self, ctx, key, value, cycles=100_000):
@@ -63,6 +65,7 @@ class EndToEnd(SingleContextTest):
         late = len([g for g in self.board.grants if g.angle == 0]) - started
         if late > 2:
             self.errors.append(f"{late} groups granted after run was cleared")
+        await self.check_group_counters(0)
 
 
 class RandomTest(SingleContextTest):
@@ -151,6 +154,7 @@ class FiringFaults(SingleContextTest):
         written = await self.host.read_context(0, "FRAMES_WRITTEN")
         if written != len(frames):
             self.errors.append(f"FRAMES_WRITTEN {written}, {len(frames)} frames seen in memory")
+        await self.check_group_counters(0)
 
 
 class PacketFaultCount(SingleContextTest):
@@ -182,6 +186,7 @@ class PacketFaultCount(SingleContextTest):
             self.errors.append(f"model counts {result.lost} lost and {result.discarded} discarded for one "
                                f"{self.fault} packet")
         await self.check_counters(0, firings_lost=1, packets_discarded=1, frames_written=5)
+        await self.check_group_counters(0)
 
 
 @pyuvm.test()
@@ -305,6 +310,7 @@ class RunClearedMidEnsemble(SingleContextTest):
         if self.images_done(setup):
             self.errors.append("an image was written for an ensemble abandoned by run clear")
         self.check_credits([0])
+        await self.check_group_counters(0)
 
         self.board.reset_state(clear_history=True)
         fresh = ContextSetup(0)
@@ -363,7 +369,7 @@ class WakeAfterStalePrefetch(SingleContextTest):
 
 
 class KillTest(SingleContextTest):
-    async def kill_and_recover(self, setup, event, good_frames):
+    async def kill_and_recover(self, setup, event, good_frames, when_inactive=None):
         await self.start_context(setup)
 
         async def dead():
@@ -392,6 +398,9 @@ class KillTest(SingleContextTest):
             self.errors.append("dead cleared while run was still set")
         await self.host.stop(0)
         await self.wait_state(0, "active", False)
+        await self.check_group_counters(0, unpresented=2)
+        if when_inactive is not None:
+            await when_inactive()
         await self.host.write_context(0, "CONTROL_CLEAR", DEAD_BIT)
         if (await self.host.control(0))["dead"]:
             self.errors.append("dead not cleared with run clear and active low")
