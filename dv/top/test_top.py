@@ -5,11 +5,14 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import AxiStreamFrame
 
-from tb import TopTest, cover_image, cover_scenario
+from tb import AXI_SLVERR, TopTest, cover_image, cover_scenario
 from regmap import (DEAD_BIT, EVENT_DATA_WRITE, EVENT_DESCRIPTOR_READ, EVENT_PROGRAM, EVENT_STATUS_WRITE,
-                    EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, REGMAP)
+                    EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, IRQ_RUN_REFUSED, IRQ_STOPPED, REGMAP, RUN_BIT)
 from scene import ContextSetup, Scene, default_acq
 from ysr_model import acq, memory
+
+REFUSE_DEAD = REGMAP.field("REFUSE_CAUSE", "DEAD").mask
+REFUSE_ACTIVE = REGMAP.field("REFUSE_CAUSE", "ACTIVE").mask
 
 
 class SingleContextTest(TopTest):
@@ -461,3 +464,131 @@ class MalformedDescriptor(KillTest):
         # buffer 2 becomes current either when frame 3 is placed in buffer 1 or when buffer 1's status is
         # written, and the specification does not say which, so frame 3 may be cut off by the kill
         await self.kill_and_recover(setup, EVENT_PROGRAM, good_frames=range(3, 5))
+
+
+@pyuvm.test()
+class DeadRunRefused(KillTest):
+    async def scenario(self):
+        cover_scenario("window_kill")
+        setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
+        bad = 5
+        setup.ring[bad].address = setup.limit
+        sizes = memory.block_split(setup.ring_buffers, setup.ring_block)
+        blocks = [setup.base + 0x80 * k for k in range(len(sizes))]
+        setup.ring_program = memory.build_program(setup.ring, blocks, sizes)
+        block = next(k for k in range(len(sizes)) if bad < sum(sizes[:k + 1]))
+        ring_pointer = memory.command_pointer(*setup.ring_program.blocks[block])
+
+        async def refused_while_dead():
+            # program positions after the kill
+            pointers = {"RING_CMDPTR": ring_pointer, "IMAGE_CMDPTR": setup.image_program.command_pointer}
+            for name, expected in pointers.items():
+                seen = await self.host.read_context(0, name)
+                if seen != expected:
+                    self.errors.append(f"{name} reads {seen:#x} after the kill, expected {expected:#x}")
+
+            # run set on a dead, inactive context
+            await self.host.write_context(0, "IRQ_CAUSE", 0xFF)
+            before = await self.host.control(0)
+            requests = len(self.memory.requests)
+            grants = len(self.board.grants)
+            await self.host.write_context(0, "CONTROL_SET", RUN_BIT)
+            refused = await self.host.read_context(0, "REFUSE_CAUSE")
+            state = await self.host.control(0)
+            cause = await self.host.read_context(0, "IRQ_CAUSE")
+            if refused != REFUSE_DEAD:
+                self.errors.append(f"REFUSE_CAUSE {refused:#x} for a run set while dead, expected {REFUSE_DEAD:#x}")
+            if state["raw"] != before["raw"]:
+                self.errors.append(f"control {state['raw']:#x} after a refused run set, {before['raw']:#x} before")
+            if not cause & IRQ_RUN_REFUSED:
+                self.errors.append(f"run refused cause not raised: IRQ_CAUSE {cause:#x}")
+            await ClockCycles(self.dut.clk, 2000)
+            if len(self.board.grants) != grants or len(self.memory.requests) != requests:
+                self.errors.append("a run set refused for a dead context led to grants or bus requests")
+
+        await self.kill_and_recover(setup, EVENT_WINDOW, good_frames=bad * setup.frames_per_buffer,
+                                    when_inactive=refused_while_dead)
+
+
+@pyuvm.test()
+class ConfigWriteWhileActive(SingleContextTest):
+    async def scenario(self):
+        cover_scenario("run_clear")
+        setup = ContextSetup(0)
+        neighbour = ContextSetup(1)
+        self.board.stop_after[0] = 8
+        await self.start_context(setup)
+        await self.wait_frames(setup, 2)
+
+        # refused while running, and the context goes on unchanged
+        await self.check_refused_writes(setup, "running")
+        await self.host.write_context(0, "IRQ_ENABLE", 0x7F)
+        enable = await self.host.read_context(0, "IRQ_ENABLE")
+        if enable != 0x7F:
+            self.errors.append(f"IRQ_ENABLE of a running context reads {enable:#x} after a write of 0x7f")
+        await self.host.write_context(0, "IRQ_ENABLE", setup.irq_enable)
+        grid = REGMAP.context["GRID"].pack(cols=8, rows=8)
+        await self.host.write_context(neighbour.ctx, "GRID", grid)
+        await self.host.write(REGMAP.table_address(neighbour.ctx, "ANGLE", 1, 0), 0x123456)
+        seen = (await self.host.read_context(neighbour.ctx, "GRID"),
+                await self.host.read(REGMAP.table_address(neighbour.ctx, "ANGLE", 1, 0)))
+        if seen != (grid, 0x123456):
+            self.errors.append(f"idle context 1 did not take configuration writes: GRID and ANGLE read {seen}")
+
+        await self.wait_frames(setup, 8)
+        await self.wait_images(setup, 1)
+        frames = self.check_frames(setup, required=8)
+        self.check_images(setup, frames, required=1)
+
+        # the board holds the next grant, so the admitted group keeps ACTIVE set after the clear
+        started = self.granted_groups(0)
+        await self.host.stop(0)
+        await self.host.write_context(0, "IRQ_CAUSE", 0xFF)
+        state = await self.host.control(0)
+        if state["run"] or not state["active"]:
+            self.errors.append(f"control {state['raw']:#x} after run clear with a grant held, expected active")
+        await self.check_refused_writes(setup, "active")
+        await self.host.write_context(0, "CONTROL_SET", RUN_BIT)
+        refused = await self.host.read_context(0, "REFUSE_CAUSE")
+        state = await self.host.control(0)
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if refused != REFUSE_ACTIVE:
+            self.errors.append(f"REFUSE_CAUSE {refused:#x} for a run set while active, expected {REFUSE_ACTIVE:#x}")
+        if state["run"]:
+            self.errors.append(f"run set while active took effect: control {state['raw']:#x}")
+        if not cause & IRQ_RUN_REFUSED:
+            self.errors.append(f"run refused cause not raised: IRQ_CAUSE {cause:#x}")
+
+        self.board.hold = False
+        self.board.stop_after.clear()
+        await self.wait_state(0, "active", False)
+        late = self.granted_groups(0) - started
+        if late > 2:
+            self.errors.append(f"{late} groups granted after run was cleared and a run set was refused")
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if not cause & IRQ_STOPPED:
+            self.errors.append(f"stopped cause not raised when ACTIVE fell: IRQ_CAUSE {cause:#x}")
+        await self.host.write_context(0, "GRID", grid)
+        if await self.host.read_context(0, "GRID") != grid:
+            self.errors.append("GRID write refused after ACTIVE fell")
+        await self.check_group_counters(0)
+
+    async def check_refused_writes(self, setup, how):
+        regs = REGMAP.context
+        writes = [(REGMAP.context_address(0, "GRID"), regs["GRID"].pack(cols=8, rows=8)),
+                  (REGMAP.context_address(0, "WEIGHT"), regs["WEIGHT"].pack(acq=3, svd=3)),
+                  (REGMAP.context_address(0, "RING_FRAMES"), setup.ring_frames + 8),
+                  (REGMAP.context_address(0, "WINDOW_LIMIT"), setup.base + 0x100),
+                  (REGMAP.context_address(0, "RING_CMDPTR"), setup.ring_program.command_pointer + 0x100),
+                  (REGMAP.table_address(0, "ANGLE", 1, 0), 0x123456),
+                  (REGMAP.table_address(0, "WINDOW", 0), 0x1234)]
+        for address, value in writes:
+            before = await self.host.read(address)
+            response = await self.host.write(address, value, expect=None)
+            after = await self.host.read(address)
+            if response != AXI_SLVERR:
+                self.errors.append(f"configuration write {address:#06x} to a {how} context answered {response}, "
+                                   f"expected SLVERR")
+            if after != before and not address == REGMAP.context_address(0, "RING_CMDPTR"):
+                self.errors.append(f"configuration write {address:#06x} to a {how} context changed it from "
+                                   f"{before:#x} to {after:#x}")
