@@ -592,3 +592,40 @@ class ConfigWriteWhileActive(SingleContextTest):
             if after != before and not address == REGMAP.context_address(0, "RING_CMDPTR"):
                 self.errors.append(f"configuration write {address:#06x} to a {how} context changed it from "
                                    f"{before:#x} to {after:#x}")
+
+
+@pyuvm.test()
+class BrokenGroupsBetweenFrames(SingleContextTest):
+    # every other group is broken by a short packet, so its ring release falls near the last beat of the frame
+    # before it; write stalls and board delays move that beat across the release from pair to pair
+    seed = 23
+    groups = 24
+
+    async def scenario(self):
+        cover_scenario("packet_count")
+        cfg = default_acq(channels=16, samples=48, cols=8, rows=8)
+        cfg.angles = cfg.angles[:1]
+        setup = ContextSetup(0, cfg, ring_frames=16)
+        self.board.rng.seed(self.seed)
+        self.memory.rng.seed(self.seed)
+        self.memory.set_backpressure(0.3)
+        for group in range(1, self.groups, 2):
+            self.board.plan.fixed[(0, group, 0)] = "short"
+        self.board.stop_after[0] = self.groups
+        await self.start_context(setup)
+
+        async def settled():
+            return self.granted_groups(0) >= self.groups and not self.board.pending
+
+        await self.wait_for(settled, f"{self.groups} groups granted and sent", 200_000, step=256)
+        await self.wait_images(setup, 1)
+        await ClockCycles(self.dut.clk, 2000)
+        intact = self.groups // 2
+        frames = self.check_frames(setup, required=intact)
+        if len(frames) != intact:
+            self.errors.append(f"{len(frames)} frames written, expected the {intact} intact groups")
+        self.check_images(setup, frames, required=1)
+        self.check_credits([0])
+        await self.check_counters(0, frames_written=intact, frames_dropped=0, firings_lost=intact,
+                                  packets_discarded=intact)
+        await self.check_group_counters(0)
