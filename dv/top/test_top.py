@@ -2,12 +2,13 @@ import random
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiStreamFrame
 
 from tb import AXI_SLVERR, TopTest, cover_image, cover_scenario
 from regmap import (DEAD_BIT, EVENT_DATA_WRITE, EVENT_DESCRIPTOR_READ, EVENT_PROGRAM, EVENT_STATUS_WRITE,
-                    EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, IRQ_RUN_REFUSED, IRQ_STOPPED, REGMAP, RUN_BIT)
+                    EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, IRQ_PACKET_DISCARDED,
+                    IRQ_RUN_REFUSED, IRQ_STOPPED, REGMAP, RUN_BIT)
 from scene import ContextSetup, Scene, default_acq
 from ysr_model import acq, memory
 
@@ -629,3 +630,80 @@ class BrokenGroupsBetweenFrames(SingleContextTest):
         await self.check_counters(0, frames_written=intact, frames_dropped=0, firings_lost=intact,
                                   packets_discarded=intact)
         await self.check_group_counters(0)
+
+
+@pyuvm.test()
+class ResetRegisterValues(ResetInTraffic):
+    async def scenario(self):
+        cover_scenario("reset_traffic")
+        setups = [ContextSetup(0), ContextSetup(4, frames=8, hop=4, hi=8, ring_frames=12)]
+        for setup in setups:
+            await self.start_context(setup)
+        await self.wait_images(setups[0], 1)
+        if not int(self.dut.irq.value):
+            self.errors.append("irq not high before reset, so its reset is not tested")
+
+        await Timer(self.rng.randint(1, 2 * 1000 - 1), unit="ps")
+        self.dut.rst_n.value = 0
+        for _ in range(6):
+            await RisingEdge(self.dut.clk)
+            self.check_quiet_in_reset()
+            if str(self.dut.irq.value) != "0":
+                self.errors.append(f"irq = {self.dut.irq.value} while rst_n is low")
+        self.board.reset_state(clear_history=True)
+        self.board.hold = False
+
+        # a read, a write and a packet wait from the release on
+        watch = cocotb.start_soon(self.first_transfers())
+        self.dut.rst_n.value = 1
+        read = cocotb.start_soon(self.host.read_global("ID"))
+        write = cocotb.start_soon(self.host.write_global("QUANTUM", 0x2000))
+        await self.board.source.send(AxiStreamFrame(tdata=bytes(64), tuser=acq.rf_user(3, 2)))
+        await read
+        await write
+        first = await watch
+        if len(first) != 4 or len(set(first.values())) != 1:
+            self.errors.append(f"first transfers after reset release in cycles {first}, expected one cycle for "
+                               f"every port")
+        await ClockCycles(self.dut.clk, 100)
+
+        # every register at its reset value
+        expected_globals = {name: register.reset for name, register in REGMAP.globals.items()}
+        expected_globals["QUANTUM"] = 0x2000
+        # BUILD holds the sizes of this build and CYCLES runs from the release
+        del expected_globals["BUILD"], expected_globals["CYCLES"]
+        for name, value in expected_globals.items():
+            seen = await self.host.read_global(name)
+            if seen != value:
+                self.errors.append(f"{name} reads {seen:#x} after reset, expected {value:#x}")
+        for ctx in range(REGMAP.context_count):
+            for name, register in REGMAP.context.items():
+                value = register.reset
+                if ctx == 3 and name == "PACKETS_DISCARDED":
+                    value = 1
+                elif ctx == 3 and name == "IRQ_CAUSE":
+                    value = IRQ_PACKET_DISCARDED
+                seen = await self.host.read_context(ctx, name)
+                if seen != value:
+                    self.errors.append(f"context {ctx} {name} reads {seen:#x} after reset, expected {value:#x}")
+
+        fresh = ContextSetup(0)
+        fresh.rebuild_programs(ring_descriptor_offset=0x400, image_descriptor_offset=0xC00,
+                               ring_data_offset=0x40000, image_data_offset=0xC0000)
+        await self.end_to_end(fresh, groups=8, images=1)
+
+    async def first_transfers(self, cycles=16):
+        # sampled mid-cycle, where inputs and registered outputs of the same cycle are both settled
+        pairs = {"read": ("s_axil_arvalid", "s_axil_arready"), "write": ("s_axil_awvalid", "s_axil_awready"),
+                 "data": ("s_axil_wvalid", "s_axil_wready"), "stream": ("s_axis_rf_tvalid", "s_axis_rf_tready")}
+        first = {}
+        for cycle in range(cycles):
+            await FallingEdge(self.dut.clk)
+            for name, (valid, ready) in pairs.items():
+                ready_high = int(getattr(self.dut, ready).value)
+                if cycle < 2 and ready_high:
+                    self.errors.append(f"{ready} high in cycle {cycle} after reset release, inside the "
+                                       f"synchronizer")
+                if name not in first and ready_high and int(getattr(self.dut, valid).value):
+                    first[name] = cycle
+        return first
