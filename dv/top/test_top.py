@@ -1,16 +1,17 @@
 import random
 
 import cocotb
+import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiStreamFrame
 
-from tb import AXI_SLVERR, TopTest, cover_image, cover_scenario
+from tb import AXI_SLVERR, NRMSE_LIMIT_DB, TopTest, cover_image, cover_scenario
 from regmap import (DEAD_BIT, EVENT_DATA_WRITE, EVENT_DESCRIPTOR_READ, EVENT_PROGRAM, EVENT_STATUS_WRITE,
-                    EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, IRQ_PACKET_DISCARDED,
+                    EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, IRQ_IMAGE_DROPPED, IRQ_PACKET_DISCARDED,
                     IRQ_RUN_REFUSED, IRQ_STOPPED, REGMAP, RUN_BIT)
 from scene import ContextSetup, Scene, default_acq
-from ysr_model import acq, memory
+from ysr_model import acq, memory, svd
 
 REFUSE_DEAD = REGMAP.field("REFUSE_CAUSE", "DEAD").mask
 REFUSE_ACTIVE = REGMAP.field("REFUSE_CAUSE", "ACTIVE").mask
@@ -707,3 +708,54 @@ class ResetRegisterValues(ResetInTraffic):
                 if name not in first and ready_high and int(getattr(self.dut, valid).value):
                     first[name] = cycle
         return first
+
+
+@pyuvm.test()
+class ImageLargerThanBuffer(SingleContextTest):
+    # the first image buffer holds a quarter of the image; ensemble 0's frames must still be released, or the
+    # ring of 16 frames could not take the third ensemble
+    groups = 24
+
+    async def scenario(self):
+        setup = ContextSetup(0, ring_frames=16)
+        image_bytes = memory.image_bytes(setup.pixels)
+        setup.images[0].req_count = image_bytes // 4
+        sizes = memory.block_split(setup.image_buffers, setup.image_block)
+        blocks = [setup.base + 0x800 + 0x80 * k for k in range(len(sizes))]
+        setup.image_program = memory.build_program(setup.images, blocks, sizes)
+        self.board.stop_after[0] = self.groups
+        await self.start_context(setup)
+        await self.wait_frames(setup, self.groups)
+
+        async def written():
+            return await self.host.read_context(0, "IMAGES_WRITTEN") >= 2
+
+        await self.wait_for(written, "two images written", 200_000, step=256)
+        await ClockCycles(self.dut.clk, 500)
+        frames = self.check_frames(setup, required=self.groups)
+
+        # buffer 0 retired unused, ensembles 1 and 2 in buffers 1 and 2
+        status = self.image_status(setup, 0)
+        if status.complete or status.res_count != setup.images[0].req_count:
+            self.errors.append(f"image buffer 0 status {status}, expected res_count {setup.images[0].req_count} "
+                               f"and complete clear")
+        for number in (1, 2):
+            status = self.image_status(setup, number)
+            if not status.complete or status.res_count != setup.images[number].req_count - image_bytes:
+                self.errors.append(f"image buffer {number} status {status}")
+                continue
+            data = self.memory.read_bytes(setup.images[number].address, image_bytes)
+            image = memory.unpack_image(data, setup.pixels)
+            ensemble = np.stack(frames[number * setup.hop:number * setup.hop + setup.frames])
+            error = svd.nrmse_db(image, svd.power_doppler_reference(ensemble, setup.lo, setup.hi))
+            if error > NRMSE_LIMIT_DB:
+                self.errors.append(f"image of ensemble {number}: NRMSE {error:.1f} dB")
+        if self.image_status(setup, 3).complete:
+            self.errors.append("image buffer 3 written, but only ensembles 0 to 2 were acquired")
+        await self.check_counters(0, images_dropped=1, images_written=2, frames_written=self.groups,
+                                  frames_dropped=0)
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if not cause & IRQ_IMAGE_DROPPED:
+            self.errors.append(f"image dropped cause not raised: IRQ_CAUSE {cause:#x}")
+        self.check_credits([0])
+        await self.check_group_counters(0)
