@@ -73,6 +73,16 @@ class TwoContextEndToEnd(MultiContextTest):
             self.check_images(setup, frames, required=images)
         self.check_credits([QUIET, NOISY])
 
+        for setup in (first, second):
+            await self.host.stop(setup.ctx)
+
+        async def stopped():
+            return not any([(await self.host.control(setup.ctx))["active"] for setup in (first, second)])
+
+        await self.wait_for(stopped, "both contexts inactive", 100_000, step=256)
+        for setup in (first, second):
+            await self.check_group_counters(setup.ctx)
+
 
 @pyuvm.test()
 class IsolationFlood(MultiContextTest):
@@ -98,6 +108,7 @@ class IsolationFlood(MultiContextTest):
         await self.check_counters(QUIET, firings_lost=0, packets_discarded=0)
         await self.check_counters(5, packets_discarded=self.board.floods_sent.get(5, 0))
         self.check_credits([QUIET, NOISY])
+        await self.check_group_counters(QUIET)
 
 
 @pyuvm.test()
@@ -131,6 +142,7 @@ class IsolationKill(MultiContextTest):
         if quiet_state["dead"]:
             self.errors.append(f"context {QUIET} died with its neighbour")
         self.check_credits([QUIET, NOISY], doomed=[NOISY])
+        await self.check_group_counters(QUIET)
 
 
 @pyuvm.test()
@@ -156,6 +168,7 @@ class RunClearedWhileOtherFilters(MultiContextTest):
             self.errors.append(f"context {NOISY} wrote an image of an abandoned ensemble")
         await ClockCycles(self.dut.clk, 100)
         self.check_credits([QUIET, NOISY])
+        await self.check_group_counters(NOISY)
 
 
 @pyuvm.test()
@@ -218,6 +231,8 @@ class BackToBackFlood(MultiContextTest):
                 self.errors.append(f"context {ctx}: model counts {result.discarded.get(ctx, 0)} discarded and "
                                    f"{result.lost.get(ctx, 0)} lost for {sent.get(ctx, 0)} unmatched packets")
         await self.check_ingress_counters(result, [QUIET, 3, NOISY, 5])
+        for setup in quiet + [noisy]:
+            await self.check_group_counters(setup.ctx)
 
 
 @pyuvm.test()
@@ -258,5 +273,7 @@ class AllContextFaults(MultiContextTest):
             frames = self.check_model_frames(setup, result)
             self.check_images(setup, frames, required=0)
         await self.check_ingress_counters(result, list(range(8)))
+        for ctx in range(8):
+            await self.check_group_counters(ctx)
         kinds = {kind: len([g for g in self.board.grants if g.fault == kind]) for kind in self.board.plan.kinds}
         self.logger.info(f"faults {kinds}, model lost {result.lost}, discarded {result.discarded}")
