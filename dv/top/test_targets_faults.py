@@ -208,6 +208,7 @@ class StalledPacket(FaultTest):
         written = await self.host.read_context(0, "FRAMES_WRITTEN")
         if written != 2:
             self.errors.append(f"FRAMES_WRITTEN {written}, expected the 2 groups before the stall")
+        await self.check_group_counters(0)
         stall.release()
         await ClockCycles(self.dut.clk, 2 * self.timeout)
         state = await self.host.control(0)
@@ -230,6 +231,7 @@ class NeighbourKill(FaultTest):
             self.errors.append(f"context {doomed.ctx} IMAGES_WRITTEN {images}, expected {images_before}")
         self.check_images(doomed, self.check_frames(doomed, required=0), required=images_before)
         await self.stop_within(doomed.ctx, STOP_ALLOWANCE)
+        await self.check_group_counters(doomed.ctx, unpresented=2)
         await self.recover(doomed.ctx)
 
 
@@ -292,6 +294,7 @@ class RefusedRun(FaultTest):
         await self.wait_images(setup, 2)
         frames = self.check_frames(setup, required=12)
         self.check_images(setup, frames, required=2)
+        await self.check_group_counters(0)
 
 
 @pyuvm.test()
