@@ -8,6 +8,7 @@ from cocotbext.axi import AxiStreamFrame
 from tb import TopTest, cover_scenario
 from regmap import EVENT_WINDOW
 from scene import ContextSetup, default_acq
+from targets import TargetTest, group_cost, small_acq, steady_setup
 from ysr_model import acq, memory
 
 # every test here needs the multi-context scheduler, ingress matching and per-context DMA isolation
@@ -277,3 +278,81 @@ class AllContextFaults(MultiContextTest):
             await self.check_group_counters(ctx)
         kinds = {kind: len([g for g in self.board.grants if g.fault == kind]) for kind in self.board.plan.kinds}
         self.logger.info(f"faults {kinds}, model lost {result.lost}, discarded {result.discarded}")
+
+
+@pyuvm.test()
+class RestartJobOrder(TargetTest):
+    # context 0 is stopped while context 1 keeps the engine busy on its own, then run again beside it. Both
+    # weights are 1, so jobs must alternate, apart from one tie that the lower context number wins.
+    before_jobs = 3
+    alone_jobs = 12
+    after_jobs = 12
+    longest_run = 2
+
+    async def scenario(self):
+        cover_scenario("target_fairness")
+        self.cycle_limit = 600_000
+        self.board.max_start_delay = 8
+        self.board.rng.seed(self.seed)
+        cfg = small_acq(8, 8, 1, samples=48)
+        setups = {ctx: steady_setup(ctx, cfg, frames=8, hop=4, ring_frames=32, sweeps=1, tolerance=0)
+                  for ctx in (0, 1)}
+        await self.host.write_global("QUANTUM", group_cost(setups[0]))
+        await self.start_all(setups.values())
+        await self.wait_jobs(0, self.before_jobs)
+
+        await self.host.stop(0)
+
+        async def inactive():
+            return not (await self.host.control(0))["active"]
+
+        await self.wait_for(inactive, "context 0 inactive", 100_000, step=128)
+        alone_from = await self.host.read_context(1, "JOBS_DONE")
+        await self.wait_jobs(1, alone_from + self.alone_jobs)
+
+        restart = self.memory.cycle
+        jobs_before = await self.host.read_context(0, "JOBS_DONE")
+        await self.host.run(0)
+        await self.wait_jobs(0, jobs_before + self.after_jobs)
+
+        order = self.job_order(setups, restart)
+        self.record(f"jobs after the restart of context 0: {''.join(str(ctx) for ctx in order)}")
+        first = order.index(0) if 0 in order else len(order)
+        runs = []
+        for ctx in order[first:]:
+            if runs and runs[-1][0] == ctx:
+                runs[-1][1] += 1
+            else:
+                runs.append([ctx, 1])
+        longest = max((count for ctx, count in runs if ctx == 0), default=0)
+        if longest > self.longest_run:
+            self.errors.append(f"context 0 ran {longest} jobs in a row after its restart beside a backlogged "
+                               f"context of the same weight, at most {self.longest_run} expected")
+        if order[first:].count(1) < self.after_jobs - self.longest_run:
+            self.errors.append(f"context 1 ran {order[first:].count(1)} jobs while context 0 ran "
+                               f"{order[first:].count(0)} after its restart")
+        await self.check_counters(1, frames_dropped=0, firings_lost=0, images_dropped=0)
+
+    async def wait_jobs(self, ctx, count):
+        async def done():
+            return await self.host.read_context(ctx, "JOBS_DONE") >= count
+
+        await self.wait_for(done, f"{count} jobs of context {ctx}", 300_000, step=512)
+
+    def job_order(self, setups, cycle):
+        # a job reads every tile of its ensemble twice, and jobs never overlap, so runs of tile reads of one
+        # context give the job order; a run cut by the start cycle still counts its job
+        reads = [r.ctx for r in self.memory.requests
+                 if not r.write and r.traffic_class == 3 and r.cycle >= cycle and r.ctx in setups]
+        order = []
+        position = 0
+        while position < len(reads):
+            ctx = reads[position]
+            length = 1
+            while position + length < len(reads) and reads[position + length] == ctx:
+                length += 1
+            setup = setups[ctx]
+            per_job = 2 * setup.frames * memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
+            order += [ctx] * -(-length // per_job)
+            position += length
+        return order
