@@ -7,7 +7,7 @@ from cocotbext.axi import AxiStreamFrame
 
 from tb import TopTest, cover_scenario
 from regmap import EVENT_WINDOW
-from scene import ContextSetup, default_acq
+from scene import IMAGE_DATA_OFFSET, RING_DATA_OFFSET, ContextSetup, default_acq
 from targets import TargetTest, group_cost, small_acq, steady_setup
 from ysr_model import acq, memory
 
@@ -356,3 +356,36 @@ class RestartJobOrder(TargetTest):
             order += [ctx] * -(-length // per_job)
             position += length
         return order
+
+
+@pyuvm.test()
+class BusLimitsAtTheirEnds(MultiContextTest):
+    # limits of 0 act as 1, and a read limit of 31 as 16; the second context's tile reads are answered
+    # 200 cycles late, so its 2N reads of a job pile up against the limit
+    async def scenario(self):
+        cover_scenario("end_to_end")
+        single = ContextSetup(QUIET, frames=8, hop=8, hi=8, ring_frames=16, bus_reads=0, bus_writes=0)
+        wide = ContextSetup(NOISY, frames=16, hop=16, hi=16, ring_frames=32, bus_reads=31, bus_writes=31)
+        self.memory.rng.seed(self.seed)
+        self.memory.set_latency(0.3, 40)
+        self.memory.slow_down(reads=[(wide.base + RING_DATA_OFFSET, wide.base + IMAGE_DATA_OFFSET, 200)])
+        await self.start_context(single)
+        await self.start_context(wide)
+        await self.wait_images(single, 1)
+        await self.wait_images(wide, 1)
+        await ClockCycles(self.dut.clk, 200)
+
+        for setup in (single, wide):
+            dropped = await self.host.read_context(setup.ctx, "FRAMES_DROPPED")
+            frames = self.check_frames(setup, allowed_skips=dropped, required=setup.frames - dropped)
+            self.check_images(setup, frames, required=1)
+        limits = {(QUIET, False): 1, (QUIET, True): 1, (NOISY, False): 16}
+        seen = {key: self.memory.most_outstanding.get(key, 0) for key in limits}
+        self.logger.info(f"most requests outstanding (context, write): {seen}")
+        for (ctx, write), limit in limits.items():
+            kind = "writes" if write else "reads"
+            if seen[(ctx, write)] > limit:
+                self.errors.append(f"context {ctx} had {seen[(ctx, write)]} {kind} outstanding, limit {limit}")
+        if seen[(NOISY, False)] <= 8:
+            self.errors.append(f"context {NOISY} never had more than {seen[(NOISY, False)]} reads outstanding, so "
+                               f"the read limit was not reached")
