@@ -598,9 +598,11 @@ class TopTest(uvm_test):
             setup = self.setups[ctx]
             started = [g for g in self.board.grants if g.ctx == ctx and g.angle == 0]
             images = self.images_done(setup)
-            if len(started) > setup.ring_frames + setup.hop * (images + 1):
+            # a broken group gives its ring frame back when it closes
+            broken = {r.key.group for r in result.grants if r.ctx == ctx and r.outcome != "full"}
+            if len(started) > setup.ring_frames + setup.hop * (images + 1) + len(broken):
                 self.errors.append(f"context {ctx}: {len(started)} groups granted with a ring of "
-                                   f"{setup.ring_frames} and {images} images")
+                                   f"{setup.ring_frames}, {images} images and {len(broken)} broken groups")
         return result
 
     def granted_groups(self, ctx, grants=None):
