@@ -598,10 +598,11 @@ class ConfigWriteWhileActive(SingleContextTest):
 
 @pyuvm.test()
 class BrokenGroupsBetweenFrames(SingleContextTest):
-    # every other group is broken by a short packet, so its ring release falls near the last beat of the frame
-    # before it; write stalls and board delays move that beat across the release from pair to pair
+    # about half the groups are broken by a short packet, so a broken group's ring release often falls near
+    # the last beat of the frame before it; write stalls, packet lengths and board delays move that beat
+    # across the release from pair to pair
     seed = 23
-    groups = 24
+    groups = 64
 
     async def scenario(self):
         cover_scenario("packet_count")
@@ -611,7 +612,9 @@ class BrokenGroupsBetweenFrames(SingleContextTest):
         self.board.rng.seed(self.seed)
         self.memory.rng.seed(self.seed)
         self.memory.set_backpressure(0.3)
-        for group in range(1, self.groups, 2):
+        pattern = random.Random(self.seed)
+        broken = [group for group in range(self.groups) if group % 2 or pattern.random() < 0.25]
+        for group in broken:
             self.board.plan.fixed[(0, group, 0)] = "short"
         self.board.stop_after[0] = self.groups
         await self.start_context(setup)
@@ -622,14 +625,14 @@ class BrokenGroupsBetweenFrames(SingleContextTest):
         await self.wait_for(settled, f"{self.groups} groups granted and sent", 200_000, step=256)
         await self.wait_images(setup, 1)
         await ClockCycles(self.dut.clk, 2000)
-        intact = self.groups // 2
+        intact = self.groups - len(broken)
         frames = self.check_frames(setup, required=intact)
         if len(frames) != intact:
             self.errors.append(f"{len(frames)} frames written, expected the {intact} intact groups")
         self.check_images(setup, frames, required=1)
         self.check_credits([0])
-        await self.check_counters(0, frames_written=intact, frames_dropped=0, firings_lost=intact,
-                                  packets_discarded=intact)
+        await self.check_counters(0, frames_written=intact, frames_dropped=0, firings_lost=len(broken),
+                                  packets_discarded=len(broken))
         await self.check_group_counters(0)
 
 
