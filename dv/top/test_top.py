@@ -762,3 +762,57 @@ class ImageLargerThanBuffer(SingleContextTest):
             self.errors.append(f"image dropped cause not raised: IRQ_CAUSE {cause:#x}")
         self.check_credits([0])
         await self.check_group_counters(0)
+
+
+@pyuvm.test()
+class RunSetWhileRunning(SingleContextTest):
+    counters = ("FRAMES_WRITTEN", "FRAMES_DROPPED", "IMAGES_WRITTEN", "IMAGES_DROPPED", "PACKETS_DISCARDED",
+                "FIRINGS_LOST", "GROUPS_DONE", "PIXEL_FIRINGS", "SVD_CYCLES", "JOBS_DONE", "GROUP_WAIT_MAX")
+
+    async def scenario(self):
+        cover_scenario("end_to_end")
+        setup = ContextSetup(0)
+        self.board.stop_after[0] = 16
+        await self.start_context(setup)
+        await self.wait_frames(setup, 3)
+
+        # a restart would send frame 3 to the first ring buffer again and refill the ring count
+        await self.host.write_context(0, "CONTROL_SET", RUN_BIT)
+        state = await self.host.control(0)
+        refused = await self.host.read_context(0, "REFUSE_CAUSE")
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if not state["run"] or refused or cause & IRQ_RUN_REFUSED:
+            self.errors.append(f"run set while running: control {state['raw']:#x}, REFUSE_CAUSE {refused:#x}, "
+                               f"IRQ_CAUSE {cause:#x}")
+        await self.wait_frames(setup, 16)
+        await self.wait_images(setup, 2)
+        await ClockCycles(self.dut.clk, 200)
+        frames = self.check_frames(setup, required=16)
+        self.check_images(setup, frames, required=2)
+        self.check_credits([0])
+        await self.check_counters(0, frames_written=16, images_written=2, jobs_done=2)
+        await self.check_group_counters(0)
+
+        # with the next grant held nothing moves, so every counter must read zero after the clear
+        sweeps = await self.host.read_context(0, "JACOBI_RESULT")
+        offdiag = await self.host.read_context(0, "JACOBI_OFFDIAG")
+        if not 1 <= sweeps <= setup.sweeps:
+            self.errors.append(f"JACOBI_RESULT {sweeps} outside 1 to the sweep limit {setup.sweeps}")
+        start = self.board.cycle
+        await self.host.write_global("COUNTER_CLEAR", 1)
+        for name in self.counters:
+            value = await self.host.read_context(0, name)
+            if value:
+                self.errors.append(f"{name} reads {value} after COUNTER_CLEAR")
+        for name in ("BF_BUSY", "SVD_BUSY"):
+            value = await self.host.read_global(name)
+            if value:
+                self.errors.append(f"{name} reads {value} after COUNTER_CLEAR")
+        cycles = await self.host.read_global("CYCLES")
+        if not 0 < cycles <= self.board.cycle - start:
+            self.errors.append(f"CYCLES reads {cycles}, {self.board.cycle - start} cycles after COUNTER_CLEAR "
+                               f"was issued")
+        kept = (await self.host.read_context(0, "JACOBI_RESULT"), await self.host.read_context(0, "JACOBI_OFFDIAG"))
+        if kept != (sweeps, offdiag):
+            self.errors.append(f"JACOBI_RESULT and JACOBI_OFFDIAG changed by COUNTER_CLEAR: {(sweeps, offdiag)} to "
+                               f"{kept}")
