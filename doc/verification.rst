@@ -142,7 +142,7 @@ Rules checked in every test
   tests of ``top_multi``), at most three firings are granted and not yet delivered or retired, where a grant
   counts from the cycle in which it is first offered and the ingress model gives the cycle of its last beat
   or of its retire. A context is not granted more groups than its ring allows, counting released frames at H
-  per image.
+  per image and one per broken group.
 * While ``rst_n`` is low, fire_valid and every valid and ready of ``m_axi`` stay low.
 * A cycle watchdog fails every test that does not reach its goal.
 
@@ -221,6 +221,46 @@ slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or
      - ring buffer 2 with req_count not a multiple of 256: dead with event 6, three or four frames before the
        kill exact (see Model assumptions)
      - 2
+   * - DeadRunRefused
+     - window violation on ring buffer 5: dead with event 5 after ten exact frames. Once ACTIVE is low,
+       RING_CMDPTR reads the block of buffer 5 and IMAGE_CMDPTR the first image block, and a run set reads
+       REFUSE_CAUSE exactly bit 7, leaves ContextControl unchanged, raises the run refused cause and is
+       followed by no grant or bus request.
+     - 2
+   * - ConfigWriteWhileActive
+     - writes to GRID, WEIGHT, RING_FRAMES, WINDOW_LIMIT, RING_CMDPTR and both tables of a running context,
+       and again after run clear while a held grant keeps ACTIVE set, are answered SLVERR and change nothing.
+       RING_CMDPTR follows the engine while the context is active, so only its response is checked.
+       IRQ_ENABLE of the running context and the registers and tables of the idle context 1 take their
+       writes. A run set while ACTIVE is set reads REFUSE_CAUSE exactly bit 8 and leaves RUN clear, at most
+       two groups follow the clear, and the stopped cause is raised when ACTIVE falls.
+     -
+   * - BrokenGroupsBetweenFrames
+     - 64 one-angle groups on an 8x8 grid, every odd group and a quarter of the even ones broken by a short
+       packet, with 30% bus backpressure. The 24 intact frames are exact, FIRINGS_LOST and PACKETS_DISCARDED
+       count the 40 broken groups, and GROUPS_DONE counts all 64. A broken group closes near the last beat of
+       the frame before it, so that beat and the broken group's ring release can meet in one cycle, but the
+       ports do not show whether they did.
+     - 1
+   * - ResetRegisterValues
+     - contexts 0 and 4 running with irq high, reset in mid-traffic: irq and every port quiet in reset, no
+       ready high in the two synchronizer cycles, and the first read, write and RF packet after the release
+       all taken in one cycle. Every global and context register then reads its reset value (BUILD and
+       CYCLES excepted, QUANTUM as written in the first cycle, and the unsolicited packet counted against
+       context 3), followed by an exact run.
+     -
+   * - ImageLargerThanBuffer
+     - the first image buffer is a quarter of the image: its status reads res_count equal to req_count with
+       complete clear, IMAGES_DROPPED 1 and the image dropped cause are raised, and ensemble 0's frames are
+       still released, so 24 groups pass a ring of 16 and ensembles 1 and 2 are written within the NRMSE
+       limit to buffers 1 and 2.
+     -
+   * - RunSetWhileRunning
+     - a second run set after three frames is no restart (no ring slot written twice, 16 frames and 2 images
+       exact, no refusal). With the next grant held, COUNTER_CLEAR then leaves every context counter, BF_BUSY
+       and SVD_BUSY at zero and CYCLES below the cycles since the write, and keeps JACOBI_RESULT (1 to the
+       sweep limit) and JACOBI_OFFDIAG.
+     -
    * - TwoContextEndToEnd (multi)
      - two contexts with weights 1 and 2, hop 4 and 8, with bus backpressure, both bit exact
      -
@@ -239,6 +279,18 @@ slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or
      - all eight contexts on 8x8 grids with 15% of firings short, misordered or never sent, ten groups each,
        then run clear. Frames, FIRINGS_LOST and PACKETS_DISCARDED of every context equal the ingress model's.
      - 1, 3
+   * - RestartJobOrder (multi)
+     - contexts 0 and 1 with SVD weight 1 on 8x8 one-angle grids, one sweep per job. Context 0 is stopped
+       while context 1 runs 12 jobs alone, then run again. In the job order taken from the tile reads, context
+       0 never runs more than two jobs in a row over its next 12 jobs, and context 1 runs at least 10 jobs
+       among them.
+     - 11
+   * - BusLimitsAtTheirEnds (multi)
+     - context 1 at BUS_LIMITS 0 and context 2 at READS 31 and WRITES 31, with tile reads of context 2
+       answered 200 cycles late. Context 1 never has more than one read or one write outstanding, context 2
+       reaches 16 outstanding reads and never more, and both are exact (frames dropped under the stream hold
+       limit may be skipped).
+     -
    * - BackToBackFlood (multi)
      - every firing of context 2 overlong, and twelve bursts of 40 one-beat unmatched packets sent back to
        back (the first 20 of a burst for one TUSER, then a mix of contexts 1, 2, 3 and 5). Contexts 1 and 3
@@ -294,6 +346,34 @@ slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or
    * - FairnessSvd (targets), FairnessSvdShort (ci)
      - SVD_CYCLES shares with weights 1:2:4:8
      - 11, 12, 16
+
+Group counters
+--------------
+
+Every group whose angle 0 was granted closes once, whether it wrote a frame or was broken, and every grant
+taken by the board adds COLS x ROWS to PIXEL_FIRINGS. The tests compare GROUPS_DONE and PIXEL_FIRINGS with
+these counts taken from the fire port once every group of the context has closed. That point is reached
+when the board holds the next grant after the last group it was asked for, or when ACTIVE has fallen after
+run clear. A kill can leave up to two admitted groups that were never presented (the group being granted and
+the one admitted behind it), and they close on empty tokens, so after a kill GROUPS_DONE may exceed the count
+of granted groups by up to two. The counters are checked in these tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - suite
+     - tests
+   * - ``top``
+     - EndToEnd (at 16 groups and again after run clear), RandomSeed1 to 3, FiringFaults, the packet count
+       tests, BeyondSamples, ResetInTraffic, FirstCycleAfterReset, RunClearedMidEnsemble, the five kill
+       tests, DeadRunRefused, ConfigWriteWhileActive, BrokenGroupsBetweenFrames, ResetRegisterValues,
+       ImageLargerThanBuffer and RunSetWhileRunning
+   * - ``top_multi``
+     - TwoContextEndToEnd (after both runs are cleared), IsolationFlood and IsolationKill (context 1),
+       RunClearedWhileOtherFilters (context 2), BackToBackFlood, AllContextFaults
+   * - ``top_targets_faults``
+     - StalledPacket, KillDuringTileRead and KillDuringImageWrite (the killed context), RefusedRun
 
 Performance and fairness
 ------------------------
@@ -887,8 +967,12 @@ Not covered
 
 The Gram matrix and the Jacobi results are not visible at the top-level ports, so exactness and symmetry of
 the Gram store, trace preservation and orthonormality of V are left to the Gram and Jacobi unit tests. Fault
-6 (a large group followed by small ones of other contexts) and the restart case of fault 11 (virtual time
-after a context is stopped and run again) have no top-level test. Sizes beyond one build are not exercised,
+6 (a large group followed by small ones of other contexts) has no top-level test. RestartJobOrder checks the
+job order after a restart, but not the lift of the restarted context's virtual time on its own. Because the
+least backlogged value is subtracted between jobs, the lift differs from the floor of zero only when the
+context that held the least value has left the backlogged set since the last subtraction. The ports show
+neither the subtraction nor the cycle in which a context becomes backlogged, so no top-level test isolates
+the lift. Sizes beyond one build are not exercised,
 because the tests take the build configuration as it stands. The performance figures are those of the
 simulation build and one seed.
 
