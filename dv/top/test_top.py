@@ -666,6 +666,7 @@ class ResetRegisterValues(ResetInTraffic):
         await read
         await write
         first = await watch
+        self.logger.info(f"first transfers after reset release, in cycles from the release: {first}")
         if len(first) != 4 or len(set(first.values())) != 1:
             self.errors.append(f"first transfers after reset release in cycles {first}, expected one cycle for "
                                f"every port")
