@@ -23,6 +23,8 @@ class BusRequest:
     length: int
     size: int
     data: bytes = b""
+    cache: int = 0
+    prot: int = 0
 
     @property
     def ctx(self):
@@ -209,11 +211,11 @@ class HostMemory(uvm_component):
                 continue
             if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
                 self._record(True, dut.m_axi_awid, dut.m_axi_awaddr, dut.m_axi_awlen, dut.m_axi_awsize,
-                             dut.m_axi_awburst)
+                             dut.m_axi_awburst, dut.m_axi_awcache, dut.m_axi_awprot)
                 self._count(True, int(dut.m_axi_awid.value) >> 3, 1)
             if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
                 self._record(False, dut.m_axi_arid, dut.m_axi_araddr, dut.m_axi_arlen, dut.m_axi_arsize,
-                             dut.m_axi_arburst)
+                             dut.m_axi_arburst, dut.m_axi_arcache, dut.m_axi_arprot)
                 self._count(False, int(dut.m_axi_arid.value) >> 3, 1)
             if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
                 self._count(True, int(dut.m_axi_bid.value) >> 3, -1)
@@ -226,9 +228,9 @@ class HostMemory(uvm_component):
         self.outstanding[key] = self.outstanding.get(key, 0) + change
         self.most_outstanding[key] = max(self.most_outstanding.get(key, 0), self.outstanding[key])
 
-    def _record(self, write, ident, address, length, size, burst):
+    def _record(self, write, ident, address, length, size, burst, cache, prot):
         request = BusRequest(self.cycle, write, int(ident.value), int(address.value), int(length.value),
-                             int(size.value))
+                             int(size.value), cache=int(cache.value), prot=int(prot.value))
         self.requests.append(request)
         if not write and request.traffic_class == 0:
             request.data = self.ram.read(request.address, request.bytes)
