@@ -817,3 +817,72 @@ class RunSetWhileRunning(SingleContextTest):
         if kept != (sweeps, offdiag):
             self.errors.append(f"JACOBI_RESULT and JACOBI_OFFDIAG changed by COUNTER_CLEAR: {(sweeps, offdiag)} to "
                                f"{kept}")
+
+
+@pyuvm.test()
+class BusAttributes(SingleContextTest):
+    # ring blocks of eight descriptors start 16 bytes past a 64-byte line, so their reads take three beats
+    async def scenario(self):
+        cover_scenario("end_to_end")
+        setup = ContextSetup(0, ring_block=8, image_block=8)
+        setup.rebuild_programs(ring_descriptor_offset=0x10)
+        await self.end_to_end(setup, groups=8, images=1)
+
+        requests = self.memory.requests_of(0)
+        kinds = set()
+        for request in requests:
+            kind = (request.traffic_class, request.write)
+            kinds.add(kind)
+            problems = []
+            if request.cache != 0b0011 or request.prot:
+                problems.append(f"AxCACHE {request.cache:#06b}, AxPROT {request.prot:#05b}")
+            if kind in ((2, True), (3, False), (4, True)) and (request.length != 3 or request.size != 6):
+                problems.append("not four 512-bit beats")
+            elif kind == (0, False) and (request.length > 2 or request.size != 6):
+                problems.append("descriptor read beyond three 512-bit beats")
+            elif kind == (1, True) and (request.length or request.size != 2):
+                problems.append("status write not a single 4-byte beat")
+            elif kind not in ((2, True), (3, False), (4, True), (0, False), (1, True)):
+                problems.append("traffic class in the wrong direction")
+            if problems:
+                self.errors.append(f"{request}: {', '.join(problems)}")
+        if len(kinds) != 5:
+            self.errors.append(f"only traffic of {sorted(kinds)} was seen")
+        longest = max((r.length + 1 for r in requests if r.traffic_class == 0), default=0)
+        if longest != 3:
+            self.errors.append(f"the longest descriptor read took {longest} beats, the stimulus needs three")
+
+
+@pyuvm.test()
+class ImageProgramEnded(SingleContextTest):
+    # one image buffer without the irq bit: ensembles 1 to 3 find the program ended, and their ring frames
+    # must still come back for 32 groups to pass a ring of 16
+    groups = 32
+
+    async def scenario(self):
+        setup = ContextSetup(0, ring_frames=16, image_buffers=1, image_block=1, image_irq=False)
+        self.board.stop_after[0] = self.groups
+        await self.start_context(setup)
+        await self.wait_frames(setup, self.groups)
+
+        async def dropped():
+            return await self.host.read_context(0, "IMAGES_DROPPED") >= 3
+
+        await self.wait_for(dropped, "three images dropped", 200_000, step=256)
+        await ClockCycles(self.dut.clk, 500)
+        frames = self.check_frames(setup, required=self.groups)
+        self.check_images(setup, frames, required=1)
+        status = self.image_status(setup, 0)
+        if status.drop_before or status.gap:
+            self.errors.append(f"image buffer 0 status {status}, neither drop-before nor gap expected")
+        for number in range(self.groups // setup.frames_per_buffer):
+            status = memory.parse_status(self.memory.read_word(setup.ring_program.buffer_address(number) + 12))
+            if not status.complete or status.res_count or status.drop_before or status.gap or status.reserved:
+                self.errors.append(f"ring buffer {number} status {status}, expected complete with res_count 0")
+        await self.check_counters(0, images_written=1, images_dropped=3, frames_written=self.groups,
+                                  frames_dropped=0)
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if cause & IRQ_IMAGE_DONE or not cause & IRQ_IMAGE_DROPPED:
+            self.errors.append(f"IRQ_CAUSE {cause:#x}: image dropped expected, and no image done without w0.irq")
+        self.check_credits([0])
+        await self.check_group_counters(0)
