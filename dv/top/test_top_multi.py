@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiStreamFrame
 
 from tb import TopTest, cover_scenario
-from regmap import EVENT_WINDOW
+from regmap import EVENT_WINDOW, IRQ_FIRING_LOST, IRQ_IMAGE_DONE, IRQ_PACKET_DISCARDED
 from scene import IMAGE_DATA_OFFSET, RING_DATA_OFFSET, ContextSetup, default_acq
 from targets import TargetTest, group_cost, small_acq, steady_setup
 from ysr_model import acq, memory
@@ -389,3 +389,48 @@ class BusLimitsAtTheirEnds(MultiContextTest):
         if seen[(NOISY, False)] <= 8:
             self.errors.append(f"context {NOISY} never had more than {seen[(NOISY, False)]} reads outstanding, so "
                                f"the read limit was not reached")
+
+
+@pyuvm.test()
+class InterruptsPerContext(MultiContextTest):
+    # context 1 enables image done only and has one image buffer, so the cause is raised once; context 2
+    # loses firings and context 5 receives unsolicited packets with every cause masked
+    async def scenario(self):
+        cover_scenario("isolation_flood")
+        quiet = ContextSetup(QUIET, image_buffers=1, image_block=1, irq_enable=IRQ_IMAGE_DONE)
+        noisy = ContextSetup(NOISY, irq_enable=0)
+        self.board.plan.rate = 0.3
+        self.board.plan.kinds = ("short",)
+        self.board.plan.contexts = (NOISY,)
+        self.board.plan.flood_every = 3
+        self.board.plan.flood_user = (5 << 4) | 1
+        self.board.rng.seed(self.seed)
+        await self.start_context(quiet)
+        await self.start_context(noisy)
+        await self.wait_images(quiet, 1)
+
+        async def noisy_causes():
+            return (await self.host.read_context(NOISY, "FIRINGS_LOST")
+                    and await self.host.read_context(5, "PACKETS_DISCARDED"))
+
+        await self.wait_for(noisy_causes, "firings lost by context 2 and packets discarded for context 5", 100_000)
+        await self.expect_interrupts(0b10, "with the image done cause of context 1 enabled")
+        causes = {ctx: await self.host.read_context(ctx, "IRQ_CAUSE") for ctx in (NOISY, 5)}
+        if causes[NOISY] & (IRQ_FIRING_LOST | IRQ_PACKET_DISCARDED) != IRQ_FIRING_LOST | IRQ_PACKET_DISCARDED:
+            self.errors.append(f"context {NOISY} IRQ_CAUSE {causes[NOISY]:#x} lacks firing lost and packet discarded")
+        if not causes[5] & IRQ_PACKET_DISCARDED:
+            self.errors.append(f"context 5 IRQ_CAUSE {causes[5]:#x} lacks packet discarded")
+
+        await self.host.write_context(QUIET, "IRQ_CAUSE", IRQ_IMAGE_DONE)
+        await self.expect_interrupts(0, "after context 1's image done cause was cleared")
+        await self.host.write_context(NOISY, "IRQ_ENABLE", IRQ_FIRING_LOST)
+        await self.expect_interrupts(0b100, "with the firing lost cause of context 2 enabled")
+        await self.host.write_context(NOISY, "IRQ_ENABLE", 0)
+        await self.expect_interrupts(0, "with every cause of context 2 masked again")
+
+    async def expect_interrupts(self, expected, when):
+        await ClockCycles(self.dut.clk, 4)
+        status = await self.host.read_global("IRQ_STATUS")
+        irq = int(self.dut.irq.value)
+        if status != expected or irq != bool(expected):
+            self.errors.append(f"IRQ_STATUS {status:#x} and irq {irq} {when}, expected {expected:#x}")
