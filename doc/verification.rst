@@ -261,6 +261,17 @@ slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or
        and SVD_BUSY at zero and CYCLES below the cycles since the write, and keeps JACOBI_RESULT (1 to the
        sweep limit) and JACOBI_OFFDIAG.
      -
+   * - BusAttributes
+     - eight groups and one image with ring blocks of eight descriptors placed 16 bytes past a 64-byte line.
+       Every request has AxCACHE 0011 and AxPROT 000, frame, tile and image bursts are four 512-bit beats,
+       descriptor reads are 512-bit beats, at most three and here once exactly three, and status words are
+       single writes with AWSIZE 2.
+     -
+   * - ImageProgramEnded
+     - one image buffer without w0.irq and 32 groups on a ring of 16. The image of ensemble 0 is exact, the
+       three later images are dropped (IMAGES_DROPPED 3, image dropped cause, no image done cause), their
+       ring frames still come back, and the 16 ring buffers read complete with res_count 0.
+     -
    * - TwoContextEndToEnd (multi)
      - two contexts with weights 1 and 2, hop 4 and 8, with bus backpressure, both bit exact
      -
@@ -290,6 +301,12 @@ slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or
        answered 200 cycles late. Context 1 never has more than one read or one write outstanding, context 2
        reaches 16 outstanding reads and never more, and both are exact (frames dropped under the stream hold
        limit may be skipped).
+     -
+   * - InterruptsPerContext (multi)
+     - context 1 enables only image done and has one image buffer, context 2 loses 30% of its firings with
+       every cause masked, and context 5 receives unsolicited packets. IRQ_STATUS reads exactly bit 1 with irq
+       high, then 0 with irq low once the cause is cleared, bit 2 alone while context 2 enables firing lost,
+       and 0 again when it masks it. The causes of contexts 2 and 5 are set though masked.
      -
    * - BackToBackFlood (multi)
      - every firing of context 2 overlong, and twelve bursts of 40 one-beat unmatched packets sent back to
@@ -368,7 +385,7 @@ of granted groups by up to two. The counters are checked in these tests.
      - EndToEnd (at 16 groups and again after run clear), RandomSeed1 to 3, FiringFaults, the packet count
        tests, BeyondSamples, ResetInTraffic, FirstCycleAfterReset, RunClearedMidEnsemble, the five kill
        tests, DeadRunRefused, ConfigWriteWhileActive, BrokenGroupsBetweenFrames, ResetRegisterValues,
-       ImageLargerThanBuffer and RunSetWhileRunning
+       ImageLargerThanBuffer, RunSetWhileRunning, BusAttributes and ImageProgramEnded
    * - ``top_multi``
      - TwoContextEndToEnd (after both runs are cleared), IsolationFlood and IsolationKill (context 1),
        RunClearedWhileOtherFilters (context 2), BackToBackFlood, AllContextFaults
