@@ -236,9 +236,9 @@ slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or
        two groups follow the clear, and the stopped cause is raised when ACTIVE falls.
      -
    * - BrokenGroupsBetweenFrames
-     - 64 one-angle groups on an 8x8 grid, every odd group and a quarter of the even ones broken by a short
-       packet, with 30% bus backpressure. The 24 intact frames are exact, FIRINGS_LOST and PACKETS_DISCARDED
-       count the 40 broken groups, and GROUPS_DONE counts all 64. A broken group closes near the last beat of
+     - 128 one-angle groups on an 8x8 grid, every odd group and a quarter of the even ones broken by a short
+       packet, with 30% bus backpressure. The 48 intact frames are exact, FIRINGS_LOST and PACKETS_DISCARDED
+       count the 80 broken groups, and GROUPS_DONE counts all 128. A broken group closes near the last beat of
        the frame before it, so that beat and the broken group's ring release can meet in one cycle, but the
        ports do not show whether they did.
      - 1

@@ -602,7 +602,7 @@ class BrokenGroupsBetweenFrames(SingleContextTest):
     # the last beat of the frame before it; write stalls, packet lengths and board delays move that beat
     # across the release from pair to pair
     seed = 23
-    groups = 64
+    groups = 128
 
     async def scenario(self):
         cover_scenario("packet_count")
