@@ -270,7 +270,9 @@ slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or
    * - ImageProgramEnded
      - one image buffer without w0.irq and 32 groups on a ring of 16. The image of ensemble 0 is exact, the
        three later images are dropped (IMAGES_DROPPED 3, image dropped cause, no image done cause), their
-       ring frames still come back, and the 16 ring buffers read complete with res_count 0.
+       ring frames still come back, and the 16 ring buffers read complete with res_count 0. After run clear
+       and ACTIVE low, RING_CMDPTR reads the block of the current ring buffer and IMAGE_CMDPTR the end branch
+       word, which carries an address with Z = 0.
      -
    * - TwoContextEndToEnd (multi)
      - two contexts with weights 1 and 2, hop 4 and 8, with bus backpressure, both bit exact

@@ -861,6 +861,13 @@ class ImageProgramEnded(SingleContextTest):
 
     async def scenario(self):
         setup = ContextSetup(0, ring_frames=16, image_buffers=1, image_block=1, image_irq=False)
+        # the end branch carries an address with Z = 0, so the position read back after the end is told apart
+        # from an empty word
+        end_branch = setup.base + 0xF00
+        last = setup.image_program.blocks[-1][0]
+        descriptor = memory.Descriptor.from_bytes(setup.image_program.image[last])
+        descriptor.branch = end_branch
+        setup.image_program.image[last] = descriptor.to_bytes()
         self.board.stop_after[0] = self.groups
         await self.start_context(setup)
         await self.wait_frames(setup, self.groups)
@@ -886,3 +893,20 @@ class ImageProgramEnded(SingleContextTest):
             self.errors.append(f"IRQ_CAUSE {cause:#x}: image dropped expected, and no image done without w0.irq")
         self.check_credits([0])
         await self.check_group_counters(0)
+
+        # program positions once inactive
+        self.board.hold = False
+        self.board.stop_after.clear()
+        await self.host.stop(0)
+        await self.wait_state(0, "active", False)
+        current = self.frames_written(setup) // setup.frames_per_buffer
+        first = 0
+        for address, count in setup.ring_program.blocks:
+            if current < first + count:
+                ring_pointer = memory.command_pointer(address, count)
+                break
+            first += count
+        for name, expected in (("RING_CMDPTR", ring_pointer), ("IMAGE_CMDPTR", end_branch)):
+            seen = await self.host.read_context(0, name)
+            if seen != expected:
+                self.errors.append(f"{name} reads {seen:#x} once inactive, expected {expected:#x}")
