@@ -1,20 +1,26 @@
 import random
 
 import cocotb
+import numpy as np
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiStreamFrame
 
-from tb import TopTest, cover_image, cover_scenario
+from tb import AXI_SLVERR, NRMSE_LIMIT_DB, TopTest, cover_image, cover_scenario
 from regmap import (DEAD_BIT, EVENT_DATA_WRITE, EVENT_DESCRIPTOR_READ, EVENT_PROGRAM, EVENT_STATUS_WRITE,
-                    EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, REGMAP)
+                    EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, IRQ_IMAGE_DROPPED, IRQ_PACKET_DISCARDED,
+                    IRQ_RUN_REFUSED, IRQ_STOPPED, REGMAP, RUN_BIT)
 from scene import ContextSetup, Scene, default_acq
-from ysr_model import acq, memory
+from ysr_model import acq, memory, svd
+
+REFUSE_DEAD = REGMAP.field("REFUSE_CAUSE", "DEAD").mask
+REFUSE_ACTIVE = REGMAP.field("REFUSE_CAUSE", "ACTIVE").mask
 
 
 class SingleContextTest(TopTest):
     async def end_to_end(self, setup, groups, images, scene=None):
         self.board.stop_after[setup.ctx] = groups
+        base = await self.group_counters(setup.ctx)
         await self.start_context(setup, scene)
         await self.wait_frames(setup, groups)
         await self.wait_images(setup, images)
@@ -22,6 +28,7 @@ class SingleContextTest(TopTest):
         frames = self.check_frames(setup, required=groups)
         self.check_images(setup, frames, required=images)
         self.check_credits([setup.ctx])
+        await self.check_group_counters(setup.ctx, base)
         return frames
 
     async def wait_state(self, ctx, key, value, cycles=100_000):
@@ -63,6 +70,7 @@ class EndToEnd(SingleContextTest):
         late = len([g for g in self.board.grants if g.angle == 0]) - started
         if late > 2:
             self.errors.append(f"{late} groups granted after run was cleared")
+        await self.check_group_counters(0)
 
 
 class RandomTest(SingleContextTest):
@@ -151,6 +159,7 @@ class FiringFaults(SingleContextTest):
         written = await self.host.read_context(0, "FRAMES_WRITTEN")
         if written != len(frames):
             self.errors.append(f"FRAMES_WRITTEN {written}, {len(frames)} frames seen in memory")
+        await self.check_group_counters(0)
 
 
 class PacketFaultCount(SingleContextTest):
@@ -182,6 +191,7 @@ class PacketFaultCount(SingleContextTest):
             self.errors.append(f"model counts {result.lost} lost and {result.discarded} discarded for one "
                                f"{self.fault} packet")
         await self.check_counters(0, firings_lost=1, packets_discarded=1, frames_written=5)
+        await self.check_group_counters(0)
 
 
 @pyuvm.test()
@@ -305,6 +315,7 @@ class RunClearedMidEnsemble(SingleContextTest):
         if self.images_done(setup):
             self.errors.append("an image was written for an ensemble abandoned by run clear")
         self.check_credits([0])
+        await self.check_group_counters(0)
 
         self.board.reset_state(clear_history=True)
         fresh = ContextSetup(0)
@@ -363,7 +374,7 @@ class WakeAfterStalePrefetch(SingleContextTest):
 
 
 class KillTest(SingleContextTest):
-    async def kill_and_recover(self, setup, event, good_frames):
+    async def kill_and_recover(self, setup, event, good_frames, when_inactive=None):
         await self.start_context(setup)
 
         async def dead():
@@ -392,6 +403,9 @@ class KillTest(SingleContextTest):
             self.errors.append("dead cleared while run was still set")
         await self.host.stop(0)
         await self.wait_state(0, "active", False)
+        await self.check_group_counters(0, unpresented=2)
+        if when_inactive is not None:
+            await when_inactive()
         await self.host.write_context(0, "CONTROL_CLEAR", DEAD_BIT)
         if (await self.host.control(0))["dead"]:
             self.errors.append("dead not cleared with run clear and active low")
@@ -452,3 +466,447 @@ class MalformedDescriptor(KillTest):
         # buffer 2 becomes current once frame 3 has left for the bus, so frame 3 counts only if its last write
         # response beats the kill, which depends on the memory's latency
         await self.kill_and_recover(setup, EVENT_PROGRAM, good_frames=range(3, 5))
+
+
+@pyuvm.test()
+class DeadRunRefused(KillTest):
+    async def scenario(self):
+        cover_scenario("window_kill")
+        setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
+        bad = 5
+        setup.ring[bad].address = setup.limit
+        sizes = memory.block_split(setup.ring_buffers, setup.ring_block)
+        blocks = [setup.base + 0x80 * k for k in range(len(sizes))]
+        setup.ring_program = memory.build_program(setup.ring, blocks, sizes)
+        block = next(k for k in range(len(sizes)) if bad < sum(sizes[:k + 1]))
+        ring_pointer = memory.command_pointer(*setup.ring_program.blocks[block])
+
+        async def refused_while_dead():
+            # program positions after the kill
+            pointers = {"RING_CMDPTR": ring_pointer, "IMAGE_CMDPTR": setup.image_program.command_pointer}
+            for name, expected in pointers.items():
+                seen = await self.host.read_context(0, name)
+                if seen != expected:
+                    self.errors.append(f"{name} reads {seen:#x} after the kill, expected {expected:#x}")
+
+            # run set on a dead, inactive context
+            await self.host.write_context(0, "IRQ_CAUSE", 0xFF)
+            before = await self.host.control(0)
+            requests = len(self.memory.requests)
+            grants = len(self.board.grants)
+            await self.host.write_context(0, "CONTROL_SET", RUN_BIT)
+            refused = await self.host.read_context(0, "REFUSE_CAUSE")
+            state = await self.host.control(0)
+            cause = await self.host.read_context(0, "IRQ_CAUSE")
+            if refused != REFUSE_DEAD:
+                self.errors.append(f"REFUSE_CAUSE {refused:#x} for a run set while dead, expected {REFUSE_DEAD:#x}")
+            if state["raw"] != before["raw"]:
+                self.errors.append(f"control {state['raw']:#x} after a refused run set, {before['raw']:#x} before")
+            if not cause & IRQ_RUN_REFUSED:
+                self.errors.append(f"run refused cause not raised: IRQ_CAUSE {cause:#x}")
+            await ClockCycles(self.dut.clk, 2000)
+            if len(self.board.grants) != grants or len(self.memory.requests) != requests:
+                self.errors.append("a run set refused for a dead context led to grants or bus requests")
+
+        await self.kill_and_recover(setup, EVENT_WINDOW, good_frames=bad * setup.frames_per_buffer,
+                                    when_inactive=refused_while_dead)
+
+
+@pyuvm.test()
+class ConfigWriteWhileActive(SingleContextTest):
+    async def scenario(self):
+        cover_scenario("run_clear")
+        setup = ContextSetup(0)
+        neighbour = ContextSetup(1)
+        self.board.stop_after[0] = 8
+        await self.start_context(setup)
+        await self.wait_frames(setup, 2)
+
+        # refused while running, and the context goes on unchanged
+        await self.check_refused_writes(setup, "running")
+        await self.host.write_context(0, "IRQ_ENABLE", 0x7F)
+        enable = await self.host.read_context(0, "IRQ_ENABLE")
+        if enable != 0x7F:
+            self.errors.append(f"IRQ_ENABLE of a running context reads {enable:#x} after a write of 0x7f")
+        await self.host.write_context(0, "IRQ_ENABLE", setup.irq_enable)
+        grid = REGMAP.context["GRID"].pack(cols=8, rows=8)
+        await self.host.write_context(neighbour.ctx, "GRID", grid)
+        await self.host.write(REGMAP.table_address(neighbour.ctx, "ANGLE", 1, 0), 0x123456)
+        seen = (await self.host.read_context(neighbour.ctx, "GRID"),
+                await self.host.read(REGMAP.table_address(neighbour.ctx, "ANGLE", 1, 0)))
+        if seen != (grid, 0x123456):
+            self.errors.append(f"idle context 1 did not take configuration writes: GRID and ANGLE read {seen}")
+
+        await self.wait_frames(setup, 8)
+        await self.wait_images(setup, 1)
+        frames = self.check_frames(setup, required=8)
+        self.check_images(setup, frames, required=1)
+
+        # the board holds the next grant, so the admitted group keeps ACTIVE set after the clear
+        started = self.granted_groups(0)
+        await self.host.stop(0)
+        await self.host.write_context(0, "IRQ_CAUSE", 0xFF)
+        state = await self.host.control(0)
+        if state["run"] or not state["active"]:
+            self.errors.append(f"control {state['raw']:#x} after run clear with a grant held, expected active")
+        await self.check_refused_writes(setup, "active")
+        await self.host.write_context(0, "CONTROL_SET", RUN_BIT)
+        refused = await self.host.read_context(0, "REFUSE_CAUSE")
+        state = await self.host.control(0)
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if refused != REFUSE_ACTIVE:
+            self.errors.append(f"REFUSE_CAUSE {refused:#x} for a run set while active, expected {REFUSE_ACTIVE:#x}")
+        if state["run"]:
+            self.errors.append(f"run set while active took effect: control {state['raw']:#x}")
+        if not cause & IRQ_RUN_REFUSED:
+            self.errors.append(f"run refused cause not raised: IRQ_CAUSE {cause:#x}")
+
+        self.board.hold = False
+        self.board.stop_after.clear()
+        await self.wait_state(0, "active", False)
+        late = self.granted_groups(0) - started
+        if late > 2:
+            self.errors.append(f"{late} groups granted after run was cleared and a run set was refused")
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if not cause & IRQ_STOPPED:
+            self.errors.append(f"stopped cause not raised when ACTIVE fell: IRQ_CAUSE {cause:#x}")
+        await self.host.write_context(0, "GRID", grid)
+        if await self.host.read_context(0, "GRID") != grid:
+            self.errors.append("GRID write refused after ACTIVE fell")
+        await self.check_group_counters(0)
+
+    async def check_refused_writes(self, setup, how):
+        regs = REGMAP.context
+        writes = [(REGMAP.context_address(0, "GRID"), regs["GRID"].pack(cols=8, rows=8)),
+                  (REGMAP.context_address(0, "WEIGHT"), regs["WEIGHT"].pack(acq=3, svd=3)),
+                  (REGMAP.context_address(0, "RING_FRAMES"), setup.ring_frames + 8),
+                  (REGMAP.context_address(0, "WINDOW_LIMIT"), setup.base + 0x100),
+                  (REGMAP.context_address(0, "RING_CMDPTR"), setup.ring_program.command_pointer + 0x100),
+                  (REGMAP.table_address(0, "ANGLE", 1, 0), 0x123456),
+                  (REGMAP.table_address(0, "WINDOW", 0), 0x1234)]
+        for address, value in writes:
+            before = await self.host.read(address)
+            response = await self.host.write(address, value, expect=None)
+            after = await self.host.read(address)
+            if response != AXI_SLVERR:
+                self.errors.append(f"configuration write {address:#06x} to a {how} context answered {response}, "
+                                   f"expected SLVERR")
+            if after != before and not address == REGMAP.context_address(0, "RING_CMDPTR"):
+                self.errors.append(f"configuration write {address:#06x} to a {how} context changed it from "
+                                   f"{before:#x} to {after:#x}")
+
+
+@pyuvm.test()
+class BrokenGroupsBetweenFrames(SingleContextTest):
+    # about half the groups are broken by a short packet, so a broken group's ring release often falls near
+    # the last beat of the frame before it; write stalls, packet lengths and board delays move that beat
+    # across the release from pair to pair
+    seed = 23
+    groups = 128
+
+    async def scenario(self):
+        cover_scenario("packet_count")
+        cfg = default_acq(channels=16, samples=48, cols=8, rows=8)
+        cfg.angles = cfg.angles[:1]
+        setup = ContextSetup(0, cfg, ring_frames=16)
+        self.board.rng.seed(self.seed)
+        self.memory.rng.seed(self.seed)
+        self.memory.set_backpressure(0.3)
+        pattern = random.Random(self.seed)
+        broken = [group for group in range(self.groups) if group % 2 or pattern.random() < 0.25]
+        for group in broken:
+            self.board.plan.fixed[(0, group, 0)] = "short"
+        self.board.stop_after[0] = self.groups
+        await self.start_context(setup)
+
+        async def settled():
+            return self.granted_groups(0) >= self.groups and not self.board.pending
+
+        await self.wait_for(settled, f"{self.groups} groups granted and sent", 200_000, step=256)
+        await self.wait_images(setup, 1)
+        await ClockCycles(self.dut.clk, 2000)
+        intact = self.groups - len(broken)
+        frames = self.check_frames(setup, required=intact)
+        if len(frames) != intact:
+            self.errors.append(f"{len(frames)} frames written, expected the {intact} intact groups")
+        self.check_images(setup, frames, required=1)
+        self.check_credits([0])
+        await self.check_counters(0, frames_written=intact, frames_dropped=0, firings_lost=len(broken),
+                                  packets_discarded=len(broken))
+        await self.check_group_counters(0)
+
+
+@pyuvm.test()
+class ResetRegisterValues(ResetInTraffic):
+    async def scenario(self):
+        cover_scenario("reset_traffic")
+        setups = [ContextSetup(0), ContextSetup(4, frames=8, hop=4, hi=8, ring_frames=12)]
+        for setup in setups:
+            await self.start_context(setup)
+        await self.wait_images(setups[0], 1)
+        if not int(self.dut.irq.value):
+            self.errors.append("irq not high before reset, so its reset is not tested")
+
+        await Timer(self.rng.randint(1, 2 * 1000 - 1), unit="ps")
+        self.dut.rst_n.value = 0
+        for _ in range(6):
+            await RisingEdge(self.dut.clk)
+            self.check_quiet_in_reset()
+            if str(self.dut.irq.value) != "0":
+                self.errors.append(f"irq = {self.dut.irq.value} while rst_n is low")
+        self.board.reset_state(clear_history=True)
+        self.board.hold = False
+
+        # a read, a write and a packet wait from the release on
+        watch = cocotb.start_soon(self.first_transfers())
+        self.dut.rst_n.value = 1
+        read = cocotb.start_soon(self.host.read_global("ID"))
+        write = cocotb.start_soon(self.host.write_global("QUANTUM", 0x2000))
+        await self.board.source.send(AxiStreamFrame(tdata=bytes(64), tuser=acq.rf_user(3, 2)))
+        await read
+        await write
+        first = await watch
+        self.logger.info(f"first transfers after reset release, in cycles from the release: {first}")
+        if len(first) != 4 or len(set(first.values())) != 1:
+            self.errors.append(f"first transfers after reset release in cycles {first}, expected one cycle for "
+                               f"every port")
+        await ClockCycles(self.dut.clk, 100)
+
+        # every register at its reset value
+        expected_globals = {name: register.reset for name, register in REGMAP.globals.items()}
+        expected_globals["QUANTUM"] = 0x2000
+        # BUILD holds the sizes of this build and CYCLES runs from the release
+        del expected_globals["BUILD"], expected_globals["CYCLES"]
+        for name, value in expected_globals.items():
+            seen = await self.host.read_global(name)
+            if seen != value:
+                self.errors.append(f"{name} reads {seen:#x} after reset, expected {value:#x}")
+        for ctx in range(REGMAP.context_count):
+            for name, register in REGMAP.context.items():
+                value = register.reset
+                if ctx == 3 and name == "PACKETS_DISCARDED":
+                    value = 1
+                elif ctx == 3 and name == "IRQ_CAUSE":
+                    value = IRQ_PACKET_DISCARDED
+                seen = await self.host.read_context(ctx, name)
+                if seen != value:
+                    self.errors.append(f"context {ctx} {name} reads {seen:#x} after reset, expected {value:#x}")
+
+        fresh = ContextSetup(0)
+        fresh.rebuild_programs(ring_descriptor_offset=0x400, image_descriptor_offset=0xC00,
+                               ring_data_offset=0x40000, image_data_offset=0xC0000)
+        await self.end_to_end(fresh, groups=8, images=1)
+
+    async def first_transfers(self, cycles=16):
+        # sampled mid-cycle, where inputs and registered outputs of the same cycle are both settled
+        pairs = {"read": ("s_axil_arvalid", "s_axil_arready"), "write": ("s_axil_awvalid", "s_axil_awready"),
+                 "data": ("s_axil_wvalid", "s_axil_wready"), "stream": ("s_axis_rf_tvalid", "s_axis_rf_tready")}
+        first = {}
+        for cycle in range(cycles):
+            await FallingEdge(self.dut.clk)
+            for name, (valid, ready) in pairs.items():
+                ready_high = int(getattr(self.dut, ready).value)
+                if cycle < 2 and ready_high:
+                    self.errors.append(f"{ready} high in cycle {cycle} after reset release, inside the "
+                                       f"synchronizer")
+                if name not in first and ready_high and int(getattr(self.dut, valid).value):
+                    first[name] = cycle
+        return first
+
+
+@pyuvm.test()
+class ImageLargerThanBuffer(SingleContextTest):
+    # the first image buffer holds a quarter of the image; ensemble 0's frames must still be released, or the
+    # ring of 16 frames could not take the third ensemble
+    groups = 24
+
+    async def scenario(self):
+        setup = ContextSetup(0, ring_frames=16)
+        image_bytes = memory.image_bytes(setup.pixels)
+        setup.images[0].req_count = image_bytes // 4
+        sizes = memory.block_split(setup.image_buffers, setup.image_block)
+        blocks = [setup.base + 0x800 + 0x80 * k for k in range(len(sizes))]
+        setup.image_program = memory.build_program(setup.images, blocks, sizes)
+        self.board.stop_after[0] = self.groups
+        await self.start_context(setup)
+        await self.wait_frames(setup, self.groups)
+
+        async def written():
+            return await self.host.read_context(0, "IMAGES_WRITTEN") >= 2
+
+        await self.wait_for(written, "two images written", 200_000, step=256)
+        await ClockCycles(self.dut.clk, 500)
+        frames = self.check_frames(setup, required=self.groups)
+
+        # buffer 0 retired unused, ensembles 1 and 2 in buffers 1 and 2
+        status = self.image_status(setup, 0)
+        if status.complete or status.res_count != setup.images[0].req_count:
+            self.errors.append(f"image buffer 0 status {status}, expected res_count {setup.images[0].req_count} "
+                               f"and complete clear")
+        for number in (1, 2):
+            status = self.image_status(setup, number)
+            if not status.complete or status.res_count != setup.images[number].req_count - image_bytes:
+                self.errors.append(f"image buffer {number} status {status}")
+                continue
+            data = self.memory.read_bytes(setup.images[number].address, image_bytes)
+            image = memory.unpack_image(data, setup.pixels)
+            ensemble = np.stack(frames[number * setup.hop:number * setup.hop + setup.frames])
+            error = svd.nrmse_db(image, svd.power_doppler_reference(ensemble, setup.lo, setup.hi))
+            if error > NRMSE_LIMIT_DB:
+                self.errors.append(f"image of ensemble {number}: NRMSE {error:.1f} dB")
+        if self.image_status(setup, 3).complete:
+            self.errors.append("image buffer 3 written, but only ensembles 0 to 2 were acquired")
+        await self.check_counters(0, images_dropped=1, images_written=2, frames_written=self.groups,
+                                  frames_dropped=0)
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if not cause & IRQ_IMAGE_DROPPED:
+            self.errors.append(f"image dropped cause not raised: IRQ_CAUSE {cause:#x}")
+        self.check_credits([0])
+        await self.check_group_counters(0)
+
+
+@pyuvm.test()
+class RunSetWhileRunning(SingleContextTest):
+    counters = ("FRAMES_WRITTEN", "FRAMES_DROPPED", "IMAGES_WRITTEN", "IMAGES_DROPPED", "PACKETS_DISCARDED",
+                "FIRINGS_LOST", "GROUPS_DONE", "PIXEL_FIRINGS", "SVD_CYCLES", "JOBS_DONE", "GROUP_WAIT_MAX")
+
+    async def scenario(self):
+        cover_scenario("end_to_end")
+        setup = ContextSetup(0)
+        self.board.stop_after[0] = 16
+        await self.start_context(setup)
+        await self.wait_frames(setup, 3)
+
+        # a restart would send frame 3 to the first ring buffer again and refill the ring count
+        await self.host.write_context(0, "CONTROL_SET", RUN_BIT)
+        state = await self.host.control(0)
+        refused = await self.host.read_context(0, "REFUSE_CAUSE")
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if not state["run"] or refused or cause & IRQ_RUN_REFUSED:
+            self.errors.append(f"run set while running: control {state['raw']:#x}, REFUSE_CAUSE {refused:#x}, "
+                               f"IRQ_CAUSE {cause:#x}")
+        await self.wait_frames(setup, 16)
+        await self.wait_images(setup, 2)
+        await ClockCycles(self.dut.clk, 200)
+        frames = self.check_frames(setup, required=16)
+        self.check_images(setup, frames, required=2)
+        self.check_credits([0])
+        await self.check_counters(0, frames_written=16, images_written=2, jobs_done=2)
+        await self.check_group_counters(0)
+
+        # with the next grant held nothing moves, so every counter must read zero after the clear
+        sweeps = await self.host.read_context(0, "JACOBI_RESULT")
+        offdiag = await self.host.read_context(0, "JACOBI_OFFDIAG")
+        if not 1 <= sweeps <= setup.sweeps:
+            self.errors.append(f"JACOBI_RESULT {sweeps} outside 1 to the sweep limit {setup.sweeps}")
+        start = self.board.cycle
+        await self.host.write_global("COUNTER_CLEAR", 1)
+        for name in self.counters:
+            value = await self.host.read_context(0, name)
+            if value:
+                self.errors.append(f"{name} reads {value} after COUNTER_CLEAR")
+        for name in ("BF_BUSY", "SVD_BUSY"):
+            value = await self.host.read_global(name)
+            if value:
+                self.errors.append(f"{name} reads {value} after COUNTER_CLEAR")
+        cycles = await self.host.read_global("CYCLES")
+        if not 0 < cycles <= self.board.cycle - start:
+            self.errors.append(f"CYCLES reads {cycles}, {self.board.cycle - start} cycles after COUNTER_CLEAR "
+                               f"was issued")
+        kept = (await self.host.read_context(0, "JACOBI_RESULT"), await self.host.read_context(0, "JACOBI_OFFDIAG"))
+        if kept != (sweeps, offdiag):
+            self.errors.append(f"JACOBI_RESULT and JACOBI_OFFDIAG changed by COUNTER_CLEAR: {(sweeps, offdiag)} to "
+                               f"{kept}")
+
+
+@pyuvm.test()
+class BusAttributes(SingleContextTest):
+    # ring blocks of eight descriptors start 16 bytes past a 64-byte line, so their reads take three beats
+    async def scenario(self):
+        cover_scenario("end_to_end")
+        setup = ContextSetup(0, ring_block=8, image_block=8)
+        setup.rebuild_programs(ring_descriptor_offset=0x10)
+        await self.end_to_end(setup, groups=8, images=1)
+
+        requests = self.memory.requests_of(0)
+        kinds = set()
+        for request in requests:
+            kind = (request.traffic_class, request.write)
+            kinds.add(kind)
+            problems = []
+            if request.cache != 0b0011 or request.prot:
+                problems.append(f"AxCACHE {request.cache:#06b}, AxPROT {request.prot:#05b}")
+            if kind in ((2, True), (3, False), (4, True)) and (request.length != 3 or request.size != 6):
+                problems.append("not four 512-bit beats")
+            elif kind == (0, False) and (request.length > 2 or request.size != 6):
+                problems.append("descriptor read beyond three 512-bit beats")
+            elif kind == (1, True) and (request.length or request.size != 2):
+                problems.append("status write not a single 4-byte beat")
+            elif kind not in ((2, True), (3, False), (4, True), (0, False), (1, True)):
+                problems.append("traffic class in the wrong direction")
+            if problems:
+                self.errors.append(f"{request}: {', '.join(problems)}")
+        if len(kinds) != 5:
+            self.errors.append(f"only traffic of {sorted(kinds)} was seen")
+        longest = max((r.length + 1 for r in requests if r.traffic_class == 0), default=0)
+        if longest != 3:
+            self.errors.append(f"the longest descriptor read took {longest} beats, the stimulus needs three")
+
+
+@pyuvm.test()
+class ImageProgramEnded(SingleContextTest):
+    # one image buffer without the irq bit: ensembles 1 to 3 find the program ended, and their ring frames
+    # must still come back for 32 groups to pass a ring of 16
+    groups = 32
+
+    async def scenario(self):
+        setup = ContextSetup(0, ring_frames=16, image_buffers=1, image_block=1, image_irq=False)
+        # the end branch carries an address with Z = 0, so the position read back after the end is told apart
+        # from an empty word
+        end_branch = setup.base + 0xF00
+        last = setup.image_program.blocks[-1][0]
+        descriptor = memory.Descriptor.from_bytes(setup.image_program.image[last])
+        descriptor.branch = end_branch
+        setup.image_program.image[last] = descriptor.to_bytes()
+        self.board.stop_after[0] = self.groups
+        await self.start_context(setup)
+        await self.wait_frames(setup, self.groups)
+
+        async def dropped():
+            return await self.host.read_context(0, "IMAGES_DROPPED") >= 3
+
+        await self.wait_for(dropped, "three images dropped", 200_000, step=256)
+        await ClockCycles(self.dut.clk, 500)
+        frames = self.check_frames(setup, required=self.groups)
+        self.check_images(setup, frames, required=1)
+        status = self.image_status(setup, 0)
+        if status.drop_before or status.gap:
+            self.errors.append(f"image buffer 0 status {status}, neither drop-before nor gap expected")
+        for number in range(self.groups // setup.frames_per_buffer):
+            status = memory.parse_status(self.memory.read_word(setup.ring_program.buffer_address(number) + 12))
+            if not status.complete or status.res_count or status.drop_before or status.gap or status.reserved:
+                self.errors.append(f"ring buffer {number} status {status}, expected complete with res_count 0")
+        await self.check_counters(0, images_written=1, images_dropped=3, frames_written=self.groups,
+                                  frames_dropped=0)
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if cause & IRQ_IMAGE_DONE or not cause & IRQ_IMAGE_DROPPED:
+            self.errors.append(f"IRQ_CAUSE {cause:#x}: image dropped expected, and no image done without w0.irq")
+        self.check_credits([0])
+        await self.check_group_counters(0)
+
+        # program positions once inactive
+        self.board.hold = False
+        self.board.stop_after.clear()
+        await self.host.stop(0)
+        await self.wait_state(0, "active", False)
+        current = self.frames_written(setup) // setup.frames_per_buffer
+        first = 0
+        for address, count in setup.ring_program.blocks:
+            if current < first + count:
+                ring_pointer = memory.command_pointer(address, count)
+                break
+            first += count
+        for name, expected in (("RING_CMDPTR", ring_pointer), ("IMAGE_CMDPTR", end_branch)):
+            seen = await self.host.read_context(0, name)
+            if seen != expected:
+                self.errors.append(f"{name} reads {seen:#x} once inactive, expected {expected:#x}")
