@@ -120,12 +120,16 @@ Weaknesses found by reasoning
      - The per-lane recurrence search is 44% of the unit. It is sized for a lateral step of up to 248 in every
        cycle, which one-row grids need at one pixel per cycle.
    * - virtual time on restart
-     - No test isolates the lift of a restarted context's virtual time. Subtracting the least backlogged value
-       already keeps a stopped context at the floor, so the lift changes the job order by at most one job.
+     - ``top_multi`` RestartJobOrder checks the job order after a restart. The lift alone is not isolated,
+       because it differs from the floor only after the least backlogged context has left the backlogged set,
+       which the ports do not show. With unequal weights its effect on the job order can exceed one job of
+       the restarted context.
    * - group count behind ACTIVE and GROUPS_DONE
-     - A frame's last beat and a broken group's ring release can close two groups of one context in the same
-       cycle. Only the top-level test KillDuringImageWrite is known to reach this case, no unit-level or
-       formal check covers the count, and no test compares GROUPS_DONE with an expected value.
+     - GROUPS_DONE is compared with the granted groups in most top-level tests, exactly without a kill and
+       within two after one. ``top`` BrokenGroupsBetweenFrames places broken groups right behind frames, but
+       the ports do not show whether a frame's last beat and a ring release ever met in one cycle, and the
+       kill allowance can hide a lost count in KillDuringImageWrite. No unit-level or formal check covers the
+       count.
    * - formal proofs
      - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
        descriptor path first reaches the port at step 19 and has no proof. The stream hold limit, the tile tag
