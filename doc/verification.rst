@@ -992,8 +992,16 @@ job order after a restart, but not the lift of the restarted context's virtual t
 least backlogged value is subtracted between jobs, the lift differs from the floor of zero only when the
 context that held the least value has left the backlogged set since the last subtraction. The ports show
 neither the subtraction nor the cycle in which a context becomes backlogged, so no top-level test isolates
-the lift. Sizes beyond one build are not exercised,
-because the tests take the build configuration as it stands. The performance figures are those of the
+the lift. Sizes beyond one build are not exercised, because the tests take the build configuration as it
+stands.
+
+These rules of the specification have no top-level test: the cycle of IRQ_CAUSE and irq relative to their
+cause (irq is compared with IRQ_STATUS only where it is sampled), the 256-cycle stream hold limit and a
+started frame cut by it, the tile flush bound after a kill (not visible at the ports), the gap bit set on an
+image, a second kill of a dead context keeping the first EVENT, the table of requests that meet in one
+cycle, REFUSE_CAUSE bits 1 to 6, partial-strobe table writes and DECERR addresses (these three are covered by
+the register unit tests), GROUP_WAIT_MAX saturation and counter wrap, and a wake ignored by a program
+started with Z = 0. The performance figures are those of the
 simulation build and one seed.
 
 The cover points below were not hit by the suites of ``make test`` and ``top_targets`` together.
@@ -1004,8 +1012,6 @@ The cover points below were not hit by the suites of ``make test`` and ``top_tar
 
    * - cover point or bins
      - reason
-   * - top.context.event 7 and 8, and their crosses
-     - no cause of the timeout and flushed codes is given at the ports
    * - top.kill.phase solve
      - no test kills a context while its job is in the Jacobi solver, which issues no bus request that could
        fail
