@@ -142,6 +142,10 @@ Weaknesses found by reasoning
    * - port-level firing count
      - The top-level testbench releases a complete firing at its last beat and cannot see a slot that is held
        until the beamformer's last read.
+   * - rules without a top-level test
+     - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
+       the gap bit set on an image, a second kill of a dead context and the table of requests that meet in
+       one cycle. The test plan lists them in its section Not covered.
    * - a simulation stopped by an assertion
      - A design assertion that stops the simulator ends the run of that seed. ``dv/run.py`` reports the tests
        that finished with their results, the running test as failed (stopped the simulation) and every later
