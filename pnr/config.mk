@@ -29,6 +29,14 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Signal routing of ysr_compound stops at M4. A via dropped from M5 onto a metal-4 pin of fakeregfile_128x64
+# overhangs the pin towards the macro's own power strap, 0.024 um away, and breaks the M4 spacing rules, so
+# the pins must be entered on M4 from outside the macro.
+ifeq ($(LAYOUT_TOP),ysr_compound)
+export MAX_ROUTING_LAYER = M4
+export MIN_CLK_ROUTING_LAYER = M3
+endif
+
 # hold is repaired 10 ps past zero to cover the step from estimated to extracted wires
 export HOLD_SLACK_MARGIN ?= 10
 
