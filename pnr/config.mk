@@ -37,6 +37,11 @@ export MAX_ROUTING_LAYER = M4
 export MIN_CLK_ROUTING_LAYER = M3
 endif
 
+# ysr_pd has some 13,000 ports, more than its die edge holds at every second track
+ifeq ($(LAYOUT_TOP),ysr_pd)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # hold is repaired 10 ps past zero to cover the step from estimated to extracted wires
 export HOLD_SLACK_MARGIN ?= 10
 
