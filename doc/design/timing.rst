@@ -262,9 +262,6 @@ flow selects through the ``Cfg`` parameter of the unit's top.
    * - num_channels
      - 128
      - 16
-   * - num_samples
-     - 384
-     - 128
    * - max_pixels
      - 32,768
      - 1,024
@@ -277,9 +274,12 @@ flow selects through the ``Cfg`` parameter of the unit's top.
    * - ring_frames
      - 512
      - 32
-   * - rot_lanes, tile_pixels, rf_slots, column_interleave, out_fifo_depth
-     - 16, 64, 3, 8, 64
+   * - num_samples, rot_lanes, tile_pixels, rf_slots, column_interleave, out_fifo_depth
+     - 384, 16, 64, 3, 8, 64
      - unchanged
+
+The sample count stays at full size so that the RF banks of ysr_rf_store map to SRAM macros, as they do in the
+full build. At 128 samples each bank falls below the 4,096 bits above which the RAM wrapper uses a macro.
 
 Each unit is synthesized against the slow-corner RVT libraries with the platform's list of cells not to use,
 then placed, given its clock tree, routed and extracted by the flow, and timed at the slow (WC) and fast (BC)
@@ -314,12 +314,13 @@ cannot parse.
 Layout results
 ~~~~~~~~~~~~~~
 
-Seven of the eight units pass. These runs used the RTL from before the two-stage split of the weighted phasor,
-the sixteen start value units of the delay generator, the projection banks of ysr_pd behind the RAM wrapper
-and the rotation tables of the eigensolver behind the RAM wrapper, and ``make pnr`` has not been run since. Cells are standard cells after repair (port and hold buffers included,
-fillers, taps and decaps left out). Area is the standard-cell area and the die area in square micrometres.
-Slack is in picoseconds after extraction of the routed layout. The run time is that of the layout flow from
-floorplan to final report, on four cores of a shared machine.
+Nine of the ten units laid out pass every condition, and ysr_compound misses hold. Every figure comes from the
+final RTL, with each unit run alone by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, one unit after
+another. ``make pnr`` as a whole, which also lays out ysr_gram and ysr_jacobi, has not been run. Cells are
+standard cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area is the
+standard-cell area and the die area in square micrometres. Slack is in picoseconds after extraction of the
+routed layout. The run time is that of the layout flow from floorplan to final report, on three cores of a
+shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -337,16 +338,16 @@ floorplan to final report, on four cores of a shared machine.
      - nets routed
      - minutes
    * - ysr_rf_ingress
-     - 9,906
+     - 9,850
      - 0
-     - 927 / 1,663
-     - +211.6
-     - +8.8
-     - +633.6
-     - +33.8
+     - 929 / 1,671
+     - +174.3
+     - +9.3
+     - +601.3
+     - +30.2
      - 0
-     - 7,372
-     - 0.8
+     - 7,332
+     - 0.5
    * - ysr_fire_sched
      - 6,858
      - 0
@@ -357,92 +358,181 @@ floorplan to final report, on four cores of a shared machine.
      - +33.5
      - 0
      - 4,878
-     - 0.8
+     - 0.5
    * - ysr_svd_sched
-     - 7,294
+     - 7,533
      - 0
-     - 680 / 1,533
-     - +162.6
-     - +16.7
-     - +535.4
-     - +14.5
+     - 689 / 1,531
+     - +151.3
+     - +16.4
+     - +524.7
+     - +20.9
      - 0
-     - 5,362
-     - 0.8
+     - 5,459
+     - 0.5
    * - ysr_regs
-     - 35,736
+     - 35,553
      - 0
-     - 3,480 / 7,212
-     - +212.2
-     - +14.1
-     - +456.1
-     - +33.1
+     - 3,472 / 7,213
+     - +127.9
+     - +13.9
+     - +472.9
+     - +34.4
      - 0
-     - 23,581
-     - 1.3
+     - 23,487
+     - 1.4
    * - ysr_bf_datapath
-     - 172,343
+     - 179,560
      - 0
-     - 16,399 / 32,115
-     - +94.4
-     - +8.8
-     - +877.5
-     - +38.0
+     - 17,439 / 34,400
+     - +97.6
+     - +9.0
+     - +868.8
+     - +39.4
      - 0
-     - 131,873
-     - 3.4
+     - 135,838
+     - 4.1
    * - ysr_dma
-     - 117,366
+     - 118,047
      - 0
-     - 11,618 / 22,351
-     - +78.1
-     - +12.5
-     - +322.3
-     - +33.9
+     - 11,981 / 22,927
+     - +66.2
+     - +12.7
+     - +306.4
+     - +24.9
      - 0
-     - 80,801
-     - 2.5
+     - 81,918
+     - 2.8
    * - ysr_delay_gen
-     - 289,253
+     - 276,387
      - 0
-     - 28,060 / 55,693
-     - +95.2
-     - +9.2
-     - +650.4
-     - +30.2
+     - 26,759 / 53,319
+     - +107.2
+     - +8.4
+     - +735.0
+     - +27.7
      - 0
-     - 204,379
-     - 7.8
+     - 193,862
+     - 7.9
+   * - ysr_rf_store
+     - 34,343
+     - 96
+     - 1,775 / 77,858
+     - +224.7
+     - +16.6
+     - +503.7
+     - +23.1
+     - 0
+     - 16,672
+     - 1.6
+   * - ysr_pd
+     - 398,107
+     - 0
+     - 38,349 / 63,810
+     - +141.2
+     - +1.8
+     - +346.6
+     - +23.0
+     - 0
+     - 296,004
+     - 8.9
    * - ysr_compound
-     - not reached
+     - 35,664
      - 25
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - 1,583
-     - not reached
-     - 3.3
+     - 2,661 / 22,533
+     - +106.4
+     - -61.3
+     - +291.3
+     - -8.4
+     - 0
+     - 19,697
+     - 3.5
 
-Every figure is measured by ``make pnr``, which ran the eight units in 27 minutes, synthesis and checks
-included. The run time of ysr_compound is that of the flow up to the extraction, where it stopped. The
-equivalence check proves the routed netlist of every unit equal to its RTL (registers free to be merged or
+A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
+(ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched) to 12 minutes (ysr_pd), and the ten units took 39 minutes in
+all. The routed netlist of each unit was checked as follows.
+
+.. list-table:: checks of the routed netlists
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - unit
+     - equivalence
+     - reset from X
+   * - ysr_rf_ingress
+     - equal
+     - pass
+   * - ysr_fire_sched
+     - equal
+     - pass
+   * - ysr_svd_sched
+     - equal
+     - pass
+   * - ysr_regs
+     - equal
+     - pass
+   * - ysr_bf_datapath
+     - equal
+     - pass
+   * - ysr_dma
+     - equal
+     - pass
+   * - ysr_delay_gen
+     - equal
+     - pass
+   * - ysr_rf_store
+     - equal
+     - pass, with ``rd_even`` and ``rd_odd`` listed as data (the first run failed on both)
+   * - ysr_pd
+     - equal
+     - pass, with ``image_beat``, ``p_rd_col_a`` and ``p_rd_col_b`` listed as data (the first run failed on
+       all three)
+   * - ysr_compound
+     - equal
+     - pass
+
+The equivalence check proves the routed netlist of every unit equal to its RTL (registers free to be merged or
 moved, and an x of the RTL, from a read past the end of an array, taken as any value).
 
-ysr_bf_datapath, ysr_dma and ysr_delay_gen stay above 40,000 cells at the layout build. They are laid out all
-the same, because their lanes and contexts are repeated logic and their synthesis estimates were the closest
-to the clock. At 16 lanes the beamforming datapath meets the clock with 94 ps to spare after routing, on the
-same lane path that synthesis gives (interp_q_s5 to high_qc_s6). The adder tree over 128 lanes and the wires of
-the full-size block are not covered by this build.
+ysr_bf_datapath, ysr_dma, ysr_delay_gen and ysr_pd stay above 40,000 cells at the layout build. They are laid
+out all the same, because their lanes and contexts are repeated logic. At 16 lanes the beamforming datapath
+meets the clock with 97.6 ps to spare after routing, on the same lane stage that synthesis gives
+(``interp_i_s5`` to ``low_ic_s6``). The adder tree over 128 lanes and the wires of the full-size block are not
+covered by this build.
 
-ysr_compound does not pass. The router leaves 1,583 violations, of which 1,573 lie within a micrometre of the
-nine fakeregfile_128x64 macros of the output FIFO, 5 beside its 16 fakeram7_256x32 macros and 5 elsewhere.
-The extraction refuses a layout with shorts, so its timing is not reported. The likely cause lies in the
-macro's abstract, where each metal-4 power strap starts 0.048 um from the pin edge and lies 0.024 um beside a
-signal pin, which leaves a wire that reaches such a pin no room for the spacing and end-of-line rules. This
-has not been confirmed on the macro alone. A second run with the platform's macro halo of 10 um, 30% core
-utilization and a placement density of 0.5 left 1,842 violations.
+ysr_rf_store holds 96 fakeram7_256x32 macros, an even and an odd bank for each of the 16 channels in each of
+the 3 slots. They take 33,708 of the 77,858 square micrometres of its die.
+
+ysr_pd has 13,163 ports, more than the 10,464 places that every second track leaves along its die edge, and
+with the flow's default the run stops at pin placement. ``pnr/config.mk`` therefore places the pins of this
+unit on every track (``PLACE_PINS_ARGS``). Its hold slack at BC is the smallest of the units that pass, 1.8 ps
+in a power lane's squarer (``s1_exp`` to ``s2_exp``).
+
+ysr_compound does not pass, because hold misses at both corners. At BC the frame outputs miss by up to 61.3 ps
+(``u_pack.u_fifo.u_head.storage[2][75]`` to ``frame[75]``, and the other frame bits alike), and at WC
+``ctl_s2[2]`` to ``ctl_s3[2]`` misses by 8.4 ps. Hold repair after global routing found 727 endpoints that
+missed and stopped at its buffer limit after 4,239 buffers. The router leaves no violation, because
+``pnr/config.mk`` keeps the signal routing of this unit on M2 to M4 and its clock nets on M3 and M4.
+
+With the platform's layers (M2 to M7), run by the same target before the cap, the router leaves 1,583
+violations on ysr_compound, and the extraction refuses a layout with shorts, so no timing is reported. 1,578
+of them lie within 0.2 um of the pin edge of eight of the nine fakeregfile_128x64 macros of the output FIFO.
+Most are M4 spacing, end-of-line and corner violations against the macro's power straps (1,032) or its other
+shapes (469). The cause lies in the macro's abstract. Each signal pin is a 0.024 um square of M4 at the edge
+of the macro, and the M4 power straps begin 0.024 um further in. A wire that enters the pin on M4 from outside
+the macro is clean. A via dropped from M5 onto the pin has an M4 pad 0.046 um wide, which overhangs the pin
+towards the strap. The router drops such vias where a net arrives over the macro rather than from the pin
+side. A test design of one such macro behind a few registers, laid out by the same flow outside the
+repository, showed the same violations when its pin edge faced the core edge 2 um away and none when it faced
+open core. Of the flow settings tried on it, which were via-in-pin layers of M4 or M5, off-track routing, the
+platform's power grid for blocks, a macro grid with M5 obstructions or with an M5 strap of its own near the
+pin edge, and a top routing layer of M4, only the last removed the violations and left the macro connected to
+the power grid. The two earlier attempts were the platform defaults and a 10 um halo with 30% core utilization
+and a placement density of 0.5, which left 1,842 violations.
+
+The cap on the routing layers costs hold, because the clock nets are then routed and estimated on M3 and M4
+alone. With all layers, hold repair after global routing found 13 endpoints that missed. ysr_jacobi holds 20
+fakeregfile_128x64 macros and is likely to meet the same violations, but the cap is set for ysr_compound alone.
 
 Reset from an unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -453,12 +543,20 @@ output must then be known, except the data outputs listed in ``pnr/reset_data_ou
 qualified by a valid signal that is known. The SRAM macros are simulated by the behavioural models in
 ``pnr/macro_models.sv``. Every unit of the table passes, ysr_compound included.
 
+ysr_rf_store has no valid output of its own. Its read data (``rd_even``, ``rd_odd``) come from macros that hold
+X until written, and the beamforming lanes take them only under the valid bit of their ``lane_ctl``, so both
+ports are listed as data. The image beat of ysr_pd is qualified by ``image_valid``, and the columns of its
+projection read by ``p_rd_valid``, both of which are known after reset. These five ports were added to the
+list after the first run of each unit failed on them, and the check was then run again on the same routed
+netlists (``make -f tools/pnr.mk pnr-reset-UNIT``).
+
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
 The figures below come from the synthesis step of ``make pnr`` alone, run for one unit as
 ``make -f tools/pnr.mk pnr-synth-UNIT LAYOUT_UNITS=UNIT:LIST``, and the slack is the estimate of synthesis at
-the slow corner. ysr_svd contains ysr_gram, ysr_jacobi and ysr_pd, and ``ysr_top`` contains ysr_svd. Unlike
+the slow corner. ysr_svd, which contains ysr_gram, ysr_jacobi and ysr_pd, and ``ysr_top``, which contains
+ysr_svd, are not laid out. Unlike
 ``make synth``, this step leaves out the cells that the platform does not use (the xp and x1p sizes among
 them), so its estimates are not comparable with the results of full-size synthesis above.
 
@@ -470,11 +568,6 @@ them), so its estimates are not comparable with the results of full-size synthes
      - cells
      - slack (ps)
      - reason, and the latest path
-   * - ysr_rf_store
-     - 713,480
-     - +26
-     - At the layout build its banks fall below 4,096 bits, so they are built from registers. At full size they
-       are 768 macros.
    * - ysr_jacobi
      - 887,929
      - -37
@@ -485,11 +578,6 @@ them), so its estimates are not comparable with the results of full-size synthes
      - -199
      - Too large, because the multiply array keeps the 64 pixels of a tile at any build. The path is one level
        of the adder tree in ysr_mac_array (``tree_im`` level 3 to level 4).
-   * - ysr_pd
-     - none
-     - none
-     - Synthesis stops on ``bank_q`` of ysr_pd_power (24,576 bits in registers). The bank scales with the
-       64-pixel tile, so it stops every build, and with it ysr_svd and ``ysr_top``.
 
 The top-level end-to-end test has not been run on a synthesized netlist, because no build of ``ysr_top``
 synthesized while ``bank_q`` stayed in registers. The top-level testbench also sets the ``Cfg`` parameter of
