@@ -495,9 +495,10 @@ The equivalence check proves the routed netlist of every unit equal to its RTL (
 moved, and an x of the RTL, from a read past the end of an array, taken as any value).
 
 ysr_bf_datapath, ysr_dma, ysr_delay_gen and ysr_pd stay above 40,000 cells at the layout build. They are laid
-out all the same, because their lanes and contexts are repeated logic. At 16 lanes the beamforming datapath
-meets the clock with 97.6 ps to spare after routing, on the same lane stage that synthesis gives
-(``interp_i_s5`` to ``low_ic_s6``). The adder tree over 128 lanes and the wires of the full-size block are not
+out all the same, because their lanes and contexts are repeated logic. The synthesis step of the beamforming
+datapath estimates a miss of 40 ps, on the low rotation product of a lane (``interp_q_s5`` to ``low_qs_s6`` of
+lane 11). After routing, the same stage of lane 12 (``interp_i_s5`` to ``low_ic_s6``) meets the clock with
+97.6 ps to spare at 16 lanes. The adder tree over 128 lanes and the wires of the full-size block are not
 covered by this build.
 
 ysr_rf_store holds 96 fakeram7_256x32 macros, an even and an odd bank for each of the 16 channels in each of
