@@ -302,13 +302,14 @@ class Bench(uvm_component):
                 dut.s_axis_tlast.value = last
                 dut.s_axis_tdata.value = data
 
-        # issue records
+        # issue records, where None stands for a cycle without one
         dut.issue_valid.value = 0
         if self.issues and int(dut.issue_ready.value):
             record = self.issues.pop(0)
-            dut.issue_valid.value = 1
-            dut.issue.value = issue_word(*record)
-            self.model.issue(*record)
+            if record is not None:
+                dut.issue_valid.value = 1
+                dut.issue.value = issue_word(*record)
+                self.model.issue(*record)
 
         # store reads
         dut.rd_valid.value = 0
@@ -824,13 +825,15 @@ class TimeoutBoundary(IngressTest):
 
 
 async def play(bench, grants, plan):
-    """Grants issued in consecutive cycles and beats at set cycles after the first issue record; returns the
-    reference model's result and the events counted at the ports."""
+    """Issue records and beats at set cycles after the first cycle of the case; returns the reference model's
+    result and the events counted at the ports."""
     base = bench.cycle + 1
     records = []
-    for index, (ctx, angle, slot) in enumerate(grants):
+    for offset, ctx, angle, slot in sorted(grants):
+        assert offset >= len(bench.issues), "issue records must be in separate cycles"
+        bench.issues += [None] * (offset - len(bench.issues))
         bench.grant(ctx, angle, slot)
-        records.append(reference.GrantRecord(ctx, angle, base + index - 1))
+        records.append(reference.GrantRecord(ctx, angle, base + offset - 1))
     plan = sorted(plan)
     schedule = []
     previous = base - 1
@@ -887,21 +890,22 @@ class TimeoutStalledTail(IngressTest):
         # one long gap after two beats
         for gap in range(2 * timeout, 2 * timeout + 4):
             tail = [(2 + gap + index, ctx, angle, int(index == count - 3)) for index in range(count - 2)]
-            cases.append((f"tail after a gap of {gap}", [(ctx, angle, 0)],
+            cases.append((f"tail after a gap of {gap}", [(0, ctx, angle, 0)],
                           [(1, ctx, angle, 0), (2, ctx, angle, 0)] + tail))
 
         # a late beat that is dropped, then a second gap
         for gap in (timeout, timeout + 1):
             late = 3 + timeout
             tail = [(late + gap + index, ctx, angle, int(index == count - 4)) for index in range(count - 3)]
-            cases.append((f"second gap of {gap}", [(ctx, angle, 1)],
+            cases.append((f"second gap of {gap}", [(0, ctx, angle, 1)],
                           [(1, ctx, angle, 0), (2, ctx, angle, 0), (late, ctx, angle, 0)] + tail))
         await compare_cases(bench, cases)
 
 
 @pyuvm.test()
 class UnmatchedPacketPause(IngressTest):
-    """A packet that matches no grant and pauses without TLAST is still one packet when its beats resume."""
+    """A packet without a grant that pauses for FIRE_TIMEOUT cycles ends, and its resumed beats start a new
+    packet, which can take a grant."""
 
     seed_offset = 13
 
@@ -910,10 +914,26 @@ class UnmatchedPacketPause(IngressTest):
         bench.drive_static()
         await bench.idle(4)
         ctx, angle = 6, 9
+        count = bench.model.beats_of(ctx)
         cases = []
-        for gap in (timeout + 1, timeout + 2, 3 * timeout):
+
+        # unmatched
+        for gap in (timeout, timeout + 1, timeout + 2, 3 * timeout):
             beats = [(1, ctx, angle, 0), (2, ctx, angle, 0), (2 + gap, ctx, angle, 0), (3 + gap, ctx, angle, 1)]
             cases.append((f"gap of {gap}", [], beats))
+
+        # unmatched, then a grant that the resumed beats can take
+        for gap in (timeout, timeout + 1):
+            tail = [(2 + gap + index, ctx, angle, int(index == count - 1)) for index in range(count)]
+            cases.append((f"grant after a gap of {gap}", [(timeout, ctx, angle, 2)],
+                          [(1, ctx, angle, 0), (2, ctx, angle, 0)] + tail))
+
+        # tail of an overlong packet
+        for gap in (timeout, timeout + 1):
+            head = [(1 + index, ctx, angle, 0) for index in range(count + 1)]
+            tail = [(1 + count + gap + index, ctx, angle, int(index == count - 1)) for index in range(count)]
+            cases.append((f"overlong tail and a gap of {gap}", [(0, ctx, angle, 0), (count + 4, ctx, angle, 1)],
+                          head + tail))
         await compare_cases(bench, cases)
 
 
