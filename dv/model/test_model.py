@@ -373,6 +373,42 @@ def test_ingress_timeout_boundary():
     assert (records[0].outcome, records[0].done) == ("lost", 110)
 
 
+def test_ingress_grantless_packet_closes_after_timeout():
+    # an unmatched packet pauses; its resumed beats start a new packet only after more than the timeout
+    paused = [(20, acq.rf_user(0, 0), 2, False)]
+    records, result = ingress_run([(0, 0, 110)], paused + [(121, acq.rf_user(0, 0), 4, True)], end=400)
+    assert (records[0].outcome, records[0].done) == ("lost", 210)
+    assert result.lost == {0: 1} and result.discarded == {0: 1}
+    records, result = ingress_run([(0, 0, 110)], paused + [(122, acq.rf_user(0, 0), 4, True)], end=400)
+    assert records[0].outcome == "full" and result.packets[0].end == 121
+    assert result.lost == {} and result.discarded == {0: 1}
+    _, result = ingress_run([], paused + [(122, acq.rf_user(0, 0), 2, True)], end=400)
+    assert result.discarded == {0: 2}
+
+
+def test_ingress_overlong_tail_closes_after_timeout():
+    records, result = ingress_run([(0, 0, 10), (0, 0, 120)],
+                                  [(20, acq.rf_user(0, 0), 6, False), (126, acq.rf_user(0, 0), 4, True)],
+                                  end=400)
+    assert (records[0].outcome, records[0].done) == ("lost", 23)
+    assert records[1].outcome == "full" and result.packets[0].end == 125
+    assert result.lost == {0: 1} and result.discarded == {0: 1}
+
+
+def test_ingress_stalled_tail_closes_after_two_timeouts():
+    # the grant is lost at l + T, and the tail ends T cycles later or T cycles after its last late beat
+    for resume, new_packet in ((221, False), (222, True)):
+        records, result = ingress_run([(0, 0, 10)],
+                                      [(20, acq.rf_user(0, 0), 2, False), (resume, acq.rf_user(0, 0), 2, True)],
+                                      end=400)
+        assert (records[0].outcome, records[0].done) == ("lost", 121)
+        assert len(result.packets) == 1 + new_packet and result.discarded == ({0: 1} if new_packet else {})
+    records, result = ingress_run([(0, 0, 10)],
+                                  [(20, acq.rf_user(0, 0), 2, False), (130, acq.rf_user(0, 0), 1, False),
+                                   (231, acq.rf_user(0, 0), 2, True)], end=400)
+    assert len(result.packets) == 2 and result.packets[0].end == 230
+
+
 def test_ingress_in_flight_peak():
     records, result = ingress_run([(0, 0, 10), (0, 1, 11), (0, 2, 12), (0, 0, 21)],
                                   [(15, acq.rf_user(0, 1), 4, True)], end=300)

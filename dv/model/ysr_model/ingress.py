@@ -6,7 +6,7 @@ DEFAULT_SAMPLES = 64
 
 
 def packet_beats(channels, samples, channel_limit=128, sample_limit=384):
-    # expected count of a context, or None when its shape is not valid and only TLAST or TUSER ends a packet
+    # expected count of a context, or None when its shape is not valid and no count ends a packet
     if channels == 0 or channels % BEAT_CHANNELS or channels > channel_limit:
         return None
     if samples == 0 or samples > sample_limit:
@@ -36,7 +36,6 @@ class Packet:
     matched: bool = False
     overlong: bool = False
     orphan: bool = False
-    stalled: bool = False
     end: int = -1
     outcome: str = ""
 
@@ -92,12 +91,12 @@ class Ingress:
                 self._retire(packet.grant, packet.last_beat + self.timeout, "stalled")
                 packet.grant = None
                 packet.orphan = True
-                packet.stalled = True
+                packet.outcome = "stalled"
                 if cycle - packet.last_beat > 2 * self.timeout:
-                    self._close(packet, packet.last_beat + 2 * self.timeout, "stalled")
+                    self._close(packet, packet.last_beat + 2 * self.timeout, packet.outcome)
                     packet = None
-            elif packet is not None and packet.stalled and cycle - packet.last_beat > self.timeout:
-                self._close(packet, packet.last_beat + self.timeout, "stalled")
+            elif packet is not None and packet.grant is None and cycle - packet.last_beat > self.timeout:
+                self._close(packet, packet.last_beat + self.timeout, packet.outcome or "dropped")
                 packet = None
             if packet is not None and user != packet.user:
                 self._end_short(packet, cycle)
