@@ -172,16 +172,20 @@ module ysr_rf_ingress #(
     end
   end
 
-  assign starts = beat_valid && (!packet_open || beat_user != packet_user);
+  // idle timeout of an open packet
+  // a beat in the cycle of the timeout comes too late to keep a grant, and it starts a new packet when the
+  // open one holds no grant
+  logic idle_expired;
+  logic holding;
+  logic lapsed;
+  assign idle_expired = packet_open && packet_idle >= fire_timeout;
+  assign holding = packet_hit && !idle_expired;
+  assign lapsed = idle_expired && !packet_hit;
+
+  assign starts = beat_valid && (!packet_open || lapsed || beat_user != packet_user);
   assign cut = beat_valid && packet_open && beat_user != packet_user;
   assign matched = |chosen;
   assign live = matched && !dead[beat_ctx] && shape_ok[beat_ctx];
-
-  // idle timeout of an open packet; a beat in the cycle of the timeout comes too late to keep the grant
-  logic idle_expired;
-  logic holding;
-  assign idle_expired = packet_open && packet_idle >= fire_timeout;
-  assign holding = packet_hit && !idle_expired;
 
   // position of this beat
   logic hit;
@@ -361,7 +365,7 @@ module ysr_rf_ingress #(
       packet_sample <= '0;
       packet_idle <= '0;
     end else if (beat_valid) begin
-      // an overlong packet stays open without its grant, so its tail up to TLAST is dropped uncounted
+      // an overlong packet stays open without its grant, so its tail is dropped uncounted
       packet_open <= !beat_last;
       packet_user <= beat_user;
       packet_hit <= hit && !ends;
@@ -378,10 +382,11 @@ module ysr_rf_ingress #(
       end
       packet_idle <= '0;
     end else if (idle_expired) begin
-      // a stalled packet first loses its grant, then its tail is dropped for one more timeout
+      // the tail of a stalled packet stays open without the grant, and this cycle is its first without a
+      // beat, so the count restarts at 1
       packet_open <= packet_hit;
       packet_hit  <= 1'b0;
-      packet_idle <= '0;
+      packet_idle <= TimeoutW'(1);
     end else if (packet_open) begin
       packet_idle <= packet_idle + 1'b1;
     end
