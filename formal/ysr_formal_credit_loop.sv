@@ -164,6 +164,8 @@ module ysr_formal_credit_loop
       .entry_token(ingress.entry_token),
       .entry_timer(ingress.entry_timer),
       .older(ingress.older),
+      .starts(ingress.starts),
+      .chosen(ingress.chosen),
       .packet_hit(ingress.packet_hit),
       .packet_index(ingress.packet_index),
       .packet_final(ingress.packet_final),

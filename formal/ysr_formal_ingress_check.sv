@@ -42,6 +42,8 @@ module ysr_formal_ingress_check
     input logic [Slots-1:0][2:0] entry_token,
     input logic [Slots-1:0][23:0] entry_timer,
     input logic [Slots-1:0][Slots-1:0] older,
+    input logic starts,
+    input logic [Slots-1:0] chosen,
     input logic packet_hit,
     input logic [BeatW-1:0] packet_index,
     input logic [BeatW-1:0] packet_final,
@@ -211,6 +213,7 @@ module ysr_formal_ingress_check
     always_comb begin
       if (rst_n) begin
         grant_times_out : assert (entry_state[s] != 2'd1 || 32'(age[s]) <= 32'(fire_timeout));
+        taken_before_timeout : assert (!(starts && chosen[s]) || 32'(age[s]) < 32'(fire_timeout));
       end
     end
   end

@@ -114,6 +114,8 @@ module ysr_formal_rf_ingress
       .entry_token(dut.entry_token),
       .entry_timer(dut.entry_timer),
       .older(dut.older),
+      .starts(dut.starts),
+      .chosen(dut.chosen),
       .packet_hit(dut.packet_hit),
       .packet_index(dut.packet_index),
       .packet_final(dut.packet_final),
@@ -151,6 +153,8 @@ module ysr_formal_rf_ingress
       stalled_packet_released :
       assert (!hit_last || arrived_last || dut.packet_hit || slot_release[hit_slot]);
       packet_idle_is_stall : assert (!dut.packet_hit || dut.packet_idle == 24'(stall));
+      late_beat_dropped :
+      assert (!(arrived && dut.packet_hit && !dut.starts && dut.hit) || 32'(stall) < 32'(fire_timeout));
       timed_out : cover (hit_last && !arrived_last && !dut.packet_hit);
     end
   end

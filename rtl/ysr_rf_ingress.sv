@@ -538,11 +538,33 @@ module ysr_rf_ingress #(
     end
   end
 
+  // cycles since the issue record of each slot, counted apart from the entry timer
+  logic [Slots-1:0][TimeoutW-1:0] grant_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_age <= '0;
+    end else begin
+      for (int s = 0; s < int'(Slots); s++) begin
+        if (issue_valid && !issue.empty && 32'(issue.slot) == 32'(s)) begin
+          grant_age[s] <= '0;
+        end else if (grant_age[s] != '1) begin
+          grant_age[s] <= grant_age[s] + 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar s = 0; s < int'(Slots); s++) begin : g_timeout_checks
     waiting_within_timeout :
     assert property (@(posedge clk) disable iff (!rst_n)
         entry_state[s] == EntryWaiting && !timeout_rewritten |-> entry_timer[s] <= fire_timeout)
     else $error("ysr_rf_ingress: grant in slot %0d waited past the firing timeout", s);
+
+    taken_before_timeout :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        starts && chosen[s] |-> grant_age[s] < fire_timeout)
+    else $error("ysr_rf_ingress: grant in slot %0d taken at or after the firing timeout", s);
   end
 
   // a started packet that stops loses its grant and its slot once FIRE_TIMEOUT cycles pass without a beat
@@ -567,6 +589,11 @@ module ysr_rf_ingress #(
   assert property (@(posedge clk) disable iff (!rst_n)
       packet_hit && !beat_valid |=> packet_hit || slot_release[$past(packet_slot)])
   else $error("ysr_rf_ingress: timed-out packet did not release its slot");
+
+  late_beat_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && packet_hit && !starts && hit |-> packet_stall < fire_timeout)
+  else $error("ysr_rf_ingress: beat written after its packet timed out");
 
 `endif
 
