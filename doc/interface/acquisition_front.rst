@@ -92,7 +92,8 @@ A packet starts at the first beat after the previous packet ended, or at a beat 
 previous beat's. A packet ends at whichever of these comes first:
 
 * a beat with TLAST set,
-* a beat whose TUSER differs from the packet's (this beat starts the next packet).
+* a beat whose TUSER differs from the packet's (this beat starts the next packet),
+* a pause in the beats of a packet that holds no grant, as given in the table below.
 
 The expected count of a packet is C/16 x S beats of its TUSER context. The beat that brings a packet to its
 count decides it: with TLAST the firing is complete, and without TLAST the packet is overlong and its later
@@ -118,16 +119,21 @@ stays outstanding until a packet takes it or it is retired.
    * - TLAST or a TUSER change before the count
      - short packet, discarded; its grant is retired
    * - the count is reached on a beat without TLAST
-     - overlong packet, discarded; its grant is retired. The beats that follow, up to and including the next
-       beat with TLAST, belong to the same packet and are dropped, unless TUSER changes first, which starts a
-       new packet. They take no grant and are not counted again.
+     - overlong packet, discarded; its grant is retired. The beats that follow belong to the same packet
+       until it ends, and they are dropped, take no grant and are not counted again.
    * - no first beat within FIRE_TIMEOUT cycles of the grant
      - the grant is retired as lost; ``slot_release`` is asserted FIRE_TIMEOUT + 2 cycles after the cycle
        of its issue record
-   * - a started packet receives no beat for FIRE_TIMEOUT cycles
-     - the grant is retired as lost, with ``slot_release`` FIRE_TIMEOUT + 3 cycles after the last beat;
-       the packet stays open without a grant, so its late beats are dropped until it ends by the rules
-       above or receives no beat for another FIRE_TIMEOUT cycles
+   * - a packet that holds a grant receives no beat for FIRE_TIMEOUT cycles
+     - the grant is retired as lost, with ``slot_release`` FIRE_TIMEOUT + 3 cycles after the last beat.
+       The packet stays open without a grant, and its late beats are dropped until it ends.
+   * - a packet that holds no grant receives no beat for FIRE_TIMEOUT cycles
+     - the packet ends. With m the later of its last beat and the cycle in which its grant was retired, a
+       beat in cycle m + FIRE_TIMEOUT still belongs to the packet, and the first beat after that cycle
+       starts a new one. This holds for an unmatched packet, the tail of an overlong or stalled packet, and
+       a packet of a dead context or of a shape that is not valid. The new packet is counted again in
+       PACKETS_DISCARDED if it matches no grant, and it can take an outstanding grant of its context and
+       angle.
    * - the context is dead
      - its grants stay outstanding; a packet that matches one is dropped and the grant is retired, or the
        grant times out
