@@ -76,11 +76,12 @@ with it are the waiting entries of the same context that are older than it. At m
 A waiting entry's timer counts from zero in the cycle after its issue record and retires the entry when it
 reaches FIRE_TIMEOUT. An entry is not matched in the cycle in which it is retired. The open packet has an
 idle counter that restarts at every beat. When it reaches FIRE_TIMEOUT, a packet with a grant loses it and
-stays open without one, even if a beat arrives in that cycle, and that beat is dropped. A packet without a
-grant is closed when its counter reaches FIRE_TIMEOUT in a cycle without a beat. The late tail of a stalled
-packet is therefore dropped for one more timeout, and the context's busy bit clears as soon as its grant is
-retired. Both compares are greater-or-equal, so a lower FIRE_TIMEOUT written while a grant waits retires it
-in the next cycle instead of after the 24-bit timer wraps.
+stays open without one, even if a beat arrives in that cycle, and that beat is dropped. If no beat arrives,
+the counter restarts at 1, because that cycle is already the first idle cycle of the tail. A packet without a
+grant ends when its counter reaches FIRE_TIMEOUT, and a beat in that cycle starts the next packet. The late
+tail of a stalled packet is therefore dropped for one more timeout, and the context's busy bit clears as soon
+as its grant is retired. Both compares are greater-or-equal, so a lower FIRE_TIMEOUT written while a grant
+waits retires it in the next cycle instead of after the 24-bit timer wraps.
 
 A retirement in one cycle can hit up to three entries (a TUSER change that ends a short packet, older
 entries of the next packet's context, and a timer), so slot credits leave as a mask and the counters as
@@ -90,9 +91,11 @@ Event counts
 ------------
 
 A packet counts once in discard_count, however long it is. A beat that brings a packet with a grant to its
-count without TLAST retires the grant, and the packet stays open without it until TLAST or a change of TUSER.
-The tail is therefore dropped, never takes a grant of the same context and angle, and is not counted again.
-An unmatched packet ends the same way, at TLAST or a change of TUSER.
+count without TLAST retires the grant, and the packet stays open without it. The tail is therefore dropped
+and is not counted again. Every packet without a grant (unmatched, an overlong or stalled tail, or a packet of
+a dead context or of a shape that is not valid) ends at TLAST, at a change of TUSER, or after FIRE_TIMEOUT
+cycles without a beat. A beat after that starts a new packet, which counts again if it matches no grant and
+can take a grant of its context and angle.
 
 The top level feeds the increments to counter inputs that take one event a cycle, through a 3-bit backlog
 per context and counter that drains by one every cycle. The backlogs stay within the bounds below, which the
@@ -169,6 +172,12 @@ Assertions
      - every grant is retired once, and every token entry is resolved once
    * - write_within_count
      - no beat past the firing's count is written
+   * - waiting_within_timeout, taken_before_timeout
+     - a grant waits at most FIRE_TIMEOUT cycles, and a first beat takes it only while it has waited fewer
+       cycles than that
+   * - stalled_packet_times_out, stalled_packet_released, late_beat_dropped
+     - a packet keeps its grant for at most FIRE_TIMEOUT cycles without a beat, then releases the slot, and
+       none of its later beats is written
    * - one_active_packet, active_entry_is_open_packet
      - the table and the packet state agree
    * - no_array_read_and_write, no_slot_read_and_write
