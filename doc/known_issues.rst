@@ -7,26 +7,7 @@ test name, and ``dv/run.py`` reports them as known failures without failing the 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - test
-     - reason
-   * - ``rf_ingress`` TimeoutStalledTail
-     - The tail of a stalled packet stays open longer than the reference model allows. The idle counter
-       starts again from zero after the grant is lost, and a beat in the cycle in which it reaches
-       FIRE_TIMEOUT keeps a packet without a grant open. With l the cycle of the last beat before the stall,
-       beats in cycles l + 2 x FIRE_TIMEOUT + 1 and l + 2 x FIRE_TIMEOUT + 2 are therefore dropped as part of
-       the old packet instead of starting a new one, and so is a beat FIRE_TIMEOUT + 1 cycles after a dropped
-       late beat.
-   * - ``rf_ingress`` UnmatchedPacketPause
-     - A packet that holds no grant (unmatched, the tail of an overlong packet, or a packet of a dead
-       context or of a shape that is not valid) is closed after FIRE_TIMEOUT cycles without a beat, as the
-       design chapter on the RF ingress states. The interface chapter on firing grants and channel data ends
-       such a packet only at TLAST or a TUSER change, and the reference model follows it. A paused unmatched
-       packet therefore counts twice in PACKETS_DISCARDED, and its resumed beats can take a grant. The test
-       covers the unmatched case only.
+No test fails at present.
 
 Targets not met
 ---------------

@@ -1,5 +1,5 @@
 SUITES = [
     dict(name="rf_ingress", toplevel="ysr_rf_ingress_tb", filelist="dv/rf_ingress/harness.f",
          test_module="test_rf_ingress", seeds=[1, 2, 3],
-         known_failures=["TimeoutStalledTail", "UnmatchedPacketPause"], timeout_minutes=15),
+         timeout_minutes=15),
 ]
