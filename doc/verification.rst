@@ -629,15 +629,16 @@ reported as a known failure, and must keep failing by a counterexample. No proof
        every non-empty issue record comes from a grant.
      - full, k = 8
      - pass
-     - 1.4 s
+     - 1.2 s
    * - rf_ingress
      - every issue record becomes exactly one token, in issue order and with its context, angle, flags and
        slot (one record picked at random is followed through the queue). A granted slot comes back once,
        either as a slot release or as a full token, never both. The token queue never overflows, no beat is
-       written past its count, and a grant waits at most FIRE_TIMEOUT + 1 cycles for its packet.
+       written past its count, a grant waits at most FIRE_TIMEOUT + 1 cycles for its packet, and a first beat
+       takes a grant only while the grant has waited fewer than FIRE_TIMEOUT cycles.
      - full, k = 4
      - pass
-     - 13.0 s
+     - 9.5 s
    * - compound
      - for every well-framed tag stream, a group opens one buffer and closes it once, only one group is open
        at a time, and exactly the broken groups return one ring frame of their own context. When the pixels
@@ -646,7 +647,7 @@ reported as a known failure, and must keep failing by a counterexample. No proof
        proof finds a conflict within 9 cycles.
      - full (PDR)
      - pass
-     - 1.0 s
+     - 0.8 s
    * - svd_sched
      - the job's context and tag do not change while a job runs, a job starts only when the engine is idle,
        and the units are started only in their phase. The frames held by a running context cover its ready
@@ -659,7 +660,7 @@ reported as a known failure, and must keep failing by a counterexample. No proof
      - a kill of the context whose job is running or being selected aborts that job in the next cycle.
      - bounded, depth 12
      - pass
-     - 4.7 s
+     - 5.9 s
    * - credit_loop
      - the scheduler and the ingress together, with a delay generator that returns the slots of full tokens
        it took: every slot is held by exactly one of the free set, the offered grant, the issue record, the
@@ -667,13 +668,13 @@ reported as a known failure, and must keep failing by a counterexample. No proof
        into slots that came back, and the ingress properties above hold against the real scheduler.
      - full, k = 4
      - pass
-     - 9.6 s
+     - 9.1 s
    * - dma_window
      - every request leaves the window check unchanged and in order, and is flagged exactly when it starts
        below the base or ends above the limit of the window it was compared against.
      - full, k = 4
      - pass
-     - 4.4 s
+     - 4.3 s
    * - dma_tile
      - after a kill, every tile read of the context that is still open, or waits in the context's issue
        slot, completes as flushed within 20 cycles of the unit's kill pulse, which comes at least a cycle
@@ -684,7 +685,7 @@ reported as a known failure, and must keep failing by a counterexample. No proof
        cycles and 17 for the other context, and fails with 17 and 16, so the stated bound keeps a margin.
      - full (PDR)
      - pass
-     - 26.4 s
+     - 13.8 s
    * - dma
      - at the AXI port of the whole DMA engine: every read and write address and burst lies inside the
        window of the context named in its ID, no burst crosses 4 KB, and no context has more reads or writes
@@ -692,42 +693,49 @@ reported as a known failure, and must keep failing by a counterexample. No proof
        are cut to free values, which only adds behaviour and lets frames and images reach the bus early.
      - bounded, depth 14 (abc bmc3)
      - pass
-     - 128.8 s
+     - 106.0 s
    * - dma_cover
      - the model of the dma proof reaches, within its depth, a read accepted at the port (step 6), a write
        burst of more than one beat accepted (step 9) and the write response of a frame burst (step 9).
      - cover, depth 14
      - pass
-     - 20.3 s
+     - 18.8 s
    * - rf_stall
-     - the ingress harness with two more properties: a started packet that holds a grant and receives no beat
-       for FIRE_TIMEOUT cycles loses the grant, and its slot is released in the next cycle.
+     - the ingress harness with three more properties: a started packet that holds a grant and receives no
+       beat for FIRE_TIMEOUT cycles loses the grant, its slot is released in the next cycle, and a beat of
+       the packet that follows FIRE_TIMEOUT or more cycles without a beat is not written.
      - full, k = 4
      - pass
-     - 6.9 s
+     - 35.9 s
    * - rf_stall_cover
      - a started packet that stops is timed out (reached at step 6).
      - cover, depth 12
      - pass
-     - 1.3 s
+     - 1.0 s
 
 The run times are those of one ``make formal`` on the build machine, shared with other jobs at a load average
-of about 17, with three proofs at a time. It took 129 s of wall-clock time, set by the DMA proof.
+of about 8, with three proofs at a time. It took 106 s of wall-clock time, set by the DMA proof.
 
 The rules of each unit are also written as concurrent assertions at the end of its module, so that the tests
 check them in simulation: grant_becomes_issue, issue_from_grant, empty_issue_only_dead and the slot and ring
-assertions in ysr_fire_sched; open_packet_owns_entry, waiting_within_timeout, stalled_packet_times_out and
-stalled_packet_released with the table assertions in ysr_rf_ingress; one_buffer_per_group with open_once and
-close_once in ysr_compound; one_job_at_a_time, unit_starts_inside_job, job_frames_held and kill_aborts_job in
-ysr_svd_sched; request_inside_window in ysr_dma_window; flush_within_bound in ysr_dma_tile;
-read_inside_own_window, write_inside_own_window, reads_within_limit and writes_within_limit in ysr_dma. The
+assertions in ysr_fire_sched; open_packet_owns_entry, waiting_within_timeout, taken_before_timeout,
+stalled_packet_times_out, stalled_packet_released and late_beat_dropped with the table assertions in
+ysr_rf_ingress; one_buffer_per_group with open_once and close_once in ysr_compound; one_job_at_a_time,
+unit_starts_inside_job, job_frames_held and kill_aborts_job in ysr_svd_sched; request_inside_window in
+ysr_dma_window; flush_within_bound in ysr_dma_tile; read_inside_own_window, write_inside_own_window,
+reads_within_limit and writes_within_limit in ysr_dma. The
 rules that follow one record through a queue (token order, the slot returned once, the frames released against
 completed jobs) exist only in the harnesses. With these assertions in place, the suites fire_sched,
 rf_ingress, compound, svd, dma and top_targets_faults passed in Verilator, and EndToEnd of the suite top
 passed in the team simulator. With a planted fault that gives an issue record the wrong angle,
 grant_becomes_issue stopped the fire_sched suite in Verilator and in the team simulator. After
 flush_within_bound took in the issue slots and the two stall assertions were added, the suites dma (56 tests)
-and rf_ingress (33 tests) passed again in Verilator. The other suites were not run again.
+and rf_ingress (33 tests) passed again in Verilator. The other suites were not run again. After
+taken_before_timeout and late_beat_dropped were added, the suites rf_ingress (45 tests), top (26 tests),
+top_multi, top_targets_ci and top_targets_faults passed in Verilator. With a planted fault that lets a grant
+be taken at its timeout, and another that lets a late beat keep its packet's grant, taken_before_timeout and
+late_beat_dropped stopped TimeoutBoundary, and the two properties failed first in a bounded run of their
+proofs.
 
 The harnesses assume the following interface rules. A slot or a ring frame is returned only by the unit that
 holds it, and a context's run is set only when it is inactive. FIRE_TIMEOUT is held at one value from 1 to 6
