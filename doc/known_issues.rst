@@ -117,9 +117,9 @@ Weaknesses found by reasoning
        filter and the full-rate discard of a dead context's frames and images have no proof. The compound bank
        proof assumes the delay generator's firing-start parity rule, which is proved only in simulation.
    * - timeout boundary in the ingress proofs
-     - No property of the ingress proofs states the cycle in which a waiting grant stops being taken or a
-       stalled packet stops keeping its grant. The unit test TimeoutBoundary checks both boundaries in
-       simulation.
+     - The ingress proofs show that no grant is taken and no late beat is written once FIRE_TIMEOUT is
+       reached, but not that a grant can still be taken in the last cycle before it. The unit test
+       TimeoutBoundary checks both sides in simulation.
    * - port-level firing count
      - The top-level testbench releases a complete firing at its last beat and cannot see a slot that is held
        until the beamformer's last read.
