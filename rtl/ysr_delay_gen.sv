@@ -39,6 +39,8 @@ module ysr_delay_gen
   localparam int unsigned WeightStage = CheckStage + 1;
   localparam int unsigned OutputLatency = WeightStage + 1;
   localparam int unsigned Units = Lanes / StartLanesPerUnit;
+  localparam int unsigned TxGroupLanes = 16;
+  localparam int unsigned TxGroups = (Lanes + TxGroupLanes - 1) / TxGroupLanes;
 
   // banks
   bank_cfg_t bank_cfg[2];
@@ -181,13 +183,22 @@ module ysr_delay_gen
   end
 
   // lanes
-  logic signed [DelayFullW-1:0] delay_tx;
+  // transmit delay, one copy per group of lanes, kept apart in synthesis because a single register in front
+  // of every lane's delay adder misses the clock in the full design
+  (* keep *) logic signed [DelayFullW-1:0] delay_tx[TxGroups];
   logic [ChanCountW-1:0] check_channels;
   logic [SampleCountW-1:0] check_samples;
   logic [15:0] check_demod_step;
   lane_ctl_t [Lanes-1:0] lane_out;
 
-  assign delay_tx = DelayFullW'(stage[DelayStage].tx >>> DelayFracW);
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int group = 0; group < TxGroups; group++) begin
+        delay_tx[group] <= DelayFullW'(stage[DelayStage-1].tx >>> DelayFracW);
+      end
+    end
+  end
+
   assign check_channels = bank_cfg[stage[CheckStage].bank].channels;
   assign check_samples = bank_cfg[stage[CheckStage].bank].samples;
   assign check_demod_step = bank_cfg[stage[CheckStage].bank].demod_step;
@@ -218,7 +229,7 @@ module ysr_delay_gen
         .prep_lateral_step(stage[PrepStage].lateral_step),
         .apod_offset      (stage[ApodStage].column_offset),
         .apod_bank        (stage[ApodStage].bank),
-        .delay_tx         (delay_tx),
+        .delay_tx         (delay_tx[lane/TxGroupLanes]),
         .delay_gain       (gain),
         .check_pixel      (stage_pixel[CheckStage]),
         .check_channels   (check_channels),
