@@ -29,6 +29,8 @@ module ysr_mac_array
   localparam int unsigned HighW = CoefW - LowW;
   localparam int unsigned LowProductW = PixelCompW + LowW + 1;
   localparam int unsigned HighProductW = PixelCompW + HighW;
+  localparam int unsigned MiddleW = LowProductW - LowW + 1;
+  localparam int unsigned TermHighW = ProjTermW - LowW;
 
   typedef logic signed [CoefW-1:0] operand_t;
 
@@ -63,7 +65,7 @@ module ysr_mac_array
         for (int s = 0; s < 2; s++) begin
           if (mode == ModeGram) begin
             s0_ar[s][p] <= operand_t'(held[s][p].i);
-            s0_ai[s][p] <= operand_t'(held[s][p].q);
+            s0_ai[s][p] <= -operand_t'(held[s][p].q);
           end else begin
             s0_ar[s][p] <= coef[s].re;
             s0_ai[s][p] <= coef[s].im;
@@ -73,16 +75,24 @@ module ysr_mac_array
     end
   end
 
-  // stages 1 and 2: each 16x24 product as two partial products, then their sum
+  // stage 1: each 16x24 product as two partial products
+  // stage 2: the complex sums of the partial products in three slices, the low slice with its carry
   logic                           s1_valid;
   logic                           s1_first;
   gram_mode_e                     s1_mode;
   logic                           s2_valid;
   logic                           s2_first;
   gram_mode_e                     s2_mode;
-  logic signed [ LowProductW-1:0] s1_low    [2][Pixels][4];
-  logic signed [HighProductW-1:0] s1_high   [2][Pixels][4];
-  logic signed [    ProductW-1:0] s2_product[2][Pixels][4];
+  logic signed [ LowProductW-1:0] s1_low      [2][Pixels] [4];
+  logic signed [HighProductW-1:0] s1_high     [2][Pixels] [4];
+  logic        [        LowW-1:0] s2_low_re   [2][Pixels];
+  logic        [        LowW-1:0] s2_low_im   [2][Pixels];
+  logic                           s2_carry_re [2][Pixels];
+  logic                           s2_carry_im [2][Pixels];
+  logic signed [     MiddleW-1:0] s2_middle_re[2][Pixels];
+  logic signed [     MiddleW-1:0] s2_middle_im[2][Pixels];
+  logic signed [  HighProductW:0] s2_high_re  [2][Pixels];
+  logic signed [  HighProductW:0] s2_high_im  [2][Pixels];
 
   function automatic logic signed [LowProductW-1:0] low_part(logic signed [PixelCompW-1:0] x,
                                                              logic [LowW-1:0] a);
@@ -92,6 +102,11 @@ module ysr_mac_array
   function automatic logic signed [HighProductW-1:0] high_part(logic signed [PixelCompW-1:0] x,
                                                                logic signed [HighW-1:0] a);
     return HighProductW'(x) * a;
+  endfunction
+
+  // bits above LowW of a low partial product, sign extended by one
+  function automatic logic signed [MiddleW-1:0] middle(logic signed [LowProductW-1:0] product);
+    return $signed({product[LowProductW-1], product[LowProductW-1:LowW]});
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,15 +148,23 @@ module ysr_mac_array
     if (s1_valid) begin
       for (int s = 0; s < 2; s++) begin
         for (int p = 0; p < Pixels; p++) begin
-          for (int k = 0; k < 4; k++) begin
-            s2_product[s][p][k] <= (ProductW'(s1_high[s][p][k]) <<< LowW) + ProductW'(s1_low[s][p][k]);
-          end
+          // re subtracts as x + ~y + 1, with the carry into the low slice
+          {s2_carry_re[s][p], s2_low_re[s][p]} <= {1'b0, s1_low[s][p][0][LowW-1:0]} +
+              {1'b0, ~s1_low[s][p][1][LowW-1:0]} + (LowW + 1)'(1);
+          s2_middle_re[s][p] <= middle(s1_low[s][p][0]) + ~middle(s1_low[s][p][1]);
+          s2_high_re[s][p] <= (HighProductW + 1)'(s1_high[s][p][0]) - (HighProductW + 1)'(s1_high[s][p][1]);
+
+          {s2_carry_im[s][p], s2_low_im[s][p]} <= {1'b0, s1_low[s][p][2][LowW-1:0]} +
+              {1'b0, s1_low[s][p][3][LowW-1:0]};
+          s2_middle_im[s][p] <= middle(s1_low[s][p][2]) + middle(s1_low[s][p][3]);
+          s2_high_im[s][p] <= (HighProductW + 1)'(s1_high[s][p][2]) + (HighProductW + 1)'(s1_high[s][p][3]);
         end
       end
     end
   end
 
-  // stage 3: conj(held) * x in Gram mode, x * coef in projection mode
+  // stage 3: x * conj(held) in Gram mode, x * coef in projection mode
+  // the held operand enters stage 0 already conjugated, so both modes share stages 2 and 3
   logic                        s3_valid;
   logic                        s3_first;
   gram_mode_e                  s3_mode;
@@ -165,28 +188,64 @@ module ysr_mac_array
     if (s2_valid) begin
       for (int s = 0; s < 2; s++) begin
         for (int p = 0; p < Pixels; p++) begin
-          if (s2_mode == ModeGram) begin
-            s3_re[s][p] <= ProjTermW'(s2_product[s][p][0]) + ProjTermW'(s2_product[s][p][1]);
-            s3_im[s][p] <= ProjTermW'(s2_product[s][p][2]) - ProjTermW'(s2_product[s][p][3]);
-          end else begin
-            s3_re[s][p] <= ProjTermW'(s2_product[s][p][0]) - ProjTermW'(s2_product[s][p][1]);
-            s3_im[s][p] <= ProjTermW'(s2_product[s][p][2]) + ProjTermW'(s2_product[s][p][3]);
-          end
+          s3_re[s][p] <= {
+            TermHighW'(s2_high_re[s][p]) + TermHighW'(s2_middle_re[s][p]) + TermHighW'(s2_carry_re[s][p]),
+            s2_low_re[s][p]
+          };
+          s3_im[s][p] <= {
+            TermHighW'(s2_high_im[s][p]) + TermHighW'(s2_middle_im[s][p]) + TermHighW'(s2_carry_im[s][p]),
+            s2_low_im[s][p]
+          };
         end
       end
     end
   end
 
   // Gram mode: adder tree, one level per stage
-  logic                        tree_valid[TreeLevels+1];
-  logic signed [GramTreeW-1:0] tree_re   [TreeLevels+1] [2][Pixels];
-  logic signed [GramTreeW-1:0] tree_im   [TreeLevels+1] [2][Pixels];
+  // every add is split at the middle bit, and the high half follows one stage later with the registered
+  // carry, because a full-width add per stage misses the clock in the layout build
+  localparam int unsigned TreeLowW = GramTreeW / 2;
+  localparam int unsigned TreeHighW = GramTreeW - TreeLowW;
+
+  logic                 tree_valid   [TreeLevels+2];
+  logic [ TreeLowW-1:0] tree_low_re  [TreeLevels+1] [2][Pixels];
+  logic [ TreeLowW-1:0] tree_low_im  [TreeLevels+1] [2][Pixels];
+  logic                 tree_carry_re[TreeLevels+1] [2][Pixels];
+  logic                 tree_carry_im[TreeLevels+1] [2][Pixels];
+  logic [TreeHighW-1:0] tree_high_re [TreeLevels+1] [2][Pixels];
+  logic [TreeHighW-1:0] tree_high_im [TreeLevels+1] [2][Pixels];
+  logic [ TreeLowW-1:0] sum_low_re   [           2];
+  logic [ TreeLowW-1:0] sum_low_im   [           2];
 
   assign tree_valid[0] = s3_valid && (s3_mode == ModeGram);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_valid[TreeLevels+1] <= 1'b0;
+    end else begin
+      tree_valid[TreeLevels+1] <= tree_valid[TreeLevels];
+    end
+  end
+
+  // leaves: the high half waits one stage for the carries of level 0
   for (genvar s = 0; s < 2; s++) begin : g_tree_leaf
     for (genvar p = 0; p < Pixels; p++) begin : g_pixel
-      assign tree_re[0][s][p] = GramTreeW'(s3_re[s][p]);
-      assign tree_im[0][s][p] = GramTreeW'(s3_im[s][p]);
+      logic [GramTreeW-1:0] leaf_re;
+      logic [GramTreeW-1:0] leaf_im;
+
+      assign leaf_re = GramTreeW'(s3_re[s][p]);
+      assign leaf_im = GramTreeW'(s3_im[s][p]);
+      assign tree_low_re[0][s][p] = leaf_re[TreeLowW-1:0];
+      assign tree_low_im[0][s][p] = leaf_im[TreeLowW-1:0];
+      assign tree_carry_re[0][s][p] = 1'b0;
+      assign tree_carry_im[0][s][p] = 1'b0;
+
+      always_ff @(posedge clk) begin
+        if (tree_valid[0]) begin
+          tree_high_re[0][s][p] <= leaf_re[GramTreeW-1:TreeLowW];
+          tree_high_im[0][s][p] <= leaf_im[GramTreeW-1:TreeLowW];
+        end
+      end
     end
   end
 
@@ -203,33 +262,92 @@ module ysr_mac_array
       for (genvar node = 0; node < Nodes; node++) begin : g_node
         always_ff @(posedge clk) begin
           if (tree_valid[level]) begin
-            tree_re[level+1][s][node] <= tree_re[level][s][2*node] + tree_re[level][s][2*node+1];
-            tree_im[level+1][s][node] <= tree_im[level][s][2*node] + tree_im[level][s][2*node+1];
+            {tree_carry_re[level+1][s][node], tree_low_re[level+1][s][node]} <=
+                (TreeLowW + 1)'(tree_low_re[level][s][2*node]) + (TreeLowW + 1)'(tree_low_re[level][s][2*node+1]);
+            {tree_carry_im[level+1][s][node], tree_low_im[level+1][s][node]} <=
+                (TreeLowW + 1)'(tree_low_im[level][s][2*node]) + (TreeLowW + 1)'(tree_low_im[level][s][2*node+1]);
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (tree_valid[level+1]) begin
+            tree_high_re[level+1][s][node] <= tree_high_re[level][s][2*node] +
+                tree_high_re[level][s][2*node+1] + TreeHighW'(tree_carry_re[level+1][s][node]);
+            tree_high_im[level+1][s][node] <= tree_high_im[level][s][2*node] +
+                tree_high_im[level][s][2*node+1] + TreeHighW'(tree_carry_im[level+1][s][node]);
           end
         end
       end
       for (genvar node = Nodes; node < Pixels; node++) begin : g_idle
-        assign tree_re[level+1][s][node] = '0;
-        assign tree_im[level+1][s][node] = '0;
+        assign tree_low_re[level+1][s][node]   = '0;
+        assign tree_low_im[level+1][s][node]   = '0;
+        assign tree_carry_re[level+1][s][node] = 1'b0;
+        assign tree_carry_im[level+1][s][node] = 1'b0;
+        assign tree_high_re[level+1][s][node]  = '0;
+        assign tree_high_im[level+1][s][node]  = '0;
       end
     end
   end
 
-  assign sum_valid = tree_valid[TreeLevels];
+  // root: the low half waits for its high half
+  always_ff @(posedge clk) begin
+    if (tree_valid[TreeLevels]) begin
+      for (int s = 0; s < 2; s++) begin
+        sum_low_re[s] <= tree_low_re[TreeLevels][s][0];
+        sum_low_im[s] <= tree_low_im[TreeLevels][s][0];
+      end
+    end
+  end
+
+  assign sum_valid = tree_valid[TreeLevels+1];
   for (genvar s = 0; s < 2; s++) begin : g_sum
-    assign sum_re[s] = GramW'(tree_re[TreeLevels][s][0]);
-    assign sum_im[s] = GramW'(tree_im[TreeLevels][s][0]);
+    assign sum_re[s] = GramW'($signed({tree_high_re[TreeLevels][s][0], sum_low_re[s]}));
+    assign sum_im[s] = GramW'($signed({tree_high_im[TreeLevels][s][0], sum_low_im[s]}));
   end
 
   // projection mode: accumulate over the frames of a pass
-  always_ff @(posedge clk) begin
-    if (s3_valid && s3_mode == ModeProject) begin
-      for (int s = 0; s < 2; s++) begin
-        for (int p = 0; p < Pixels; p++) begin
-          acc[s][p].re <= s3_first ? ProjAccW'(s3_re[s][p]) : acc[s][p].re + ProjAccW'(s3_re[s][p]);
-          acc[s][p].im <= s3_first ? ProjAccW'(s3_im[s][p]) : acc[s][p].im + ProjAccW'(s3_im[s][p]);
+  // every accumulator is split at the middle bit, and the carry out of the low half is added into the high
+  // half with the next frame, because a full-width add misses the clock in the layout build. The pending carry
+  // of the last frame is added on the way out, and a first frame drops the carry of the pass before.
+  localparam int unsigned AccLowW = ProjAccW / 2;
+  localparam int unsigned AccHighW = ProjAccW - AccLowW;
+
+  logic [ProjAccW-1:0] term_re     [2][Pixels];
+  logic [ProjAccW-1:0] term_im     [2][Pixels];
+  logic [ AccLowW-1:0] acc_low_re  [2][Pixels];
+  logic [ AccLowW-1:0] acc_low_im  [2][Pixels];
+  logic [AccHighW-1:0] acc_high_re [2][Pixels];
+  logic [AccHighW-1:0] acc_high_im [2][Pixels];
+  logic                acc_carry_re[2][Pixels];
+  logic                acc_carry_im[2][Pixels];
+
+  for (genvar s = 0; s < 2; s++) begin : g_acc
+    for (genvar p = 0; p < Pixels; p++) begin : g_pixel
+      assign term_re[s][p] = ProjAccW'(s3_re[s][p]);
+      assign term_im[s][p] = ProjAccW'(s3_im[s][p]);
+
+      always_ff @(posedge clk) begin
+        if (s3_valid && s3_mode == ModeProject) begin
+          if (s3_first) begin
+            {acc_carry_re[s][p], acc_low_re[s][p]} <= (AccLowW + 1)'(term_re[s][p][AccLowW-1:0]);
+            {acc_carry_im[s][p], acc_low_im[s][p]} <= (AccLowW + 1)'(term_im[s][p][AccLowW-1:0]);
+            acc_high_re[s][p] <= term_re[s][p][ProjAccW-1:AccLowW];
+            acc_high_im[s][p] <= term_im[s][p][ProjAccW-1:AccLowW];
+          end else begin
+            {acc_carry_re[s][p], acc_low_re[s][p]} <=
+                (AccLowW + 1)'(acc_low_re[s][p]) + (AccLowW + 1)'(term_re[s][p][AccLowW-1:0]);
+            {acc_carry_im[s][p], acc_low_im[s][p]} <=
+                (AccLowW + 1)'(acc_low_im[s][p]) + (AccLowW + 1)'(term_im[s][p][AccLowW-1:0]);
+            acc_high_re[s][p] <= acc_high_re[s][p] + term_re[s][p][ProjAccW-1:AccLowW] +
+                AccHighW'(acc_carry_re[s][p]);
+            acc_high_im[s][p] <= acc_high_im[s][p] + term_im[s][p][ProjAccW-1:AccLowW] +
+                AccHighW'(acc_carry_im[s][p]);
+          end
         end
       end
+
+      assign acc[s][p].re = {acc_high_re[s][p] + AccHighW'(acc_carry_re[s][p]), acc_low_re[s][p]};
+      assign acc[s][p].im = {acc_high_im[s][p] + AccHighW'(acc_carry_im[s][p]), acc_low_im[s][p]};
     end
   end
 
