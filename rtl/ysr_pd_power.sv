@@ -329,11 +329,12 @@ module ysr_pd_power
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> !draining_q && (bank_full_q == '0) && !copy_pending_q && !out_busy_q);
 
+  // an abort withdraws a beat that waits for ready
   image_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      image_valid && !image_ready && !cancel |=> image_valid && $stable(
+      image_valid && !image_ready && !cancel |=> cancel || (image_valid && $stable(
       image_beat
-  ));
+  )));
 
   first_pass_after_copy :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -329,11 +329,12 @@ module ysr_svd
       tile_req
   ));
 
+  // an abort withdraws a beat that waits for ready
   image_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      image_valid && !image_ready && !unit_abort |=> image_valid && $stable(
+      image_valid && !image_ready && !unit_abort |=> unit_abort || (image_valid && $stable(
       image_beat
-  ));
+  )));
 
   idle_while_reset :
   assert property (@(posedge clk) !rst_n |-> !tile_req_valid && !image_valid && !release_valid);
