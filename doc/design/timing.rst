@@ -63,9 +63,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +4
      - ``make synth TOP=ysr_regs LIST=rtl/regs.f``
    * - ysr_gram
-     - 799,780
-     - 144,390.2
-     - +2
+     - 711,439
+     - 138,384.1
+     - +5
      - ``make synth TOP=ysr_gram LIST=rtl/svd.f``
    * - ysr_svd_sched
      - 12,240
@@ -193,6 +193,19 @@ item in its read stage. Each of these now comes from registers, and the select i
 multipliers moved behind a register, which adds one cycle to the apply latency. The remaining miss is the copy
 path given above. Between runs the estimate moved by some tens of picoseconds for the same paths, so the figure is
 a guide to the size of the miss rather than a bound.
+
+The Gram accumulator missed the clock by 199 ps in the synthesis step of the layout flow, on one level of the
+adder tree in ysr_mac_array (``tree_im`` level 3 to level 4). Without the smallest cell sizes, synthesis builds
+the adds of the MAC array as carry chains that no longer fit the period at 34 bits and more. Splitting the tree
+alone moved the latest path to the projection accumulators (-97 ps), then to the 41-bit add of stage 3 (-88 ps,
+and -98 ps once the mode select had left it) and to the 34-bit sum of the low partial products in stage 2
+(-84 ps). Every add of the array now carries at most 25 bits (design chapter on the SVD engine, section MAC
+array). The held operand is conjugated as it is loaded, stage 2 sums the partial products in three slices, the
+tree adds the high half of each level one stage after the low half, and each accumulator holds a pending carry.
+The tree sums arrive one cycle later than before, 12 cycles after the tile row read, and the projection latency
+is unchanged. The synthesis step of the layout flow (``make -f tools/pnr.mk pnr-synth-ysr_gram``) now meets the
+clock with 7 ps to spare at 742,166 cells, and its latest path runs from the carry of the low slice in stage 2
+into stage 3. At full size the latest path is a 16 by 16 bit partial product of stage 1.
 
 Area of the delay generator
 ---------------------------
