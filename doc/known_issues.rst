@@ -50,6 +50,13 @@ Targets not met
        cells when its banks fall below the macro size), ysr_gram, ysr_jacobi, ysr_pd and ysr_svd are not laid
        out, ``ysr_top`` is not laid out whole, and the layout figures predate the last changes to the lane,
        the delay generator loader, the power unit's banks and the eigensolver's rotation tables.
+   * - layout of ysr_gram
+     - The synthesis step of the layout flow meets the clock with 7 ps to spare, but after clock tree synthesis
+       the layout misses setup by 342 ps, from the ``tiles`` port into ``pending_q`` of ysr_tile_fetch, and by
+       297 ps between registers, on the 20-bit high half of the adder tree's root in ysr_mac_array, which is
+       built as a chain of full adders. Hold misses by 164 ps at the best-case corner on ports, with 157,469
+       hold buffers added. The run (``make -k -f tools/pnr.mk pnr-unit-ysr_gram LAYOUT_CORES=3``) was stopped after
+       global routing because the machine ran short of memory, so no routed figures exist.
    * - netlist simulation of the top
      - The end-to-end test has not been run on a synthesized netlist of ``ysr_top``. The top-level testbench
        sets the ``Cfg`` parameter, which a netlist does not have.
