@@ -36,20 +36,24 @@ Targets not met
    * - beamforming datapath timing
      - Synthesis estimates -14 ps at 600 MHz on the low rotation product (``wc_s5`` to ``low_qc_s6``, a 20 by
        9 bit product) after the phasor and rotation splits (``make synth TOP=ysr_bf_datapath
-       LIST=rtl/bf_datapath.f``). The reduced 16-lane layout meets the clock with 94 ps to spare (``make
-       pnr``), so the miss depends on the wire load estimated over the full-size block.
+       LIST=rtl/bf_datapath.f``). The reduced 16-lane layout meets the clock with 97.6 ps to spare
+       (``make -f tools/pnr.mk pnr-unit-ysr_bf_datapath``), so the miss depends on the wire load estimated
+       over the full-size block.
    * - eigensolver timing
      - Synthesis estimates -91 ps on the copy flag of the V-to-A copy, which selects the write data of every
        bank behind the store crossbar (``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``). A copy flag
        replicated per bank group would remove the fan-out.
    * - layout of ysr_compound
-     - The router leaves 1,583 violations, 1,573 of them at the metal-4 pins of the fakeregfile_128x64 macros
-       of the output FIFO. A second run with a wider halo and lower density left 1,842 (``make pnr``).
+     - With signal routing held to metal 2 to metal 4 the router leaves no violation, but hold misses by 61.3 ps
+       at the fast corner on the frame outputs (``storage[2][75]`` of the output FIFO's head to ``frame[75]``)
+       and by 8.4 ps at the slow corner (``ctl_s2[2]`` to ``ctl_s3[2]``), and hold repair stopped at its buffer
+       limit (``make -f tools/pnr.mk pnr-unit-ysr_compound``). With metal 2 to metal 7, the earlier runs left
+       1,583 router violations at the metal-4 pins of the FIFO's fakeregfile_128x64 macros, where a via from
+       metal 5 overhangs the pin towards the macro's power strap, and 1,842 with a wider halo and lower density.
    * - layout of the other units and of the top
-     - ``make pnr`` lays out seven units at the reduced layout build and passes them. ysr_rf_store (713,480
-       cells when its banks fall below the macro size), ysr_gram, ysr_jacobi, ysr_pd and ysr_svd are not laid
-       out, ``ysr_top`` is not laid out whole, and the layout figures predate the last changes to the lane,
-       the delay generator loader, the power unit's banks and the eigensolver's rotation tables.
+     - Nine units pass at the layout build, each run with its own target (``make -f tools/pnr.mk
+       pnr-unit-UNIT``). ysr_gram and ysr_jacobi did not complete (rows below and the timing chapter), ysr_svd
+       and ``ysr_top`` are not laid out whole, and ``make pnr`` as a whole has not been run.
    * - layout of ysr_gram
      - The synthesis step of the layout flow meets the clock with 7 ps to spare, but after clock tree synthesis
        the layout misses setup by 342 ps, from the ``tiles`` port into ``pending_q`` of ysr_tile_fetch, and by
