@@ -3,6 +3,7 @@ import logging
 import os
 import random
 import sys
+import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -273,6 +274,8 @@ class TopTest(uvm_test):
             self.board.start()
             self.memory.start()
             cocotb.start_soon(self._watchdog())
+            if os.environ.get("YSR_PROGRESS_CYCLES"):
+                cocotb.start_soon(self._progress(int(os.environ["YSR_PROGRESS_CYCLES"])))
             await self.scenario()
         finally:
             self.drop_objection()
@@ -379,6 +382,17 @@ class TopTest(uvm_test):
         await ClockCycles(self.dut.clk, self.cycle_limit)
         raise AssertionError(f"cycle watchdog: test still running after {self.cycle_limit} cycles")
 
+    async def _progress(self, every):
+        # a gate-level run is slow enough that a run cut short must still tell how far it got
+        start = time.monotonic()
+        while True:
+            await ClockCycles(self.dut.clk, every)
+            groups = len([g for g in self.board.grants if g.angle == 0])
+            done = ", ".join(f"context {ctx} {self.frames_written(setup)} frames {self.images_done(setup)} images"
+                             for ctx, setup in self.setups.items())
+            self.logger.info(f"progress: cycle {self.memory.cycle}, {time.monotonic() - start:.0f} s, "
+                             f"{groups} groups granted, {done or 'no context started'}")
+
     # setup helpers
 
     def add_context(self, setup, scene=None):
@@ -397,6 +411,11 @@ class TopTest(uvm_test):
         for buffer in setup.ring + setup.images:
             self.memory.write_bytes(buffer.address, bytes(buffer.req_count))
             self.memory.forget(buffer.address, buffer.req_count)
+
+    async def build_sizes(self):
+        # the contexts and channels of the build under test, which differ between the RTL and a netlist
+        fields = REGMAP.globals["BUILD"].unpack(await self.host.read_global("BUILD"))
+        return fields["CONTEXTS"], fields["CHANNELS"]
 
     async def start_context(self, setup, scene=None):
         self.add_context(setup, scene)

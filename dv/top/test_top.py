@@ -45,7 +45,8 @@ class EndToEnd(SingleContextTest):
         identifier = await self.host.read_global("ID")
         if identifier != REGMAP.globals["ID"].reset:
             self.errors.append(f"ID reads {identifier:#x}")
-        setup = ContextSetup(0)
+        _, channels = await self.build_sizes()
+        setup = ContextSetup(0, default_acq(channels=channels))
         await self.end_to_end(setup, groups=16, images=2)
         await self.check_counters(0, frames_written=16, images_written=2, firings_lost=0, packets_discarded=0,
                                   frames_dropped=0, images_dropped=0, jobs_done=2)

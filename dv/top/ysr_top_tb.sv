@@ -82,9 +82,14 @@ module ysr_top_tb
     end
   end
 
-  // the top-level tests run the reduced simulation build so that it compiles in minutes
+  // the top-level tests run the reduced simulation build so that it compiles in minutes; a synthesized
+  // netlist has no parameter and keeps the build it was synthesized from
+`ifdef YSR_NETLIST
+  ysr_top u_top (.*);
+`else
   ysr_top #(
       .Cfg(YsrSimCfg)
   ) u_top (.*);
+`endif
 
 endmodule
