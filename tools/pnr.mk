@@ -74,11 +74,74 @@ pnr-equiv-%:
 	cd $(LAYOUT_OUT)/$*/equiv && eqcheck --config job.yaml > equiv.log 2>&1; \
 	  status=$$?; tail -5 equiv.log; echo "equivalence $*: exit $$status"; test $$status -eq 0
 
-# the routed netlist from an unknown state through reset, on the cell models without timing
+# the routed netlist from an unknown state through reset, on the cell models without timing; RESET_NETLIST
+# takes another netlist of the unit
+reset_netlist = $(or $(RESET_NETLIST),$(LAYOUT_OUT)/$(1)/equiv/in/routed.v)
+
 pnr-reset-%:
 	@mkdir -p $(LAYOUT_OUT)/$*/reset
-	$(PYTHON) pnr/reset_probe.py testbench $* $(LAYOUT_OUT)/$*/equiv/in/routed.v $(LAYOUT_OUT)/$*/reset/probe_tb.sv
+	$(PYTHON) pnr/reset_probe.py testbench $* $(call reset_netlist,$*) $(LAYOUT_OUT)/$*/reset/probe_tb.sv
 	poppy sim -nospecify --top reset_probe_tb $(LAYOUT_OUT)/$*/reset/probe_tb.sv \
-	  $(LAYOUT_OUT)/$*/equiv/in/routed.v pnr/macro_models.sv $(LAYOUT_CELL_MODELS) \
+	  $(call reset_netlist,$*) pnr/macro_models.sv $(LAYOUT_CELL_MODELS) \
 	  > $(LAYOUT_OUT)/$*/reset/sim.log 2>&1 || (tail -20 $(LAYOUT_OUT)/$*/reset/sim.log; exit 1)
-	$(PYTHON) pnr/reset_probe.py check $* $(LAYOUT_OUT)/$*/equiv/in/routed.v $(LAYOUT_OUT)/$*/reset/sim.log
+	$(PYTHON) pnr/reset_probe.py check $* $(call reset_netlist,$*) $(LAYOUT_OUT)/$*/reset/sim.log
+
+# the reduced top as a whole, from its synthesized netlist, which is too large to lay out
+TOP_OUT = $(LAYOUT_OUT)/ysr_top
+TOP_NETLIST = $(TOP_OUT)/synth/ysr_top.v
+TOP_CORES ?= 3
+TOP_TEST ?= EndToEnd
+TOP_TEST_MINUTES ?= 120
+TOP_TEST_MEMORY_GB ?= 16
+TOP_PROGRESS_CYCLES ?= 1000
+TOP_RATE_CYCLES ?= 20000
+
+.PHONY: pnr-top pnr-top-synth pnr-top-reset pnr-top-rate pnr-top-test
+pnr-top:
+	$(MAKE) --no-print-directory -k -f tools/pnr.mk pnr-top-synth pnr-top-reset pnr-top-rate pnr-top-test \
+	  BUILD=$(BUILD)
+
+pnr-top-synth:
+	$(MAKE) --no-print-directory -f tools/pnr.mk pnr-synth-ysr_top LAYOUT_UNITS=ysr_top:rtl/ysr_top.f \
+	  LAYOUT_CORES=$(TOP_CORES) BUILD=$(BUILD)
+
+pnr-top-reset:
+	$(MAKE) --no-print-directory -f tools/pnr.mk pnr-reset-ysr_top LAYOUT_UNITS=ysr_top:rtl/ysr_top.f \
+	  RESET_NETLIST=$(TOP_NETLIST) BUILD=$(BUILD)
+
+# pace of the netlist out of reset with idle inputs, from two runs that differ only in their length, so that
+# the compile drops out
+pnr-top-rate:
+	@test -f $(TOP_NETLIST) || (echo "pnr: no netlist of ysr_top, run pnr-top-synth"; exit 1)
+	@rm -rf $(TOP_OUT)/rate
+	@mkdir -p $(TOP_OUT)/rate
+	$(PYTHON) pnr/reset_probe.py testbench ysr_top $(TOP_NETLIST) $(TOP_OUT)/rate/short_tb.sv
+	$(PYTHON) pnr/reset_probe.py testbench ysr_top $(TOP_NETLIST) $(TOP_OUT)/rate/long_tb.sv --cycles $(TOP_RATE_CYCLES)
+	@set -e; for length in short long; do \
+	  date +%s.%N > $(TOP_OUT)/rate/$$length.start; \
+	  poppy sim -nospecify --threads $(TOP_CORES) --top reset_probe_tb $(TOP_OUT)/rate/$${length}_tb.sv \
+	    $(TOP_NETLIST) pnr/macro_models.sv $(LAYOUT_CELL_MODELS) > $(TOP_OUT)/rate/$$length.log 2>&1; \
+	  date +%s.%N > $(TOP_OUT)/rate/$$length.end; \
+	  grep -q "probe end" $(TOP_OUT)/rate/$$length.log; \
+	done
+	@cat $(TOP_OUT)/rate/short.start $(TOP_OUT)/rate/short.end $(TOP_OUT)/rate/long.start $(TOP_OUT)/rate/long.end | \
+	  awk -v cycles=$(TOP_RATE_CYCLES) '{ t[NR] = $$1 } END { extra = (t[4] - t[3]) - (t[2] - t[1]); \
+	  printf "ysr_top netlist: short run %.1f s, long run %.1f s, %.1f cycles/s over %d idle cycles\n", \
+	  t[2] - t[1], t[4] - t[3], (cycles - 2) / extra, cycles - 2 }' | tee $(TOP_OUT)/rate/rate.txt
+
+# the top-level test on the netlist from x; the test reads the build's sizes from the BUILD register. The
+# address space is capped so that a run that outgrows a shared machine fails by itself rather than through the
+# kernel's out-of-memory killer, which may pick another job.
+pnr-top-test:
+	@test -f $(TOP_NETLIST) || (echo "pnr: no netlist of ysr_top, run pnr-top-synth"; exit 1)
+	@rm -rf $(TOP_OUT)/test
+	@mkdir -p $(TOP_OUT)/test
+	@printf '%s\n' rtl/ysr_pkg.sv dv/top/ysr_top_tb.sv $(abspath $(TOP_NETLIST)) pnr/macro_models.sv \
+	  $(LAYOUT_CELL_MODELS) > $(TOP_OUT)/test/netlist_tb.f
+	ulimit -v $$(( $(TOP_TEST_MEMORY_GB) * 1048576 )); \
+	YSR_PROGRESS_CYCLES=$(TOP_PROGRESS_CYCLES) $(PYTHON) tools/poppy_run.py top --testcase $(TOP_TEST) \
+	  --filelist $(TOP_OUT)/test/netlist_tb.f --no-parameters --four-state --option=-nospecify \
+	  --option=-DYSR_NETLIST --option="--threads $(TOP_CORES)" --build-dir $(TOP_OUT)/test \
+	  --timeout-minutes $(TOP_TEST_MINUTES) > $(TOP_OUT)/test/verdict.txt 2>&1; \
+	  status=$$?; cat $(TOP_OUT)/test/verdict.txt; grep -h "progress:" $(TOP_OUT)/test/test_*.log | tail -1; \
+	  exit $$status

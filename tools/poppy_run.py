@@ -2,6 +2,7 @@
 import argparse
 import importlib.util
 import os
+import shlex
 import subprocess
 import sys
 import time
@@ -38,14 +39,14 @@ def poppy_command(suite, sources, build_args):
     command = ["poppy", "sim", "--timescale", "1ns/1ps", "--top", suite["toplevel"]]
     for name, value in suite["parameters"].items():
         command.append(f"-G{name}={value}")
-    return command + build_args + sources
+    return command + build_args + suite.get("poppy_options", []) + sources
 
 
 def run_suite(run, suite, coverage=False, seed_override=None, build_root=None, testcase=None):
     name = suite["name"]
     if coverage:
         return {"<coverage is not counted by poppy>": "fail"}
-    build_dir = Path(build_root or ROOT / "build") / "poppy" / name
+    build_dir = Path(suite.get("build_dir") or Path(build_root or ROOT / "build") / "poppy" / name)
     build_dir.mkdir(parents=True, exist_ok=True)
     timeout = 60 * suite.get("timeout_minutes", 30)
     try:
@@ -120,13 +121,29 @@ def main():
     parser.add_argument("--seed", type=int)
     parser.add_argument("--testcase")
     parser.add_argument("--build-root", default=str(ROOT / "build"))
+    parser.add_argument("--filelist", help="sources in place of the suite's, such as a netlist with its cells")
+    parser.add_argument("--option", action="append", default=[], help="passed to poppy sim as it is")
+    parser.add_argument("--four-state", action="store_true", help="start every net at x, with no drawn state")
+    parser.add_argument("--no-parameters", action="store_true")
+    parser.add_argument("--build-dir")
+    parser.add_argument("--timeout-minutes", type=float)
     args = parser.parse_args()
     run = load_run()
     suites = {suite["name"]: suite for suite in run.discover()}
     if args.suite not in suites:
         print(f"unknown suite: {args.suite}")
         return 2
-    suite = suites[args.suite]
+    suite = dict(suites[args.suite])
+    if args.filelist:
+        suite["filelist"] = str(Path(args.filelist).resolve())
+    if args.four_state:
+        suite["random_init"] = False
+    if args.no_parameters:
+        suite["parameters"] = {}
+    if args.timeout_minutes:
+        suite["timeout_minutes"] = args.timeout_minutes
+    suite["poppy_options"] = [word for option in args.option for word in shlex.split(option)]
+    suite["build_dir"] = args.build_dir and str(Path(args.build_dir).resolve())
     start = time.time()
     outcome = run_suite(run, suite, False, args.seed, Path(args.build_root).resolve(), args.testcase)
     verdict = 0
