@@ -7,7 +7,7 @@ include tools/flow.mk
 # shipped builds, as top:filelist
 BUILDS = ysr_top:rtl/ysr_top.f
 
-.PHONY: all ci lint test elab model mutants mutants-draw synth coverage formal pnr regs clean
+.PHONY: all ci lint test elab model mutants mutants-draw synth coverage formal pnr pnr-top regs clean
 
 all: lint test elab
 
@@ -56,6 +56,10 @@ formal:
 # place and route of the reduced build, outside the per-landing CI
 pnr:
 	$(MAKE) -k -f tools/pnr.mk BUILD=$(BUILD)
+
+# the reduced top as one netlist: synthesis, reset from an unknown state and the end-to-end test
+pnr-top:
+	$(MAKE) -k -f tools/pnr.mk pnr-top BUILD=$(BUILD)
 
 # the report runs even when a suite fails, and fails the target then
 coverage:

@@ -25,7 +25,7 @@ def read_ports(netlist, top):
     return ports
 
 
-def write_testbench(top, netlist, out):
+def write_testbench(top, netlist, out, cycles=2):
     ports = read_ports(netlist, top)
     names = {name for _, _, name in ports}
     if not {"clk", "rst_n"} <= names:
@@ -39,7 +39,7 @@ def write_testbench(top, netlist, out):
     lines += [f"    {name} = '0;" for direction, _, name in ports
               if direction == "input" and name not in ("clk", "rst_n")]
     lines += ["    clk = 0;", "    rst_n = 0;", f"    repeat ({RESET_CYCLES}) begin", "      #1 clk = 1;",
-              "      #1 clk = 0;", "    end", "    rst_n = 1;", "    repeat (2) begin", "      #1 clk = 1;",
+              "      #1 clk = 0;", "    end", "    rst_n = 1;", f"    repeat ({cycles}) begin", "      #1 clk = 1;",
               "      #1 clk = 0;", "    end"]
     lines += [f"    $display(\"output {name} %b\", {name});" for direction, _, name in ports if direction == "output"]
     lines += ["    $display(\"probe end\");", "    $finish;", "  end", "", "endmodule"]
@@ -101,9 +101,10 @@ def main():
     parser.add_argument("netlist", type=Path)
     parser.add_argument("file", type=Path, help="testbench to write, or simulation log to read")
     parser.add_argument("--allowed", type=Path, default=Path(__file__).parent / "reset_data_outputs.txt")
+    parser.add_argument("--cycles", type=int, default=2, help="clock cycles after the release of reset")
     args = parser.parse_args()
     if args.step == "testbench":
-        write_testbench(args.top, args.netlist, args.file)
+        write_testbench(args.top, args.netlist, args.file, args.cycles)
         return 0
     return check(args.top, args.netlist, args.file, args.allowed)
 
