@@ -129,9 +129,9 @@ pnr-top-rate:
 	  printf "ysr_top netlist: short run %.1f s, long run %.1f s, %.1f cycles/s over %d idle cycles\n", \
 	  t[2] - t[1], t[4] - t[3], (cycles - 2) / extra, cycles - 2 }' | tee $(TOP_OUT)/rate/rate.txt
 
-# the top-level test on the netlist from x; the test reads the build's sizes from the BUILD register. The
-# address space is capped so that a run that outgrows a shared machine fails by itself rather than through the
-# kernel's out-of-memory killer, which may pick another job.
+# the top-level test on the netlist from x; the test reads its sizes from the BUILD register and checks them
+# against the layout build. The address space is capped so that a run that outgrows a shared machine fails by
+# itself rather than through the kernel's out-of-memory killer, which may pick another job.
 pnr-top-test:
 	@test -f $(TOP_NETLIST) || (echo "pnr: no netlist of ysr_top, run pnr-top-synth"; exit 1)
 	@rm -rf $(TOP_OUT)/test
@@ -139,7 +139,7 @@ pnr-top-test:
 	@printf '%s\n' rtl/ysr_pkg.sv dv/top/ysr_top_tb.sv $(abspath $(TOP_NETLIST)) pnr/macro_models.sv \
 	  $(LAYOUT_CELL_MODELS) > $(TOP_OUT)/test/netlist_tb.f
 	ulimit -v $$(( $(TOP_TEST_MEMORY_GB) * 1048576 )); \
-	YSR_PROGRESS_CYCLES=$(TOP_PROGRESS_CYCLES) $(PYTHON) tools/poppy_run.py top --testcase $(TOP_TEST) \
+	YSR_TOP_BUILD=layout YSR_PROGRESS_CYCLES=$(TOP_PROGRESS_CYCLES) $(PYTHON) tools/poppy_run.py top --testcase $(TOP_TEST) \
 	  --filelist $(TOP_OUT)/test/netlist_tb.f --no-parameters --four-state --option=-nospecify \
 	  --option=-DYSR_NETLIST --option="--threads $(TOP_CORES)" --build-dir $(TOP_OUT)/test \
 	  --timeout-minutes $(TOP_TEST_MINUTES) > $(TOP_OUT)/test/verdict.txt 2>&1; \
