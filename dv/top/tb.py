@@ -27,6 +27,9 @@ from ysr_model import acq as acquisition  # noqa: E402
 from ysr_model import ingress, memory, svd  # noqa: E402
 
 CLOCK_NS = 2
+
+# contexts and channels of each build that the top-level tests run, chosen by YSR_TOP_BUILD
+BUILD_SIZES = {"simulation": (8, 32), "layout": (2, 16)}
 NRMSE_LIMIT_DB = -50.0
 AXI_OKAY = 0
 AXI_SLVERR = 2
@@ -415,7 +418,12 @@ class TopTest(uvm_test):
     async def build_sizes(self):
         # the contexts and channels of the build under test, which differ between the RTL and a netlist
         fields = REGMAP.globals["BUILD"].unpack(await self.host.read_global("BUILD"))
-        return fields["CONTEXTS"], fields["CHANNELS"]
+        sizes = (fields["CONTEXTS"], fields["CHANNELS"])
+        build = os.environ.get("YSR_TOP_BUILD", "simulation")
+        if sizes != BUILD_SIZES[build]:
+            self.errors.append(f"BUILD reads {sizes[0]} contexts and {sizes[1]} channels, the {build} build has "
+                               f"{BUILD_SIZES[build][0]} and {BUILD_SIZES[build][1]}")
+        return sizes
 
     async def start_context(self, setup, scene=None):
         self.add_context(setup, scene)
