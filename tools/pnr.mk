@@ -139,9 +139,9 @@ pnr-top-test:
 	@printf '%s\n' rtl/ysr_pkg.sv dv/top/ysr_top_tb.sv $(abspath $(TOP_NETLIST)) pnr/macro_models.sv \
 	  $(LAYOUT_CELL_MODELS) > $(TOP_OUT)/test/netlist_tb.f
 	ulimit -v $$(( $(TOP_TEST_MEMORY_GB) * 1048576 )); \
-	YSR_TOP_BUILD=layout YSR_PROGRESS_CYCLES=$(TOP_PROGRESS_CYCLES) $(PYTHON) tools/poppy_run.py top --testcase $(TOP_TEST) \
-	  --filelist $(TOP_OUT)/test/netlist_tb.f --no-parameters --four-state --option=-nospecify \
-	  --option=-DYSR_NETLIST --option="--threads $(TOP_CORES)" --build-dir $(TOP_OUT)/test \
-	  --timeout-minutes $(TOP_TEST_MINUTES) > $(TOP_OUT)/test/verdict.txt 2>&1; \
+	YSR_TOP_BUILD=layout YSR_PROGRESS_CYCLES=$(TOP_PROGRESS_CYCLES) \
+	  $(PYTHON) tools/poppy_run.py top --testcase $(TOP_TEST) --filelist $(TOP_OUT)/test/netlist_tb.f \
+	  --no-parameters --four-state --option=-nospecify --option=-DYSR_NETLIST --option="--threads $(TOP_CORES)" \
+	  --build-dir $(TOP_OUT)/test --timeout-minutes $(TOP_TEST_MINUTES) > $(TOP_OUT)/test/verdict.txt 2>&1; \
 	  status=$$?; cat $(TOP_OUT)/test/verdict.txt; grep -h "progress:" $(TOP_OUT)/test/test_*.log | tail -1; \
 	  exit $$status
