@@ -3,6 +3,7 @@ import logging
 import os
 import random
 import sys
+import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -26,6 +27,9 @@ from ysr_model import acq as acquisition  # noqa: E402
 from ysr_model import ingress, memory, svd  # noqa: E402
 
 CLOCK_NS = 2
+
+# contexts and channels of each build that the top-level tests run, chosen by YSR_TOP_BUILD
+BUILD_SIZES = {"simulation": (8, 32), "layout": (2, 16)}
 NRMSE_LIMIT_DB = -50.0
 AXI_OKAY = 0
 AXI_SLVERR = 2
@@ -273,6 +277,8 @@ class TopTest(uvm_test):
             self.board.start()
             self.memory.start()
             cocotb.start_soon(self._watchdog())
+            if os.environ.get("YSR_PROGRESS_CYCLES"):
+                cocotb.start_soon(self._progress(int(os.environ["YSR_PROGRESS_CYCLES"])))
             await self.scenario()
         finally:
             self.drop_objection()
@@ -379,6 +385,17 @@ class TopTest(uvm_test):
         await ClockCycles(self.dut.clk, self.cycle_limit)
         raise AssertionError(f"cycle watchdog: test still running after {self.cycle_limit} cycles")
 
+    async def _progress(self, every):
+        # a gate-level run is slow enough that a run cut short must still tell how far it got
+        start = time.monotonic()
+        while True:
+            await ClockCycles(self.dut.clk, every)
+            groups = len([g for g in self.board.grants if g.angle == 0])
+            done = ", ".join(f"context {ctx} {self.frames_written(setup)} frames {self.images_done(setup)} images"
+                             for ctx, setup in self.setups.items())
+            self.logger.info(f"progress: cycle {self.memory.cycle}, {time.monotonic() - start:.0f} s, "
+                             f"{groups} groups granted, {done or 'no context started'}")
+
     # setup helpers
 
     def add_context(self, setup, scene=None):
@@ -397,6 +414,16 @@ class TopTest(uvm_test):
         for buffer in setup.ring + setup.images:
             self.memory.write_bytes(buffer.address, bytes(buffer.req_count))
             self.memory.forget(buffer.address, buffer.req_count)
+
+    async def build_sizes(self):
+        # the contexts and channels of the build under test, which differ between the RTL and a netlist
+        fields = REGMAP.globals["BUILD"].unpack(await self.host.read_global("BUILD"))
+        sizes = (fields["CONTEXTS"], fields["CHANNELS"])
+        build = os.environ.get("YSR_TOP_BUILD", "simulation")
+        if sizes != BUILD_SIZES[build]:
+            self.errors.append(f"BUILD reads {sizes[0]} contexts and {sizes[1]} channels, the {build} build has "
+                               f"{BUILD_SIZES[build][0]} and {BUILD_SIZES[build][1]}")
+        return sizes
 
     async def start_context(self, setup, scene=None):
         self.add_context(setup, scene)
