@@ -59,18 +59,28 @@ module ysr_jacobi_access #(
 
   // read side of the stage after the request, held from the issue stage's decision
   logic item_data_next_is_v;
-  logic copy_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       item_data_next_is_v <= 1'b0;
-      copy_write <= 1'b0;
     end else if (kill) begin
       item_data_next_is_v <= 1'b0;
-      copy_write <= 1'b0;
     end else begin
       item_data_next_is_v <= read_to_v;
-      copy_write <= copy_read;
+    end
+  end
+
+  // copy of V into A, one flag per bank
+  // the flags are kept apart in synthesis, because a single flag in front of every write port misses the clock
+  (* keep *) logic [Banks-1:0] copy_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_write <= '0;
+    end else if (kill) begin
+      copy_write <= '0;
+    end else begin
+      copy_write <= {Banks{copy_read}};
     end
   end
 
@@ -342,8 +352,8 @@ module ysr_jacobi_access #(
         v_req.rd_addr[bank] = copy_read_addr;
       end
     end
-    if (copy_write) begin
-      for (int bank = 0; bank < Banks; bank++) begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (copy_write[bank]) begin
         a_req.wr_en[bank]   = 1'b1;
         a_req.wr_addr[bank] = copy_addr_held;
         a_req.wr_data[bank] = v_rsp.rd_data[bank];
@@ -411,6 +421,10 @@ module ysr_jacobi_access #(
   assert property (@(posedge clk) disable iff (!rst_n)
       diag_entry[0].valid |-> !(write_from_lanes && write_kind != KindV))
   else $error("ysr_jacobi_access: diagonal write-back met a lane write");
+
+  copy_flags_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) (copy_write == '0) || (copy_write == '1))
+  else $error("ysr_jacobi_access: the copy flags of the banks differ");
 
   no_bank_conflict :
   assert property (@(posedge clk) disable iff (!rst_n) !bank_conflict)
