@@ -133,6 +133,19 @@ module ysr_jacobi_apply #(
       .wdata(rotation_word)
   );
 
+  // conjugate column rotation of an edge column item, decided with the read address
+  logic [BlockUnits-1:0] conjugate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      conjugate <= '0;
+    end else if (kill) begin
+      conjugate <= '0;
+    end else begin
+      conjugate <= {BlockUnits{item_return.kind == KindEdgeCol}};
+    end
+  end
+
   // block units
   logic data_is_v;
   logic [31:0] unit_cos[BlockUnits];
@@ -153,13 +166,10 @@ module ysr_jacobi_apply #(
     assign unit_cos[unit] = col_rotation[unit].cos;
     assign unit_sin[unit] = '{
             re: col_rotation[unit].sin_re,
-            im:
-            (
-            item_data.kind == KindEdgeCol
-            ) ?
-            fp_negate(col_rotation[unit].sin_im)
-            :
-            col_rotation[unit].sin_im
+            im: {
+              col_rotation[unit].sin_im[Fp32W-1] ^ conjugate[unit],
+              col_rotation[unit].sin_im[Fp32W-2:0]
+            }
         };
     assign row_cos[unit] = row_word.cos;
     assign row_sin[unit] = '{re: row_word.sin_re, im: fp_negate(row_word.sin_im)};
@@ -372,6 +382,9 @@ module ysr_jacobi_apply #(
       rotations_settled &= !queue[unit].valid;
     end
   end
+
+  conjugate_follows_item :
+  assert property (@(posedge clk) disable iff (!rst_n) conjugate == {BlockUnits{item_data.kind == KindEdgeCol}});
 
   // an item that feeds the parameter unit finds the queue drained
   feed_queue_drained :
