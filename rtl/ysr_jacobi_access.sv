@@ -179,6 +179,10 @@ module ysr_jacobi_access #(
   entry_t write_entry[BlockUnits][EntriesPerUnit];
   store_word_t write_word[BlockUnits][EntriesPerUnit];
   logic write_to_v[BlockUnits][EntriesPerUnit];
+  logic [Banks-1:0] a_select_next[BlockUnits][EntriesPerUnit];
+  logic [Banks-1:0] v_select_next[BlockUnits][EntriesPerUnit];
+  logic [Banks-1:0] a_select[BlockUnits][EntriesPerUnit];
+  logic [Banks-1:0] v_select[BlockUnits][EntriesPerUnit];
   logic write_from_lanes;
   logic applied_is_v;
   logic [SizeW-1:0] convert_row;
@@ -239,11 +243,30 @@ module ysr_jacobi_access #(
     end
   end
 
+  // bank selects decoded ahead of the crossbar, one-hot per store
+  always_comb begin
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        a_select_next[unit][slot] = '0;
+        v_select_next[unit][slot] = '0;
+        if (entry_next[unit][slot].valid) begin
+          if (to_v_next[unit][slot]) begin
+            v_select_next[unit][slot][entry_next[unit][slot].bank] = 1'b1;
+          end else begin
+            a_select_next[unit][slot][entry_next[unit][slot].bank] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unit = 0; unit < BlockUnits; unit++) begin
         for (int slot = 0; slot < EntriesPerUnit; slot++) begin
           write_entry[unit][slot] <= '0;
+          a_select[unit][slot] <= '0;
+          v_select[unit][slot] <= '0;
         end
       end
       write_from_lanes <= 1'b0;
@@ -251,11 +274,15 @@ module ysr_jacobi_access #(
       for (int unit = 0; unit < BlockUnits; unit++) begin
         for (int slot = 0; slot < EntriesPerUnit; slot++) begin
           write_entry[unit][slot] <= '0;
+          a_select[unit][slot] <= '0;
+          v_select[unit][slot] <= '0;
         end
       end
       write_from_lanes <= 1'b0;
     end else begin
       write_entry <= entry_next;
+      a_select <= a_select_next;
+      v_select <= v_select_next;
       write_from_lanes <= applied.valid;
     end
   end
@@ -273,6 +300,8 @@ module ysr_jacobi_access #(
   logic [SizeW-1:0] diag_first;
   entry_t diag_entry_next[3];
   entry_t diag_entry[3];
+  logic [Banks-1:0] diag_select_next[3];
+  logic [Banks-1:0] diag_select[3];
   store_word_t diag_word[3];
 
   assign diag_first = SizeW'({diag_index_held[BlockW-1:0], 1'b0}) + SizeW'(diag_index_held[BlockW]);
@@ -281,22 +310,29 @@ module ysr_jacobi_access #(
     diag_entry_next[0] = index_entry(diag_first, diag_first, diag_valid_held, ColGroups);
     diag_entry_next[1] = index_entry(diag_first, diag_first + 1, diag_valid_held, ColGroups);
     diag_entry_next[2] = index_entry(diag_first + 1, diag_first + 1, diag_valid_held, ColGroups);
+    for (int slot = 0; slot < 3; slot++) begin
+      diag_select_next[slot] = '0;
+      diag_select_next[slot][diag_entry_next[slot].bank] = diag_entry_next[slot].valid;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       diag_valid_held <= 1'b0;
       for (int slot = 0; slot < 3; slot++) begin
-        diag_entry[slot] <= '0;
+        diag_entry[slot]  <= '0;
+        diag_select[slot] <= '0;
       end
     end else if (kill) begin
       diag_valid_held <= 1'b0;
       for (int slot = 0; slot < 3; slot++) begin
-        diag_entry[slot] <= '0;
+        diag_entry[slot]  <= '0;
+        diag_select[slot] <= '0;
       end
     end else begin
       diag_valid_held <= param_valid;
       diag_entry <= diag_entry_next;
+      diag_select <= diag_select_next;
     end
   end
 
@@ -323,25 +359,25 @@ module ysr_jacobi_access #(
             a_req.rd_addr[read_entry[unit][slot].bank] = read_entry[unit][slot].addr;
           end
         end
-        if (write_entry[unit][slot].valid) begin
-          if (write_to_v[unit][slot]) begin
-            v_req.wr_en[write_entry[unit][slot].bank]   = 1'b1;
-            v_req.wr_addr[write_entry[unit][slot].bank] = write_entry[unit][slot].addr;
-            v_req.wr_data[write_entry[unit][slot].bank] = write_word[unit][slot];
-          end else begin
-            a_req.wr_en[write_entry[unit][slot].bank]   = 1'b1;
-            a_req.wr_addr[write_entry[unit][slot].bank] = write_entry[unit][slot].addr;
-            a_req.wr_data[write_entry[unit][slot].bank] = write_word[unit][slot];
-          end
-        end
       end
     end
 
-    for (int slot = 0; slot < 3; slot++) begin
-      if (diag_entry[slot].valid) begin
-        a_req.wr_en[diag_entry[slot].bank]   = 1'b1;
-        a_req.wr_addr[diag_entry[slot].bank] = diag_entry[slot].addr;
-        a_req.wr_data[diag_entry[slot].bank] = diag_word[slot];
+    // writes meet in an or, which holds because no two writers share a bank in a cycle
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int unit = 0; unit < BlockUnits; unit++) begin
+        for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+          a_req.wr_en[bank] |= a_select[unit][slot][bank];
+          a_req.wr_addr[bank] |= a_select[unit][slot][bank] ? write_entry[unit][slot].addr : '0;
+          a_req.wr_data[bank] |= a_select[unit][slot][bank] ? write_word[unit][slot] : '0;
+          v_req.wr_en[bank] |= v_select[unit][slot][bank];
+          v_req.wr_addr[bank] |= v_select[unit][slot][bank] ? write_entry[unit][slot].addr : '0;
+          v_req.wr_data[bank] |= v_select[unit][slot][bank] ? write_word[unit][slot] : '0;
+        end
+      end
+      for (int slot = 0; slot < 3; slot++) begin
+        a_req.wr_en[bank] |= diag_select[slot][bank];
+        a_req.wr_addr[bank] |= diag_select[slot][bank] ? diag_entry[slot].addr : '0;
+        a_req.wr_data[bank] |= diag_select[slot][bank] ? diag_word[slot] : '0;
       end
     end
 
@@ -416,6 +452,28 @@ module ysr_jacobi_access #(
     end
   end
 
+  // the one-hot selects follow the write entries
+  logic [Banks-1:0] expected_select;
+  logic select_mismatch;
+
+  always_comb begin
+    select_mismatch = 1'b0;
+    for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int slot = 0; slot < EntriesPerUnit; slot++) begin
+        expected_select = write_entry[unit][slot].valid ? (Banks'(1) << write_entry[unit][slot].bank) : '0;
+        if (write_to_v[unit][slot]) begin
+          select_mismatch |= (v_select[unit][slot] != expected_select) || (a_select[unit][slot] != '0);
+        end else begin
+          select_mismatch |= (a_select[unit][slot] != expected_select) || (v_select[unit][slot] != '0);
+        end
+      end
+    end
+    for (int slot = 0; slot < 3; slot++) begin
+      expected_select = diag_entry[slot].valid ? (Banks'(1) << diag_entry[slot].bank) : '0;
+      select_mismatch |= (diag_select[slot] != expected_select);
+    end
+  end
+
   // the diagonal write-back shares the A write ports with the lanes only in reserved slots
   diagonal_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -425,6 +483,10 @@ module ysr_jacobi_access #(
   copy_flags_agree :
   assert property (@(posedge clk) disable iff (!rst_n) (copy_write == '0) || (copy_write == '1))
   else $error("ysr_jacobi_access: the copy flags of the banks differ");
+
+  selects_follow_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) !select_mismatch)
+  else $error("ysr_jacobi_access: a write select differs from its entry");
 
   no_bank_conflict :
   assert property (@(posedge clk) disable iff (!rst_n) !bank_conflict)
