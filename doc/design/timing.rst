@@ -78,15 +78,16 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +2
      - ``make synth TOP=ysr_pd LIST=rtl/svd.f``
    * - ysr_jacobi
-     - 1,051,360
-     - 130,611.8
-     - -91
+     - 961,939
+     - 121,933.1
+     - +6
      - ``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``
 
 ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_128x64 macros
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
 fakeregfile_128x64 macros. ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and
-138,923 registers. ysr_gram, ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its file
+140,074 registers, and its latest path runs into the low partial product of a multiplier in the second rank
+of a block unit. ysr_gram, ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its file
 list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a power
 lane's square. The synthesis of ysr_delay_gen takes about 10 minutes and that of ysr_bf_datapath about 2
 minutes, with four threads.
@@ -123,12 +124,6 @@ Paths that miss
        sizes every lane stage to just fit the period, so each one has only a few picoseconds to spare before
        the wire load of the whole block is counted, and every split tried so far moved the latest path from
        one product stage to another (below). A further split of this 20 by 9 bit product is next.
-   * - ysr_jacobi
-     - u_access.copy_write to a_req (write data of every bank)
-     - the copy of V into A at the end of a job writes every bank of A, so this one flag selects the copy in
-       front of all 64 write ports, behind the write crossbar and the 500 ps output delay of the unit. Every
-       other writer now reaches the crossbar from registers. A copy flag replicated per bank group, or a copy
-       that goes through the registered lane write entries, would remove the fan-out.
 
 Changes for timing
 ------------------
@@ -190,9 +185,23 @@ copies behind ysr_ram_1r1w (Jacobi eigensolver and SVD store, section Rotation c
 at full size. The first runs then missed by up to 434 ps on paths into the store crossbar: the identity writes
 formed from the issue stage, the result order select of the block units and the read port choice made from the
 item in its read stage. Each of these now comes from registers, and the select in front of the second rank's
-multipliers moved behind a register, which adds one cycle to the apply latency. The remaining miss is the copy
-path given above. Between runs the estimate moved by some tens of picoseconds for the same paths, so the figure is
-a guide to the size of the miss rather than a bound.
+multipliers moved behind a register, which adds one cycle to the apply latency. The remaining miss, -91 ps on
+the copy of V into A, is taken up in the next paragraph. Between runs the estimate moved by some tens of
+picoseconds for the same paths, so the figure is a guide to the size of the miss rather than a bound.
+
+In the eigensolver, one flag selected the copy of V into A in front of the write ports of all 64 banks. It is
+now held in one register per bank, and these registers carry the attribute keep, because synthesis joins equal
+registers otherwise. With the copy path gone, ``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f`` missed by 45 ps
+on the lane writes, from the flag that steers an entry to A or V, which synthesis had joined over 28 entries.
+Every write entry, the diagonal write-back included, now registers its bank as a one-hot select for A and one
+for V, and the writes of a bank are combined by an OR, so the crossbar holds neither a bank compare nor a
+priority chain. The sign of the sine of an edge column item is set by a flag that is registered per block unit
+with the rotation read, in place of a decode of the item in front of the first rank's multipliers. No latency
+changed, and the 7-sweep job at N = 32 of the jacobi suite still takes 26,408 cycles. The unit now meets the
+clock with 6 ps to spare in 6.6% less area. The layout build (``make -f tools/pnr.mk pnr-synth-ysr_jacobi``)
+meets with 14 ps to spare in 884,169 cells, and its latest path runs into the sum of the partial products of a multiplier in the parameter unit. The same step on the RTL
+before these changes met with 21 ps to spare in 970,399 cells, so the miss of 37 ps from ``item_data`` that
+was recorded for an earlier build did not recur.
 
 Area of the delay generator
 ---------------------------
