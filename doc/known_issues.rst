@@ -39,10 +39,6 @@ Targets not met
        LIST=rtl/bf_datapath.f``). The reduced 16-lane layout meets the clock with 97.6 ps to spare
        (``make -f tools/pnr.mk pnr-unit-ysr_bf_datapath``), so the miss depends on the wire load estimated
        over the full-size block.
-   * - eigensolver timing
-     - Synthesis estimates -91 ps on the copy flag of the V-to-A copy, which selects the write data of every
-       bank behind the store crossbar (``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``). A copy flag
-       replicated per bank group would remove the fan-out.
    * - layout of ysr_compound
      - With signal routing held to metal 2 to metal 4 the router leaves no violation, but hold misses by 61.3 ps
        at the fast corner on the frame outputs (``storage[2][75]`` of the output FIFO's head to ``frame[75]``)
