@@ -38,9 +38,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +6
      - ``make synth TOP=ysr_fire_sched LIST=rtl/fire_sched.f``
    * - ysr_rf_ingress
-     - 5,198
-     - 775.6
-     - +28
+     - 5,173
+     - 773.4
+     - +4
      - ``make synth TOP=ysr_rf_ingress LIST=rtl/rf_ingress.f``
    * - ysr_rf_store
      - 19,477
