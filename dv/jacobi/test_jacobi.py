@@ -55,7 +55,10 @@ class RandomEnsemble32(JacobiTest):
     seed = 12
 
     async def scenario(self):
-        await self.solve_case(32, "random", pixels=96, name="random_32")
+        _, result = await self.solve_case(32, "random", pixels=96, name="random_32")
+        # a 7-sweep job must fit the 26,600 cycles in which 32 frames of a 16x16 grid with 3 angles are made
+        job = 7 * result["stat_cycles"] / result["sweeps"]
+        assert job <= 26_600, f"a 7-sweep job at N = 32 takes {job:.0f} cycles, above 26,600"
 
 
 @pyuvm.test()
