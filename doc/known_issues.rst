@@ -50,13 +50,13 @@ Targets not met
      - Nine units pass at the layout build, each run with its own target (``make -f tools/pnr.mk
        pnr-unit-UNIT``). ysr_gram and ysr_jacobi did not complete (rows below and the timing chapter), ysr_svd
        and ``ysr_top`` are not laid out whole, and ``make pnr`` as a whole has not been run.
-   * - layout of ysr_gram
-     - The synthesis step of the layout flow meets the clock with 7 ps to spare, but after clock tree synthesis
-       the layout misses setup by 342 ps, from the ``tiles`` port into ``pending_q`` of ysr_tile_fetch, and by
-       297 ps between registers, on the 20-bit high half of the adder tree's root in ysr_mac_array, which is
-       built as a chain of full adders. Hold misses by 164 ps at the best-case corner on ports, with 157,469
-       hold buffers added. The run (``make -k -f tools/pnr.mk pnr-unit-ysr_gram LAYOUT_CORES=3``) was stopped after
-       global routing because the machine ran short of memory, so no routed figures exist.
+   * - layout of ysr_gram and ysr_jacobi
+     - Neither reached a routed result in its one run (``make -f tools/pnr.mk pnr-unit-UNIT``). ysr_gram
+       missed setup by 342 ps on a port path and by 297 ps on the adder tree's root after clock tree synthesis,
+       and was stopped after global routing for lack of memory. ysr_jacobi needed a core utilization of 27% to
+       place its 27,727 port bits, routed with no violation, and ran out of memory after routing, with setup
+       missing by 968 ps and hold by 149 ps at global routing. Both misses and their next RTL changes are
+       given in the timing chapter, section Layouts that did not complete.
    * - netlist simulation of the top
      - The end-to-end test has not been run on a synthesized netlist of ``ysr_top``. The top-level testbench
        sets the ``Cfg`` parameter, which a netlist does not have.

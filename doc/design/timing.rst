@@ -554,8 +554,9 @@ the power grid. The two earlier attempts were the platform defaults and a 10 um 
 and a placement density of 0.5, which left 1,842 violations.
 
 The cap on the routing layers costs hold, because the clock nets are then routed and estimated on M3 and M4
-alone. With all layers, hold repair after global routing found 13 endpoints that missed. ysr_jacobi holds 20
-fakeregfile_128x64 macros and is likely to meet the same violations, but the cap is set for ysr_compound alone.
+alone. With all layers, hold repair after global routing found 13 endpoints that missed. The cap is set for
+ysr_compound alone. At full size ysr_jacobi holds 20 fakeregfile_128x64 macros and is likely to meet the same
+violations, but at the layout build its rotation copies stay in registers.
 
 Reset from an unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -573,35 +574,39 @@ projection read by ``p_rd_valid``, both of which are known after reset. These fi
 list after the first run of each unit failed on them, and the check was then run again on the same routed
 netlists (``make -f tools/pnr.mk pnr-reset-UNIT``).
 
-Units not laid out
-~~~~~~~~~~~~~~~~~~
+Layouts that did not complete
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below come from the synthesis step of ``make pnr`` alone, run for one unit as
-``make -f tools/pnr.mk pnr-synth-UNIT LAYOUT_UNITS=UNIT:LIST``, and the slack is the estimate of synthesis at
-the slow corner. ysr_svd, which contains ysr_gram, ysr_jacobi and ysr_pd, and ``ysr_top``, which contains
-ysr_svd, are not laid out. Unlike
-``make synth``, this step leaves out the cells that the platform does not use (the xp and x1p sizes among
-them), so its estimates are not comparable with the results of full-size synthesis above.
+ysr_gram and ysr_jacobi were each run once with the final RTL (``make -f tools/pnr.mk pnr-unit-UNIT
+LAYOUT_CORES=3``) and did not reach a routed result. Both keep their full multiply arrays and store ports at the
+layout build, because the tile stays at 64 pixels and the eigensolver's lanes and banks do not scale with the
+configuration. The figures below are the flow's own estimates at the step where each run stopped, not sign-off
+figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 12 60
+   :widths: 16 84
 
    * - unit
-     - cells
-     - slack (ps)
-     - reason, and the latest path
-   * - ysr_jacobi
-     - 887,929
-     - -37
-     - Too large. The path runs from ``item_data`` to the low partial product ``s1_low_low`` of a rotation
-       lane's multiplier (ysr_fp_mul).
+     - result
    * - ysr_gram
-     - 788,659
-     - -199
-     - Too large, because the multiply array keeps the 64 pixels of a tile at any build. The path is one level
-       of the adder tree in ysr_mac_array (``tree_im`` level 3 to level 4).
+     - The synthesis step meets the clock with 7 ps to spare (742,166 cells, 98,798 registers). After clock tree
+       synthesis the layout holds 1,007,974 instances, 157,469 of them hold buffers, in 173,028 square
+       micrometres. Setup misses by 342 ps at the slow corner, from the ``tiles`` port into ``pending_q`` of
+       ysr_tile_fetch, and by 297 ps between registers, on the 20-bit high half of the adder tree's root in
+       ysr_mac_array, which the flow builds as a chain of full adders. Hold misses by 164 ps at the fast
+       corner on port paths. The run was stopped after global routing (1,104,174 nets, overflow on 280
+       edges), because the machine ran short of memory.
+   * - ysr_jacobi
+     - The synthesis step meets the clock with 14 ps to spare (884,169 cells, 134,364 registers). The unit has
+       no macro at the layout build, because its rotation copies of 1,536 bits stay in registers. Pin
+       placement fails at the default utilization (27,727 port bits against 22,004 places), so a second run
+       used a core utilization of 27%. The router then reached no violation in its fifth iteration, and the
+       step after routing ran out of the machine's memory at 23.7 GB. At global routing, setup missed by 968
+       ps at the slow corner, from ``u_access.copy_write[14]`` to the output ``a_req[1435]``, and by 726 ps
+       between registers (``u_access.item_data_next_is_v`` to ``data[2965]``). Hold missed by 149 ps at the
+       fast corner on the combinational copy from ``v_rsp`` to ``a_req``, with 65,514 hold buffers added.
 
-The top-level end-to-end test has not been run on a synthesized netlist, because no build of ``ysr_top``
-synthesized while ``bank_q`` stayed in registers. The top-level testbench also sets the ``Cfg`` parameter of
-``ysr_top``, which a netlist does not have.
+The read-side selects of the eigensolver's store (``item_data_next_is_v``, ``read_to_v``, ``read_live``) are
+single flags of very large fan-out, as the copy flag was before it was held per bank, and the copy from
+``v_rsp`` to ``a_req`` has no register. Both are the next RTL changes for this unit's layout.
