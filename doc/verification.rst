@@ -536,8 +536,9 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below were measured with the simulation build (32 lanes), random initial register values and
-testbench seed 41, by ``python dv/run.py top_targets`` (full runs, 269 s for the suite),
-``python dv/run.py top_targets_ci`` (122 s for the suite) and ``python dv/run.py top_targets_faults``.
+testbench seed 41, by ``python dv/run.py top_targets`` (full runs, 291 s of simulation for the suite),
+``python dv/run.py top_targets_ci`` (154 s), ``python dv/run.py top_targets_faults`` and
+``python dv/run.py top_isolation_backlog``, all on the RTL of this release.
 
 .. list-table::
    :header-rows: 1
@@ -547,51 +548,50 @@ testbench seed 41, by ``python dv/run.py top_targets`` (full runs, 269 s for the
      - figure
      - result
    * - BeamformerBusy (top_targets)
-     - BF_BUSY 50,004 of CYCLES 50,332, 99.3% busy, 5.0 idle cycles per group, SVD_BUSY 77.9%, rings filled
-       after 105,672 cycles, GROUP_WAIT_MAX 6,143 cycles in every context against the bound 8,288
+     - BF_BUSY 49,978 of CYCLES 50,332, 99.3% busy, 5.4 idle cycles per group, SVD_BUSY 76.8%, rings filled
+       after 105,672 cycles, GROUP_WAIT_MAX 6,153 to 6,157 cycles against the bound 8,288
      - pass (90%, bound)
    * - BeamformerBusyShort (top_targets_ci)
-     - BF_BUSY 30,004 of CYCLES 30,332, 98.9% busy, 8.4 idle cycles per group, SVD_BUSY 81.1%, rings filled
-       after 81,072 cycles, GROUP_WAIT_MAX 6,143 cycles in every context against the bound 8,288
+     - BF_BUSY 29,992 of CYCLES 30,332, 98.9% busy, 8.7 idle cycles per group, SVD_BUSY 80.2%, rings filled
+       after 81,072 cycles, GROUP_WAIT_MAX 6,145 to 6,153 cycles against the bound 8,288
      - pass (89.8%, bound)
    * - ContextSwitch (top_targets_ci)
-     - 26.9 idle cycles per group with one context, 27.5 with two contexts alternating every group
+     - 50.7 idle cycles per group with one context, 51.8 with two contexts alternating every group
      - pass (limit 64)
    * - FairnessBeamformer (top_targets)
-     - PIXEL_FIRINGS 10,496, 20,800, 40,960 and 82,112 over 603 groups, deviations +1.99%, +1.06%, -0.50% and
-       -0.26%, BF_BUSY 89.3%, SVD_BUSY 51.8%, at least 55 ring frames free; GROUP_WAIT_MAX 4,303, 4,020,
-       3,444 and 2,298 cycles against bounds 5,344, 5,024, 4,384 and 3,104
+     - PIXEL_FIRINGS 10,496, 20,928, 40,960 and 82,048 over 603 groups, deviations +1.95%, +1.64%, -0.54% and
+       -0.38%, BF_BUSY 83.3%, SVD_BUSY 47.8%, at least 55 ring frames free; GROUP_WAIT_MAX 4,613, 4,304,
+       3,692 and 2,464 cycles against bounds 5,344, 5,024, 4,384 and 3,104
      - pass (±5%, bounds)
    * - FairnessBeamformerShort (top_targets_ci)
-     - PIXEL_FIRINGS 5,376, 10,304, 20,480 and 41,024 over 301 groups, deviations +4.48%, +0.12%, -0.50% and
-       -0.34%, GROUP_WAIT_MAX as in the full run
+     - PIXEL_FIRINGS 5,376, 10,304, 20,480 and 41,152 over 302 groups, deviations +4.30%, -0.04%, -0.66% and
+       -0.20%, GROUP_WAIT_MAX 4,609, 4,304, 3,692 and 2,464 cycles against the same bounds
      - pass (±10%, bounds)
    * - FairnessSvd (top_targets)
-     - SVD_CYCLES 23,780, 47,560, 96,309 and 192,044 over 302 jobs (362,044 cycles), deviations -0.83%,
-       -0.83%, +0.41% and +0.11%, SVD_BUSY 99.3%, BF_BUSY 21.4%
+     - SVD_CYCLES 23,440, 47,908, 94,932 and 188,891 over 303 jobs (357,932 cycles), deviations -1.01%,
+       +1.17%, +0.23% and -0.28%, SVD_BUSY 99.2%, BF_BUSY 21.7%
      - pass (±5%)
    * - FairnessSvdShort (top_targets_ci)
-     - SVD_CYCLES 8,323, 15,457, 33,292 and 65,650 over 103 jobs (123,548 cycles), deviations +1.73%,
-       -5.54%, +1.73% and +0.30%, SVD_BUSY 99.2%
+     - SVD_CYCLES 8,204, 16,264, 31,644 and 62,383 over 101 jobs (119,436 cycles), deviations +3.85%,
+       +2.94%, +0.14% and -1.29%, SVD_BUSY 99.1%
      - pass (±15%)
    * - SlowNeighbourTiming (top_targets_faults)
-     - 98.9% busy, GROUP_WAIT_MAX 6,143 cycles in contexts 0 to 6 against 8,288, 3 descriptor reads and 86
-       write responses of context 7 delayed, at most one of its writes outstanding
+     - 98.9% busy, GROUP_WAIT_MAX 6,145 to 6,153 cycles in contexts 0 to 6 against 8,288, 2 descriptor reads
+       and 17 write responses of context 7 delayed, at most one of its writes outstanding, 5 of its frames
+       dropped under the stream hold limit
      - pass
    * - SlowNeighbourBacklog (top_isolation_backlog)
-     - before the stream hold limit, the assertion one_context_per_image of the DMA image path stopped the
-       simulation near cycle 95,000. With the limit the run passes (section Status), and its figures were not
-       recorded.
+     - the same figures over the longer run of 111,000 cycles
      - pass
    * - StalledPacket (top_targets_faults)
-     - ACTIVE low 5,228 cycles after run clear with FIRE_TIMEOUT 2,000 (read every 32 cycles)
+     - ACTIVE low 5,264 cycles after run clear with FIRE_TIMEOUT 2,000 (read every 32 cycles)
      - pass (allowance 6,000)
    * - KillDuringTileRead, KillDuringImageWrite (top_targets_faults)
      - ACTIVE low 44 cycles after run clear of the dead context, neighbour exact
      - pass
    * - IsolationTargets (top_targets_faults)
-     - 12 frames and 2 images of each victim identical to the solo runs, 29 and 28 flood packets counted
-       against contexts 2 and 6
+     - 12 frames and 2 images of each victim identical to the solo runs, 28 flood packets sent to each of
+       contexts 2 and 6
      - pass
    * - RefusedRun (top_targets_faults)
      - REFUSE_CAUSE 0x1
