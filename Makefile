@@ -57,7 +57,8 @@ formal:
 pnr:
 	$(MAKE) -k -f tools/pnr.mk BUILD=$(BUILD)
 
-# the reduced top as one netlist: synthesis, reset from an unknown state and the end-to-end test
+# the reduced top as one netlist: synthesis, reset from an unknown state and the end-to-end test replayed at
+# its ports
 pnr-top:
 	$(MAKE) -k -f tools/pnr.mk pnr-top BUILD=$(BUILD)
 

@@ -51,6 +51,8 @@ def discover():
             suite.setdefault("slow", False)
             suite.setdefault("build_args", [])
             suite.setdefault("random_init", True)
+            suite.setdefault("plusargs", [])
+            suite.setdefault("env", {})
             suites.append(suite)
     # suites that build the same thing share one build folder
     first_of = {}
@@ -138,9 +140,11 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase, b
     except Exception as error:
         return {f"<build failed: {error}>": "build"}
     outcome = {}
+    testcase = testcase or suite.get("testcase")
     seeds = [seed_override] if seed_override is not None else suite["seeds"]
     for seed in seeds:
-        plusargs = []
+        # a suite's own plusargs may name a file in its build folder
+        plusargs = [plusarg.format(build_dir=build_dir) for plusarg in suite["plusargs"]]
         if suite["random_init"]:
             plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
         xml = build_dir / f"results_{name}_{seed}.xml"
@@ -155,7 +159,7 @@ def run_suite(suite, simulator, coverage, seed_override, build_root, testcase, b
         for path in (suite["test_dir"], str(DV / "model"), str(DV)):
             if path not in sys.path:
                 sys.path.insert(0, path)
-        env = {"YSR_BUILD_DIR": str(build_dir)}
+        env = {"YSR_BUILD_DIR": str(build_dir), **suite["env"]}
         exit_error = None
         try:
             runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"], testcase=testcase,

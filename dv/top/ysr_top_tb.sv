@@ -86,10 +86,70 @@ module ysr_top_tb
   // netlist has no parameter and keeps the build it was synthesized from
 `ifdef YSR_NETLIST
   ysr_top u_top (.*);
+`elsif YSR_LAYOUT_BUILD
+  ysr_top #(
+      .Cfg(YsrLayoutCfg)
+  ) u_top (.*);
 `else
   ysr_top #(
       .Cfg(YsrSimCfg)
   ) u_top (.*);
+`endif
+
+`ifdef YSR_RECORD
+  // port record for the replay testbench, which reads exactly these fields in this order
+  localparam string RecordFields = {
+    "clk rst_n s_axil_awaddr s_axil_awprot s_axil_awvalid s_axil_wdata s_axil_wstrb s_axil_wvalid ",
+    "s_axil_bready s_axil_araddr s_axil_arprot s_axil_arvalid s_axil_rready s_axis_rf_tdata s_axis_rf_tuser ",
+    "s_axis_rf_tlast s_axis_rf_tvalid fire_ready m_axi_awready m_axi_wready m_axi_bid m_axi_bresp m_axi_bvalid ",
+    "m_axi_arready m_axi_rid m_axi_rdata m_axi_rresp m_axi_rlast m_axi_rvalid | ",
+    "irq s_axil_awready s_axil_wready s_axil_bresp s_axil_bvalid s_axil_arready s_axil_rdata s_axil_rresp ",
+    "s_axil_rvalid s_axis_rf_tready fire_valid fire_ctx fire_angle m_axi_awid m_axi_awaddr m_axi_awlen ",
+    "m_axi_awsize m_axi_awburst m_axi_awcache m_axi_awprot m_axi_awvalid m_axi_wdata m_axi_wstrb m_axi_wlast ",
+    "m_axi_wvalid m_axi_bready m_axi_arid m_axi_araddr m_axi_arlen m_axi_arsize m_axi_arburst m_axi_arcache ",
+    "m_axi_arprot m_axi_arvalid m_axi_rready"
+  };
+
+  int record_file;
+  int record_cycles = 0;
+  string record_name;
+
+  initial begin
+    if (!$value$plusargs("ysr_record=%s", record_name)) begin
+      $fatal(1, "record: no +ysr_record=FILE");
+    end
+    record_file = $fopen(record_name, "w");
+    if (record_file == 0) begin
+      $fatal(1, "record: cannot write %s", record_name);
+    end
+    $fdisplay(record_file, "# %s", RecordFields);
+  end
+
+  always @(negedge clk) begin
+    $fwrite(record_file, "%h %h %h %h %h %h %h %h %h %h %h %h %h ", clk, rst_n, s_axil_awaddr, s_axil_awprot,
+            s_axil_awvalid, s_axil_wdata, s_axil_wstrb, s_axil_wvalid, s_axil_bready, s_axil_araddr, s_axil_arprot,
+            s_axil_arvalid, s_axil_rready);
+    $fwrite(record_file, "%h %h %h %h %h ", s_axis_rf_tdata, s_axis_rf_tuser, s_axis_rf_tlast, s_axis_rf_tvalid,
+            fire_ready);
+    $fwrite(record_file, "%h %h %h %h %h %h %h %h %h %h %h | ", m_axi_awready, m_axi_wready, m_axi_bid,
+            m_axi_bresp, m_axi_bvalid, m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast,
+            m_axi_rvalid);
+    $fwrite(record_file, "%h %h %h %h %h %h %h %h %h %h %h %h %h ", irq, s_axil_awready, s_axil_wready,
+            s_axil_bresp, s_axil_bvalid, s_axil_arready, s_axil_rdata, s_axil_rresp, s_axil_rvalid, s_axis_rf_tready,
+            fire_valid, fire_ctx, fire_angle);
+    $fwrite(record_file, "%h %h %h %h %h %h %h %h ", m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize,
+            m_axi_awburst, m_axi_awcache, m_axi_awprot, m_axi_awvalid);
+    $fwrite(record_file, "%h %h %h %h %h ", m_axi_wdata, m_axi_wstrb, m_axi_wlast, m_axi_wvalid, m_axi_bready);
+    $fwrite(record_file, "%h %h %h %h %h %h %h %h %h\n", m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
+            m_axi_arburst, m_axi_arcache, m_axi_arprot, m_axi_arvalid, m_axi_rready);
+    record_cycles <= record_cycles + 1;
+  end
+
+  // the replay treats a record without this line as cut short
+  final begin
+    $fdisplay(record_file, "# end %0d", record_cycles);
+    $fclose(record_file);
+  end
 `endif
 
 endmodule
