@@ -96,10 +96,11 @@ TOP_TEST_MEMORY_GB ?= 16
 TOP_PROGRESS_CYCLES ?= 1000
 TOP_RATE_CYCLES ?= 20000
 
-.PHONY: pnr-top pnr-top-synth pnr-top-reset pnr-top-rate pnr-top-test
+.PHONY: pnr-top pnr-top-synth pnr-top-reset pnr-top-rate pnr-top-test pnr-top-record pnr-top-replay-rtl \
+  pnr-top-replay
 pnr-top:
-	$(MAKE) --no-print-directory -k -f tools/pnr.mk pnr-top-synth pnr-top-reset pnr-top-rate pnr-top-test \
-	  BUILD=$(BUILD)
+	$(MAKE) --no-print-directory -k -f tools/pnr.mk pnr-top-synth pnr-top-reset pnr-top-rate pnr-top-record \
+	  pnr-top-replay-rtl pnr-top-replay BUILD=$(BUILD)
 
 pnr-top-synth:
 	$(MAKE) --no-print-directory -f tools/pnr.mk pnr-synth-ysr_top LAYOUT_UNITS=ysr_top:rtl/ysr_top.f \
@@ -145,3 +146,53 @@ pnr-top-test:
 	  --build-dir $(TOP_OUT)/test --timeout-minutes $(TOP_TEST_MINUTES) > $(TOP_OUT)/test/verdict.txt 2>&1; \
 	  status=$$?; cat $(TOP_OUT)/test/verdict.txt; grep -h "progress:" $(TOP_OUT)/test/test_*.log | tail -1; \
 	  exit $$status
+
+# EndToEnd on the RTL of the layout build in Verilator, with every port of ysr_top written once a cycle at the
+# falling clock edge; the netlist is then run from this record without cocotb
+TOP_RECORD = $(BUILD)/verilator/top_layout_record/end_to_end.rec
+TOP_PLANTED_FIELD ?= m_axi_wdata
+TOP_PLANTED_AFTER ?= 5000
+
+pnr-top-record:
+	$(PYTHON) dv/run.py top_layout_record --build-root $(BUILD)
+	@tail -1 $(TOP_RECORD) | grep "^# end " || (echo "pnr: the record of EndToEnd has no end line"; exit 1)
+	@echo "record: $$(grep -vc '^#' $(TOP_RECORD)) cycles, $$(stat -c %s $(TOP_RECORD)) bytes in $(TOP_RECORD)"
+
+# folder, record and sources; poppy exits 1 on the replay's $$error
+top_replay = /usr/bin/time -f "replay run: %e s, peak %M kB" -o $(1)/usage.txt \
+  poppy sim --timescale 1ns/1ps --top ysr_top_replay_tb $(3) +ysr_record=$(abspath $(2)) > $(1)/sim.log 2>&1
+TOP_REPLAY_RTL = -DYSR_LAYOUT_BUILD -f rtl/ysr_top.f dv/top/ysr_top_replay_tb.sv
+
+# the replay against its own record on the RTL, then three broken copies of the record that must each fail:
+# one recorded output changed, the end cut off, and no file at all
+pnr-top-replay-rtl:
+	@test -f $(TOP_RECORD) || (echo "pnr: no record of EndToEnd, run pnr-top-record"; exit 1)
+	@rm -rf $(TOP_OUT)/replay_rtl
+	@mkdir -p $(TOP_OUT)/replay_rtl/own $(TOP_OUT)/replay_rtl/planted $(TOP_OUT)/replay_rtl/short \
+	  $(TOP_OUT)/replay_rtl/missing
+	$(call top_replay,$(TOP_OUT)/replay_rtl/own,$(TOP_RECORD),$(TOP_REPLAY_RTL)) \
+	  || (tail -30 $(TOP_OUT)/replay_rtl/own/sim.log; exit 1)
+	@grep "^replay" $(TOP_OUT)/replay_rtl/own/sim.log; cat $(TOP_OUT)/replay_rtl/own/usage.txt
+	$(PYTHON) dv/top/plant_record.py $(TOP_RECORD) $(TOP_OUT)/replay_rtl/planted/planted.rec \
+	  --field $(TOP_PLANTED_FIELD) --after $(TOP_PLANTED_AFTER) | tee $(TOP_OUT)/replay_rtl/planted/planted.txt
+	! $(call top_replay,$(TOP_OUT)/replay_rtl/planted,$(TOP_OUT)/replay_rtl/planted/planted.rec,$(TOP_REPLAY_RTL))
+	@cycle=$$(awk '{ print $$3 }' $(TOP_OUT)/replay_rtl/planted/planted.txt); \
+	  grep "^replay" $(TOP_OUT)/replay_rtl/planted/sim.log; \
+	  grep -q "mismatch in cycle $$cycle on $(TOP_PLANTED_FIELD):" $(TOP_OUT)/replay_rtl/planted/sim.log \
+	  || (echo "pnr: the planted change in cycle $$cycle was not reported"; exit 1)
+	head -n -100 $(TOP_RECORD) > $(TOP_OUT)/replay_rtl/short/short.rec
+	! $(call top_replay,$(TOP_OUT)/replay_rtl/short,$(TOP_OUT)/replay_rtl/short/short.rec,$(TOP_REPLAY_RTL))
+	@grep "cut short" $(TOP_OUT)/replay_rtl/short/sim.log || (echo "pnr: the short record was not refused"; exit 1)
+	! $(call top_replay,$(TOP_OUT)/replay_rtl/missing,$(TOP_OUT)/replay_rtl/missing/none.rec,$(TOP_REPLAY_RTL))
+	@grep "cannot read" $(TOP_OUT)/replay_rtl/missing/sim.log || (echo "pnr: the missing record was not refused"; exit 1)
+
+# the netlist from X on the cell models without timing
+pnr-top-replay:
+	@test -f $(TOP_NETLIST) || (echo "pnr: no netlist of ysr_top, run pnr-top-synth"; exit 1)
+	@test -f $(TOP_RECORD) || (echo "pnr: no record of EndToEnd, run pnr-top-record"; exit 1)
+	@rm -rf $(TOP_OUT)/replay
+	@mkdir -p $(TOP_OUT)/replay
+	$(call top_replay,$(TOP_OUT)/replay,$(TOP_RECORD),-nospecify --threads $(TOP_CORES) rtl/ysr_pkg.sv \
+	  dv/top/ysr_top_replay_tb.sv $(TOP_NETLIST) pnr/macro_models.sv $(LAYOUT_CELL_MODELS)); \
+	  status=$$?; grep "^replay" $(TOP_OUT)/replay/sim.log | head -25; cat $(TOP_OUT)/replay/usage.txt; \
+	  test $$status -eq 0 || (tail -5 $(TOP_OUT)/replay/sim.log; exit 1)

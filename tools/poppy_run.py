@@ -69,6 +69,9 @@ def run_suite(run, suite, coverage=False, seed_override=None, build_root=None, t
         GPI_USERS=f"{cocotb_config('--libpython')};{cocotb_config('--pygpi-entry-point')}",
         PYTHONPATH=os.pathsep.join(paths + [p for p in env.get("PYTHONPATH", "").split(os.pathsep) if p]),
     )
+    env.update(suite.get("env", {}))
+    plusargs = [plusarg.format(build_dir=build_dir) for plusarg in suite.get("plusargs", [])]
+    testcase = testcase or suite.get("testcase")
     if testcase:
         names = [n.strip() for n in testcase.split(",") if n.strip()]
         env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(rf".*{n}" for n in names) + ")$"
@@ -80,7 +83,7 @@ def run_suite(run, suite, coverage=False, seed_override=None, build_root=None, t
         xml = build_dir / f"results_{seed}.xml"
         if xml.exists():
             xml.unlink()
-        command = base + ["-vpi", vpi, "--seed", str(seed)]
+        command = base + plusargs + ["-vpi", vpi, "--seed", str(seed)]
         if suite["random_init"]:
             command += [f"--two-state=random:{seed}", "--two-state-module", suite["toplevel"]]
         env["COCOTB_RANDOM_SEED"] = str(seed)
