@@ -158,6 +158,19 @@ slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or
 (looped programs, counter windows, the round robin bound, the stream stall and the flood) are in
 ``dv/top/targets.py``. The fault numbers refer to the table in the design review document.
 
+The suite ``top_layout_record`` runs EndToEnd on the layout build (``YSR_LAYOUT_BUILD`` in the testbench and
+``YSR_TOP_BUILD=layout`` for the test). Under ``YSR_RECORD`` the testbench writes every port of ``ysr_top``,
+in hex, once a cycle at the falling clock edge to the file given by ``+ysr_record=FILE``, here
+``end_to_end.rec`` in the suite's build folder. The suite is marked slow. The testbench
+``dv/top/ysr_top_replay_tb.sv`` replays such a record without Python. It applies the recorded inputs at each
+falling edge and compares the outputs a quarter period later, so that the inputs have settled through a netlist
+of zero-delay gates. ``irq`` and every valid and ready are compared in every cycle, and each payload only
+while its recorded valid is high. An unknown bit where a value is compared is a mismatch. A missing file, an
+unreadable line and a record without its end line fail the run. ``ysr_top`` is instantiated without
+parameters, as a netlist needs, and with ``Cfg`` set to ``YsrLayoutCfg`` under ``YSR_LAYOUT_BUILD``.
+``dv/top/plant_record.py`` copies a record with one recorded output changed, which the replay must report.
+The replay of the synthesized netlist of the reduced top is run by ``make pnr-top``, described in ``tools/``.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 52 24
