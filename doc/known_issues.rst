@@ -28,11 +28,12 @@ Targets not met
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
        exchange of the odd-even ordering travels with its data.
    * - full-size synthesis of the whole design
-     - ``make synth`` on ``ysr_top`` estimates -123 ps at 600 MHz (4,441,844 cells, 664,001 registers, 2,561
-       macros, 1,517,652.5 square micrometres). The latest path runs in the delay generator, from the common
-       pipeline (``stage[18]``) into a lane's delay register, a path that meets the clock with 1 ps to spare
-       when the unit is synthesized alone. The estimate of the wire load over the whole block is the
-       difference. This is the first synthesis of the whole design.
+     - ``make synth`` on ``ysr_top`` estimates -123 ps at 600 MHz (4,262,751 cells, 667,169 registers, 2,561
+       macros, 1,503,723.6 square micrometres). The latest path runs in the Gram multiply array, from the pixel
+       operand into a low partial product, a path that meets the clock with 5 ps to spare when ysr_gram is
+       synthesized alone. The first run missed by the same 123 ps on the delay generator, whose register was
+       then copied per lane group. The estimate of the wire load over the whole block is the difference in
+       both runs.
    * - beamforming datapath timing
      - Synthesis estimates -14 ps at 600 MHz on the low rotation product (``wc_s5`` to ``low_qc_s6``, a 20 by
        9 bit product) after the phasor and rotation splits (``make synth TOP=ysr_bf_datapath

@@ -100,13 +100,20 @@ Full-size synthesis
 -------------------
 
 ``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. The whole design
-has 4,441,844 cells, of which 664,001 are registers and 2,561 are macros (64 fakeram7_2048x39, 896
-fakeram7_256x32 and 1,601 fakeregfile_128x64), in 1,517,652.5 square micrometres, of which the macros take
-963,433. The estimate misses the clock by 123 ps. The latest path runs in the delay generator, from the common
-pipeline register ``stage[18]`` into the delay register of lane 44, which meets the clock with 1 ps to spare
-when the unit is synthesized alone. The difference comes from the wire load that synthesis estimates over the
-whole block, and a layout of the full design, which has not been run, is needed to judge it. The run takes
-about 25 minutes with four threads.
+has 4,262,751 cells, of which 667,169 are registers and 2,561 are macros (64 fakeram7_2048x39, 896
+fakeram7_256x32 and 1,601 fakeregfile_128x64), in 1,503,723.6 square micrometres, of which the macros take
+963,433. The estimate misses the clock by 123 ps. The latest path runs in the multiply array of the Gram
+accumulator, from the pixel operand ``s0_xr`` into the low partial product ``s1_low`` of a 16 by 24 bit
+product, which meets the clock with 5 ps to spare when ysr_gram is synthesized alone. The run takes about 6
+minutes with four threads and 12 GB of memory.
+
+This is the second run of the whole design. The first one also missed by 123 ps, on the delay generator's
+common pipeline register ``stage[18]`` into the delay register of lane 44. That register now has one copy per
+group of 16 lanes, kept apart in synthesis, and the eigensolver's copy and write selects and the Gram
+accumulator's adds were changed as described below, so the latest path has moved into the Gram multiply
+array. In both runs the difference from the units synthesized alone comes from the wire load that synthesis
+estimates over the whole block, and a layout of the full design, which has not been run, is needed to judge
+it.
 
 Paths that miss
 ---------------
