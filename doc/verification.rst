@@ -926,7 +926,7 @@ in each of these cases, and writes the report all the same:
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on this version of the design (36 runs of 24 suites).
+The figures below were measured by ``make coverage`` on this version of the design (38 runs of 26 suites).
 The unit of a file follows its name, as ``scripts/coverage.py`` lists it, and the packages include the
 functions of ``rtl/ysr_jacobi_pkg.sv``.
 
@@ -938,8 +938,8 @@ functions of ``rtl/ysr_jacobi_pkg.sv``.
      - lines
      - branches
    * - packages
-     - 24 of 24 (100.0%)
-     - 4 of 8 (50.0%)
+     - 88 of 88 (100.0%)
+     - 27 of 31 (87.1%)
    * - common cells
      - 85 of 85 (100.0%)
      - 48 of 48 (100.0%)
@@ -950,38 +950,38 @@ functions of ``rtl/ysr_jacobi_pkg.sv``.
      - 208 of 208 (100.0%)
      - 65 of 65 (100.0%)
    * - RF ingress and store
-     - 218 of 218 (100.0%)
-     - 70 of 70 (100.0%)
+     - 241 of 241 (100.0%)
+     - 79 of 79 (100.0%)
    * - delay generator
-     - 462 of 469 (98.5%)
-     - 154 of 154 (100.0%)
+     - 466 of 473 (98.5%)
+     - 156 of 156 (100.0%)
    * - beamforming datapath
-     - 343 of 343 (100.0%)
+     - 353 of 353 (100.0%)
      - 276 of 276 (100.0%)
    * - compound accumulator
      - 169 of 175 (96.6%)
      - 61 of 66 (92.4%)
    * - DMA engine
-     - 1,006 of 1,012 (99.4%)
-     - 359 of 368 (97.6%)
+     - 1,175 of 1,180 (99.6%)
+     - 412 of 423 (97.4%)
    * - Jacobi eigensolver
-     - 991 of 996 (99.5%)
-     - 310 of 316 (98.1%)
+     - 1,133 of 1,136 (99.7%)
+     - 356 of 361 (98.6%)
    * - Gram, power Doppler and SVD scheduler
-     - 764 of 773 (98.8%)
-     - 289 of 297 (97.3%)
+     - 810 of 818 (99.0%)
+     - 294 of 301 (97.7%)
    * - top level
-     - 38 of 38 (100.0%)
+     - 42 of 42 (100.0%)
      - 4 of 4 (100.0%)
    * - whole design
-     - 4,616 of 4,649 (99.3%)
-     - 1,770 of 1,803 (98.2%)
+     - 5,078 of 5,107 (99.4%)
+     - 1,908 of 1,941 (98.3%)
 
 Every missed line and branch of the registers, the firing scheduler, the compound accumulator, the RF store
 and the common cells is either one of the arms that end in ``return`` or the power-up arm of
 ``rtl/ysr_regs_tables.sv`` named above. ``build/coverage/report.txt`` lists the missed lines of every file.
 
-The top-level cover points have 353 bins, of which ``dv/coverage_exclusions.txt`` lists 157 as known gaps.
+The top-level cover points have 353 bins, of which ``dv/coverage_exclusions.txt`` lists 156 as known gaps.
 Most gaps are crosses with the context: error responses, kills and run clears in contexts or job phases
 that the fault plans do not reach, program ends outside context 0, and firing faults of contexts without a
 fault plan. The others are error responses in contexts 1 and 4 to 7, kills in contexts 1 and 5 to 7, a kill
