@@ -48,9 +48,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +24
      - ``make synth TOP=ysr_rf_store LIST=rtl/rf_ingress.f``
    * - ysr_delay_gen
-     - 1,057,230
-     - 138,922.9
-     - +1
+     - 1,087,714
+     - 140,719.6
+     - +29
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
      - 99,593
@@ -89,7 +89,7 @@ fakeregfile_128x64 macros. ysr_jacobi holds 20 fakeregfile_128x64 macros (its fi
 140,074 registers, and its latest path runs into the low partial product of a multiplier in the second rank
 of a block unit. ysr_gram, ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its file
 list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a power
-lane's square. The synthesis of ysr_delay_gen takes about 10 minutes and that of ysr_bf_datapath about 2
+lane's square. The synthesis of ysr_delay_gen takes about 2 minutes and that of ysr_bf_datapath about 2
 minutes, with four threads.
 
 ysr_svd, which contains the eigensolver, the Gram accumulator and the power Doppler unit, is not in the table.
@@ -109,7 +109,7 @@ minutes with four threads and 12 GB of memory.
 
 This is the second run of the whole design. The first one also missed by 123 ps, on the delay generator's
 common pipeline register ``stage[18]`` into the delay register of lane 44. That register now has one copy per
-group of 16 lanes, kept apart in synthesis, and the eigensolver's copy and write selects and the Gram
+group of 16 lanes, kept apart in synthesis (ysr_delay_gen alone then meets the clock with 29 ps to spare), and the eigensolver's copy and write selects and the Gram
 accumulator's adds were changed as described below, so the latest path has moved into the Gram multiply
 array. In both runs the difference from the units synthesized alone comes from the wire load that synthesis
 estimates over the whole block, and a layout of the full design, which has not been run, is needed to judge
