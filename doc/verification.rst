@@ -1051,8 +1051,9 @@ The cover points below were not hit by the suites of ``make test`` and ``top_tar
 Status
 ------
 
-The model tests pass (``python -m pytest dv/model/test_model.py``, 32 tests). ``make test`` runs every suite
+The model tests pass (``python -m pytest dv/model/test_model.py``, 35 tests). ``make test`` runs every suite
 that is not marked slow, from random initial register values on the seeds of each suite, and no test is listed
 as a known failure. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
-design and passed. No other seed was run. The cover points that no test reaches
+design and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
+this release. No other seed was run. The cover points that no test reaches
 are listed with their reasons in ``dv/coverage_exclusions.txt``.
