@@ -62,10 +62,9 @@ Targets not met
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The
        netlist is checked instead by a replay of EndToEnd's ports, recorded on the RTL of the layout build,
-       which passes with no mismatch over 21,995 cycles (``make -f tools/pnr.mk pnr-top-replay``). It compares
-       with the RTL at the ports only, and timing is not simulated. The synthesis of the reduced top estimates
-       a miss of 127 ps on a projection accumulator of the Gram multiply array, which meets when the unit is
-       synthesized alone.
+       which passes with no mismatch over 21,995 cycles (``make pnr-top``). It compares with the RTL at the
+       ports only, and timing is not simulated. The synthesis of the reduced top estimates a miss of 89 ps on
+       a projection accumulator of the Gram multiply array, which meets when the unit is synthesized alone.
 
 Deviations from the plan
 ------------------------

@@ -621,27 +621,28 @@ single flags of very large fan-out, as the copy flag was before it was held per 
 Netlist of the reduced top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ysr_top`` at the layout build is synthesized whole by the synthesis step of the layout flow and is not
-placed (``make -f tools/pnr.mk pnr-top-synth``). The netlist has 2,566,341 cells, of which 448,386 are
-registers, and 249 macros (240 fakeram7_256x32 and 9 fakeregfile_128x64). Synthesis estimates that it misses
-the clock by 127 ps, on the low half of a projection accumulator in ysr_mac_array (``s3_im`` to
-``acc_low_im``), a path that meets with 7 ps to spare when ysr_gram is synthesized alone. The run took 7
-minutes 56 seconds at a peak of 14.2 GB.
+``make pnr-top`` takes ``ysr_top`` at the layout build through synthesis, a reset check, a record of the
+end-to-end test and its replay on the netlist. It ran in 11 minutes 44 seconds at a peak of 14.5 GB on the RTL of
+this release, and every step passed. The netlist is not placed.
+
+The synthesis step of the layout flow gives 2,494,188 cells, of which 449,631 are registers, and 249 macros
+(240 fakeram7_256x32 and 9 fakeregfile_128x64), in 448,418.0 square micrometres. It estimates that the netlist
+misses the clock by 89 ps, on the low half of a projection accumulator in ysr_mac_array (``s3_re`` to
+``acc_low_re``), a path that meets with 7 ps to spare when ysr_gram is synthesized alone.
 
 The netlist is simulated with the platform's cell models without timing and the behavioural models of the SRAM
 macros, with every net starting at X. From reset it leaves every control output known, and the 11 outputs that
 stay unknown are AXI payloads beside a valid at 0, listed in ``pnr/reset_data_outputs.txt``
-(``make -f tools/pnr.mk pnr-top-reset``).
+(step ``pnr-top-reset``).
 
 The end-to-end test runs on the netlist as a replay at the ports. EndToEnd is first run on the RTL of the same
 build, where it passes against the reference model, and the testbench writes every input and output of
-``ysr_top`` once a cycle at the falling clock edge (``make -f tools/pnr.mk pnr-top-record``, 21,995 cycles).
-The replay testbench ``ysr_top_replay_tb`` drives the netlist with the recorded inputs and compares ``irq``
-and every valid and ready in every cycle, and each payload while its valid is high. An unknown bit is a
-mismatch. The replay runs on the RTL against its own record with no mismatch, and fails as it should on a
-record with one output changed, a record cut short and a missing record
-(``make -f tools/pnr.mk pnr-top-replay-rtl``). On the netlist it runs all 21,995 cycles with no mismatch, in
-140 s at a peak of 4.7 GB (``make -f tools/pnr.mk pnr-top-replay``). ``make pnr-top`` runs these steps in
-turn. The replay compares the netlist with the RTL at the ports, and timing is not simulated. The Python
-testbench cannot run on the netlist directly, because the simulator runs out of memory once the
-interpreter starts in its process (``make -f tools/pnr.mk pnr-top-test``).
+``ysr_top`` once a cycle at the falling clock edge (step ``pnr-top-record``, 21,995 cycles). The replay
+testbench ``ysr_top_replay_tb`` drives the netlist with the recorded inputs and compares ``irq`` and every
+valid and ready in every cycle, and each payload while its valid is high. An unknown bit is a mismatch. The
+replay runs on the RTL against its own record with no mismatch, and fails as it should on a record with one
+output changed, a record cut short and a missing record (step ``pnr-top-replay-rtl``). On the netlist it runs
+all 21,995 cycles with no mismatch, in 115 s at a peak of 4.7 GB (step ``pnr-top-replay``). The replay compares
+the netlist with the RTL at the ports, and timing is not simulated. The Python testbench cannot run on the
+netlist directly, because the simulator runs out of memory once the interpreter starts in its process
+(``make -f tools/pnr.mk pnr-top-test``, which ``make pnr-top`` does not run).
