@@ -62,7 +62,7 @@ conventions and are named so that standard bus models connect by name.
    * - m_axi_*
      - master
      - 512 data, 32 address, 6 ID
-     - AXI4 master for descriptors, status, compound frames, tiles and images: awid awaddr awlen awsize
+     - AXI4 master for descriptors, status, compound frames, tiles, images and filtered ensembles: awid awaddr awlen awsize
        awburst awcache awprot awvalid awready wdata wstrb wlast wvalid wready bid bresp bvalid bready arid
        araddr arlen arsize arburst arcache arprot arvalid arready rid rdata rresp rlast rvalid rready. The ID
        is {context, traffic class}.
@@ -95,6 +95,8 @@ as a whole. There is one clock domain, so no part of the block is reset alone.
 
 .. include:: interface/svd_numerics.rst
 
+.. include:: interface/filtered.rst
+
 Errors and isolation
 --------------------
 
@@ -120,6 +122,11 @@ read in every group and job.
      - frame dropped and counted in FRAMES_DROPPED, ring frame returned
    * - image program ended, or image larger than its buffer
      - image dropped and counted in IMAGES_DROPPED, ring frames still released
+   * - filtered program ended, or a filtered block held past the stream hold limit
+     - the job's remaining filtered blocks dropped and counted in BLOCKS_DROPPED. The job, its image and its
+       ring release go on.
+   * - image buffer too small for the velocity image
+     - velocity image skipped, flagged in the image status and counted in VELOCITIES_SKIPPED
    * - window violation, program error, bus error response
      - context dead with its event code. Pending bus work is finished locally and discarded, its SVD job is
        aborted at once, and the remaining angles of its group are issued as empty tokens. Other contexts are

@@ -101,6 +101,7 @@ package ysr_pkg;
   localparam int unsigned WeightW = 8;
   localparam int unsigned WindowW = 6;
   localparam int unsigned WindowEntries = 64;
+  localparam int unsigned FilterShiftW = 5;
 
   // numeric formats at unit boundaries
   localparam int unsigned SampleDataW = 16;
@@ -174,7 +175,8 @@ package ysr_pkg;
     TcStatus = 3'd1,
     TcFrame = 3'd2,
     TcTile = 3'd3,
-    TcImage = 3'd4
+    TcImage = 3'd4,
+    TcFiltered = 3'd5
   } traffic_class_e;
 
   // ContextControl event codes
@@ -380,11 +382,28 @@ package ysr_pkg;
     logic [AxiDataW-1:0] data;
   } tile_rsp_t;
 
+  // a velocity beat goes behind the power image; power and velocity beats keep their own order
   typedef struct packed {
     ctx_t ctx;
     logic [AxiDataW-1:0] data;
+    logic velocity;
     logic last;
   } image_beat_t;
+
+  // SVD engine to DMA: filtered ensemble, one block of N x 4 beats per tile
+  typedef struct packed {
+    ctx_t ctx;
+    logic [AxiDataW-1:0] data;
+    logic block_last;
+    logic last;
+  } filt_beat_t;
+
+  // filtered ensemble and velocity settings of one context
+  typedef struct packed {
+    logic ensemble;
+    logic velocity;
+    logic signed [FilterShiftW-1:0] shift;
+  } filter_cfg_t;
 
   // ring frame release to the firing-credit scheduler
   typedef struct packed {

@@ -21,7 +21,7 @@ ContextControl
      - set by a one written to CONTROL_SET if the run checks pass, cleared by a one written to CONTROL_CLEAR
    * - 12
      - WAKE
-     - a one written to CONTROL_SET wakes both descriptor programs of the context; the bit reads 0
+     - a one written to CONTROL_SET wakes every descriptor program of the context; the bit reads 0
    * - 11
      - DEAD
      - set by a kill event from a unit; cleared by a one written to CONTROL_CLEAR while RUN and ACTIVE are 0
@@ -39,10 +39,10 @@ section Errors and kill). Bits 14:13 and 9:5 read zero.
 Normal operation
 ----------------
 
-Software writes the configuration registers, the angle table, the window table and both command pointers
+Software writes the configuration registers, the angle table, the window table and the command pointers
 while the context is idle, and then writes RUN to CONTROL_SET. The register block checks the stored
 configuration. If every check passes, RUN is set, REFUSE_CAUSE is cleared, and the context's run_set output
-pulses for one cycle, which makes the DMA engine load both command pointers and the scheduler refill the
+pulses for one cycle, which makes the DMA engine load its command pointers and the scheduler refill the
 context's ring count from RING_FRAMES. ACTIVE rises with RUN. RUN and the run_set pulse are seen by the units
 from the rising edge that ends the write's execute cycle.
 
@@ -113,7 +113,7 @@ bit clear is answered with SLVERR and changes nothing. Table entries read back z
 width. Addresses outside the register map, including word 3 of an angle entry and contexts above the build,
 answer DECERR, and reads of them return zero. Writes to read-only registers are ignored and answered OKAY.
 
-While the context is inactive, RING_CMDPTR and IMAGE_CMDPTR read the DMA engine's current command pointer of
+While the context is inactive, RING_CMDPTR, IMAGE_CMDPTR and FILTER_CMDPTR read the DMA engine's current command pointer of
 that program once the context has run. After a write to a command pointer and before the next accepted run
 set, the register reads the value written. While the context is active the read value is the DMA engine's
 and may change from one read to the next.
@@ -121,8 +121,8 @@ and may change from one read to the next.
 Interrupts
 ----------
 
-IRQ_CAUSE holds eight sticky causes per context. Bits 0, 1, 2, 4 and 5 are set by pulses from the DMA engine
-and the ingress, bit 3 when a kill sets DEAD, bit 6 on a refused run set and bit 7 when ACTIVE falls. A one
+IRQ_CAUSE holds eleven sticky causes per context. Bits 0, 1, 2, 4, 5 and 8 to 10 are set by pulses from the
+DMA engine and the ingress, bit 3 when a kill sets DEAD, bit 6 on a refused run set and bit 7 when ACTIVE falls. A one
 written to IRQ_CAUSE clears that bit. IRQ_STATUS bit c is the OR of context c's causes under its IRQ_ENABLE
 mask, and the irq output is the OR of IRQ_STATUS. irq is driven from a register that is updated with the
 causes and enables, so it equals the OR of IRQ_STATUS in every cycle. A cause pulse in cycle t is seen in

@@ -1,8 +1,9 @@
 Descriptor programs and host memory
 ===================================
 
-Every context owns two descriptor programs in host memory. The ring program receives the context's compound
-frames in buffer-fill mode, and the image program receives one power Doppler image per buffer. The engine
+Every context owns three descriptor programs in host memory. The ring program receives the context's compound
+frames in buffer-fill mode, the image program receives one power Doppler image per buffer, and the filtered
+program receives the filtered ensembles of the chapter Filtered ensemble and velocity. The engine
 fetches the programs, writes frames, images and status words, reads frames back as tiles for the SVD engine,
 and checks every bus request against the context's address window. The descriptor model follows the
 "1394 OpenHCI DMA Overview", sections Packet Descriptors and Common Context Registers. Its bus packet formats
@@ -60,10 +61,12 @@ The error is raised when the descriptor becomes the program's current buffer, or
      - drop-before, set when this program dropped a frame or an image since its previous status word
    * - 26
      - gap (images only), set when a frame of the ensemble after the first was preceded by a dropped frame
-   * - 31:27
+   * - 27
+     - velocity skipped (images only), set when the buffer held the power image but not the velocity image
+   * - 31:28
      - zero
 
-CommandPtr is {block address [31:4], Z [3:0]}. RING_CMDPTR and IMAGE_CMDPTR give the first block when run is
+CommandPtr is {block address [31:4], Z [3:0]}. RING_CMDPTR, IMAGE_CMDPTR and FILTER_CMDPTR give the first block when run is
 set. While the context is inactive they read back the program's position, which is the block that holds
 its current buffer, or the branch word of its last block (Z = 0) once the last buffer of the program has
 been retired. After a kill they read the block in which the error occurred. That is the block being fetched
@@ -124,12 +127,12 @@ nonzero Z starts the fetch of the next block at once, so the next block is prefe
 of the current one fills. A branch with Z = 0 makes that block the program's last block, and the program ends
 when its last buffer is retired. The context keeps run set and the program waits.
 
-A write of WAKE sets a sticky wake flag in both programs of the context. A program clears its own flag when
+A write of WAKE sets a sticky wake flag in every program of the context. A program clears its own flag when
 it re-reads the branch word of its last block, which it does as soon as it has a last block and a set flag,
 whether it is waiting or still filling that block's last buffer. If the branch now has a nonzero Z, the new
 block is fetched and the program continues. If it is still zero, the program keeps waiting until the next
 wake. A block appended after the engine has prefetched a stale branch is therefore found after one wake, and
-one wake serves both programs. A program started with Z = 0 has no last block and ignores wake until run is
+one wake serves every program. A program started with Z = 0 has no last block and ignores wake until run is
 set again.
 
 Stream hold limit
@@ -193,7 +196,8 @@ Ordering
 Bus use
 -------
 
-The AXI ID is {ctx[2:0], class[2:0]} with the classes 0 descriptor, 1 status, 2 frame, 3 tile and 4 image.
+The AXI ID is {ctx[2:0], class[2:0]} with the classes 0 descriptor, 1 status, 2 frame, 3 tile, 4 image and
+5 filtered.
 Read responses of one ID return in order and responses of different IDs may interleave at any beat. Frames,
 images and tiles move in 256-byte bursts of four 512-bit beats, descriptor blocks in bursts of up to three
 beats, and status words as single 4-byte writes (AWSIZE 2). No burst crosses a 4 KB line. Bursts are INCR,
@@ -227,7 +231,7 @@ Errors and kill
      - error response to a tile read
    * - 0x03
      - EvtDataWrite
-     - error response to a frame or image write
+     - error response to a frame, image or filtered write
    * - 0x04
      - EvtStatusWrite
      - error response to a status write
@@ -254,7 +258,7 @@ work locally:
 * Status words, frame events and interrupt causes that were still waiting are dropped.
 
 Busy falls once the context holds no work and no outstanding bus transaction. Dead is cleared by software.
-Setting run again restarts both programs from their CommandPtr.
+Setting run again restarts every program from their CommandPtr.
 
 Reset
 -----

@@ -30,6 +30,9 @@ Ports
    * - ``weight[C]``
      - in
      - WEIGHT.SVD
+   * - ``filter_cfg[C]``
+     - in
+     - FILTER.ENSEMBLE, FILTER.VELOCITY and FILTER.SHIFT (``filter_cfg_t``)
    * - ``ring_frames[C]``
      - in
      - RING_FRAMES
@@ -54,9 +57,21 @@ Ports
    * - ``image_start_valid``, ``image_start_ctx``, ``image_start_frame``
      - out
      - one-cycle pulse before the first beat of an image: context and number of the ensemble's first frame (32 bits)
+   * - ``image_start_velocity``
+     - out
+     - with ``image_start_valid``, set when the image carries a velocity image
    * - ``image_abort_valid``, ``image_abort_ctx``
      - out
      - one-cycle pulse when a started image will not be completed. No beat of that image is sent in that cycle or later
+   * - ``filt_valid``, ``filt_ready``, ``filt_beat``
+     - out, in, out
+     - filtered ensemble beats (``filt_beat_t``, a type parameter)
+   * - ``filt_start_valid``, ``filt_start_ctx``, ``filt_start_frames``
+     - out
+     - one-cycle pulse before the first beat of a job's filtered ensemble: context and N
+   * - ``filt_abort_valid``, ``filt_abort_ctx``
+     - out
+     - one-cycle pulse when a started filtered ensemble will not be completed. No beat of it is sent in that cycle or later
    * - ``result_valid``, ``result_ctx``, ``result_sweeps``, ``result_offdiag``
      - out
      - one-cycle pulse when the eigensolver of a job finishes: sweeps used and the FP32 off-diagonal measure (JACOBI_RESULT, JACOBI_OFFDIAG)
@@ -87,7 +102,7 @@ Each context has a virtual time. A running job adds round(65536 / WEIGHT.SVD) to
 
 A context is backlogged while it has run set, is not dead, and has a ready ensemble or a running job. When a context becomes backlogged, or its run is set, its virtual time is raised to the least value among the other backlogged contexts if it is below it, and kept otherwise. A context that runs out of ready ensembles for a short time therefore keeps what it has used beyond its share. The least value among backlogged contexts is subtracted from every virtual time between jobs (values below it become 0), so values stay below 2^42 and are held in 48 bits.
 
-Within a job the phases are always, in order: Gram accumulation, conversion and Jacobi sweeps, eigenvalue ranking, projection and power with the image stream. The job tag (JobTagW bits) increments with every job. A job does not start while returns of its tag from an earlier job are outstanding.
+Within a job the phases are always, in order: Gram accumulation, conversion and Jacobi sweeps, eigenvalue ranking, projection and power with the image stream. With FILTER.ENSEMBLE or FILTER.VELOCITY set, each tile of the last phase is followed by its reconstruction (chapter Filtered ensemble and velocity). The job tag (JobTagW bits) increments with every job. A job does not start while returns of its tag from an earlier job are outstanding.
 
 Tile reads
 ----------
@@ -100,6 +115,22 @@ Image stream
 ------------
 
 The image of ensemble k is announced by ``image_start_valid`` with the context and frame number kH, then follows as four beats per tile, tiles in order. Each beat carries 16 FP32 powers, pixel k of the beat in bits 32k+31:32k, in the same walk order as the frames. ``last`` is set on the final beat of the image. Pixels past P in the last tile carry power 0. The power of a pixel is the sum over the eigenvalue ranks lo to hi-1 (ranks counted from 0 in descending order, ties broken by the lower column index) of the squared magnitude of its projection onto that eigenvector. Eigenvalues are compared as FP32 values, and a subnormal eigenvalue counts as zero. The projection uses the eigenvector entries rounded to nearest even to 24-bit fixed point with 22 fraction bits, saturated to the range -2 to 2 - 2^-22. A subnormal entry converts to zero. An empty selection gives an image of zeros.
+
+With FILTER.VELOCITY set, the image stream also carries the velocity image of the chapter Filtered ensemble
+and velocity, in beats with ``velocity`` set. Each velocity beat holds 32 phases, pixel k of the beat in bits
+16k+15:16k, and the velocity beats of an image are padded with zero beats to a multiple of four. Power beats
+and velocity beats each keep walk order and may interleave at four-beat boundaries. ``last`` is set on the
+final beat of the image, whichever kind it is.
+
+Filtered stream
+---------------
+
+With FILTER.ENSEMBLE set, a job announces its filtered ensemble by ``filt_start_valid`` once its power Doppler
+phase starts, and then sends one block per tile, tiles in order, each block frames 0 to N-1 in order, four
+beats per frame. Beat b of a frame holds pixels 16b to 16b+15 of the tile, pixel k of the beat in bits
+32k+31:32k with the in-phase part in the low half. ``block_last`` is set on the final beat of each block and
+``last`` on the final beat of the job's last block. A job stopped before its last block pulses
+``filt_abort_valid`` instead. With FILTER.ENSEMBLE clear the stream stays idle.
 
 Ring release
 ------------
@@ -136,8 +167,10 @@ Kill and run clear
      - aborted at once
      - abandoned at once
    * - projection and power
-     - aborted at once, ``image_abort_valid`` for the started image
-     - abandoned at the end of the tile in use, ``image_abort_valid``
+     - aborted at once, ``image_abort_valid`` for the started image and ``filt_abort_valid`` for the started
+       filtered ensemble
+     - abandoned at the end of the tile in use (after its reconstruction), ``image_abort_valid`` and
+       ``filt_abort_valid``
    * - no job of the context
      - no effect on the engine
      - held frames released

@@ -211,7 +211,7 @@ module ysr_dma_tb
       .frame_beat        ('{ctx: frame_ctx, data: frame_data, last: frame_last, drop: frame_drop}),
       .image_valid       (image_valid),
       .image_ready       (image_ready),
-      .image_beat        ('{ctx: image_ctx, data: image_data, last: image_last}),
+      .image_beat        ('{ctx: image_ctx, data: image_data, velocity: 1'b0, last: image_last}),
       .image_start_valid (image_start_valid),
       .image_start_ctx   (image_start_ctx),
       .image_abort_valid (image_abort_valid),
