@@ -23,9 +23,15 @@ lint:
 	  slang -q --top $$top -f $$list; \
 	done
 
-# instrumented builds, so that make coverage reuses them
+# instrumented builds, whose data and exit status make coverage reports from
+COVERAGE_DATA = $(BUILD)/cov_verilator
+TEST_STATUS = $(COVERAGE_DATA)/suites.status
+
 test:
-	$(PYTHON) dv/run.py --coverage --jobs $(TEST_JOBS)
+	@rm -f $(TEST_STATUS) $(COVERAGE_DATA)/*/coverage_*.dat $(COVERAGE_DATA)/*/coverage_*.tsv
+	@mkdir -p $(COVERAGE_DATA)
+	@$(PYTHON) dv/run.py --coverage --jobs $(TEST_JOBS) --build-root $(BUILD); \
+	status=$$?; echo $$status > $(TEST_STATUS); exit $$status
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -62,12 +68,14 @@ pnr:
 pnr-top:
 	$(MAKE) -k -f tools/pnr.mk pnr-top BUILD=$(BUILD)
 
-# the report runs even when a suite fails, and fails the target then
+# reports on the data of the last make test in the same build folder, and runs the suites first only when
+# that run left no status; the report runs even when a suite fails, and fails the target then
 coverage:
-	@rm -f $(BUILD)/cov_verilator/*/coverage_*.dat $(BUILD)/cov_verilator/*/coverage_*.tsv
-	@$(PYTHON) dv/run.py --coverage --jobs $(TEST_JOBS) --build-root $(BUILD); \
-	status=$$?; \
-	$(PYTHON) scripts/coverage.py --build-root $(BUILD) --tests-exit $$status
+	@if [ ! -f $(TEST_STATUS) ]; then \
+	  $(MAKE) --no-print-directory test || true; \
+	fi; \
+	test -f $(TEST_STATUS) || (echo "coverage: the suites left no status"; exit 1); \
+	$(PYTHON) scripts/coverage.py --build-root $(BUILD) --tests-exit $$(cat $(TEST_STATUS))
 
 clean:
 	rm -rf $(BUILD)

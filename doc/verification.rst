@@ -827,8 +827,10 @@ Line and branch coverage
 ------------------------
 
 ``make coverage`` measures the line and branch coverage of the shipped RTL, the files of ``rtl/ysr_top.f``.
-It runs every suite that ``make test`` runs, on the same seeds, in builds instrumented by Verilator
-(``dv/run.py --coverage``, in ``build/cov_verilator``). Suites that build the same top level with the same
+``make test`` runs every suite in builds instrumented by Verilator (``dv/run.py --coverage``, in
+``build/cov_verilator``), clears the data of earlier runs first and records its exit status in
+``build/cov_verilator/suites.status``. ``make coverage`` reports on that data, so each suite runs once in a CI
+run, and it runs the suites itself only when no status has been recorded in the build folder. Suites that build the same top level with the same
 parameters share one build, so the four top-level suites compile ``ysr_top_tb`` once. Every run writes its own
 data file, ``coverage_<suite>_<seed>.dat`` in the build folder of its suite. ``scripts/coverage.py`` then merges
 the data files with ``verilator_coverage``, writes the report to ``build/coverage/report.txt`` and the annotated
@@ -990,7 +992,7 @@ in the solve phase and an all-zero ensemble.
 Run time
 ~~~~~~~~
 
-A clean ``make coverage`` with ``TEST_JOBS=3`` took 21 minutes on the 8-core machine while other jobs kept
+Before ``make coverage`` reused the data of ``make test``, a clean ``make coverage`` with ``TEST_JOBS=3`` took 21 minutes on the 8-core machine while other jobs kept
 its load between 11 and 21, and passed. A second run with the builds in place took 8 minutes, because
 Verilator's incremental build reuses the compiled models and only the simulations run again. The build of
 ``ysr_top_tb`` sets the pace of a clean run: with the suite ``top`` it took 19 of the 21 minutes.
@@ -1001,7 +1003,7 @@ which makes the top-level build larger than the plain one. Built alone beside on
 (``top_targets_faults``), the plain build and run took 7 minutes and the instrumented one 13 minutes, or 12
 with ``--output-groups 0``, which lets the rotation units of the top level compile in parallel and is
 therefore used. The instrumented unit builds cost about the same as the plain ones (``regs``: 58 s against
-68 s). ``make test`` keeps its plain builds, so ``make coverage`` compiles its own.
+68 s).
 
 Not covered
 -----------
