@@ -74,7 +74,7 @@ coverage:
 	@if [ ! -f $(TEST_STATUS) ]; then \
 	  $(MAKE) --no-print-directory test || true; \
 	fi; \
-	test -f $(TEST_STATUS) || (echo "coverage: the suites left no status"; exit 1); \
+	test -f $(TEST_STATUS) || { echo "coverage: the suites left no status"; exit 1; }; \
 	$(PYTHON) scripts/coverage.py --build-root $(BUILD) --tests-exit $$(cat $(TEST_STATUS))
 
 clean:
