@@ -31,6 +31,7 @@ module ysr_regs #(
     // DMA settings
     output logic [31:0] ring_cmdptr[NumCtx],
     output logic [31:0] image_cmdptr[NumCtx],
+    output logic [31:0] filter_cmdptr[NumCtx],
     output logic [31:0] window_base[NumCtx],
     output logic [31:0] window_limit[NumCtx],
     output logic [4:0] bus_reads[NumCtx],
@@ -38,6 +39,7 @@ module ysr_regs #(
     output logic [ysr_pkg::RingCountW-1:0] ring_frames[NumCtx],
     input logic [31:0] dma_ring_cmdptr[NumCtx],
     input logic [31:0] dma_image_cmdptr[NumCtx],
+    input logic [31:0] dma_filter_cmdptr[NumCtx],
     // SVD settings and results
     output logic [ysr_pkg::FrameCountW-1:0] svd_frames[NumCtx],
     output logic [ysr_pkg::FrameCountW-1:0] svd_hop[NumCtx],
@@ -46,6 +48,7 @@ module ysr_regs #(
     output logic [31:0] jacobi_threshold[NumCtx],
     output logic [31:0] jacobi_tolerance[NumCtx],
     output logic [4:0] jacobi_sweeps[NumCtx],
+    output ysr_pkg::filter_cfg_t filter_cfg[NumCtx],
     input logic jacobi_done_valid,
     input ysr_pkg::ctx_t jacobi_done_ctx,
     input logic [4:0] jacobi_done_sweeps,
@@ -166,13 +169,16 @@ module ysr_regs #(
         end else if (offset >= CtxRingCmdptrOffset && offset <= CtxJacobiSweepsOffset) begin
           result.select = SelCfg;
           result.cfg_index = 5'((offset - CtxRingCmdptrOffset) >> 2);
+        end else if (offset >= CtxFilterOffset && offset <= CtxFilterCmdptrOffset) begin
+          result.select = SelCfg;
+          result.cfg_index = 5'(IdxFilter) + 5'((offset - CtxFilterOffset) >> 2);
         end else if (offset == CtxIrqCauseOffset) begin
           result.select = SelIrqCause;
         end else if (offset == CtxIrqEnableOffset) begin
           result.select = SelIrqEnable;
         end else if (offset >= CtxRefuseCauseOffset && offset <= CtxJacobiOffdiagOffset) begin
           result.select = SelContextRo;
-        end else if (offset >= CtxFramesWrittenOffset && offset <= CtxGroupWaitMaxOffset) begin
+        end else if (offset >= CtxFramesWrittenOffset && offset <= CtxVelocitiesSkippedOffset) begin
           result.select = SelContextRo;
         end else if (offset >= CtxAngleTableOffset
                      && offset < CtxAngleTableOffset + 12'(Cfg.max_angles) * CtxAngleTableStride) begin
@@ -207,7 +213,7 @@ module ysr_regs #(
   logic [NumCtx-1:0] dead_q;
   logic [NumCtx-1:0] active_q;
   event_e event_q[NumCtx];
-  logic [NumCtx-1:0][1:0] ran_q;
+  logic [NumCtx-1:0][2:0] ran_q;
   logic [NumCtx-1:0][RefuseW-1:0] refuse_q;
   logic [NumCtx-1:0][CauseW-1:0] cause_q;
   logic [NumCtx-1:0][CauseW-1:0] enable_q;
@@ -363,6 +369,7 @@ module ysr_regs #(
     assign weight_svd[c] = cfg_q[c][IdxWeight][15:8];
     assign ring_cmdptr[c] = cfg_q[c][IdxRingCmdptr];
     assign image_cmdptr[c] = cfg_q[c][IdxImageCmdptr];
+    assign filter_cmdptr[c] = cfg_q[c][IdxFilterCmdptr];
     assign window_base[c] = cfg_q[c][IdxWindowBase];
     assign window_limit[c] = cfg_q[c][IdxWindowLimit];
     assign bus_reads[c] = cfg_q[c][IdxBusLimits][4:0];
@@ -375,6 +382,11 @@ module ysr_regs #(
     assign jacobi_threshold[c] = cfg_q[c][IdxThreshold];
     assign jacobi_tolerance[c] = cfg_q[c][IdxTolerance];
     assign jacobi_sweeps[c] = cfg_q[c][IdxSweeps][4:0];
+    assign filter_cfg[c] = '{
+            ensemble: cfg_q[c][IdxFilter][0],
+            velocity: cfg_q[c][IdxFilter][1],
+            shift: cfg_q[c][IdxFilter][12:8]
+        };
   end
 
   assign run = run_q;
@@ -478,6 +490,9 @@ module ysr_regs #(
         if (rd_decode.cfg_index == 5'(IdxImageCmdptr) && ran_q[rd_index][1]) begin
           rd_data = dma_image_cmdptr[rd_index];
         end
+        if (rd_decode.cfg_index == 5'(IdxFilterCmdptr) && ran_q[rd_index][2]) begin
+          rd_data = dma_filter_cmdptr[rd_index];
+        end
       end
       SelIrqCause: rd_data = 32'(cause_q[rd_index]);
       SelIrqEnable: rd_data = 32'(enable_q[rd_index]);
@@ -490,6 +505,8 @@ module ysr_regs #(
           rd_data = offdiag_q[rd_index];
         end else if (rd_offset == CtxGroupWaitMaxOffset) begin
           rd_data = group_wait_max[rd_index];
+        end else if (rd_offset > CtxGroupWaitMaxOffset) begin
+          rd_data = count_q[rd_index][4'(IdxBlocksWritten) + 4'((rd_offset - CtxBlocksWrittenOffset) >> 2)];
         end else if (rd_offset >= CtxFramesWrittenOffset) begin
           rd_data = count_q[rd_index][4'((rd_offset-CtxFramesWrittenOffset)>>2)];
         end

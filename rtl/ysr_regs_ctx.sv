@@ -35,7 +35,7 @@ module ysr_regs_ctx #(
     output logic dead,
     output logic active,
     output ysr_pkg::event_e event_code,
-    output logic [1:0] ran,
+    output logic [2:0] ran,
     output logic run_set,
     output logic run_clear,
     output logic wake,
@@ -212,13 +212,16 @@ module ysr_regs_ctx #(
 
       // command pointers read back from the DMA once the context has run
       if (run_accepted) begin
-        ran <= 2'b11;
+        ran <= 3'b111;
       end else begin
         if (cfg_write && cfg_index == 5'(IdxRingCmdptr)) begin
           ran[0] <= 1'b0;
         end
         if (cfg_write && cfg_index == 5'(IdxImageCmdptr)) begin
           ran[1] <= 1'b0;
+        end
+        if (cfg_write && cfg_index == 5'(IdxFilterCmdptr)) begin
+          ran[2] <= 1'b0;
         end
       end
 

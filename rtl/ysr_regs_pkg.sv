@@ -3,8 +3,8 @@ package ysr_regs_pkg;
   import ysr_pkg::*;
   import ysr_regmap_pkg::*;
 
-  // configuration words 0x008 to 0x04c, in offset order
-  localparam int unsigned CfgWords = 18;
+  // configuration words 0x008 to 0x04c, then 0x064 and 0x068, in offset order
+  localparam int unsigned CfgWords = 20;
   localparam int unsigned IdxRingCmdptr = 0;
   localparam int unsigned IdxImageCmdptr = 1;
   localparam int unsigned IdxWeight = 2;
@@ -23,6 +23,8 @@ package ysr_regs_pkg;
   localparam int unsigned IdxThreshold = 15;
   localparam int unsigned IdxTolerance = 16;
   localparam int unsigned IdxSweeps = 17;
+  localparam int unsigned IdxFilter = 18;
+  localparam int unsigned IdxFilterCmdptr = 19;
 
   localparam logic [31:0] CfgMask[CfgWords] = '{
       32'hffff_ffff,
@@ -42,7 +44,9 @@ package ysr_regs_pkg;
       32'h01ff_01ff,
       32'hffff_ffff,
       32'hffff_ffff,
-      32'h0000_001f
+      32'h0000_001f,
+      32'h0000_1f03,
+      32'hffff_ffff
   };
 
   localparam logic [31:0] CfgReset[CfgWords] = '{
@@ -63,7 +67,9 @@ package ysr_regs_pkg;
       CtxCutoffReset,
       CtxJacobiThresholdReset,
       CtxJacobiToleranceReset,
-      CtxJacobiSweepsReset
+      CtxJacobiSweepsReset,
+      CtxFilterReset,
+      CtxFilterCmdptrReset
   };
 
   // context control word
@@ -89,11 +95,34 @@ package ysr_regs_pkg;
   localparam int unsigned RefuseDead = 7;
   localparam int unsigned RefuseActive = 8;
 
-  // counters 0x080 to 0x0a4, then GROUP_WAIT_MAX from the scheduler
+  // counters 0x080 to 0x0a4, GROUP_WAIT_MAX from the scheduler, then counters 0x0ac to 0x0b4
   localparam int unsigned IdxPixelFirings = 7;
+  localparam int unsigned IdxBlocksWritten = 10;
 
-  localparam int unsigned CauseW = 8;
-  localparam int unsigned CountPulses = 10;
+  localparam int unsigned CauseW = 11;
+  localparam int unsigned CountPulses = 13;
+
+  // cause and counter positions of the unit events
+  localparam int unsigned CountFramesWritten = 0;
+  localparam int unsigned CountFramesDropped = 1;
+  localparam int unsigned CountImagesWritten = 2;
+  localparam int unsigned CountImagesDropped = 3;
+  localparam int unsigned CountPacketsDiscarded = 4;
+  localparam int unsigned CountFiringsLost = 5;
+  localparam int unsigned CountGroupsDone = 6;
+  localparam int unsigned CountSvdCycles = 8;
+  localparam int unsigned CountJobsDone = 9;
+  localparam int unsigned CountBlocksWritten = 10;
+  localparam int unsigned CountBlocksDropped = 11;
+  localparam int unsigned CountVelocitiesSkipped = 12;
+  localparam int unsigned CauseImageDone = 0;
+  localparam int unsigned CauseFrameDropped = 1;
+  localparam int unsigned CauseImageDropped = 2;
+  localparam int unsigned CauseFiringLost = 4;
+  localparam int unsigned CausePacketDiscarded = 5;
+  localparam int unsigned CauseFilterDone = 8;
+  localparam int unsigned CauseBlockDropped = 9;
+  localparam int unsigned CauseVelocitySkipped = 10;
   localparam int unsigned PixelProductW = 2 * GridDimW;
 
 endpackage

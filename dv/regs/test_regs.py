@@ -17,8 +17,11 @@ CONTEXTS = regmap.CONTEXT_COUNT
 BUSY_PORTS = 4
 KILL_PORTS = 2
 COUNTER_NAMES = ["FRAMES_WRITTEN", "FRAMES_DROPPED", "IMAGES_WRITTEN", "IMAGES_DROPPED", "PACKETS_DISCARDED",
-                 "FIRINGS_LOST", "GROUPS_DONE", "PIXEL_FIRINGS", "SVD_CYCLES", "JOBS_DONE"]
+                 "FIRINGS_LOST", "GROUPS_DONE", "PIXEL_FIRINGS", "SVD_CYCLES", "JOBS_DONE", "BLOCKS_WRITTEN",
+                 "BLOCKS_DROPPED", "VELOCITIES_SKIPPED"]
 CAUSE = {name: spec["lsb"] for name, spec in CONTEXT["IRQ_CAUSE"]["fields"].items()}
+CAUSE_W = max(CAUSE.values()) + 1
+CAUSE_ALL = (1 << CAUSE_W) - 1
 REFUSE = {name: spec["lsb"] for name, spec in CONTEXT["REFUSE_CAUSE"]["fields"].items()}
 RUN = 1 << CONTEXT["CONTROL_SET"]["fields"]["RUN"]["lsb"]
 WAKE = 1 << CONTEXT["CONTROL_SET"]["fields"]["WAKE"]["lsb"]
@@ -155,6 +158,7 @@ class Bench:
     def idle_inputs(self):
         dut = self.dut
         for name in ("unit_busy", "kill_valid", "kill_ctx", "kill_event", "dma_ring_cmdptr", "dma_image_cmdptr",
+                     "dma_filter_cmdptr",
                      "jacobi_done_valid", "jacobi_done_ctx", "jacobi_done_sweeps", "jacobi_done_offdiag",
                      "count_inc", "served_valid", "served_ctx", "served_pixels", "group_wait_max", "bf_busy_inc",
                      "svd_busy_inc", "cause_set", "tbl_rd_valid", "tbl_rd_ctx", "tbl_rd_is_window",
@@ -313,7 +317,7 @@ class AccessTypes(RegsTest):
                 assert got == values[(entry, word)], "partial table write changed the entry"
         # unmapped addresses
         context_base = regmap.CONTEXT_BASE
-        for address in (0x024, 0x0FFC, context_base + 0x064, context_base + 0x0AC, context_base + 0x10C,
+        for address in (0x024, 0x0FFC, context_base + 0x06C, context_base + 0x0B8, context_base + 0x10C,
                         context_base + 0x300, context_base + CONTEXTS * regmap.CONTEXT_STRIDE):
             assert await bench.read(address, expect=DECERR) == 0
             await bench.write(address, 0xFFFFFFFF, expect=DECERR)
@@ -365,7 +369,7 @@ class RunRefuse(RegsTest):
             expected = expected_refuse(config)
             assert expected, f"{label}: the breaker breaks nothing"
             await bench.write_config(ctx, config)
-            await bench.write(cause, 0xFF)
+            await bench.write(cause, CAUSE_ALL)
             await self.attempt(ctx, expected, label)
 
         for trial in range(40):
@@ -384,7 +388,7 @@ class RunRefuse(RegsTest):
             config["WINDOW_LIMIT"] = dict(ADDR=rng.choice([0x800, 0x1000, 0x1001, rng.getrandbits(24)]))
             await bench.write_config(ctx, config)
             expected = expected_refuse(config)
-            await bench.write(cause, 0xFF)
+            await bench.write(cause, CAUSE_ALL)
             accepted = await self.attempt(ctx, expected, f"random {trial}")
             if accepted:
                 await self.stop(ctx)
@@ -392,7 +396,7 @@ class RunRefuse(RegsTest):
         # dead context
         await bench.write_config(ctx, good_config())
         await bench.kill(ctx, EVT_WINDOW)
-        await bench.write(cause, 0xFF)
+        await bench.write(cause, CAUSE_ALL)
         await self.attempt(ctx, 1 << REFUSE["DEAD"], "dead")
         await bench.write(regmap.address("CONTROL_CLEAR", ctx), DEAD)
         assert (await bench.read(control)) & DEAD == 0
@@ -416,7 +420,7 @@ class RunRefuse(RegsTest):
 
     async def attempt(self, ctx, expected, label):
         bench = self.bench
-        await bench.write(regmap.address("IRQ_CAUSE", ctx), 0xFF)
+        await bench.write(regmap.address("IRQ_CAUSE", ctx), CAUSE_ALL)
         pulses = cocotb.start_soon(bench.pulses("run_set", 12))
         await bench.write(regmap.address("CONTROL_SET", ctx), RUN)
         seen = await pulses
@@ -438,6 +442,25 @@ class RunRefuse(RegsTest):
     async def stop(self, ctx):
         await self.bench.write(regmap.address("CONTROL_CLEAR", ctx), RUN)
         await ClockCycles(cocotb.top.clk, 2)
+
+
+@pyuvm.test()
+class FilterSettings(RegsTest):
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        fields = CONTEXT["FILTER"]["fields"]
+        width = 1 + 1 + fields["SHIFT"]["width"]
+        for ctx, ensemble, velocity, shift in ((1, 1, 0, -3), (5, 0, 1, 15), (7, 1, 1, -16), (0, 0, 0, 0)):
+            shift_bits = shift & ((1 << fields["SHIFT"]["width"]) - 1)
+            value = ((ensemble << fields["ENSEMBLE"]["lsb"]) | (velocity << fields["VELOCITY"]["lsb"])
+                     | (shift_bits << fields["SHIFT"]["lsb"]))
+            # bits outside the fields are written as ones and read back as zeros
+            await bench.write(regmap.address("FILTER", ctx), value | 0xFFFF_E0FC)
+            assert await bench.read(regmap.address("FILTER", ctx)) == value
+            packed = (int(dut.filter_cfg.value) >> (width * ctx)) & ((1 << width) - 1)
+            expected = (ensemble << (width - 1)) | (velocity << (width - 2)) | shift_bits
+            assert packed == expected, f"context {ctx}: filter settings 0x{packed:02x}, expected 0x{expected:02x}"
 
 
 @pyuvm.test()
@@ -509,10 +532,14 @@ class ContextControl(RegsTest):
         # command pointer readback: written value, then the DMA's after a run
         await bench.write(regmap.address("RING_CMDPTR", ctx), 0x0001_0003)
         await bench.write(regmap.address("IMAGE_CMDPTR", ctx), 0x0002_0002)
+        await bench.write(regmap.address("FILTER_CMDPTR", ctx), 0x0003_0004)
         dut.dma_ring_cmdptr.value = 0x0004_4002 << (32 * ctx)
         dut.dma_image_cmdptr.value = 0x0005_5001 << (32 * ctx)
+        dut.dma_filter_cmdptr.value = 0x0006_6008 << (32 * ctx)
         assert await bench.read(regmap.address("RING_CMDPTR", ctx)) == 0x0001_0003
         assert await bench.read(regmap.address("IMAGE_CMDPTR", ctx)) == 0x0002_0002
+        assert await bench.read(regmap.address("FILTER_CMDPTR", ctx)) == 0x0003_0004
+        assert (int(dut.filter_cmdptr.value) >> (32 * ctx)) & 0xFFFF_FFFF == 0x0003_0004
 
         # run and wake pulses
         run_pulses = cocotb.start_soon(bench.pulses("run_set", 12))
@@ -544,7 +571,7 @@ class ContextControl(RegsTest):
         assert sum(1 for v in await clear_pulses if v == 1 << ctx) == 1
         await bench.write(clear_address, DEAD)
         assert (await bench.read(set_address)) & DEAD, "dead cleared while active"
-        await bench.write(cause, 0xFF)
+        await bench.write(cause, CAUSE_ALL)
         bench.set_busy(1, ctx, False)
         await ClockCycles(dut.clk, 3)
         assert (await bench.read(cause)) & (1 << CAUSE["STOPPED"]), "no stopped cause"
@@ -554,8 +581,13 @@ class ContextControl(RegsTest):
         # after the run, the command pointers read back from the DMA until written again
         assert await bench.read(regmap.address("RING_CMDPTR", ctx)) == 0x0004_4002
         assert await bench.read(regmap.address("IMAGE_CMDPTR", ctx)) == 0x0005_5001
+        assert await bench.read(regmap.address("FILTER_CMDPTR", ctx)) == 0x0006_6008
         await bench.write(regmap.address("RING_CMDPTR", ctx), 0x0007_0001)
         assert await bench.read(regmap.address("RING_CMDPTR", ctx)) == 0x0007_0001
+        assert await bench.read(regmap.address("IMAGE_CMDPTR", ctx)) == 0x0005_5001
+        assert await bench.read(regmap.address("FILTER_CMDPTR", ctx)) == 0x0006_6008
+        await bench.write(regmap.address("FILTER_CMDPTR", ctx), 0x0008_0002)
+        assert await bench.read(regmap.address("FILTER_CMDPTR", ctx)) == 0x0008_0002
         assert await bench.read(regmap.address("IMAGE_CMDPTR", ctx)) == 0x0005_5001
 
         # run clear with nothing running gives no pulse
@@ -571,7 +603,7 @@ class ContextControl(RegsTest):
             dut.kill_ctx.value = ctx
             dut.kill_event.value = EVT_DATA_WRITE
 
-        await bench.write(cause, 0xFF)
+        await bench.write(cause, CAUSE_ALL)
         await bench.write_racing(clear_address, DEAD, kill_now)
         control = await bench.read(set_address)
         assert control == DEAD | EVT_DATA_WRITE, f"kill against dead clear: 0x{control:08x}"
@@ -604,19 +636,19 @@ class Interrupts(RegsTest):
             ctx = rng.randrange(CONTEXTS)
             choice = rng.randrange(3)
             if choice == 0:
-                bits = rng.getrandbits(8) & ~((1 << CAUSE["DEAD"]) | (1 << CAUSE["RUN_REFUSED"])
+                bits = rng.getrandbits(CAUSE_W) & ~((1 << CAUSE["DEAD"]) | (1 << CAUSE["RUN_REFUSED"])
                                               | (1 << CAUSE["STOPPED"]))
                 await FallingEdge(dut.clk)
-                dut.cause_set.value = bits << (8 * ctx)
+                dut.cause_set.value = bits << (CAUSE_W * ctx)
                 await FallingEdge(dut.clk)
                 dut.cause_set.value = 0
                 causes[ctx] |= bits
             elif choice == 1:
-                bits = rng.getrandbits(8)
+                bits = rng.getrandbits(CAUSE_W)
                 await bench.write(regmap.address("IRQ_CAUSE", ctx), bits)
                 causes[ctx] &= ~bits
             else:
-                bits = rng.getrandbits(8)
+                bits = rng.getrandbits(CAUSE_W)
                 await bench.write(regmap.address("IRQ_ENABLE", ctx), bits)
                 enables[ctx] = bits
             await ClockCycles(dut.clk, 2)
@@ -626,15 +658,15 @@ class Interrupts(RegsTest):
 
         # a new cause wins over a clear in the same cycle
         ctx = 4
-        await bench.write(regmap.address("IRQ_CAUSE", ctx), 0xFF)
-        await bench.write(regmap.address("IRQ_ENABLE", ctx), 0xFF)
+        await bench.write(regmap.address("IRQ_CAUSE", ctx), CAUSE_ALL)
+        await bench.write(regmap.address("IRQ_ENABLE", ctx), CAUSE_ALL)
         await FallingEdge(dut.clk)
-        dut.cause_set.value = 0x3 << (8 * ctx)
+        dut.cause_set.value = 0x3 << (CAUSE_W * ctx)
         await FallingEdge(dut.clk)
         dut.cause_set.value = 0
 
         def raise_bit0(level):
-            dut.cause_set.value = (0x1 << (8 * ctx)) if level else 0
+            dut.cause_set.value = (0x1 << (CAUSE_W * ctx)) if level else 0
 
         await bench.write_racing(regmap.address("IRQ_CAUSE", ctx), 0x3, raise_bit0)
         assert await bench.read(regmap.address("IRQ_CAUSE", ctx)) == 0x1, "new cause lost against a clear"
@@ -642,7 +674,7 @@ class Interrupts(RegsTest):
         await bench.write(regmap.address("IRQ_CAUSE", ctx), 0x1)
         await ClockCycles(dut.clk, 2)
         for c in range(CONTEXTS):
-            await bench.write(regmap.address("IRQ_CAUSE", c), 0xFF)
+            await bench.write(regmap.address("IRQ_CAUSE", c), CAUSE_ALL)
         await ClockCycles(dut.clk, 2)
         assert int(dut.irq.value) == 0
 
@@ -820,11 +852,11 @@ class ResetInTraffic(RegsTest):
         ctx = 0
         await bench.write_config(ctx, good_config())
         await bench.write(regmap.address("CONTROL_SET", ctx), RUN)
-        await bench.write(regmap.address("IRQ_ENABLE", ctx), 0xFF)
+        await bench.write(regmap.address("IRQ_ENABLE", ctx), CAUSE_ALL)
         await bench.write(regmap.address("QUANTUM"), 0x123)
         await FallingEdge(dut.clk)
         dut.cause_set.value = 0x1
-        dut.count_inc.value = (1 << 80) - 1
+        dut.count_inc.value = (1 << (CONTEXTS * len(COUNTER_NAMES))) - 1
         dut.unit_busy.value = 0xF
 
         # a write waiting for its response and a read waiting for its data

@@ -3,7 +3,10 @@ module ysr_regs_tb #(
     localparam int unsigned NumCtx = Cfg.num_contexts,
     localparam int unsigned BusyPorts = 4,
     localparam int unsigned KillPorts = 2,
-    localparam int unsigned AcqW = $bits(ysr_pkg::acq_cfg_t)
+    localparam int unsigned AcqW = $bits(ysr_pkg::acq_cfg_t),
+    localparam int unsigned FilterW = $bits(ysr_pkg::filter_cfg_t),
+    localparam int unsigned CountPulses = ysr_regs_pkg::CountPulses,
+    localparam int unsigned CauseW = ysr_regs_pkg::CauseW
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -47,11 +50,14 @@ module ysr_regs_tb #(
     output logic [                23:0] quantum,
     input  logic [       NumCtx*32-1:0] dma_ring_cmdptr,
     input  logic [       NumCtx*32-1:0] dma_image_cmdptr,
+    input  logic [       NumCtx*32-1:0] dma_filter_cmdptr,
+    output logic [       NumCtx*32-1:0] filter_cmdptr,
+    output logic [  NumCtx*FilterW-1:0] filter_cfg,
     input  logic                        jacobi_done_valid,
     input  logic [                 2:0] jacobi_done_ctx,
     input  logic [                 4:0] jacobi_done_sweeps,
     input  logic [                31:0] jacobi_done_offdiag,
-    input  logic [       NumCtx*10-1:0] count_inc,
+    input  logic [NumCtx*CountPulses-1:0] count_inc,
     output logic                        counter_clear_pulse,
     input  logic                        served_valid,
     input  logic [                 2:0] served_ctx,
@@ -59,7 +65,7 @@ module ysr_regs_tb #(
     input  logic [       NumCtx*32-1:0] group_wait_max,
     input  logic                        bf_busy_inc,
     input  logic                        svd_busy_inc,
-    input  logic [        NumCtx*8-1:0] cause_set,
+    input  logic [    NumCtx*CauseW-1:0] cause_set,
     input  logic                        tbl_rd_valid,
     input  logic [                 2:0] tbl_rd_ctx,
     input  logic                        tbl_rd_is_window,
@@ -88,6 +94,9 @@ module ysr_regs_tb #(
   logic [RingCountW-1:0] ring_frames_array[NumCtx];
   logic [31:0] dma_ring_array[NumCtx];
   logic [31:0] dma_image_array[NumCtx];
+  logic [31:0] dma_filter_array[NumCtx];
+  logic [31:0] filter_cmdptr_array[NumCtx];
+  filter_cfg_t filter_cfg_array[NumCtx];
   logic [FrameCountW-1:0] svd_frames_array[NumCtx];
   logic [FrameCountW-1:0] svd_hop_array[NumCtx];
   logic [FrameCountW-1:0] cut_lo_array[NumCtx];
@@ -136,6 +145,9 @@ module ysr_regs_tb #(
     assign weight_acq[c*8+:8] = weight_acq_array[c];
     assign dma_ring_array[c] = dma_ring_cmdptr[c*32+:32];
     assign dma_image_array[c] = dma_image_cmdptr[c*32+:32];
+    assign dma_filter_array[c] = dma_filter_cmdptr[c*32+:32];
+    assign filter_cmdptr[c*32+:32] = filter_cmdptr_array[c];
+    assign filter_cfg[c*FilterW+:FilterW] = filter_cfg_array[c];
     assign group_wait_max_array[c] = group_wait_max[c*32+:32];
   end
 
@@ -168,6 +180,7 @@ module ysr_regs_tb #(
       .fire_timeout       (fire_timeout),
       .ring_cmdptr        (ring_cmdptr_array),
       .image_cmdptr       (image_cmdptr_array),
+      .filter_cmdptr      (filter_cmdptr_array),
       .window_base        (window_base_array),
       .window_limit       (window_limit_array),
       .bus_reads          (bus_reads_array),
@@ -175,6 +188,7 @@ module ysr_regs_tb #(
       .ring_frames        (ring_frames_array),
       .dma_ring_cmdptr    (dma_ring_array),
       .dma_image_cmdptr   (dma_image_array),
+      .dma_filter_cmdptr  (dma_filter_array),
       .svd_frames         (svd_frames_array),
       .svd_hop            (svd_hop_array),
       .svd_cut_lo         (cut_lo_array),
@@ -182,6 +196,7 @@ module ysr_regs_tb #(
       .jacobi_threshold   (threshold_array),
       .jacobi_tolerance   (tolerance_array),
       .jacobi_sweeps      (sweeps_array),
+      .filter_cfg         (filter_cfg_array),
       .jacobi_done_valid  (jacobi_done_valid),
       .jacobi_done_ctx    (jacobi_done_ctx),
       .jacobi_done_sweeps (jacobi_done_sweeps),
