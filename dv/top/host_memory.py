@@ -63,6 +63,7 @@ class HostMemory(uvm_component):
         self.delayed = {"read": 0, "response": 0}
         self.outstanding = {}
         self.most_outstanding = {}
+        self.write_responses = []
 
     def build_phase(self):
         bus = AxiBus.from_prefix(self.dut, "m_axi")
@@ -219,6 +220,7 @@ class HostMemory(uvm_component):
                 self._count(False, int(dut.m_axi_arid.value) >> 3, 1)
             if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
                 self._count(True, int(dut.m_axi_bid.value) >> 3, -1)
+                self.write_responses.append((self.cycle, int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value)))
             if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value):
                 self._count(False, int(dut.m_axi_rid.value) >> 3, -1)
 
@@ -278,6 +280,11 @@ class HostMemory(uvm_component):
 
     def region_rewritten(self, address, length):
         return any(beat in self.rewritten for beat in range(address & ~63, address + length, 64))
+
+    def responses_of(self, ctx, traffic_class, since=0):
+        # write responses of one ID, which come back in the order of its requests
+        ident = (ctx << 3) | traffic_class
+        return [(cycle, resp) for cycle, number, resp in self.write_responses if number == ident and cycle >= since]
 
     def requests_of(self, ctx, write=None, traffic_class=None):
         return [r for r in self.requests if r.ctx == ctx and (write is None or r.write == write)

@@ -1,10 +1,10 @@
 import random
 
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
 
-from regmap import (DEAD_BIT, EVENT_DATA_READ, EVENT_DATA_WRITE, EVENT_WINDOW, IRQ_RUN_REFUSED, IRQ_STOPPED,
-                    RUN_BIT)
+from regmap import (DEAD_BIT, EVENT_DATA_READ, EVENT_DATA_WRITE, EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE,
+                    IRQ_RUN_REFUSED, IRQ_STOPPED, RUN_BIT)
 import test_targets_ci
 from scene import ContextSetup
 from targets import Flood, StreamStall, TargetTest, small_acq, user_of
@@ -19,6 +19,10 @@ def relocate(setup):
     setup.rebuild_programs(ring_descriptor_offset=0x400, image_descriptor_offset=0xC00,
                            ring_data_offset=0x40000, image_data_offset=0xC0000)
     return setup
+
+
+def tiles_of(setup):
+    return memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
 
 
 def rebuild_ring_program(setup):
@@ -260,6 +264,195 @@ class KillDuringImageWrite(NeighbourKill):
                if bad.address <= r.address < bad.address + bad.req_count]
         if not hit:
             self.errors.append("no image burst of context 2 reached the failing buffer")
+
+
+@pyuvm.test()
+class KillDuringSolve(FaultTest):
+    # context 5 dies on a frame write while its job is in the Jacobi sweeps, and context 6's first ensemble
+    # waits behind that job
+    doomed_ctx = 5
+    next_ctx = 6
+    sweeps = 31
+    groups = 16
+    images = 2
+    margin = 64
+    quantum = 256
+
+    def doomed_setup(self, sweeps):
+        # pairs below a threshold of 2^-40 of the trace are skipped and never reach zero, so with a tolerance
+        # of 0 every job runs to the sweep limit
+        setup = ContextSetup(self.doomed_ctx, small_acq(8, 8, 1), frames=8, hop=8, hi=8, ring_frames=48,
+                             sweeps=sweeps, threshold=0x2B800000, tolerance=0)
+        return setup
+
+    def next_setup(self):
+        return ContextSetup(self.next_ctx, small_acq(16, 8, 2, channels=32), frames=8, hop=8, hi=8,
+                            ring_frames=16, weight_acq=4)
+
+    def tile_reads(self, ctx, since):
+        return [r for r in self.memory.requests_of(ctx, write=False, traffic_class=3) if r.cycle >= since]
+
+    def frame_ready(self, setup, number, since):
+        # the write response of the frame's last burst, or None while it is due
+        responses = self.memory.responses_of(setup.ctx, 2, since)
+        last = (number + 1) * tiles_of(setup) - 1
+        return responses[last][0] if len(responses) > last else None
+
+    async def wait_reads(self, ctx, since, count):
+        async def enough():
+            return len(self.tile_reads(ctx, since)) >= count
+
+        await self.wait_for(enough, f"{count} tile reads of context {ctx}", 200_000, step=8)
+
+    async def settle(self):
+        await self.reset()
+        self.board.reset_state(clear_history=True)
+        self.board.stop_after.clear()
+
+    async def solve_window(self):
+        # with a sweep limit of 1, the cycles from the last Gram read to the first projection read hold the
+        # end of the Gram phase, the conversion, one sweep and the ranking
+        setup = self.doomed_setup(sweeps=1)
+        since = self.memory.cycle
+        self.board.stop_after[setup.ctx] = setup.frames
+        await self.start_context(setup)
+        await self.wait_images(setup, 1)
+        reads = self.tile_reads(setup.ctx, since)
+        gram = setup.frames * tiles_of(setup)
+        sweeps = await self.host.read_context(setup.ctx, "JACOBI_RESULT")
+        if sweeps != 1:
+            self.errors.append(f"context {setup.ctx} JACOBI_RESULT {sweeps} with a sweep limit of 1")
+        await self.host.stop(setup.ctx)
+        await self.settle()
+        if len(reads) <= gram:
+            raise AssertionError(f"context {setup.ctx} wrote an image after only {len(reads)} tile reads")
+        window = reads[gram].cycle - reads[gram - 1].cycle
+        self.record(f"context {setup.ctx} alone with one sweep: {window} cycles from the last Gram read to the "
+                    f"first projection read")
+        return window
+
+    async def solo_images(self, setup):
+        self.board.stop_after[setup.ctx] = self.groups
+        await self.start_context(setup)
+        await self.wait_frames(setup, self.groups)
+        await self.wait_images(setup, self.images)
+        frames = self.check_frames(setup, required=self.groups)
+        self.check_images(setup, frames, required=self.images)
+        size = memory.image_bytes(setup.pixels)
+        images = [self.memory.read_bytes(setup.images[k].address, size) for k in range(self.images)]
+        await self.host.stop(setup.ctx)
+        await self.settle()
+        return images
+
+    def fail_next_frame(self, setup, since):
+        # every burst of the first frame not yet begun is answered with SLVERR
+        bursts = len([r for r in self.memory.requests_of(setup.ctx, write=True, traffic_class=2)
+                      if r.cycle >= since])
+        number = -(-bursts // tiles_of(setup))
+        address = setup.frame_address(number)
+        self.memory.error_ranges.append((address, address + memory.frame_bytes(setup.pixels), "write"))
+        return number
+
+    async def scenario(self):
+        self.cycle_limit = 900_000
+        cover_scenario("isolation_kill")
+        cover_scenario("write_error")
+        window = await self.solve_window()
+        alone = await self.solo_images(self.next_setup())
+
+        doomed = relocate(self.doomed_setup(self.sweeps))
+        following = relocate(self.next_setup())
+        since = self.memory.cycle
+        for setup in (doomed, following):
+            self.add_context(setup)
+            await self.host.program(setup)
+        gram = doomed.frames * tiles_of(doomed)
+
+        # four groups of context 5 and four of context 6 per round, so that context 6 fills an ensemble long
+        # before context 5 fills its ring
+        await self.host.write_global("QUANTUM", self.quantum)
+
+        # the neighbour runs once the doomed job has started, so that its first ensemble waits behind it
+        await self.host.run(doomed.ctx)
+        await self.wait_reads(doomed.ctx, since, 1)
+        await self.host.run(following.ctx)
+        await self.wait_reads(doomed.ctx, since, gram)
+        gram_end = self.tile_reads(doomed.ctx, since)[gram - 1].cycle
+
+        # the error is armed once the solo window has passed, so the Gram tail, the conversion and the first
+        # sweep are over, and the kill must land before the eigensolver's result (JACOBI_RESULT still 0)
+        async def armable():
+            return (self.memory.cycle >= gram_end + window + self.margin
+                    and self.frame_ready(following, following.frames - 1, since) is not None)
+
+        await self.wait_for(armable, f"the first sweep of context {doomed.ctx} over and an ensemble of context "
+                            f"{following.ctx} ready", 200_000, step=8)
+
+        # between edges, so that the monitor has recorded the bursts of this cycle
+        await FallingEdge(self.dut.clk)
+        failing = self.fail_next_frame(doomed, since)
+        seen_dead = await self.wait_dead(doomed.ctx, cycles=100_000)
+        errors = [cycle for cycle, resp in self.memory.responses_of(doomed.ctx, 2, since) if resp]
+        if not errors:
+            raise AssertionError(f"context {doomed.ctx} died with no error response on its frames")
+        kill = errors[0]
+        reads = self.tile_reads(doomed.ctx, since)
+        ready = self.frame_ready(doomed, doomed.frames - 1, since)
+        self.record(f"context {doomed.ctx}: frame {failing} answered SLVERR {kill - gram_end} cycles after the "
+                    f"last Gram read, one-sweep window {window} cycles")
+
+        # the job ended before its eigensolver finished and counts no more cycles
+        await self.check_dead(doomed.ctx, EVENT_DATA_WRITE)
+        for name in ("JACOBI_RESULT", "JACOBI_OFFDIAG"):
+            value = await self.host.read_context(doomed.ctx, name)
+            if value:
+                self.errors.append(f"context {doomed.ctx} {name} {value:#x} after a kill in the sweeps of its "
+                                   f"first job")
+        served = await self.host.read_context(doomed.ctx, "SVD_CYCLES")
+        await ClockCycles(self.dut.clk, 2000)
+        later = await self.host.read_context(doomed.ctx, "SVD_CYCLES")
+        if later != served:
+            self.errors.append(f"context {doomed.ctx} SVD_CYCLES went from {served} to {later} after the kill")
+
+        # the neighbour's jobs, its first one next
+        await self.check_neighbour(following, groups=self.groups, images=self.images)
+        for number, expected in enumerate(alone):
+            if self.memory.read_bytes(following.images[number].address, len(expected)) != expected:
+                self.errors.append(f"context {following.ctx} image {number} differs from its solo run")
+        first = self.tile_reads(following.ctx, since)[0].cycle
+        self.record(f"context {following.ctx}: first tile read {first - kill} cycles after the error response, "
+                    f"context {doomed.ctx} SVD_CYCLES {served}")
+        # the killed job had most of its 31 sweeps left, so a next job that waited for them would start far
+        # later than one sweep after the kill
+        if not kill <= first <= kill + window:
+            self.errors.append(f"context {following.ctx} first tile read {first - kill} cycles after the error "
+                               f"response, expected within {window}")
+        if not kill - reads[0].cycle <= served <= first - ready:
+            self.errors.append(f"context {doomed.ctx} SVD_CYCLES {served}, expected {kill - reads[0].cycle} to "
+                               f"{first - ready} from its first tile read, its ensemble and the next job")
+
+        # the dead context
+        self.check_quiet_after(doomed.ctx, seen_dead)
+        if len(self.tile_reads(doomed.ctx, since)) != gram:
+            self.errors.append(f"context {doomed.ctx} issued {len(self.tile_reads(doomed.ctx, since))} tile "
+                               f"reads, expected the {gram} of its Gram phase and no projection read")
+        if [r for r in self.memory.requests_of(doomed.ctx, write=True, traffic_class=4) if r.cycle >= since]:
+            self.errors.append(f"context {doomed.ctx} wrote image bursts for its aborted job")
+        if self.frames_written(doomed) != failing:
+            self.errors.append(f"context {doomed.ctx}: {self.frames_written(doomed)} frames in memory, expected "
+                               f"the {failing} before the failing one")
+        self.check_frames(doomed, required=failing)
+        await self.check_counters(doomed.ctx, frames_written=failing, images_written=0, images_dropped=0,
+                                  jobs_done=0, firings_lost=0, packets_discarded=0)
+        cause = await self.host.read_context(doomed.ctx, "IRQ_CAUSE")
+        if not cause & IRQ_DEAD or cause & IRQ_IMAGE_DONE:
+            self.errors.append(f"context {doomed.ctx} IRQ_CAUSE {cause:#x}, expected dead and no image done")
+        await self.stop_within(doomed.ctx, STOP_ALLOWANCE)
+        cause = await self.host.read_context(doomed.ctx, "IRQ_CAUSE")
+        if not cause & IRQ_STOPPED:
+            self.errors.append(f"context {doomed.ctx} stopped cause not raised: IRQ_CAUSE {cause:#x}")
+        await self.check_group_counters(doomed.ctx, unpresented=2)
+        await self.recover(doomed.ctx)
 
 
 @pyuvm.test()
