@@ -349,6 +349,19 @@ The replay of the synthesized netlist of the reduced top is run by ``make pnr-to
      - SLVERR on the second image buffer of context 2 beside context 1: dead with event 3, one image written
        and within the NRMSE limit, context 1 exact, then run clear, ACTIVE low and dead clear
      - 2
+   * - KillDuringSolve (faults)
+     - SLVERR on a frame write of context 5 (8x8 grid, N = H = 8) while its first job is in the Jacobi
+       sweeps, with the first ensemble of context 6 waiting for the engine. A solo run of context 5 with sweep
+       limit 1 gives the span from its last Gram read to its first projection read, and the error is armed
+       once that span has passed after the last Gram read of the job under test, whose threshold of 2^-40 of
+       the trace and tolerance 0 make it run to its sweep limit of 31. Context 5 is dead with event 3, and
+       JACOBI_RESULT and JACOBI_OFFDIAG stay 0. SVD_CYCLES no longer grows, and it lies between the cycles
+       from its first tile read to the error response and those from its ensemble to the next job. No
+       projection read or image write follows, JOBS_DONE and IMAGES_WRITTEN are 0, and the frames before
+       the failing one are exact and counted in FRAMES_WRITTEN. The job of context 6 starts within the span
+       after the error response, and its two images are byte-identical to its solo run. Run clear, ACTIVE
+       low and dead clear follow.
+     - 2
    * - RefusedRun (faults)
      - RING_FRAMES 11 with N = 8 and H = 4: REFUSE_CAUSE reads exactly bit 0, run and active stay clear, the
        run refused cause is raised, no grant and no bus request follow. RING_FRAMES 12 is then accepted and
@@ -404,7 +417,8 @@ of granted groups by up to two. The counters are checked in these tests.
      - TwoContextEndToEnd (after both runs are cleared), IsolationFlood and IsolationKill (context 1),
        RunClearedWhileOtherFilters (context 2), BackToBackFlood, AllContextFaults
    * - ``top_targets_faults``
-     - StalledPacket, KillDuringTileRead and KillDuringImageWrite (the killed context), RefusedRun
+     - StalledPacket, KillDuringTileRead, KillDuringImageWrite and KillDuringSolve (the killed context),
+       RefusedRun
 
 Performance and fairness
 ------------------------
@@ -601,6 +615,11 @@ testbench seed 41, by ``python dv/run.py top_targets`` (full runs, 291 s of simu
      - pass (allowance 6,000)
    * - KillDuringTileRead, KillDuringImageWrite (top_targets_faults)
      - ACTIVE low 44 cycles after run clear of the dead context, neighbour exact
+     - pass
+   * - KillDuringSolve (top_targets_faults)
+     - error response 4,472 cycles after the last Gram read against a one-sweep span of 991, first tile read
+       of the next job 17 cycles after it, SVD_CYCLES 4,506 for the killed job, ACTIVE low 44 cycles after
+       run clear
      - pass
    * - IsolationTargets (top_targets_faults)
      - 12 frames and 2 images of each victim identical to the solo runs, 28 flood packets sent to each of
@@ -981,11 +1000,11 @@ Every missed line and branch of the registers, the firing scheduler, the compoun
 and the common cells is either one of the arms that end in ``return`` or the power-up arm of
 ``rtl/ysr_regs_tables.sv`` named above. ``build/coverage/report.txt`` lists the missed lines of every file.
 
-The top-level cover points have 353 bins, of which ``dv/coverage_exclusions.txt`` lists 156 as known gaps.
+The top-level cover points have 353 bins, of which ``dv/coverage_exclusions.txt`` lists 149 as known gaps.
 Most gaps are crosses with the context: error responses, kills and run clears in contexts or job phases
 that the fault plans do not reach, program ends outside context 0, and firing faults of contexts without a
-fault plan. The others are error responses in contexts 1 and 4 to 7, kills in contexts 1 and 5 to 7, a kill
-in the solve phase and an all-zero ensemble.
+fault plan. The others are error responses in contexts 1, 4, 6 and 7, kills in contexts 1, 6 and 7, and an
+all-zero ensemble.
 
 Run time
 ~~~~~~~~
@@ -1033,16 +1052,13 @@ The cover points below were not hit by the suites of ``make test`` and ``top_tar
 
    * - cover point or bins
      - reason
-   * - top.kill.phase solve
-     - no test kills a context while its job is in the Jacobi solver, which issues no bus request that could
-       fail
    * - top.image.outcome zero
      - no top-level test sends an all-zero ensemble; the SVD unit tests cover it
    * - top.firing.context_x_fault, overlong on contexts 1 and 3 to 7, stall on contexts 1 to 7
      - overlong firings are sent for contexts 0 and 2 only, and a stalled packet for context 0 only
    * - top.bus.context_x_error, top.kill.context_x_event and top.kill.context_x_phase beyond the hit pairs
-     - error responses are injected for contexts 0, 2 and 3 and a window violation for contexts 0, 2 and 4,
-       each in one phase
+     - error responses are injected for contexts 0, 2, 3 and 5 and a window violation for contexts 0, 2 and
+       4, each in one phase
    * - top.clear.context_x_phase beyond the hit pairs
      - every context is stopped, but most in one phase only
    * - top.descriptor.context_x_kind ring_end and image_end of contexts 1 to 7
