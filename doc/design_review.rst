@@ -31,7 +31,7 @@ not by ``make test``.
      - high
      - After a kill the DMA engine finishes every pending item of the context locally within a fixed bound.
        Unissued reads complete as flushed, and frame and image streams are accepted and discarded.
-     - dma test_kill_flush_bound, test_kill_two_contexts, test_bus_error_read, test_bus_error_write, test_image_abort; top_targets_faults KillDuringTileRead, KillDuringImageWrite; make formal dma_tile, svd_kill
+     - dma test_kill_flush_bound, test_kill_two_contexts, test_bus_error_read, test_bus_error_write, test_image_abort; top_targets_faults KillDuringTileRead, KillDuringImageWrite, KillDuringSolve; make formal dma_tile, svd_kill
    * - 3
      - A group that lost its last firing never closed its compound buffer, so the acquisition path stalled or
        the reserved ring frame leaked.

@@ -121,8 +121,18 @@ Weaknesses found by reasoning
      - GROUPS_DONE is compared with the granted groups in most top-level tests, exactly without a kill and
        within two after one. ``top`` BrokenGroupsBetweenFrames places broken groups right behind frames, but
        the ports do not show whether a frame's last beat and a ring release ever met in one cycle, and the
-       kill allowance can hide a lost count in KillDuringImageWrite. No unit-level or formal check covers the
-       count.
+       kill allowance can hide a lost count in KillDuringImageWrite and KillDuringSolve. No unit-level or
+       formal check covers the count.
+   * - kill in the Jacobi sweeps
+     - The ports do not show the eigensolver's sweeps. ``top_targets_faults`` KillDuringSolve arms its error
+       once a solo run with sweep limit 1 would have left the eigensolver, and shows by JACOBI_RESULT that the
+       kill came before the end of the sweeps. The span is measured on the same frames, so it rests on the
+       Gram tail and the conversion taking the same cycles in both runs, for which the specification gives no
+       figure.
+   * - job phase of a run clear after a kill
+     - The cover points take the job phase from the context's requests, so the run clear of a dead context
+       is classed by the requests of its aborted job. The clear of context 5 in KillDuringSolve therefore
+       counts as a clear in the solve phase, and the clears of the other kill tests count the same way.
    * - formal proofs
      - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
        descriptor path first reaches the port at step 19 and has no proof. The stream hold limit, the tile tag
