@@ -205,3 +205,147 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
 The Gram and projection datapaths are also tested alone at full size (suite svd_gram): exact Gram entries for N = 4, 5 and 8 with random and extreme pixels, and exact projection accumulators against integer sums. In the same suite, stale_returns_dropped cancels a job with reads in flight and starts the next job at once. The old returns arrive during the next job, with random beat fields on the idle bus. The next job's Gram matrix must be exact, and the pending outputs per tag and per context must follow the returns counted by the testbench.
 
 The power Doppler unit is tested alone at full size as well (suite svd_pd). rank_selection ranks nine sets of eigenvalues (N from 8 to 40, with ties, zeros of both signs, subnormals and cutoffs past N) and compares the selected columns with an independent ranking. It also checks that done stays low in reset, pulses once per start, and comes only after every eigenvalue has been read. coefficient_rounding converts 2,048 V entries (ties, saturation, zeros, subnormals and infinities) and compares each with an integer model of rounding to nearest even.
+
+Velocity unit
+-------------
+
+The velocity unit (ysr_pd_velocity) takes the rounded filtered samples of the reconstruction, accumulates the lag-one autocorrelation R of every pixel over the frames of a tile, turns each R into a phase with a pipelined CORDIC (ysr_cordic) and sends the phases as velocity beats of the image stream. It takes one beat of 16 pixels per cycle without backpressure and converts one pixel per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ysr_pd_velocity
+     - previous-frame samples, product and accumulator pipeline, two accumulator banks, two output slots
+   * - ysr_cordic
+     - normalization, quadrant fold, 16 vectoring iterations, rounding to a 16-bit phase
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - port
+     - dir
+     - use
+   * - ``cancel``
+     - in
+     - one-cycle pulse that drops every tile, phase and beat in flight
+   * - ``sample_valid``, ``sample_data``, ``sample_beat``
+     - in
+     - one beat of 16 rounded samples (``iq16_t``, pixel k in bits 32k+31:32k), pixels 16b to 16b+15 of the tile, always taken
+   * - ``sample_first_frame``, ``sample_last_frame``, ``sample_last_tile``
+     - in
+     - the beat belongs to frame 0, to frame N-1, to the job's last tile
+   * - ``tile_ready``
+     - out
+     - the unit can take every beat of one more tile
+   * - ``velocity_valid``, ``velocity_ready``, ``velocity_data``, ``velocity_last``
+     - out, in, out, out
+     - 32 phases per beat, pixel k in bits 16k+15:16k, ``last`` on the fourth beat of the final group
+
+Accumulation
+~~~~~~~~~~~~
+
+The unit keeps the samples of the previous frame of the tile in registers (64 pixels of 32 bits). A beat reads the 16 stored samples of its pixels and writes its own in their place. Stage 1 forms the four 16x16 products of x[t+1] conj(x[t]) for every pixel of the beat, and stage 2 adds them into the real and imaginary parts in two slices, bits 0 to 15 with their carry and the bits above. Stage 3 adds the parts into the pixel's accumulator. Each accumulator component is held as a 16-bit low half, a 24-bit high half and a 2-bit pending carry, and the low slice of a product adds into the low half while the previous carry adds into the high half, as in the MAC array. No add in the unit is wider than 25 bits.
+
+A beat of frame 0 clears the accumulators of its pixels instead of adding, so a bank needs no clearing between tiles, and a tile of one frame gives R = 0. The sum of at most 255 products of 16-bit samples stays below 2^39, so the 40-bit accumulator is exact.
+
+Banks and tile_ready
+~~~~~~~~~~~~~~~~~~~~
+
+There are two accumulator banks, and a tile takes the next bank with its first beat (beat 0 of frame 0). When beat 3 of the tile's last frame has been added, the bank holds its complete tile and waits for the drain. The drain shifts the bank down by one pixel per cycle for 64 cycles, resolves the pending carry of the pixel that leaves and hands it to the CORDIC. The bank is free again when the drain ends.
+
+``tile_ready`` is high while the bank that the next tile would take is free. It falls only in the cycle after a first beat is taken, and rises when a drain ends or after a cancel. A sequencer that sees it high can therefore start a tile and send the first beat any number of cycles later. It must not start a second tile before the first beat of the started one has been sent and ``tile_ready`` is high again. While the other bank is free, a tile can begin in the cycle after the previous tile's last beat, and with the image stream ready a bank is free 69 cycles after its tile's last beat.
+
+CORDIC
+~~~~~~
+
+The CORDIC works at a fixed width of 25 bits. Stage 1 counts the redundant sign bits that both components of R share, and stage 2 shifts both by that count and keeps the top 21 bits with two guard bits below them. Stage 3 folds the left half plane onto the right one by negating both components, with the angle starting at pi. Sixteen vectoring iterations follow, one per stage, each adding or subtracting atan(2^-i) from a constant table in units of pi / 2^21. The last stage rounds the 22-bit angle to the 16-bit phase, so pi and -pi both come out as -32768. An R of zero is flagged at the input and gives exactly 0, because the iterations would otherwise leave the sum of the table.
+
+After 16 iterations the remaining angle is at most atan(2^-15), a third of an output step. The table entries, the truncated shifts and the final rounding add less than one more step, which keeps the phase inside the 2 LSB bound of the specification. The CORDIC has a latency of 20 cycles and takes one pixel per cycle. It carries a tag type parameter through its pipeline, and a cancel clears its valid bits.
+
+Output
+~~~~~~
+
+The phases of a tile are written into one of two output slots of 64 phases, and a slot leaves as two beats. Slot 0 and slot 1 form a group of four beats, and the slots are sent in turn, so a tile's drain waits until its slot has been sent. When the job's last tile lands in slot 0, slot 1 is marked as a zero slot with ``last`` on its second beat, which pads the image to a multiple of four beats. A cancel clears the banks, the slots and the valid bits of every stage, and ``velocity_valid`` is low in the cycle of the cancel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - latency (cycles)
+   * - beat to accumulator
+     - 4
+   * - last beat of a tile to its first velocity beat, slot free and stream ready
+     - 90
+   * - last beat of a tile to its bank free, stream ready
+     - 69
+   * - CORDIC input to phase
+     - 20
+
+Per tile the unit needs 64 cycles of drain, while the reconstruction of a tile takes at least 128 cycles, so the unit never holds the sequencer while the image stream is ready. Against a stalled image stream the two banks and two slots hold four tiles before ``tile_ready`` stays low.
+
+Velocity tests
+~~~~~~~~~~~~~~
+
+The unit is tested alone at full size (suite svd_velocity), and the CORDIC alone (suite svd_cordic), each by ``dv/run.py`` with the suite's name. The testbench model computes R exactly from the samples and checks every phase within 2 LSB (modulo 2^16) of round(atan2(Im R, Re R) 2^15 / pi), and R = 0 for exactly 0. Padding beats must be zero, and ``last`` must fall on the final beat only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - stimulus and check
+   * - random_jobs
+     - jobs of 1 to 5 tiles for N = 1, 2, 7, 8, 32 and 256 with full-scale, small, extreme, rotating and zero samples, random beat gaps, random ready and first beats up to 20 cycles after ``tile_ready``
+   * - extreme_samples
+     - samples of -32768, -32767, 0 and 32767, with the largest R of N = 256 on the real axis and at pi
+   * - special_phases
+     - R exactly zero by cancellation, R on each axis, at pi and just inside +pi and -pi, R of magnitude 1 in every quadrant, all-zero tiles and N = 1
+   * - phase_steps
+     - x[t] = 30000 exp(i t theta) for 64 values of theta, with v within 2 LSB of theta 2^15 / pi
+   * - backpressure
+     - six tiles of N = 1 against a stalled stream: four tiles taken, ``tile_ready`` low, then all beats correct
+   * - tile_ready_behaviour
+     - high after reset, low from the cycle after the second of two back-to-back tiles until a drain ends, held while a sequencer waits up to 40 cycles before its first beat, and the two latencies of the table above
+   * - odd_tile_count
+     - jobs of 1 and 3 tiles, with two zero beats and ``last`` on the fourth beat of the final group
+   * - cancel_mid_tile, cancel_mid_output
+     - a cancel while a tile arrives, and with beats waiting for ready and tiles in the CORDIC; no beat of the old job after the cancel, ``tile_ready`` high in the next cycle, and the next job exact
+   * - reset_mid_traffic
+     - a reset during a job, no beat after it, and the next job exact
+   * - phase_accuracy (svd_cordic)
+     - 292 corner values (every power of two near each axis and quadrant boundary, the 40-bit limits) and 60,000 random R of every magnitude, at a constant latency
+   * - cancel_flushes (svd_cordic)
+     - cancels at four points of a random stream: the results in flight are dropped and every later input comes out
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - figure
+     - measured
+     - target
+     - measured by
+   * - largest phase error against atan2 of the exact R, unit tests
+     - 1 LSB
+     - 2 LSB
+     - svd_velocity, svd_cordic
+   * - phase error of 60,292 CORDIC inputs (-1, 0, +1 LSB)
+     - 3,568, 52,170, 4,378
+     - within 2 LSB
+     - svd_cordic, phase_accuracy
+   * - phase steps x[t] = A exp(i t theta), distance from theta 2^15 / pi
+     - at most 1 LSB
+     - 2 LSB
+     - svd_velocity, phase_steps
+   * - ysr_pd_velocity alone at the slow corner, 600 MHz
+     - 17 ps slack, 102,018 cells, 20,473 registers, area 14,505 um^2
+     - slack at least 0
+     - ``make synth TOP=ysr_pd_velocity LIST=rtl/svd.f``
+
+The latest path of the synthesized unit is the 16x16 product of stage 1. The slack is the synthesis estimate of the layout, and the unit has not been placed and routed.

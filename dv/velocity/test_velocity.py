@@ -10,6 +10,8 @@ from velocity_model import (PHASE_TOLERANCE, TILE_BEATS, TILE_PIXELS, BEAT_PIXEL
                             unpack_phases, velocity_beats)
 
 FRAME_COUNTS = (1, 2, 7, 8, 32, 256)
+TILE_LATENCY = 90
+BANK_FREE_LATENCY = 69
 
 
 def frame_set(rng, frames, kind):
@@ -47,6 +49,7 @@ class Bench:
         self.rng = rng
         self.cycle = 0
         self.beats = []
+        self.beat_cycles = []
         self.ready_rate = 1.0
         self.gap_rate = 0.0
         self.start_delay = 0
@@ -109,6 +112,7 @@ class Bench:
             assert not valid, "velocity_valid high in the cycle of a cancel"
         if valid and int(dut.velocity_ready.value):
             self.beats.append((int(dut.velocity_data.value), int(dut.velocity_last.value)))
+            self.beat_cycles.append(self.cycle)
 
     async def step(self, count=1):
         for _ in range(count):
@@ -333,9 +337,16 @@ async def tile_ready_behaviour(dut):
         seen.append(int(dut.tile_ready.value))
     assert bench.starts == 2, f"{bench.starts} tiles started in 12 cycles"
     assert seen[:5] == [1] * 5 and seen[5:] == [0] * 7, f"tile_ready {seen} with both banks in use"
+    while not int(dut.tile_ready.value):
+        await bench.step()
+        assert bench.cycle < 200, "cycle watchdog: tile_ready after a drain"
+    seen_rise = bench.cycle - 1
     await bench.run_until(lambda: len(bench.beats) == 8, 2000, "four tiles")
     await bench.step(50)
     bench.check(tiles, bench.beats, "full-rate N 1")
+    # the first tile's last beat was sent in cycle 3
+    assert bench.beat_cycles[0] - 3 == TILE_LATENCY, f"first velocity beat {bench.beat_cycles[0] - 3} cycles late"
+    assert seen_rise - 3 == BANK_FREE_LATENCY, f"tile_ready rose {seen_rise - 3} cycles after the last beat"
     assert int(dut.tile_ready.value)
     # the sequencer sees tile_ready, then sends its first beat up to 40 cycles later
     bench.start_delay = 40
