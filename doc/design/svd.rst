@@ -292,7 +292,7 @@ Per tile the unit needs 64 cycles of drain, while the reconstruction of a tile t
 Velocity tests
 ~~~~~~~~~~~~~~
 
-The unit is tested alone at full size (suite svd_velocity), and the CORDIC alone (suite svd_cordic), each by ``dv/run.py`` with the suite's name. The testbench model computes R exactly from the samples and checks every phase within 2 LSB (modulo 2^16) of round(atan2(Im R, Re R) 2^15 / pi), and R = 0 for exactly 0. Padding beats must be zero, and ``last`` must fall on the final beat only.
+The unit is tested alone at full size (suite svd_velocity), and the CORDIC alone (suite svd_cordic), each by ``dv/run.py`` with the suite's name. Both suites pass on Verilator and on the team simulator (``make test-team-sim``). The testbench model computes R exactly from the samples and checks every phase within 2 LSB (modulo 2^16) of round(atan2(Im R, Re R) 2^15 / pi), and R = 0 for exactly 0. Padding beats must be zero, and ``last`` must fall on the final beat only.
 
 .. list-table::
    :header-rows: 1
@@ -335,7 +335,7 @@ The unit is tested alone at full size (suite svd_velocity), and the CORDIC alone
      - 1 LSB
      - 2 LSB
      - svd_velocity, svd_cordic
-   * - phase error of 60,292 CORDIC inputs (-1, 0, +1 LSB)
+   * - phase error of the 60,116 non-zero CORDIC inputs (-1, 0, +1 LSB)
      - 3,568, 52,170, 4,378
      - within 2 LSB
      - svd_cordic, phase_accuracy
