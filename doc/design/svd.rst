@@ -315,7 +315,7 @@ The unit is tested alone at full size (suite svd_velocity), and the CORDIC alone
    * - odd_tile_count
      - jobs of 1 and 3 tiles, with two zero beats and ``last`` on the fourth beat of the final group
    * - cancel_mid_tile, cancel_mid_output
-     - a cancel while a tile arrives, and with beats waiting for ready and tiles in the CORDIC; no beat of the old job after the cancel, ``tile_ready`` high in the next cycle, and the next job exact
+     - a cancel while a tile arrives (some with a beat in the cycle of the cancel), and with beats waiting for ready and tiles in the CORDIC. No beat of the old job may follow the cancel, ``tile_ready`` must be high in the next cycle, and the next job must be exact.
    * - reset_mid_traffic
      - a reset during a job, no beat after it, and the next job exact
    * - phase_accuracy (svd_cordic)

@@ -81,7 +81,7 @@ class Bench:
             assert tile_ready, "tile_ready fell while a started tile waited for its first beat"
         if not tile_ready:
             self.tile_ready_low += 1
-        if self.cancel_now or not self.queue:
+        if not self.queue:
             return
         beat = self.queue[0]
         if beat["first"] and beat["beat"] == 0:
@@ -130,12 +130,15 @@ class Bench:
                 return
         raise AssertionError(f"cycle watchdog: {name} within {limit} cycles")
 
-    async def cancel(self):
-        self.queue = []
-        self.waiting = None
+    async def cancel(self, with_beat=False):
+        # with_beat leaves the next beat of the old job in the cycle of the cancel
+        if not with_beat:
+            self.queue = []
         self.cancel_now = True
         self.cancel_cycle = self.cycle
         await self.step()
+        self.queue = []
+        self.waiting = None
 
     def check(self, tiles, received, label, partial=False):
         expected = velocity_beats(tiles)
@@ -374,13 +377,13 @@ async def cancel_mid_tile(dut):
     rng = random.Random(cocotb.RANDOM_SEED + 8)
     await reset(dut)
     bench = Bench(dut, rng)
-    for frames, after in ((8, 50), (32, 200), (2, 3), (1, 9)):
+    for frames, after, with_beat in ((8, 50, False), (32, 200, True), (2, 3, True), (1, 9, False), (7, 60, True)):
         bench.ready_rate = 0.6
         old = tiles_of(rng, 4, frames, kinds=("full", "steps"))
         bench.beats = []
         bench.load(old)
         await bench.step(after)
-        await bench.cancel()
+        await bench.cancel(with_beat)
         bench.check(old, bench.beats, "beats before the cancel", partial=True)
         await bench.job(tiles_of(rng, 3, frames), f"after cancel at cycle {after}, N {frames}")
 
