@@ -309,7 +309,7 @@ The unit is tested alone at full size (suite svd_velocity), and the CORDIC alone
    * - phase_steps
      - x[t] = 30000 exp(i t theta) for 64 values of theta, with v within 2 LSB of theta 2^15 / pi
    * - backpressure
-     - six tiles of N = 1 against a stalled stream: four tiles taken, ``tile_ready`` low, then all beats correct
+     - six tiles of N = 1 against a stalled stream. Four tiles are taken and ``tile_ready`` stays low, then every beat must be correct once the stream moves.
    * - tile_ready_behaviour
      - high after reset, low from the cycle after the second of two back-to-back tiles until a drain ends, held while a sequencer waits up to 40 cycles before its first beat, and the two latencies of the table above
    * - odd_tile_count
@@ -321,7 +321,7 @@ The unit is tested alone at full size (suite svd_velocity), and the CORDIC alone
    * - phase_accuracy (svd_cordic)
      - 292 corner values (every power of two near each axis and quadrant boundary, the 40-bit limits) and 60,000 random R of every magnitude, at a constant latency
    * - cancel_flushes (svd_cordic)
-     - cancels at four points of a random stream: the results in flight are dropped and every later input comes out
+     - cancels at four points of a random stream. The results in flight must be dropped and every later input must come out.
 
 .. list-table::
    :header-rows: 1
