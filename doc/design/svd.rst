@@ -271,7 +271,7 @@ After 16 iterations the remaining angle is at most atan(2^-15), a third of an ou
 Output
 ~~~~~~
 
-The phases of a tile are written into one of two output slots of 64 phases, and a slot leaves as two beats. Slot 0 and slot 1 form a group of four beats, and the slots are sent in turn, so a tile's drain waits until its slot has been sent. When the job's last tile lands in slot 0, slot 1 is marked as a zero slot with ``last`` on its second beat, which pads the image to a multiple of four beats. A cancel clears the banks, the slots and the valid bits of every stage, and ``velocity_valid`` is low in the cycle of the cancel.
+The phases of a tile are written into one of two output slots of 64 phases, and a slot leaves as two beats. Slot 0 and slot 1 form a group of four beats, and the slots are sent in turn, so a tile's drain waits until the earlier contents of its slot have been sent. When the job's last tile lands in slot 0, slot 1 is marked as a zero slot with ``last`` on its second beat, which pads the image to a multiple of four beats. A cancel clears the banks, the slots and the valid bits of every stage, and ``velocity_valid`` is low in the cycle of the cancel.
 
 .. list-table::
    :header-rows: 1
