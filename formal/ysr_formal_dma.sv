@@ -12,16 +12,24 @@ module ysr_formal_dma
     input image_beat_t                                 image_beat,
     input logic                                        image_start_valid,
     input ctx_t                                        image_start_ctx,
+    input logic                                        image_start_velocity,
     input logic                                        image_abort_valid,
     input ctx_t                                        image_abort_ctx,
+    input logic                                        filt_valid,
+    input filt_beat_t                                  filt_beat,
+    input logic                                        filt_start_valid,
+    input ctx_t                                        filt_start_ctx,
+    input logic        [              FrameCountW-1:0] filt_start_frames,
+    input logic                                        filt_abort_valid,
+    input ctx_t                                        filt_abort_ctx,
     input logic                                        tile_req_valid,
     input tile_req_t                                   tile_req,
-    input logic                                        frame_event_ready,
     input logic        [YsrFormalCfg.num_contexts-1:0] run,
     input logic        [YsrFormalCfg.num_contexts-1:0] clear_dead,
     input logic        [YsrFormalCfg.num_contexts-1:0] wake,
     input logic        [                 AxiAddrW-1:0] ring_cmdptr      [YsrFormalCfg.num_contexts],
     input logic        [                 AxiAddrW-1:0] image_cmdptr     [YsrFormalCfg.num_contexts],
+    input logic        [                 AxiAddrW-1:0] filter_cmdptr    [YsrFormalCfg.num_contexts],
     input logic        [                 AxiAddrW-1:0] window_base      [YsrFormalCfg.num_contexts],
     input logic        [                 AxiAddrW-1:0] window_limit     [YsrFormalCfg.num_contexts],
     input logic        [                   LimitW-1:0] read_limit       [YsrFormalCfg.num_contexts],
@@ -47,6 +55,7 @@ module ysr_formal_dma
   axi_req_t m_axi_req;
   logic frame_ready;
   logic image_ready;
+  logic filt_ready;
   logic tile_req_ready;
   logic tile_rsp_valid;
   tile_rsp_t tile_rsp;
@@ -61,12 +70,19 @@ module ysr_formal_dma
   logic [Contexts-1:0] frames_dropped;
   logic [Contexts-1:0] images_written;
   logic [Contexts-1:0] images_dropped;
+  logic [Contexts-1:0] velocities_skipped;
+  logic [Contexts-1:0] blocks_written;
+  logic [Contexts-1:0] blocks_dropped;
   logic [Contexts-1:0] irq_image_done;
   logic [Contexts-1:0] irq_frame_dropped;
   logic [Contexts-1:0] irq_image_dropped;
+  logic [Contexts-1:0] irq_filter_done;
+  logic [Contexts-1:0] irq_block_dropped;
+  logic [Contexts-1:0] irq_velocity_skipped;
   logic [Contexts-1:0] busy;
   logic [AxiAddrW-1:0] ring_cmdptr_rb[Contexts];
   logic [AxiAddrW-1:0] image_cmdptr_rb[Contexts];
+  logic [AxiAddrW-1:0] filter_cmdptr_rb[Contexts];
 
   ysr_dma #(
       .Cfg(Cfg)
@@ -83,15 +99,23 @@ module ysr_formal_dma
       .image_beat(image_beat),
       .image_start_valid(image_start_valid),
       .image_start_ctx(image_start_ctx),
+      .image_start_velocity(image_start_velocity),
       .image_abort_valid(image_abort_valid),
       .image_abort_ctx(image_abort_ctx),
+      .filt_valid(filt_valid),
+      .filt_ready(filt_ready),
+      .filt_beat(filt_beat),
+      .filt_start_valid(filt_start_valid),
+      .filt_start_ctx(filt_start_ctx),
+      .filt_start_frames(filt_start_frames),
+      .filt_abort_valid(filt_abort_valid),
+      .filt_abort_ctx(filt_abort_ctx),
       .tile_req_valid(tile_req_valid),
       .tile_req_ready(tile_req_ready),
       .tile_req(tile_req),
       .tile_rsp_valid(tile_rsp_valid),
       .tile_rsp(tile_rsp),
       .frame_event_valid(frame_event_valid),
-      .frame_event_ready(frame_event_ready),
       .frame_event(frame_event),
       .ring_release_valid(ring_release_valid),
       .ring_release(ring_release),
@@ -104,6 +128,7 @@ module ysr_formal_dma
       .wake(wake),
       .ring_cmdptr(ring_cmdptr),
       .image_cmdptr(image_cmdptr),
+      .filter_cmdptr(filter_cmdptr),
       .window_base(window_base),
       .window_limit(window_limit),
       .read_limit(read_limit),
@@ -115,12 +140,19 @@ module ysr_formal_dma
       .frames_dropped(frames_dropped),
       .images_written(images_written),
       .images_dropped(images_dropped),
+      .velocities_skipped(velocities_skipped),
+      .blocks_written(blocks_written),
+      .blocks_dropped(blocks_dropped),
       .irq_image_done(irq_image_done),
       .irq_frame_dropped(irq_frame_dropped),
       .irq_image_dropped(irq_image_dropped),
+      .irq_filter_done(irq_filter_done),
+      .irq_block_dropped(irq_block_dropped),
+      .irq_velocity_skipped(irq_velocity_skipped),
       .busy(busy),
       .ring_cmdptr_rb(ring_cmdptr_rb),
-      .image_cmdptr_rb(image_cmdptr_rb)
+      .image_cmdptr_rb(image_cmdptr_rb),
+      .filter_cmdptr_rb(filter_cmdptr_rb)
   );
 
   logic started = 1'b0;
@@ -217,19 +249,23 @@ module ysr_formal_dma
   logic b_waiting;
   logic frame_waiting;
   logic image_waiting;
+  logic filt_waiting;
   logic tile_waiting;
   frame_beat_t frame_last;
   image_beat_t image_last;
+  filt_beat_t filt_last;
   tile_req_t tile_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_waiting <= 1'b0;
       image_waiting <= 1'b0;
+      filt_waiting  <= 1'b0;
       tile_waiting  <= 1'b0;
     end else begin
       frame_waiting <= frame_valid && !frame_ready;
       image_waiting <= image_valid && !image_ready;
+      filt_waiting  <= filt_valid && !filt_ready && !filt_abort_valid;
       tile_waiting  <= tile_req_valid && !tile_req_ready;
     end
   end
@@ -237,6 +273,7 @@ module ysr_formal_dma
   always_ff @(posedge clk) begin
     frame_last <= frame_beat;
     image_last <= image_beat;
+    filt_last  <= filt_beat;
     tile_last  <= tile_req;
   end
 
@@ -287,7 +324,12 @@ module ysr_formal_dma
       assume (!frame_waiting || (frame_valid && frame_beat.ctx == frame_last.ctx &&
                                  frame_beat.last == frame_last.last && frame_beat.drop == frame_last.drop));
       assume (!image_waiting || (image_valid && image_beat.ctx == image_last.ctx &&
-                                 image_beat.last == image_last.last));
+                                 image_beat.last == image_last.last &&
+                                 image_beat.velocity == image_last.velocity));
+      assume (!filt_waiting || (filt_valid && filt_beat.ctx == filt_last.ctx &&
+                                filt_beat.block_last == filt_last.block_last &&
+                                filt_beat.last == filt_last.last));
+      assume (!filt_valid || 32'(filt_beat.ctx) < Contexts);
       assume (!tile_waiting || (tile_req_valid && tile_req == tile_last));
       assume (!frame_valid || 32'(frame_beat.ctx) < Contexts);
       assume (!image_valid || 32'(image_beat.ctx) < Contexts);
@@ -331,6 +373,7 @@ module ysr_formal_dma
       read_accepted : cover (ar_take);
       write_burst_accepted : cover (aw_take && m_axi_req.aw.len != '0);
       write_burst_answered : cover (b_take && m_axi_rsp.b.id[2:0] == TcFrame);
+      filtered_burst_accepted : cover (aw_take && m_axi_req.aw.id[2:0] == TcFiltered);
     end
   end
 `endif

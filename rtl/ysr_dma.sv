@@ -23,15 +23,23 @@ module ysr_dma
     input  image_beat_t                    image_beat,
     input  logic                           image_start_valid,
     input  ctx_t                           image_start_ctx,
+    input  logic                           image_start_velocity,
     input  logic                           image_abort_valid,
     input  ctx_t                           image_abort_ctx,
+    input  logic                           filt_valid,
+    output logic                           filt_ready,
+    input  filt_beat_t                     filt_beat,
+    input  logic                           filt_start_valid,
+    input  ctx_t                           filt_start_ctx,
+    input  logic          [ FrameCountW-1:0] filt_start_frames,
+    input  logic                           filt_abort_valid,
+    input  ctx_t                           filt_abort_ctx,
     input  logic                           tile_req_valid,
     output logic                           tile_req_ready,
     input  tile_req_t                      tile_req,
     output logic                           tile_rsp_valid,
     output tile_rsp_t                      tile_rsp,
     output logic                           frame_event_valid,
-    input  logic                           frame_event_ready,
     output frame_event_t                   frame_event,
     output logic                           ring_release_valid,
     output ring_release_t                  ring_release,
@@ -44,6 +52,7 @@ module ysr_dma
     input  logic          [  Contexts-1:0] wake,
     input  logic          [  AxiAddrW-1:0] ring_cmdptr       [Contexts],
     input  logic          [  AxiAddrW-1:0] image_cmdptr      [Contexts],
+    input  logic          [  AxiAddrW-1:0] filter_cmdptr     [Contexts],
     input  logic          [  AxiAddrW-1:0] window_base       [Contexts],
     input  logic          [  AxiAddrW-1:0] window_limit      [Contexts],
     input  logic          [    LimitW-1:0] read_limit        [Contexts],
@@ -55,21 +64,29 @@ module ysr_dma
     output logic          [  Contexts-1:0] frames_dropped,
     output logic          [  Contexts-1:0] images_written,
     output logic          [  Contexts-1:0] images_dropped,
+    output logic          [  Contexts-1:0] velocities_skipped,
+    output logic          [  Contexts-1:0] blocks_written,
+    output logic          [  Contexts-1:0] blocks_dropped,
     output logic          [  Contexts-1:0] irq_image_done,
     output logic          [  Contexts-1:0] irq_frame_dropped,
     output logic          [  Contexts-1:0] irq_image_dropped,
+    output logic          [  Contexts-1:0] irq_filter_done,
+    output logic          [  Contexts-1:0] irq_block_dropped,
+    output logic          [  Contexts-1:0] irq_velocity_skipped,
     output logic          [  Contexts-1:0] busy,
     output logic          [  AxiAddrW-1:0] ring_cmdptr_rb    [Contexts],
-    output logic          [  AxiAddrW-1:0] image_cmdptr_rb   [Contexts]
+    output logic          [  AxiAddrW-1:0] image_cmdptr_rb   [Contexts],
+    output logic          [  AxiAddrW-1:0] filter_cmdptr_rb  [Contexts]
 );
 
   localparam int unsigned ReadSources = 2 * Contexts;
-  localparam int unsigned WriteSources = Contexts + 2;
+  localparam int unsigned WriteSources = Contexts + 3;
   localparam int unsigned ReadProgram = 0;
   localparam int unsigned ReadTile = Contexts;
   localparam int unsigned WriteStatus = 0;
   localparam int unsigned WriteFrame = Contexts;
   localparam int unsigned WriteImage = Contexts + 1;
+  localparam int unsigned WriteFiltered = Contexts + 2;
 
   // frame size in 256-byte tiles
   logic [2*GridDimW-1:0] pixels[Contexts];
@@ -177,6 +194,7 @@ module ysr_dma
   logic [Contexts-1:0] program_busy;
   logic [Contexts-1:0] frame_busy;
   logic [Contexts-1:0] image_busy;
+  logic [Contexts-1:0] filtered_busy;
   logic [Contexts-1:0] tile_busy;
   logic [Contexts-1:0] status_busy;
   logic [Contexts-1:0] bus_busy;
@@ -186,24 +204,32 @@ module ysr_dma
   logic [Programs-1:0] ended;
   logic [Contexts-1:0] ring_head_valid;
   logic [Contexts-1:0] image_head_valid;
+  logic [Contexts-1:0] filtered_head_valid;
   buffer_t ring_head[Contexts];
   buffer_t image_head[Contexts];
+  buffer_t filtered_head[Contexts];
   logic [Contexts-1:0] ring_ended;
   logic [Contexts-1:0] image_ended;
+  logic [Contexts-1:0] filtered_ended;
   logic [Contexts-1:0] ring_pop;
   logic [Contexts-1:0] image_pop;
+  logic [Contexts-1:0] filtered_pop;
   logic [Contexts-1:0] gap_seen;
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      ring_head_valid[c] = head_valid[2*c+ProgramRing];
-      image_head_valid[c] = head_valid[2*c+ProgramImage];
-      ring_head[c] = head[2*c+ProgramRing];
-      image_head[c] = head[2*c+ProgramImage];
-      ring_ended[c] = ended[2*c+ProgramRing];
-      image_ended[c] = ended[2*c+ProgramImage];
-      head_pop[2*c+ProgramRing] = ring_pop[c];
-      head_pop[2*c+ProgramImage] = image_pop[c];
+      ring_head_valid[c] = head_valid[ProgramKinds*c+ProgramRing];
+      image_head_valid[c] = head_valid[ProgramKinds*c+ProgramImage];
+      filtered_head_valid[c] = head_valid[ProgramKinds*c+ProgramFiltered];
+      ring_head[c] = head[ProgramKinds*c+ProgramRing];
+      image_head[c] = head[ProgramKinds*c+ProgramImage];
+      filtered_head[c] = head[ProgramKinds*c+ProgramFiltered];
+      ring_ended[c] = ended[ProgramKinds*c+ProgramRing];
+      image_ended[c] = ended[ProgramKinds*c+ProgramImage];
+      filtered_ended[c] = ended[ProgramKinds*c+ProgramFiltered];
+      head_pop[ProgramKinds*c+ProgramRing] = ring_pop[c];
+      head_pop[ProgramKinds*c+ProgramImage] = image_pop[c];
+      head_pop[ProgramKinds*c+ProgramFiltered] = filtered_pop[c];
     end
   end
 
@@ -217,6 +243,7 @@ module ysr_dma
   axi_w_t wr_data[WriteSources];
   logic [WriteSources-1:0] wr_pop;
   logic [Contexts-1:0] status_room;
+  logic [Contexts-1:0] filtered_status_room;
   logic [Contexts-1:0] status_wr_valid;
   logic [Contexts-1:0] status_wr_ready;
   dma_req_t status_wr_req[Contexts];
@@ -305,6 +332,7 @@ module ysr_dma
       .wake           (wake),
       .ring_cmdptr    (ring_cmdptr),
       .image_cmdptr   (image_cmdptr),
+      .filter_cmdptr  (filter_cmdptr),
       .rd_valid       (program_rd_valid),
       .rd_ready       (program_rd_ready),
       .rd_req         (program_rd_req),
@@ -318,12 +346,15 @@ module ysr_dma
       .program_error  (program_error),
       .ring_cmdptr_rb (ring_cmdptr_rb),
       .image_cmdptr_rb(image_cmdptr_rb),
+      .filter_cmdptr_rb(filter_cmdptr_rb),
       .busy           (program_busy)
   );
 
   logic [Contexts-1:0] frame_written_now;
   logic [Contexts-1:0] frame_dropped_now;
   logic [Contexts-1:0] image_dropped_now;
+  logic [Contexts-1:0] block_written_now;
+  logic [Contexts-1:0] block_dropped_now;
   logic table_read;
   logic [TableAddrW-1:0] table_read_addr;
   frame_entry_t table_read_entry;
@@ -333,6 +364,9 @@ module ysr_dma
   logic image_status_valid;
   logic image_status_ready;
   status_req_t image_status;
+  logic filtered_status_valid;
+  logic filtered_status_ready;
+  status_req_t filtered_status;
 
   ysr_dma_frame #(
       .Cfg(Cfg)
@@ -366,7 +400,6 @@ module ysr_dma
       .table_read_addr (table_read_addr),
       .table_read_entry(table_read_entry),
       .event_valid     (frame_event_valid),
-      .event_ready     (frame_event_ready),
       .frame_event     (frame_event),
       .release_valid   (ring_release_valid),
       .ring_release    (ring_release),
@@ -387,6 +420,9 @@ module ysr_dma
       .image_valid   (image_valid),
       .image_ready   (image_ready),
       .image_beat    (image_beat),
+      .start_valid   (image_start_valid),
+      .start_ctx     (image_start_ctx),
+      .start_velocity(image_start_velocity),
       .abort_valid   (image_abort_valid),
       .abort_ctx     (image_abort_ctx),
       .run           (run),
@@ -416,6 +452,45 @@ module ysr_dma
       .busy          (image_busy)
   );
 
+  ysr_dma_filtered #(
+      .Cfg(Cfg)
+  ) u_filtered (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .filt_valid    (filt_valid),
+      .filt_ready    (filt_ready),
+      .filt_beat     (filt_beat),
+      .start_valid   (filt_start_valid),
+      .start_ctx     (filt_start_ctx),
+      .start_frames  (filt_start_frames),
+      .abort_valid   (filt_abort_valid),
+      .abort_ctx     (filt_abort_ctx),
+      .run           (run),
+      .dead          (dead_q),
+      .kill          (kill_pulse),
+      .run_set       (run_set),
+      .head_valid    (filtered_head_valid),
+      .head          (filtered_head),
+      .program_ended (filtered_ended),
+      .write_full    (write_full),
+      .status_room   (filtered_status_room),
+      .head_pop      (filtered_pop),
+      .wr_valid      (wr_valid[WriteFiltered]),
+      .wr_ready      (wr_ready[WriteFiltered]),
+      .wr_req        (wr_req[WriteFiltered]),
+      .data_valid    (wr_data_valid[WriteFiltered]),
+      .data          (wr_data[WriteFiltered]),
+      .data_pop      (wr_pop[WriteFiltered]),
+      .b_valid       (b_valid && (b_info.cls == TcFiltered)),
+      .b_ctx         (b_info.ctx),
+      .status_valid  (filtered_status_valid),
+      .status_ready  (filtered_status_ready),
+      .status        (filtered_status),
+      .blocks_written(block_written_now),
+      .blocks_dropped(block_dropped_now),
+      .busy          (filtered_busy)
+  );
+
   ysr_dma_status #(
       .Cfg(Cfg)
   ) u_status (
@@ -427,9 +502,13 @@ module ysr_dma
       .image_valid   (image_status_valid),
       .image_ready   (image_status_ready),
       .image_status  (image_status),
+      .filtered_valid(filtered_status_valid),
+      .filtered_ready(filtered_status_ready),
+      .filtered_status(filtered_status),
       .dead          (dead_q),
       .kill          (kill_pulse),
       .room          (status_room),
+      .filtered_room (filtered_status_room),
       .wr_valid      (status_wr_valid),
       .wr_ready      (status_wr_ready),
       .wr_req        (status_wr_req),
@@ -440,6 +519,8 @@ module ysr_dma
       .b_info        (b_info),
       .image_done    (irq_image_done),
       .images_written(images_written),
+      .velocities_skipped(velocities_skipped),
+      .filter_done   (irq_filter_done),
       .busy          (status_busy)
   );
 
@@ -477,17 +558,23 @@ module ysr_dma
       frames_written <= '0;
       frames_dropped <= '0;
       images_dropped <= '0;
+      blocks_written <= '0;
+      blocks_dropped <= '0;
     end else begin
       frames_written <= frame_written_now;
       frames_dropped <= frame_dropped_now;
       images_dropped <= image_dropped_now;
+      blocks_written <= block_written_now;
+      blocks_dropped <= block_dropped_now;
     end
   end
 
   assign irq_frame_dropped = frames_dropped;
   assign irq_image_dropped = images_dropped;
-  assign busy = program_busy | frame_busy | image_busy | tile_busy | status_busy | bus_busy |
-      kill_pending;
+  assign irq_block_dropped = blocks_dropped;
+  assign irq_velocity_skipped = velocities_skipped;
+  assign busy = program_busy | frame_busy | image_busy | filtered_busy | tile_busy | status_busy |
+      bus_busy | kill_pending;
 
 `ifndef SYNTHESIS
   kill_once :
@@ -504,7 +591,8 @@ module ysr_dma
   end
 
   quiet_in_reset :
-  assert property (@(posedge clk) !rst_n && reset_seen |-> !frame_ready && !image_ready && !tile_req_ready &&
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !frame_ready && !image_ready && !filt_ready &&
+                   !tile_req_ready &&
                    !tile_rsp_valid && !frame_event_valid && !ring_release_valid && !kill_valid &&
                    !m_axi_req.ar_valid && !m_axi_req.aw_valid && !m_axi_req.w_valid &&
                    !m_axi_req.r_ready && !m_axi_req.b_ready)

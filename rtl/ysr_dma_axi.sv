@@ -205,7 +205,8 @@ module ysr_dma_axi
 
   ysr_dma_select #(
       .Contexts(Contexts),
-      .Sources (WriteSources)
+      .Sources (WriteSources),
+      .Rotate  (1'b1)
   ) u_write_select (
       .clk          (clk),
       .rst_n        (rst_n),

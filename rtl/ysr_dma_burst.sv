@@ -11,10 +11,12 @@ module ysr_dma_burst
     input  logic                       open,
     input  ctx_t                       open_ctx,
     input  logic     [      PageW-1:0] open_page,
+    input  logic     [      PageW-1:0] open_second_page,
     input  logic                       beat_valid,
     output logic                       beat_ready,
     input  logic     [   AxiDataW-1:0] beat_data,
     input  logic                       beat_last,
+    input  logic                       beat_second,
     input  logic                       abort,
     input  logic                       cut,
     output logic                       close_valid,
@@ -34,6 +36,9 @@ module ysr_dma_burst
 );
 
   logic [PageW-1:0] page;
+  logic [PageW-1:0] second_page;
+  logic second_open;
+  logic second_now;
   logic [1:0] partial;
   logic [BurstCountW-1:0] bursts;
   logic abort_pending;
@@ -57,11 +62,14 @@ module ysr_dma_burst
   assign flush_now = abort_pending && request_ready;
   assign request_push = burst_end || (flush_now && (partial != '0));
 
+  // a burst goes to the second page run when its beats are marked, which changes only at four-beat bounds
+  assign second_now = beat_take ? beat_second : second_open;
+
   always_comb begin
     request = '0;
     request.ctx = active_ctx;
     request.cls = Class;
-    request.addr = {page, 8'h00};
+    request.addr = {second_now ? second_page : page, 8'h00};
     request.len = burst_end ? 8'(partial) : 8'(partial - 1'b1);
     request.size = BeatSize;
   end
@@ -71,6 +79,8 @@ module ysr_dma_burst
       active <= 1'b0;
       active_ctx <= '0;
       page <= '0;
+      second_page <= '0;
+      second_open <= 1'b0;
       partial <= '0;
       bursts <= '0;
       abort_pending <= 1'b0;
@@ -84,6 +94,8 @@ module ysr_dma_burst
         active <= 1'b1;
         active_ctx <= open_ctx;
         page <= open_page;
+        second_page <= open_second_page;
+        second_open <= 1'b0;
         partial <= '0;
         bursts <= '0;
       end else if (flush_now) begin
@@ -95,8 +107,13 @@ module ysr_dma_burst
         close_bursts <= bursts + BurstCountW'(partial != '0);
       end else if (beat_take) begin
         partial <= burst_end ? '0 : partial + 1'b1;
+        second_open <= beat_second;
         if (burst_end) begin
-          page   <= page + 1'b1;
+          if (beat_second) begin
+            second_page <= second_page + 1'b1;
+          end else begin
+            page <= page + 1'b1;
+          end
           bursts <= bursts + 1'b1;
         end
         if (beat_last) begin

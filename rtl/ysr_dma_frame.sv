@@ -37,7 +37,6 @@ module ysr_dma_frame
     input  logic          [TableAddrW-1:0] table_read_addr,
     output frame_entry_t                   table_read_entry,
     output logic                           event_valid,
-    input  logic                           event_ready,
     output frame_event_t                   frame_event,
     output logic                           release_valid,
     output ring_release_t                  ring_release,
@@ -121,10 +120,12 @@ module ysr_dma_frame
       .open        (burst_open),
       .open_ctx    (current),
       .open_page   (burst_page),
+      .open_second_page('0),
       .beat_valid  (burst_beat_valid),
       .beat_ready  (burst_beat_ready),
       .beat_data   (frame_beat.data),
       .beat_last   (frame_beat.last),
+      .beat_second (1'b0),
       .abort       (burst_abort),
       .cut         (cut),
       .close_valid (close_valid),
@@ -293,7 +294,7 @@ module ysr_dma_frame
   frame_record_t record_in;
   logic done_cut;
 
-  assign outputs_free = (!event_valid || event_ready) && (!status_valid || status_ready);
+  assign outputs_free = !status_valid || status_ready;
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
@@ -367,9 +368,7 @@ module ysr_dma_frame
       status_valid <= 1'b0;
       status <= '0;
     end else begin
-      if (event_ready) begin
-        event_valid <= 1'b0;
-      end
+      event_valid <= 1'b0;
       if (status_ready) begin
         status_valid <= 1'b0;
       end
@@ -384,7 +383,9 @@ module ysr_dma_frame
             desc: done.desc,
             word: status_word('0, 1'b1, done.drop_before, 1'b0),
             irq: done.irq,
-            image: 1'b0
+            image: 1'b0,
+            filtered: 1'b0,
+            skipped: 1'b0
         };
       end
     end

@@ -11,6 +11,9 @@ module ysr_dma_image
     input  logic                       image_valid,
     output logic                       image_ready,
     input  image_beat_t                image_beat,
+    input  logic                       start_valid,
+    input  ctx_t                       start_ctx,
+    input  logic                       start_velocity,
     input  logic                       abort_valid,
     input  ctx_t                       abort_ctx,
     input  logic        [Contexts-1:0] run,
@@ -51,6 +54,7 @@ module ysr_dma_image
     logic [CountW-1:0] residue;
     logic drop_before;
     logic undersized;
+    logic skipped;
   } image_record_t;
 
   typedef enum logic [2:0] {
@@ -65,6 +69,10 @@ module ysr_dma_image
   ctx_t current;
   logic [RecordPtrW-1:0] current_slot;
   logic [CtxIndexW-1:0] cur;
+  logic [Contexts-1:0] velocity_on;
+  logic current_velocity;
+  logic current_skip;
+  logic skip_beat;
   logic [Contexts-1:0] current_hot;
   logic current_dead;
   logic [HoldW-1:0] hold;
@@ -102,10 +110,12 @@ module ysr_dma_image
       .open        (burst_open),
       .open_ctx    (current),
       .open_page   (head[cur].page),
+      .open_second_page(head[cur].page + PageW'(frame_tiles[cur])),
       .beat_valid  (burst_beat_valid),
       .beat_ready  (burst_beat_ready),
       .beat_data   (image_beat.data),
       .beat_last   (image_beat.last),
+      .beat_second (image_beat.velocity && current_velocity),
       .abort       (burst_abort),
       .cut         (cut),
       .close_valid (close_valid),
@@ -138,6 +148,9 @@ module ysr_dma_image
   logic decide_wait;
   logic beat_take;
   logic [CountW-1:0] residue;
+  logic [TilesW-1:0] velocity_tiles;
+  logic [CountW:0] both_tiles;
+  logic skip_velocity;
 
   assign cur = current[CtxIndexW-1:0];
 
@@ -145,7 +158,11 @@ module ysr_dma_image
   assign current_dead = |(dead & current_hot);
   assign room = record_room[cur] && burst_drained;
   assign undersized = (frame_tiles[cur] == '0) || ({4'd0, frame_tiles[cur]} > head[cur].count);
-  assign residue = head[cur].count - CountW'(frame_tiles[cur]);
+  assign velocity_tiles = (frame_tiles[cur] + 1'b1) >> 1;
+  assign both_tiles = (CountW + 1)'(frame_tiles[cur]) + (CountW + 1)'(velocity_tiles);
+  assign skip_velocity = velocity_on[cur] && (both_tiles > {1'b0, head[cur].count});
+  assign residue = head[cur].count - CountW'(frame_tiles[cur]) -
+      ((velocity_on[cur] && !skip_velocity) ? CountW'(velocity_tiles) : '0);
   assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle) &&
       (intake != IntakeDrain);
 
@@ -170,12 +187,16 @@ module ysr_dma_image
     end
   end
 
+  // velocity beats of a power-only buffer are taken and not written
+  assign skip_beat = current_skip && image_beat.velocity;
+
   // stream hold on the image's own account, then the image is dropped or cut
   always_comb begin
     unique case (intake)
       IntakeDecide: held = decide_wait;
       IntakeWrite:
-      held = image_valid && !burst_beat_ready && !current_dead && !abort_hit && write_full[cur];
+      held = image_valid && !burst_beat_ready && !skip_beat && !current_dead && !abort_hit &&
+          write_full[cur];
       IntakeDrain: held = image_valid && !burst_drained && !current_dead && write_full[cur];
       default: held = 1'b0;
     endcase
@@ -197,13 +218,16 @@ module ysr_dma_image
   assign decide_discard = decide_dead || decide_small || decide_drop;
   assign burst_open = decide_write;
   // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
-  assign burst_beat_valid = image_valid && (intake == IntakeWrite) && !current_dead && !abort_hit;
-  assign burst_abort = (intake == IntakeWrite) && (current_dead || abort_hit);
+  assign burst_beat_valid = image_valid && (intake == IntakeWrite) && !current_dead && !abort_hit &&
+      !skip_beat;
+  // a skipped last beat closes the packer through its flush, which writes no partial burst here
+  assign burst_abort = (intake == IntakeWrite) &&
+      (current_dead || abort_hit || (image_valid && skip_beat && image_beat.last));
 
   always_comb begin
     unique case (intake)
       IntakeDecide: image_ready = decide_discard;
-      IntakeWrite: image_ready = !abort_hit && (current_dead || burst_beat_ready);
+      IntakeWrite: image_ready = !abort_hit && (current_dead || skip_beat || burst_beat_ready);
       IntakeDiscard: image_ready = !abort_hit;
       default: image_ready = 1'b0;
     endcase
@@ -217,6 +241,8 @@ module ysr_dma_image
       current <= '0;
       current_hot <= '0;
       current_slot <= '0;
+      current_velocity <= 1'b0;
+      current_skip <= 1'b0;
     end else begin
       unique case (intake)
         IntakeIdle: begin
@@ -232,6 +258,8 @@ module ysr_dma_image
           end else if (decide_write) begin
             intake <= IntakeWrite;
             current_slot <= record_slot;
+            current_velocity <= velocity_on[cur];
+            current_skip <= skip_velocity;
           end else if (beat_take) begin
             intake <= image_beat.last ? IntakeIdle : IntakeDiscard;
           end
@@ -274,7 +302,8 @@ module ysr_dma_image
           irq: head[cur].irq,
           residue: decide_small ? head[cur].count : residue,
           drop_before: drop_pending[cur],
-          undersized: decide_small
+          undersized: decide_small,
+          skipped: skip_velocity && !decide_small
       };
 
   assign done_gap = done_flags[FlagGap];
@@ -343,11 +372,23 @@ module ysr_dma_image
         status <= '{
             ctx: ctx_t'(complete_index),
             desc: done.desc,
-            word: status_word(done.residue, !done.undersized, done.drop_before, done_gap),
+            word: status_word(done.residue, !done.undersized, done.drop_before, done_gap) |
+                (StatusWordW'(done.skipped) << StatusVelocitySkipped),
             irq: done.irq && !done.undersized,
-            image: !done.undersized
+            image: !done.undersized,
+            filtered: 1'b0,
+            skipped: done.skipped
         };
       end
+    end
+  end
+
+  // velocity setting of the context's next image
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      velocity_on <= '0;
+    end else if (start_valid) begin
+      velocity_on[start_ctx[CtxIndexW-1:0]] <= start_velocity;
     end
   end
 

@@ -1,9 +1,10 @@
 package ysr_dma_pkg;
   import ysr_pkg::*;
 
-  localparam int unsigned ProgramKinds = 2;
+  localparam int unsigned ProgramKinds = 3;
   localparam int unsigned ProgramRing = 0;
   localparam int unsigned ProgramImage = 1;
+  localparam int unsigned ProgramFiltered = 2;
   localparam int unsigned BlockMax = 8;
   localparam int unsigned DescZW = 4;
   localparam int unsigned DescAddrW = AxiAddrW - 4;
@@ -20,6 +21,7 @@ package ysr_dma_pkg;
   localparam int unsigned HoldW = 9;
   localparam int unsigned SourceFieldW = 4;
   localparam int unsigned StreamHoldMax = 256;
+  localparam int unsigned StatusVelocitySkipped = 27;
   localparam logic [2:0] BeatSize = 3'd6;
   localparam logic [2:0] WordSize = 3'd2;
 
@@ -69,6 +71,8 @@ package ysr_dma_pkg;
     logic [StatusWordW-1:0] word;
     logic irq;
     logic image;
+    logic filtered;
+    logic skipped;
   } status_req_t;
 
   typedef struct packed {

@@ -6,7 +6,7 @@ module ysr_dma_program
     localparam int unsigned Contexts = Cfg.num_contexts,
     localparam int unsigned CtxIndexW = clog2_min1(Contexts),
     localparam int unsigned Programs = ProgramKinds * Contexts,
-    localparam int unsigned ProgramW = CtxIndexW + 1
+    localparam int unsigned ProgramW = clog2_min1(Programs)
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -17,6 +17,7 @@ module ysr_dma_program
     input  logic     [Contexts-1:0] wake,
     input  logic     [AxiAddrW-1:0] ring_cmdptr    [Contexts],
     input  logic     [AxiAddrW-1:0] image_cmdptr   [Contexts],
+    input  logic     [AxiAddrW-1:0] filter_cmdptr  [Contexts],
     output logic     [Contexts-1:0] rd_valid,
     input  logic     [Contexts-1:0] rd_ready,
     output dma_req_t                rd_req         [Contexts],
@@ -30,12 +31,13 @@ module ysr_dma_program
     output logic     [Contexts-1:0] program_error,
     output logic     [AxiAddrW-1:0] ring_cmdptr_rb [Contexts],
     output logic     [AxiAddrW-1:0] image_cmdptr_rb[Contexts],
+    output logic     [AxiAddrW-1:0] filter_cmdptr_rb[Contexts],
     output logic     [Contexts-1:0] busy
 );
 
   localparam int unsigned Banks = 4;
   localparam int unsigned BankDepth = Programs * 2;
-  localparam int unsigned BankAddrW = ProgramW + 1;
+  localparam int unsigned BankAddrW = clog2_min1(BankDepth);
 
   typedef enum logic [1:0] {
     SlotEmpty,
@@ -66,7 +68,7 @@ module ysr_dma_program
 
   // per context descriptor read in flight
   logic [Contexts-1:0] op_busy;
-  logic [Contexts-1:0] op_kind;
+  logic [1:0] op_kind[Contexts];
   logic [Contexts-1:0] op_branch;
   logic [1:0] op_offset[Contexts];
   logic [DescZW-1:0] op_count[Contexts];
@@ -74,8 +76,31 @@ module ysr_dma_program
   logic [1:0] op_beat[Contexts];
   logic [DescAddrW-1:0] op_block[Contexts];
 
-  function automatic logic [CtxIndexW-1:0] ctx_of(int unsigned index);
-    return CtxIndexW'(index >> 1);
+  // program p = 3 * ctx + kind, decoded by table because the program count is not a power of two
+  function automatic logic [CtxIndexW-1:0] ctx_of(logic [ProgramW-1:0] index);
+    logic [CtxIndexW-1:0] ctx;
+    ctx = '0;
+    for (int p = 0; p < Programs; p++) begin
+      if (index == ProgramW'(p)) begin
+        ctx = CtxIndexW'(p / ProgramKinds);
+      end
+    end
+    return ctx;
+  endfunction
+
+  function automatic logic [1:0] kind_of(logic [ProgramW-1:0] index);
+    logic [1:0] kind;
+    kind = '0;
+    for (int p = 0; p < Programs; p++) begin
+      if (index == ProgramW'(p)) begin
+        kind = 2'(p % ProgramKinds);
+      end
+    end
+    return kind;
+  endfunction
+
+  function automatic logic [ProgramW-1:0] program_of(logic [CtxIndexW-1:0] ctx, logic [1:0] kind);
+    return ProgramW'(ctx) * ProgramW'(ProgramKinds) + ProgramW'(kind);
   endfunction
 
   function automatic logic bad_z(logic [DescZW-1:0] z);
@@ -93,7 +118,6 @@ module ysr_dma_program
   logic fetch_take;
   logic a_valid;
   logic a_move;
-  logic [ProgramW-1:0] a_prog;
   logic a_branch;
   logic [DescAddrW-1:0] a_base;
   logic [DescZW-1:0] a_count;
@@ -105,10 +129,11 @@ module ysr_dma_program
   logic [7:0] b_len[Contexts][2];
   logic [Contexts-1:0] b_done;
   logic [CtxIndexW-1:0] a_ctx;
+  logic [1:0] a_kind;
 
   always_comb begin
     for (int p = 0; p < Programs; p++) begin
-      fetch_want[p] = !dead[ctx_of(p)] && run[ctx_of(p)] && !op_busy[ctx_of(p)] &&
+      fetch_want[p] = !dead[p/ProgramKinds] && run[p/ProgramKinds] && !op_busy[p/ProgramKinds] &&
           ((slot_state[p] == SlotWant) || (reread[p] == RereadWant));
     end
   end
@@ -131,21 +156,22 @@ module ysr_dma_program
     end
   end
 
-  assign a_ctx = a_prog[ProgramW-1:1];
   assign a_move = a_valid && (!b_valid[a_ctx] || b_done[a_ctx]);
   assign fetch_take = fetch_valid && (!a_valid || a_move);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_valid  <= 1'b0;
-      a_prog   <= '0;
+      a_ctx    <= '0;
+      a_kind   <= '0;
       a_branch <= 1'b0;
       a_base   <= '0;
       a_count  <= '0;
     end else begin
       if (fetch_take) begin
         a_valid <= 1'b1;
-        a_prog <= fetch_index;
+        a_ctx <= ctx_of(fetch_index);
+        a_kind <= kind_of(fetch_index);
         a_branch <= (slot_state[fetch_index] != SlotWant);
         a_base <= (slot_state[fetch_index] == SlotWant) ? slot_addr[fetch_index] :
             last_desc[fetch_index];
@@ -237,7 +263,7 @@ module ysr_dma_program
     end
   end
 
-  assign r1_prog  = {r1_ctx, op_kind[r1_ctx]};
+  assign r1_prog  = program_of(r1_ctx, op_kind[r1_ctx]);
   assign r1_final = (op_beat[r1_ctx] == op_beats[r1_ctx] - 1'b1);
 
   always_comb begin
@@ -256,7 +282,7 @@ module ysr_dma_program
       words = r1_data[128*slot+:128];
       bank_we[b] = r1_valid && !dead[r1_ctx] && !op_branch[r1_ctx] && (index >= 0) &&
           (index < $signed({2'b00, op_count[r1_ctx]}));
-      bank_waddr[b] = {r1_prog, index[2]};
+      bank_waddr[b] = BankAddrW'({r1_prog, index[2]});
       bank_wdata[b] = '{
           bad:
           (
@@ -293,6 +319,7 @@ module ysr_dma_program
   logic [ProgramW-1:0] ld_prog;
   logic [1:0] ld_bank;
   logic [DescAddrW-1:0] ld_block;
+  logic [CtxIndexW-1:0] ld_ctx;
   logic [DescZW-1:0] ld_z;
   logic [DescZW-1:0] ld_index;
   logic ld_end;
@@ -308,7 +335,7 @@ module ysr_dma_program
     ) u_bank (
         .clk  (clk),
         .re   (load_take),
-        .raddr({load_index, slot_index[load_index][2]}),
+        .raddr(BankAddrW'({load_index, slot_index[load_index][2]})),
         .rdata(bank_rdata[b]),
         .we   (bank_we[b]),
         .waddr(bank_waddr[b]),
@@ -319,7 +346,7 @@ module ysr_dma_program
   always_comb begin
     for (int p = 0; p < Programs; p++) begin
       load_want[p] = (slot_state[p] == SlotReady) && !head_valid[p] && !loading[p] &&
-          !dead[ctx_of(p)];
+          !dead[p/ProgramKinds];
     end
   end
 
@@ -344,6 +371,7 @@ module ysr_dma_program
     if (!rst_n) begin
       ld_valid <= 1'b0;
       ld_prog <= '0;
+      ld_ctx <= '0;
       ld_bank <= '0;
       ld_block <= '0;
       ld_z <= '0;
@@ -353,6 +381,7 @@ module ysr_dma_program
       ld_valid <= load_take;
       if (load_take) begin
         ld_prog <= load_index;
+        ld_ctx <= ctx_of(load_index);
         ld_bank <= slot_index[load_index][1:0];
         ld_block <= slot_addr[load_index];
         ld_z <= slot_z[load_index];
@@ -366,8 +395,9 @@ module ysr_dma_program
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      start_ptr[2*c+ProgramRing]  = ring_cmdptr[c];
-      start_ptr[2*c+ProgramImage] = image_cmdptr[c];
+      start_ptr[ProgramKinds*c+ProgramRing] = ring_cmdptr[c];
+      start_ptr[ProgramKinds*c+ProgramImage] = image_cmdptr[c];
+      start_ptr[ProgramKinds*c+ProgramFiltered] = filter_cmdptr[c];
     end
   end
 
@@ -391,9 +421,9 @@ module ysr_dma_program
       wake_flag <= '0;
       head_valid <= '0;
       op_busy <= '0;
-      op_kind <= '0;
       op_branch <= '0;
       for (int c = 0; c < Contexts; c++) begin
+        op_kind[c]   <= '0;
         op_offset[c] <= '0;
         op_count[c]  <= '0;
         op_beats[c]  <= '0;
@@ -418,7 +448,7 @@ module ysr_dma_program
 
       if (ld_valid) begin
         loading[ld_prog] <= 1'b0;
-        if (!dead[ld_prog[ProgramW-1:1]]) begin
+        if (!dead[ld_ctx]) begin
           view[ld_prog] <= {ld_block, ld_z};
           if (!ld_entry.bad) begin
             head_valid[ld_prog] <= 1'b1;
@@ -461,7 +491,7 @@ module ysr_dma_program
 
       // descriptor read granted
       if (fetch_take) begin
-        op_busy[ctx_of(32'(fetch_index))] <= 1'b1;
+        op_busy[ctx_of(fetch_index)] <= 1'b1;
         if (slot_state[fetch_index] == SlotWant) begin
           slot_state[fetch_index] <= SlotFetching;
         end else begin
@@ -470,13 +500,13 @@ module ysr_dma_program
         end
       end
       if (a_move) begin
-        op_kind[a_prog[ProgramW-1:1]]   <= a_prog[0];
-        op_branch[a_prog[ProgramW-1:1]] <= a_branch;
-        op_offset[a_prog[ProgramW-1:1]] <= a_base[1:0];
-        op_count[a_prog[ProgramW-1:1]]  <= a_count;
-        op_beats[a_prog[ProgramW-1:1]]  <= a_beats;
-        op_beat[a_prog[ProgramW-1:1]]   <= '0;
-        op_block[a_prog[ProgramW-1:1]]  <= a_base;
+        op_kind[a_ctx]   <= a_kind;
+        op_branch[a_ctx] <= a_branch;
+        op_offset[a_ctx] <= a_base[1:0];
+        op_count[a_ctx]  <= a_count;
+        op_beats[a_ctx]  <= a_beats;
+        op_beat[a_ctx]   <= '0;
+        op_block[a_ctx]  <= a_base;
       end
 
       for (int p = 0; p < Programs; p++) begin
@@ -486,41 +516,39 @@ module ysr_dma_program
             view[p] <= slot_branch[p];
           end
         end
-        if (wake[ctx_of(p)] && !dead[ctx_of(p)]) begin
+        if (wake[p/ProgramKinds] && !dead[p/ProgramKinds]) begin
           wake_flag[p] <= 1'b1;
         end
         if (at_end[p] && last_valid[p] && wake_flag[p] && (reread[p] == RereadNone) &&
-            (slot_state[p] == SlotEmpty) && !loading[p] && !dead[ctx_of(
-                p
-            )]) begin
+            (slot_state[p] == SlotEmpty) && !loading[p] && !dead[p/ProgramKinds]) begin
           reread[p] <= RereadWant;
         end
       end
 
-      // kill freezes both programs, run set restarts them
+      // kill freezes the programs, run set restarts them
       for (int c = 0; c < Contexts; c++) begin
         for (int k = 0; k < ProgramKinds; k++) begin
           if (kill[c]) begin
-            slot_state[2*c+k] <= SlotEmpty;
-            reread[2*c+k] <= RereadNone;
-            head_valid[2*c+k] <= 1'b0;
-            if (op_busy[c] && !op_branch[c] && (op_kind[c] == 1'(k))) begin
-              view[2*c+k] <= {op_block[c], op_count[c]};
+            slot_state[ProgramKinds*c+k] <= SlotEmpty;
+            reread[ProgramKinds*c+k] <= RereadNone;
+            head_valid[ProgramKinds*c+k] <= 1'b0;
+            if (op_busy[c] && !op_branch[c] && (op_kind[c] == 2'(k))) begin
+              view[ProgramKinds*c+k] <= {op_block[c], op_count[c]};
             end
           end
           if (run_set[c]) begin
-            slot_addr[2*c+k] <= start_ptr[2*c+k][AxiAddrW-1:4];
-            slot_z[2*c+k] <= start_ptr[2*c+k][3:0];
-            slot_index[2*c+k] <= '0;
-            slot_state[2*c+k] <= ((start_ptr[2*c+k][3:0] != '0) && !bad_z(
-                start_ptr[2*c+k][3:0]
+            slot_addr[ProgramKinds*c+k] <= start_ptr[ProgramKinds*c+k][AxiAddrW-1:4];
+            slot_z[ProgramKinds*c+k] <= start_ptr[ProgramKinds*c+k][3:0];
+            slot_index[ProgramKinds*c+k] <= '0;
+            slot_state[ProgramKinds*c+k] <= ((start_ptr[ProgramKinds*c+k][3:0] != '0) && !bad_z(
+                start_ptr[ProgramKinds*c+k][3:0]
             )) ? SlotWant : SlotEmpty;
-            at_end[2*c+k] <= (start_ptr[2*c+k][3:0] == '0);
-            last_valid[2*c+k] <= 1'b0;
-            head_valid[2*c+k] <= 1'b0;
-            wake_flag[2*c+k] <= 1'b0;
-            reread[2*c+k] <= RereadNone;
-            view[2*c+k] <= start_ptr[2*c+k];
+            at_end[ProgramKinds*c+k] <= (start_ptr[ProgramKinds*c+k][3:0] == '0);
+            last_valid[ProgramKinds*c+k] <= 1'b0;
+            head_valid[ProgramKinds*c+k] <= 1'b0;
+            wake_flag[ProgramKinds*c+k] <= 1'b0;
+            reread[ProgramKinds*c+k] <= RereadNone;
+            view[ProgramKinds*c+k] <= start_ptr[ProgramKinds*c+k];
           end
         end
         if (kill[c] || run_set[c]) begin
@@ -534,16 +562,17 @@ module ysr_dma_program
   always_comb begin
     program_error = '0;
     if (ld_valid && ld_entry.bad) begin
-      program_error[ld_prog[ProgramW-1:1]] = 1'b1;
+      program_error[ld_ctx] = 1'b1;
     end
     if (load_take && load_last && bad_z(load_branch[3:0])) begin
-      program_error[load_index[ProgramW-1:1]] = 1'b1;
+      program_error[ctx_of(load_index)] = 1'b1;
     end
     if (r1_valid && r1_final && op_branch[r1_ctx] && bad_z(r1_branch_word[3:0])) begin
       program_error[r1_ctx] = 1'b1;
     end
     for (int c = 0; c < Contexts; c++) begin
-      if (run_set[c] && (bad_z(ring_cmdptr[c][3:0]) || bad_z(image_cmdptr[c][3:0]))) begin
+      if (run_set[c] && (bad_z(ring_cmdptr[c][3:0]) || bad_z(image_cmdptr[c][3:0]) ||
+                         bad_z(filter_cmdptr[c][3:0]))) begin
         program_error[c] = 1'b1;
       end
     end
@@ -555,10 +584,11 @@ module ysr_dma_program
           (reread[p] == RereadNone) && !(wake_flag[p] && last_valid[p]);
     end
     for (int c = 0; c < Contexts; c++) begin
-      ring_cmdptr_rb[c] = view[2*c+ProgramRing];
-      image_cmdptr_rb[c] = view[2*c+ProgramImage];
-      busy[c] = op_busy[c] || loading[2*c] || loading[2*c+1] ||
-          (a_valid && (a_prog[ProgramW-1:1] == CtxIndexW'(c))) ||
+      ring_cmdptr_rb[c] = view[ProgramKinds*c+ProgramRing];
+      image_cmdptr_rb[c] = view[ProgramKinds*c+ProgramImage];
+      filter_cmdptr_rb[c] = view[ProgramKinds*c+ProgramFiltered];
+      busy[c] = op_busy[c] || (loading[ProgramKinds*c+:ProgramKinds] != '0) ||
+          (a_valid && (a_ctx == CtxIndexW'(c))) ||
           b_valid[c] || (r1_valid && (r1_ctx == CtxIndexW'(c)));
     end
   end
@@ -566,7 +596,7 @@ module ysr_dma_program
 `ifndef SYNTHESIS
   one_read_per_context :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_take |-> !op_busy[fetch_index[ProgramW-1:1]])
+      fetch_take |-> !op_busy[ctx_of(fetch_index)])
   else $error("ysr_dma_program: second descriptor read for a context");
 
   // a waiting request keeps its slot and burst

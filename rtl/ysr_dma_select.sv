@@ -4,6 +4,7 @@ module ysr_dma_select
 #(
     parameter  int unsigned Contexts  = 8,
     parameter  int unsigned Sources   = 2,
+    parameter  bit          Rotate    = 1'b0,
     localparam int unsigned SourceW   = clog2_min1(Sources),
     localparam int unsigned CtxIndexW = clog2_min1(Contexts)
 ) (
@@ -67,13 +68,41 @@ module ysr_dma_select
       .grant_valid(grant_valid)
   );
 
-  // lowest source of the granted context
+  // lowest source of the granted context, or with Rotate the first one after the last source taken
+  logic [Sources-1:0] candidate;
+  logic [SourceW-1:0] last_source;
+  logic upper_found;
+  logic [SourceW-1:0] upper_source;
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      candidate[s] = valid[s] && (req[s].ctx == ctx_t'(take_ctx)) && allowed[s];
+    end
+  end
+
   always_comb begin
     source = '0;
+    upper_found = 1'b0;
+    upper_source = '0;
     for (int s = Sources - 1; s >= 0; s--) begin
-      if (valid[s] && (req[s].ctx == ctx_t'(take_ctx)) && allowed[s]) begin
+      if (candidate[s]) begin
         source = SourceW'(s);
       end
+      if (candidate[s] && (SourceW'(s) > last_source)) begin
+        upper_found  = 1'b1;
+        upper_source = SourceW'(s);
+      end
+    end
+    if (Rotate && upper_found) begin
+      source = upper_source;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_source <= SourceW'(Sources - 1);
+    end else if (Rotate && take) begin
+      last_source <= source;
     end
   end
 

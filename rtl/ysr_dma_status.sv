@@ -14,9 +14,13 @@ module ysr_dma_status
     input  logic                       image_valid,
     output logic                       image_ready,
     input  status_req_t                image_status,
+    input  logic                       filtered_valid,
+    output logic                       filtered_ready,
+    input  status_req_t                filtered_status,
     input  logic        [Contexts-1:0] dead,
     input  logic        [Contexts-1:0] kill,
     output logic        [Contexts-1:0] room,
+    output logic        [Contexts-1:0] filtered_room,
     output logic        [Contexts-1:0] wr_valid,
     input  logic        [Contexts-1:0] wr_ready,
     output dma_req_t                   wr_req        [Contexts],
@@ -29,6 +33,8 @@ module ysr_dma_status
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        [Contexts-1:0] image_done,
     output logic        [Contexts-1:0] images_written,
+    output logic        [Contexts-1:0] velocities_skipped,
+    output logic        [Contexts-1:0] filter_done,
     output logic        [Contexts-1:0] busy
 );
 
@@ -40,19 +46,30 @@ module ysr_dma_status
   typedef struct packed {
     logic irq;
     logic image;
+    logic filtered;
+    logic skipped;
   } pending_t;
 
-  // two producers, alternating priority, one status per cycle
+  // frame and image alternate, and a filtered word that was passed over goes first in the next cycle
   logic prefer_image;
+  logic filtered_turn;
   logic queue_push;
   status_req_t queue_in;
   logic [CtxIndexW-1:0] in_ctx;
   logic [Contexts-1:0] queue_free;
 
+  logic filtered_first;
+
+  assign filtered_first = filtered_valid && (filtered_turn || (!frame_valid && !image_valid));
+
   always_comb begin
     frame_ready = 1'b0;
     image_ready = 1'b0;
-    if (frame_valid && image_valid) begin
+    filtered_ready = filtered_first && queue_free[filtered_status.ctx[CtxIndexW-1:0]];
+    if (filtered_first) begin
+      frame_ready = 1'b0;
+      image_ready = 1'b0;
+    end else if (frame_valid && image_valid) begin
       frame_ready = !prefer_image && queue_free[frame_status.ctx[CtxIndexW-1:0]];
       image_ready = prefer_image && queue_free[image_status.ctx[CtxIndexW-1:0]];
     end else begin
@@ -61,15 +78,30 @@ module ysr_dma_status
     end
   end
 
-  assign queue_push = (frame_valid && frame_ready) || (image_valid && image_ready);
-  assign queue_in = (image_valid && image_ready) ? image_status : frame_status;
+  assign queue_push = (frame_valid && frame_ready) || (image_valid && image_ready) ||
+      (filtered_valid && filtered_ready);
+
+  always_comb begin
+    if (filtered_valid && filtered_ready) begin
+      queue_in = filtered_status;
+    end else if (image_valid && image_ready) begin
+      queue_in = image_status;
+    end else begin
+      queue_in = frame_status;
+    end
+  end
+
   assign in_ctx = queue_in.ctx[CtxIndexW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prefer_image <= 1'b0;
-    end else if (frame_valid && image_valid) begin
-      prefer_image <= !prefer_image;
+      prefer_image  <= 1'b0;
+      filtered_turn <= 1'b0;
+    end else begin
+      if (frame_valid && image_valid && !filtered_first) begin
+        prefer_image <= !prefer_image;
+      end
+      filtered_turn <= filtered_valid && !filtered_first;
     end
   end
 
@@ -81,14 +113,21 @@ module ysr_dma_status
   logic [Contexts-1:0] queue_pop;
   logic [Contexts-1:0] held_frame;
   logic [Contexts-1:0] held_image;
+  logic [Contexts-1:0] held_filtered;
 
-  // room leaves a place for a status already waiting at either producer
+  // Room leaves a place for a status already waiting at any producer. The frame and image paths also
+  // reserve one for each other, and the filtered path one for each of them, so the three can load a
+  // word for one context in the same cycle.
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
       held_frame[c] = frame_valid && (frame_status.ctx == ctx_t'(c));
       held_image[c] = image_valid && (image_status.ctx == ctx_t'(c));
+      held_filtered[c] = filtered_valid && (filtered_status.ctx == ctx_t'(c));
       queue_free[c] = 32'(queue_count[c]) < QueueDepth;
-      room[c] = 32'(queue_count[c]) + 32'(held_frame[c]) + 32'(held_image[c]) + 2 <= QueueDepth;
+      room[c] = 32'(queue_count[c]) + 32'(held_frame[c]) + 32'(held_image[c]) +
+          32'(held_filtered[c]) + 2 <= QueueDepth;
+      filtered_room[c] = 32'(queue_count[c]) + 32'(held_frame[c]) + 32'(held_image[c]) +
+          32'(held_filtered[c]) + 3 <= QueueDepth;
     end
   end
 
@@ -224,15 +263,24 @@ module ysr_dma_status
 
   always_ff @(posedge clk) begin
     if (record) begin
-      pending[issue_ctx][pending_tail[issue_ctx]] <= '{irq: issued.irq, image: issued.image};
+      pending[issue_ctx][pending_tail[issue_ctx]] <= '{
+          irq: issued.irq,
+          image: issued.image,
+          filtered: issued.filtered,
+          skipped: issued.skipped
+      };
     end
   end
 
   always_comb begin
     image_done = '0;
     images_written = '0;
-    image_done[b_ctx] = b_hit && !b_info.error && answered.irq;
+    velocities_skipped = '0;
+    filter_done = '0;
+    image_done[b_ctx] = b_hit && !b_info.error && answered.irq && !answered.filtered;
     images_written[b_ctx] = b_hit && !b_info.error && answered.image;
+    velocities_skipped[b_ctx] = b_hit && !b_info.error && answered.skipped;
+    filter_done[b_ctx] = b_hit && !b_info.error && answered.irq && answered.filtered;
     for (int c = 0; c < Contexts; c++) begin
       busy[c] = (pending_count[c] != '0) || (queue_count[c] != '0);
     end

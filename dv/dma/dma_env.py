@@ -12,7 +12,7 @@ MEMORY_SIZE = 1 << 24
 BEAT_BYTES = 64
 TILE_BYTES = 256
 
-DESCRIPTOR, STATUS, FRAME, TILE, IMAGE = range(5)
+DESCRIPTOR, STATUS, FRAME, TILE, IMAGE, FILTERED = range(6)
 
 EVENTS = {
     "none": 0, "descriptor_read": 1, "data_read": 2, "data_write": 3, "status_write": 4,
@@ -20,7 +20,8 @@ EVENTS = {
 }
 
 PULSES = ("frames_written", "frames_dropped", "images_written", "images_dropped",
-          "irq_image_done", "irq_frame_dropped", "irq_image_dropped")
+          "irq_image_done", "irq_frame_dropped", "irq_image_dropped", "velocities_skipped", "blocks_written",
+          "blocks_dropped", "irq_filter_done", "irq_block_dropped", "irq_velocity_skipped")
 
 
 def window_of(ctx):
@@ -224,9 +225,9 @@ class Environment:
             self.ram._write = write
         self.reader = ReadResponder(dut, self.ram, self.rng)
         self.settings = {name: [0] * CONTEXTS for name in (
-            "ring_cmdptr", "image_cmdptr", "window_base", "window_limit", "read_limit", "write_limit",
+            "ring_cmdptr", "image_cmdptr", "filter_cmdptr", "window_base", "window_limit", "read_limit", "write_limit",
             "ring_frames", "grid_cols", "grid_rows")}
-        self.widths = dict(ring_cmdptr=32, image_cmdptr=32, window_base=32, window_limit=32, read_limit=5,
+        self.widths = dict(ring_cmdptr=32, image_cmdptr=32, filter_cmdptr=32, window_base=32, window_limit=32, read_limit=5,
                            write_limit=5, ring_frames=10, grid_cols=9, grid_rows=9)
         self.run = 0
         self.dead = 0
@@ -256,9 +257,11 @@ class Environment:
         for name in ("frame_valid", "image_valid", "image_start_valid", "image_abort_valid", "tile_req_valid",
                      "run", "dead", "run_set", "wake", "frame_ctx", "frame_data", "frame_last", "frame_drop",
                      "image_ctx", "image_data", "image_last", "image_start_ctx", "image_abort_ctx", "tile_ctx",
-                     "tile_tag", "tile_ring_index", "tile_row", "tile_index"):
+                     "tile_tag", "tile_ring_index", "tile_row", "tile_index", "image_velocity",
+                     "image_start_velocity", "filt_valid", "filt_ctx", "filt_data", "filt_block_last", "filt_last",
+                     "filt_start_valid", "filt_start_ctx", "filt_start_frames", "filt_abort_valid",
+                     "filt_abort_ctx"):
             getattr(dut, name).value = 0
-        dut.frame_event_ready.value = 1
         self.apply_settings()
         # a falling edge asserts the asynchronous reset before the first clock edge
         dut.rst_n.value = 1
@@ -297,9 +300,10 @@ class Environment:
             getattr(self.dut, name).value = packed
 
     def configure(self, ctx, ring_cmdptr=0, image_cmdptr=0, cols=16, rows=16, ring_frames=16, read_limit=8,
-                  write_limit=8, window=None):
+                  write_limit=8, window=None, filter_cmdptr=0):
         base, limit = window or window_of(ctx)
-        for name, value in (("ring_cmdptr", ring_cmdptr), ("image_cmdptr", image_cmdptr), ("window_base", base),
+        for name, value in (("ring_cmdptr", ring_cmdptr), ("image_cmdptr", image_cmdptr),
+                            ("filter_cmdptr", filter_cmdptr), ("window_base", base),
                             ("window_limit", limit), ("read_limit", read_limit), ("write_limit", write_limit),
                             ("ring_frames", ring_frames), ("grid_cols", cols), ("grid_rows", rows)):
             self.settings[name][ctx] = value
@@ -354,8 +358,10 @@ class Environment:
     def busy(self, ctx):
         return (int(self.dut.busy.value) >> ctx) & 1
 
-    def cmdptr_readback(self, ctx, image=False):
-        value = int((self.dut.image_cmdptr_rb if image else self.dut.ring_cmdptr_rb).value)
+    def cmdptr_readback(self, ctx, image=False, filtered=False):
+        port = self.dut.filter_cmdptr_rb if filtered else (self.dut.image_cmdptr_rb if image else
+                                                           self.dut.ring_cmdptr_rb)
+        value = int(port.value)
         return (value >> (32 * ctx)) & 0xFFFFFFFF
 
     async def settle(self, ctx=None, limit=20000):
@@ -379,7 +385,7 @@ class Environment:
             self.cycle += 1
             if not int(dut.rst_n.value):
                 for name in ("m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready",
-                             "frame_ready", "image_ready", "tile_req_ready", "tile_rsp_valid",
+                             "frame_ready", "image_ready", "filt_ready", "tile_req_ready", "tile_rsp_valid",
                              "frame_event_valid", "ring_release_valid", "kill_valid"):
                     if str(getattr(dut, name).value) not in ("0",):
                         self.violations.append(f"{name} not low in reset at cycle {self.cycle}")
@@ -399,7 +405,7 @@ class Environment:
                 self.outstanding_writes[ident >> 3] -= 1
             if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) and int(dut.m_axi_rlast.value):
                 self.outstanding_reads[int(dut.m_axi_rid.value) >> 3] -= 1
-            if int(dut.frame_event_valid.value) and int(dut.frame_event_ready.value):
+            if int(dut.frame_event_valid.value):
                 self.frame_events.append((self.cycle, int(dut.frame_event_ctx.value),
                                           int(dut.frame_event_index.value)))
             if int(dut.ring_release_valid.value):

@@ -884,20 +884,11 @@ async def test_random_traffic(dut):
             await env.tile_read(ctx, number % 16, ring_index, number % 256, tile)
         return requests
 
-    async def event_backpressure():
-        while True:
-            await RisingEdge(dut.clk)
-            dut.frame_event_ready.value = int(env.rng.random() < 0.6)
-
-    pressure = cocotb.start_soon(event_backpressure())
     tasks = [cocotb.start_soon(frame_stream()), cocotb.start_soon(image_stream())]
     tiles = cocotb.start_soon(tile_stream())
     for task in tasks:
         await task
     requests = await tiles
-    await env.settle(limit=4000)
-    pressure.cancel()
-    dut.frame_event_ready.value = 1
     await env.settle()
     for ctx in contexts:
         Scoreboard("scoreboard", None, env).check_frames(ctx, rings[ctx], sent[ctx])

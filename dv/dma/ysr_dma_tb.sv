@@ -50,10 +50,23 @@ module ysr_dma_tb
     input  logic [               CtxW-1:0] image_ctx,
     input  logic [           AxiDataW-1:0] image_data,
     input  logic                           image_last,
+    input  logic                           image_velocity,
     input  logic                           image_start_valid,
     input  logic [               CtxW-1:0] image_start_ctx,
+    input  logic                           image_start_velocity,
     input  logic                           image_abort_valid,
     input  logic [               CtxW-1:0] image_abort_ctx,
+    input  logic                           filt_valid,
+    output logic                           filt_ready,
+    input  logic [               CtxW-1:0] filt_ctx,
+    input  logic [           AxiDataW-1:0] filt_data,
+    input  logic                           filt_block_last,
+    input  logic                           filt_last,
+    input  logic                           filt_start_valid,
+    input  logic [               CtxW-1:0] filt_start_ctx,
+    input  logic [        FrameCountW-1:0] filt_start_frames,
+    input  logic                           filt_abort_valid,
+    input  logic [               CtxW-1:0] filt_abort_ctx,
     input  logic                           tile_req_valid,
     output logic                           tile_req_ready,
     input  logic [               CtxW-1:0] tile_ctx,
@@ -68,7 +81,6 @@ module ysr_dma_tb
     output logic                           tile_rsp_flushed,
     output logic [           AxiDataW-1:0] tile_rsp_data,
     output logic                           frame_event_valid,
-    input  logic                           frame_event_ready,
     output logic [               CtxW-1:0] frame_event_ctx,
     output logic [              RingW-1:0] frame_event_index,
     output logic                           ring_release_valid,
@@ -83,6 +95,7 @@ module ysr_dma_tb
     input  logic [           Contexts-1:0] wake,
     input  logic [  Contexts*AxiAddrW-1:0] ring_cmdptr,
     input  logic [  Contexts*AxiAddrW-1:0] image_cmdptr,
+    input  logic [  Contexts*AxiAddrW-1:0] filter_cmdptr,
     input  logic [  Contexts*AxiAddrW-1:0] window_base,
     input  logic [  Contexts*AxiAddrW-1:0] window_limit,
     input  logic [    Contexts*LimitW-1:0] read_limit,
@@ -94,12 +107,19 @@ module ysr_dma_tb
     output logic [           Contexts-1:0] frames_dropped,
     output logic [           Contexts-1:0] images_written,
     output logic [           Contexts-1:0] images_dropped,
+    output logic [           Contexts-1:0] velocities_skipped,
+    output logic [           Contexts-1:0] blocks_written,
+    output logic [           Contexts-1:0] blocks_dropped,
     output logic [           Contexts-1:0] irq_image_done,
     output logic [           Contexts-1:0] irq_frame_dropped,
     output logic [           Contexts-1:0] irq_image_dropped,
+    output logic [           Contexts-1:0] irq_filter_done,
+    output logic [           Contexts-1:0] irq_block_dropped,
+    output logic [           Contexts-1:0] irq_velocity_skipped,
     output logic [           Contexts-1:0] busy,
     output logic [  Contexts*AxiAddrW-1:0] ring_cmdptr_rb,
-    output logic [  Contexts*AxiAddrW-1:0] image_cmdptr_rb
+    output logic [  Contexts*AxiAddrW-1:0] image_cmdptr_rb,
+    output logic [  Contexts*AxiAddrW-1:0] filter_cmdptr_rb
 );
 
   // the clock reaches the block only after the first reset edge, so that no edge samples random state
@@ -123,6 +143,7 @@ module ysr_dma_tb
   event_e kill_code;
   logic [AxiAddrW-1:0] ring_cmdptr_array[Contexts];
   logic [AxiAddrW-1:0] image_cmdptr_array[Contexts];
+  logic [AxiAddrW-1:0] filter_cmdptr_array[Contexts];
   logic [AxiAddrW-1:0] window_base_array[Contexts];
   logic [AxiAddrW-1:0] window_limit_array[Contexts];
   logic [LimitW-1:0] read_limit_array[Contexts];
@@ -132,10 +153,12 @@ module ysr_dma_tb
   logic [GridDimW-1:0] grid_rows_array[Contexts];
   logic [AxiAddrW-1:0] ring_cmdptr_rb_array[Contexts];
   logic [AxiAddrW-1:0] image_cmdptr_rb_array[Contexts];
+  logic [AxiAddrW-1:0] filter_cmdptr_rb_array[Contexts];
 
   for (genvar c = 0; c < Contexts; c++) begin : g_context
     assign ring_cmdptr_array[c] = ring_cmdptr[c*AxiAddrW+:AxiAddrW];
     assign image_cmdptr_array[c] = image_cmdptr[c*AxiAddrW+:AxiAddrW];
+    assign filter_cmdptr_array[c] = filter_cmdptr[c*AxiAddrW+:AxiAddrW];
     assign window_base_array[c] = window_base[c*AxiAddrW+:AxiAddrW];
     assign window_limit_array[c] = window_limit[c*AxiAddrW+:AxiAddrW];
     assign read_limit_array[c] = read_limit[c*LimitW+:LimitW];
@@ -145,6 +168,7 @@ module ysr_dma_tb
     assign grid_rows_array[c] = grid_rows[c*GridDimW+:GridDimW];
     assign ring_cmdptr_rb[c*AxiAddrW+:AxiAddrW] = ring_cmdptr_rb_array[c];
     assign image_cmdptr_rb[c*AxiAddrW+:AxiAddrW] = image_cmdptr_rb_array[c];
+    assign filter_cmdptr_rb[c*AxiAddrW+:AxiAddrW] = filter_cmdptr_rb_array[c];
   end
 
   assign tile_req = '{
@@ -211,18 +235,31 @@ module ysr_dma_tb
       .frame_beat        ('{ctx: frame_ctx, data: frame_data, last: frame_last, drop: frame_drop}),
       .image_valid       (image_valid),
       .image_ready       (image_ready),
-      .image_beat        ('{ctx: image_ctx, data: image_data, velocity: 1'b0, last: image_last}),
+      .image_beat        ('{ctx: image_ctx, data: image_data, velocity: image_velocity, last: image_last}),
       .image_start_valid (image_start_valid),
       .image_start_ctx   (image_start_ctx),
+      .image_start_velocity(image_start_velocity),
       .image_abort_valid (image_abort_valid),
       .image_abort_ctx   (image_abort_ctx),
+      .filt_valid        (filt_valid),
+      .filt_ready        (filt_ready),
+      .filt_beat         ('{
+          ctx: filt_ctx,
+          data: filt_data,
+          block_last: filt_block_last,
+          last: filt_last
+      }),
+      .filt_start_valid  (filt_start_valid),
+      .filt_start_ctx    (filt_start_ctx),
+      .filt_start_frames (filt_start_frames),
+      .filt_abort_valid  (filt_abort_valid),
+      .filt_abort_ctx    (filt_abort_ctx),
       .tile_req_valid    (tile_req_valid),
       .tile_req_ready    (tile_req_ready),
       .tile_req          (tile_req),
       .tile_rsp_valid    (tile_rsp_valid),
       .tile_rsp          (tile_rsp),
       .frame_event_valid (frame_event_valid),
-      .frame_event_ready (frame_event_ready),
       .frame_event       (frame_event),
       .ring_release_valid(ring_release_valid),
       .ring_release      (ring_release),
@@ -235,6 +272,7 @@ module ysr_dma_tb
       .wake              (wake),
       .ring_cmdptr       (ring_cmdptr_array),
       .image_cmdptr      (image_cmdptr_array),
+      .filter_cmdptr     (filter_cmdptr_array),
       .window_base       (window_base_array),
       .window_limit      (window_limit_array),
       .read_limit        (read_limit_array),
@@ -246,12 +284,19 @@ module ysr_dma_tb
       .frames_dropped    (frames_dropped),
       .images_written    (images_written),
       .images_dropped    (images_dropped),
+      .velocities_skipped(velocities_skipped),
+      .blocks_written    (blocks_written),
+      .blocks_dropped    (blocks_dropped),
       .irq_image_done    (irq_image_done),
       .irq_frame_dropped (irq_frame_dropped),
       .irq_image_dropped (irq_image_dropped),
+      .irq_filter_done   (irq_filter_done),
+      .irq_block_dropped (irq_block_dropped),
+      .irq_velocity_skipped(irq_velocity_skipped),
       .busy              (busy),
       .ring_cmdptr_rb    (ring_cmdptr_rb_array),
-      .image_cmdptr_rb   (image_cmdptr_rb_array)
+      .image_cmdptr_rb   (image_cmdptr_rb_array),
+      .filter_cmdptr_rb  (filter_cmdptr_rb_array)
   );
 
 endmodule

@@ -1,0 +1,514 @@
+module ysr_dma_filtered
+  import ysr_pkg::*;
+  import ysr_dma_pkg::*;
+#(
+    parameter ysr_pkg::ysr_cfg_t Cfg = ysr_pkg::YsrDefaultCfg,
+    localparam int unsigned Contexts = Cfg.num_contexts,
+    localparam int unsigned CtxIndexW = clog2_min1(Contexts)
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          filt_valid,
+    output logic                          filt_ready,
+    input  filt_beat_t                    filt_beat,
+    input  logic                          start_valid,
+    input  ctx_t                          start_ctx,
+    input  logic       [ FrameCountW-1:0] start_frames,
+    input  logic                          abort_valid,
+    input  ctx_t                          abort_ctx,
+    input  logic       [    Contexts-1:0] run,
+    input  logic       [    Contexts-1:0] dead,
+    input  logic       [    Contexts-1:0] kill,
+    input  logic       [    Contexts-1:0] run_set,
+    input  logic       [    Contexts-1:0] head_valid,
+    input  buffer_t                       head          [Contexts],
+    input  logic       [    Contexts-1:0] program_ended,
+    input  logic       [    Contexts-1:0] write_full,
+    input  logic       [    Contexts-1:0] status_room,
+    output logic       [    Contexts-1:0] head_pop,
+    output logic                          wr_valid,
+    input  logic                          wr_ready,
+    output dma_req_t                      wr_req,
+    output logic                          data_valid,
+    output axi_w_t                        data,
+    input  logic                          data_pop,
+    input  logic                          b_valid,
+    input  ctx_t                          b_ctx,
+    output logic                          status_valid,
+    input  logic                          status_ready,
+    output status_req_t                   status,
+    output logic       [    Contexts-1:0] blocks_written,
+    output logic       [    Contexts-1:0] blocks_dropped,
+    output logic       [    Contexts-1:0] busy
+);
+
+  localparam int unsigned RecordDepth = 4;
+  localparam int unsigned RecordPtrW = clog2_min1(RecordDepth);
+
+  // a block record counts its bursts, a status record retires a buffer behind the blocks before it
+  typedef struct packed {
+    logic is_status;
+    logic [DescAddrW-1:0] desc;
+    logic irq;
+    logic [CountW-1:0] residue;
+    logic complete;
+    logic drop_before;
+  } filt_record_t;
+
+  typedef enum logic [2:0] {
+    IntakeIdle,
+    IntakeDecide,
+    IntakeWrite,
+    IntakeDrain,
+    IntakeDiscard
+  } intake_e;
+
+  intake_e intake;
+  ctx_t current;
+  logic [CtxIndexW-1:0] cur;
+  logic [Contexts-1:0] current_hot;
+  logic current_dead;
+  logic [RecordPtrW-1:0] current_slot;
+  logic [CountW-1:0] current_fill;
+  logic current_end;
+  logic [HoldW-1:0] hold;
+  logic held;
+  logic late;
+  logic cut;
+
+  // per-context job state
+  logic [FrameCountW-1:0] block_pages[Contexts];
+  logic [CountW-1:0] fill[Contexts];
+  logic [Contexts-1:0] dropping;
+  logic [Contexts-1:0] used;
+  logic [Contexts-1:0] end_due;
+  logic [Contexts-1:0] drop_pending;
+
+  logic [RecordPtrW:0] record_count[Contexts];
+  logic [RecordPtrW-1:0] record_slot;
+  logic [CtxIndexW-1:0] complete_index;
+  logic complete_valid;
+
+  // burst assembly
+  logic burst_open;
+  logic [PageW-1:0] burst_page;
+  logic burst_beat_valid;
+  logic burst_beat_ready;
+  logic burst_abort;
+  logic close_valid;
+  ctx_t close_ctx;
+  logic [BurstCountW-1:0] close_bursts;
+  logic burst_drained;
+  logic [Contexts-1:0] burst_holding;
+  logic skip_valid;
+  ctx_t skip_ctx;
+
+  ysr_dma_burst #(
+      .Class    (TcFiltered),
+      .DataDepth(8),
+      .Contexts (Contexts)
+  ) u_burst (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .open            (burst_open),
+      .open_ctx        (current),
+      .open_page       (burst_page),
+      .open_second_page('0),
+      .beat_valid      (burst_beat_valid),
+      .beat_ready      (burst_beat_ready),
+      .beat_data       (filt_beat.data),
+      .beat_last       (filt_beat.block_last),
+      .beat_second     (1'b0),
+      .abort           (burst_abort),
+      .cut             (cut),
+      .close_valid     (close_valid),
+      .close_ctx       (close_ctx),
+      .close_bursts    (close_bursts),
+      .wr_valid        (wr_valid),
+      .wr_ready        (wr_ready),
+      .wr_req          (wr_req),
+      .data_valid      (data_valid),
+      .data            (data),
+      .data_pop        (data_pop),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .active          (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .skip_valid      (skip_valid),
+      .skip_ctx        (skip_ctx),
+      .drained         (burst_drained),
+      .holding         (burst_holding)
+  );
+
+  // block start decision
+  logic [CountW:0] fill_sum;
+  logic fits;
+  logic room;
+  logic abort_hit;
+  logic decide_write;
+  logic decide_retire;
+  logic decide_drop;
+  logic decide_dead;
+  logic decide_wait;
+  logic decide_discard;
+  logic beat_take;
+  logic end_seen;
+
+  assign cur = current[CtxIndexW-1:0];
+  // an and-or rather than a mux, because it reaches the ready port
+  assign current_dead = |(dead & current_hot);
+  assign fill_sum = {1'b0, fill[cur]} + (CountW + 1)'(block_pages[cur]);
+  assign fits = fill_sum <= {1'b0, head[cur].count};
+  // a block takes two record places, so the status that ends its job always finds one
+  assign room = (32'(record_count[cur]) + 2 <= RecordDepth) && burst_drained;
+  assign burst_page = head[cur].page + PageW'(fill[cur]);
+  assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle) &&
+      (intake != IntakeDrain);
+
+  always_comb begin
+    decide_write  = 1'b0;
+    decide_retire = 1'b0;
+    decide_drop   = 1'b0;
+    decide_dead   = 1'b0;
+    decide_wait   = 1'b0;
+    if ((intake == IntakeDecide) && !abort_hit) begin
+      if (current_dead) begin
+        decide_dead = 1'b1;
+      end else if (dropping[cur]) begin
+        decide_drop = 1'b1;
+      end else if (head_valid[cur] && room && !end_due[cur]) begin
+        decide_write  = fits;
+        decide_retire = !fits;
+      end else if (!head_valid[cur] && !end_due[cur] && (program_ended[cur] || !run[cur])) begin
+        decide_drop = 1'b1;
+      end else begin
+        decide_drop = late;
+        decide_wait = !late;
+      end
+    end
+  end
+
+  // stream hold on the block's own account, then the rest of the job is dropped
+  always_comb begin
+    unique case (intake)
+      IntakeDecide: held = decide_wait;
+      IntakeWrite:
+      held = filt_valid && !burst_beat_ready && !current_dead && !abort_hit && write_full[cur];
+      IntakeDrain: held = filt_valid && !burst_drained && !current_dead && write_full[cur];
+      default: held = 1'b0;
+    endcase
+  end
+
+  assign late = (32'(hold) >= StreamHoldMax);
+  assign cut  = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold <= '0;
+    end else if (intake == IntakeIdle) begin
+      hold <= '0;
+    end else if (held && !late) begin
+      hold <= hold + 1'b1;
+    end
+  end
+
+  assign decide_discard = decide_dead || decide_drop;
+  assign burst_open = decide_write;
+  // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
+  assign burst_beat_valid = filt_valid && (intake == IntakeWrite) && !current_dead && !abort_hit;
+  assign burst_abort = (intake == IntakeWrite) && (current_dead || abort_hit);
+
+  always_comb begin
+    unique case (intake)
+      IntakeDecide: filt_ready = decide_discard;
+      IntakeWrite: filt_ready = !abort_hit && (current_dead || burst_beat_ready);
+      IntakeDiscard: filt_ready = !abort_hit;
+      default: filt_ready = 1'b0;
+    endcase
+  end
+
+  assign beat_take = filt_valid && filt_ready;
+  assign end_seen = beat_take && filt_beat.last &&
+      ((intake == IntakeDecide) || (intake == IntakeDiscard));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake <= IntakeIdle;
+      current <= '0;
+      current_hot <= '0;
+      current_slot <= '0;
+      current_fill <= '0;
+      current_end <= 1'b0;
+    end else begin
+      unique case (intake)
+        IntakeIdle: begin
+          if (filt_valid) begin
+            intake <= IntakeDecide;
+            current <= filt_beat.ctx;
+            current_hot <= Contexts'(1) << filt_beat.ctx;
+            current_end <= 1'b0;
+          end
+        end
+        IntakeDecide: begin
+          if (abort_hit) begin
+            intake <= IntakeIdle;
+          end else if (decide_write) begin
+            intake <= IntakeWrite;
+            current_slot <= record_slot;
+            current_fill <= fill[cur];
+          end else if (beat_take) begin
+            intake <= filt_beat.block_last ? IntakeIdle : IntakeDiscard;
+          end
+        end
+        IntakeWrite: begin
+          if (abort_hit) begin
+            intake <= IntakeIdle;
+          end else if (beat_take && filt_beat.block_last) begin
+            intake <= current_dead ? IntakeIdle : IntakeDrain;
+            current_end <= filt_beat.last;
+          end else if (current_dead || cut) begin
+            intake <= IntakeDiscard;
+          end
+        end
+        IntakeDrain: begin
+          if (burst_drained || current_dead || cut) begin
+            intake <= IntakeIdle;
+          end
+        end
+        default: begin
+          if (abort_hit || (beat_take && filt_beat.block_last)) begin
+            intake <= IntakeIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // the buffer of a finished job is retired here, one context per cycle, when the intake does not push
+  logic intake_push;
+  logic end_push;
+  logic [CtxIndexW-1:0] end_index;
+  logic [Contexts-1:0] end_ready;
+  logic drain_end;
+
+  assign intake_push = decide_write || decide_retire;
+  assign drain_end = (intake == IntakeDrain) && current_end && !current_dead && (burst_drained || cut);
+
+  always_comb begin
+    end_push  = 1'b0;
+    end_index = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      end_ready[c] = end_due[c] && !dead[c] && (32'(record_count[c]) < RecordDepth);
+      if (end_ready[c]) begin
+        end_push  = !intake_push;
+        end_index = CtxIndexW'(c);
+      end
+    end
+  end
+
+  // records
+  logic push_valid;
+  logic [CtxIndexW-1:0] push_ctx;
+  filt_record_t record_in;
+  filt_record_t done;
+  logic done_cut;
+  logic [Contexts-1:0] complete_open;
+  logic [CountW-1:0] retire_fill;
+
+  assign push_valid = intake_push || end_push;
+  assign push_ctx = intake_push ? cur : end_index;
+  assign retire_fill = fill[push_ctx];
+
+  always_comb begin
+    record_in = '{
+        is_status: !decide_write,
+        desc: head[push_ctx].desc,
+        irq: head[push_ctx].irq,
+        residue: head[push_ctx].count - retire_fill,
+        complete: retire_fill != '0,
+        drop_before: drop_pending[push_ctx]
+    };
+  end
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      complete_open[c] = (!status_valid || status_ready) && status_room[c];
+    end
+  end
+
+  ysr_dma_records #(
+      .Contexts(Contexts),
+      .Depth   (RecordDepth),
+      .record_t(filt_record_t),
+      .FlagW   (1)
+  ) u_records (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dead          (dead),
+      .kill          (kill),
+      .push_valid    (push_valid),
+      .push_ctx      (push_ctx),
+      .push_record   (record_in),
+      .push_closed   (!decide_write),
+      .push_slot     (record_slot),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .room          (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .count         (record_count),
+      .close_valid   (close_valid),
+      .close_ctx     (close_ctx[CtxIndexW-1:0]),
+      .close_slot    (current_slot),
+      .close_bursts  (close_bursts),
+      .flag_valid    (cut || ((intake == IntakeWrite) && abort_hit)),
+      .flag_ctx      (cur),
+      .flag_slot     (current_slot),
+      .flag_set      (1'b1),
+      .b_valid       (b_valid),
+      .b_ctx         (b_ctx),
+      .skip_valid    (skip_valid),
+      .skip_ctx      (skip_ctx),
+      .complete_open (complete_open),
+      .complete_valid(complete_valid),
+      .complete_index(complete_index),
+      .done          (done),
+      .done_flags    (done_cut)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_valid <= 1'b0;
+      status <= '0;
+    end else begin
+      if (status_ready) begin
+        status_valid <= 1'b0;
+      end
+      if (complete_valid && done.is_status) begin
+        status_valid <= 1'b1;
+        status <= '{
+            ctx: ctx_t'(complete_index),
+            desc: done.desc,
+            word: status_word(done.residue, done.complete, done.drop_before, 1'b0),
+            irq: done.irq,
+            image: 1'b0,
+            filtered: 1'b1,
+            skipped: 1'b0
+        };
+      end
+    end
+  end
+
+  // per-context job state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        block_pages[c] <= '0;
+        fill[c] <= '0;
+      end
+      dropping <= '0;
+      used <= '0;
+      end_due <= '0;
+      drop_pending <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (start_valid && (start_ctx == ctx_t'(c))) begin
+          block_pages[c] <= start_frames;
+          dropping[c] <= 1'b0;
+        end
+
+        if (cur == CtxIndexW'(c)) begin
+          if (decide_write) begin
+            fill[c] <= fill_sum[CountW-1:0];
+            used[c] <= 1'b1;
+          end
+          if (decide_drop || cut) begin
+            dropping[c] <= 1'b1;
+            drop_pending[c] <= 1'b1;
+          end
+          if (cut) begin
+            fill[c] <= current_fill;
+          end
+          if ((end_seen || drain_end) && used[c]) begin
+            end_due[c] <= 1'b1;
+          end
+        end
+
+        if (push_valid && !decide_write && (push_ctx == CtxIndexW'(c))) begin
+          fill[c] <= '0;
+          used[c] <= 1'b0;
+          end_due[c] <= 1'b0;
+          drop_pending[c] <= 1'b0;
+        end
+
+        // an abandoned job leaves its buffer current, and the next job writes it from its start
+        if (abort_valid && (abort_ctx == ctx_t'(c)) && !end_due[c]) begin
+          fill[c] <= '0;
+          used[c] <= 1'b0;
+          dropping[c] <= 1'b0;
+        end
+
+        if (kill[c] || run_set[c]) begin
+          fill[c] <= '0;
+          used[c] <= 1'b0;
+          end_due[c] <= 1'b0;
+          dropping[c] <= 1'b0;
+        end
+        if (run_set[c]) begin
+          drop_pending[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    head_pop = '0;
+    blocks_dropped = '0;
+    blocks_written = '0;
+    if (push_valid && !decide_write) begin
+      head_pop[push_ctx] = 1'b1;
+    end
+    blocks_dropped[cur] = decide_drop || cut;
+    blocks_written[complete_index] = complete_valid && !done.is_status && !done_cut;
+  end
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      busy[c] = (record_count[c] != '0) || burst_holding[c] || end_due[c] ||
+          ((intake != IntakeIdle) && (cur == CtxIndexW'(c)));
+    end
+  end
+
+`ifndef SYNTHESIS
+  one_context_per_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filt_valid && (intake != IntakeIdle) && (intake != IntakeDrain) && !abort_hit |->
+      filt_beat.ctx == current)
+  else $error("ysr_dma_filtered: context changed inside a block");
+
+  stream_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filt_valid && !filt_ready && !abort_valid |=> filt_valid && $stable(
+      filt_beat.ctx
+  ))
+  else $error("ysr_dma_filtered: beat withdrawn");
+
+  block_inside_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_write |-> fill_sum <= {1'b0, head[cur].count})
+  else $error("ysr_dma_filtered: block beyond its buffer");
+
+  one_push_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(intake_push && end_push))
+  else $error("ysr_dma_filtered: two records pushed in one cycle");
+
+  retire_current_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid && !decide_write |-> head_valid[push_ctx])
+  else $error("ysr_dma_filtered: buffer retired without a current buffer");
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_jobs
+    end_with_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n) end_due[c] && !dead[c] |-> used[c])
+    else $error("ysr_dma_filtered: end of job without a buffer on context %0d", c);
+  end
+`endif
+
+endmodule
