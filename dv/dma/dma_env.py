@@ -497,7 +497,8 @@ class Environment:
     async def send_frame_timed(self, ctx, beats):
         return await self.send_timed("frame", ctx, beats)
 
-    async def send_image(self, ctx, beats, gaps=0.0, ends=True):
+    async def send_image(self, ctx, beats, gaps=0.0, ends=True, velocity=None):
+        """velocity, when given, marks each beat as a velocity beat (1) or a power beat (0)."""
         dut = self.dut
         for index, data in enumerate(beats):
             while gaps and self.rng.random() < gaps:
@@ -506,19 +507,61 @@ class Environment:
             dut.image_valid.value = 1
             dut.image_ctx.value = ctx
             dut.image_data.value = data
+            dut.image_velocity.value = velocity[index] if velocity else 0
             dut.image_last.value = int(ends and index == len(beats) - 1)
             while True:
                 await RisingEdge(dut.clk)
                 if int(dut.image_ready.value):
                     break
         dut.image_valid.value = 0
+        dut.image_velocity.value = 0
 
-    async def image_start(self, ctx):
+    async def image_start(self, ctx, velocity=False):
         await RisingEdge(self.dut.clk)
         self.dut.image_start_valid.value = 1
         self.dut.image_start_ctx.value = ctx
+        self.dut.image_start_velocity.value = int(velocity)
         await RisingEdge(self.dut.clk)
         self.dut.image_start_valid.value = 0
+        self.dut.image_start_velocity.value = 0
+
+    async def filt_start(self, ctx, frames):
+        await RisingEdge(self.dut.clk)
+        self.dut.filt_start_valid.value = 1
+        self.dut.filt_start_ctx.value = ctx
+        self.dut.filt_start_frames.value = frames
+        await RisingEdge(self.dut.clk)
+        self.dut.filt_start_valid.value = 0
+
+    async def filt_abort(self, ctx):
+        self.dut.filt_valid.value = 0
+        self.dut.filt_abort_valid.value = 1
+        self.dut.filt_abort_ctx.value = ctx
+        await RisingEdge(self.dut.clk)
+        self.dut.filt_abort_valid.value = 0
+
+    async def send_block(self, ctx, beats, job_last=False, interval=1, count=None):
+        """Sends the first count beats of a block, a beat offered every interval cycles at most; returns the cycles
+        in which a beat was offered and not taken."""
+        dut = self.dut
+        held = 0
+        count = len(beats) if count is None else count
+        for index, data in enumerate(beats[:count]):
+            dut.filt_valid.value = 1
+            dut.filt_ctx.value = ctx
+            dut.filt_data.value = data
+            dut.filt_block_last.value = int(index == len(beats) - 1)
+            dut.filt_last.value = int(job_last and index == len(beats) - 1)
+            while True:
+                await RisingEdge(dut.clk)
+                if int(dut.filt_ready.value):
+                    break
+                held += 1
+            if interval > 1:
+                dut.filt_valid.value = 0
+                await ClockCycles(dut.clk, interval - 1)
+        dut.filt_valid.value = 0
+        return held
 
     async def tile_read(self, ctx, tag, ring_index, row, tile):
         dut = self.dut

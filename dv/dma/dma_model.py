@@ -3,10 +3,16 @@
 COMPLETE = 1 << 24
 DROP_BEFORE = 1 << 25
 GAP = 1 << 26
+VELOCITY_SKIPPED = 1 << 27
 
 
-def status_word(residue, complete, drop_before, gap=False):
-    return residue | (COMPLETE if complete else 0) | (DROP_BEFORE if drop_before else 0) | (GAP if gap else 0)
+def status_word(residue, complete, drop_before, gap=False, skipped=False):
+    return (residue | (COMPLETE if complete else 0) | (DROP_BEFORE if drop_before else 0) | (GAP if gap else 0)
+            | (VELOCITY_SKIPPED if skipped else 0))
+
+
+def velocity_bytes(pixels):
+    return 256 * ((pixels + 127) // 128)
 
 
 class Program:
@@ -108,15 +114,20 @@ class RingModel:
 
 
 class ImageModel:
-    def __init__(self, program, tiles):
+    def __init__(self, program, tiles, pixels=None):
         self.program = program
         self.image_bytes = tiles * 256
+        self.velocity_bytes = velocity_bytes(tiles * 64 if pixels is None else pixels)
         self.statuses = {}
         self.drops = 0
+        self.skipped = 0
         self.written = []
+        self.velocity_address = None
 
-    def image(self, gap, held_out=False):
-        """A held-out image is dropped after holding the stream for the limit; its buffer stays current."""
+    def image(self, gap, held_out=False, velocity=False):
+        """A held-out image is dropped after holding the stream for the limit; its buffer stays current. With
+        velocity, velocity_address is where the velocity image goes, or None when it is skipped."""
+        self.velocity_address = None
         buffer = self.program.current()
         if buffer is None or held_out:
             self.drops += 1
@@ -128,12 +139,94 @@ class ImageModel:
             self.drops += 1
             self.program.retire()
             return None
-        self.statuses[buffer["desc"]] = status_word(buffer["count"] - self.image_bytes, True,
-                                                    self.program.drop_before, gap)
+        used = self.image_bytes
+        skipped = False
+        if velocity:
+            if buffer["count"] >= self.image_bytes + self.velocity_bytes:
+                used += self.velocity_bytes
+                self.velocity_address = buffer["data"] + self.image_bytes
+            else:
+                skipped = True
+                self.skipped += 1
+        self.statuses[buffer["desc"]] = status_word(buffer["count"] - used, True, self.program.drop_before, gap,
+                                                    skipped)
         self.program.drop_before = False
         self.program.retire()
         self.written.append(buffer["data"])
         return buffer["data"]
+
+
+class FilteredModel:
+    """The filtered program in buffer-fill mode: blocks of N x 256 bytes, never split, one job per buffer run."""
+
+    def __init__(self, program):
+        self.program = program
+        self.block_bytes = 0
+        self.fill = 0
+        self.used = False
+        self.dropping = False
+        self.statuses = {}
+        self.irqs = 0
+        self.drops = 0
+        self.written = []
+
+    def _retire(self):
+        buffer = self.program.current()
+        self.statuses[buffer["desc"]] = status_word(buffer["count"] - self.fill, self.fill != 0,
+                                                    self.program.drop_before)
+        self.irqs += buffer["irq"]
+        self.program.drop_before = False
+        self.fill = 0
+        self.used = False
+        self.program.retire()
+
+    def start(self, frames):
+        self.block_bytes = 256 * frames
+        self.dropping = False
+
+    def block(self, held_out=False, cut=False):
+        """Returns the address of the block, or None when it is dropped. A held-out block reached the hold limit
+        before it started and a cut block after it took its place in a buffer. Either way it and the rest of its
+        job are dropped, and a cut block's buffer keeps only the blocks before it and is retired at the job's
+        end."""
+        if self.dropping or held_out:
+            self.dropping = True
+            self.drops += 1
+            self.program.drop_before = True
+            return None
+        if cut:
+            fill = self.fill
+            address = self.block()
+            if address is not None:
+                self.written.pop()
+                self.fill = fill
+                self.dropping = True
+                self.drops += 1
+                self.program.drop_before = True
+            return None
+        while True:
+            buffer = self.program.current()
+            if buffer is None:
+                self.dropping = True
+                self.drops += 1
+                self.program.drop_before = True
+                return None
+            if self.fill + self.block_bytes <= buffer["count"]:
+                address = buffer["data"] + self.fill
+                self.fill += self.block_bytes
+                self.used = True
+                self.written.append(address)
+                return address
+            self._retire()
+
+    def end(self):
+        if self.used:
+            self._retire()
+
+    def abort(self):
+        self.fill = 0
+        self.used = False
+        self.dropping = False
 
 
 def ensemble_gap(gap_by_number, first, frames):

@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import uvm_component
 
-from dma_env import (DESCRIPTOR, EVENTS, FRAME, IMAGE, STATUS, TILE, Environment, beats_to_bytes,
+from dma_env import (DESCRIPTOR, EVENTS, FILTERED, FRAME, IMAGE, STATUS, TILE, Environment, beats_to_bytes,
                      frame_tiles, window_of)
 from dma_model import ImageModel, Program, RingModel, ensemble_gap, status_word
 
@@ -97,7 +97,7 @@ def check_status_after_data(env):
     """Every status write is issued after the write responses of all data of its buffer."""
     data_done = {}
     for cycle, ident, resp, request in env.responses:
-        if request is not None and request.traffic_class in (FRAME, IMAGE):
+        if request is not None and request.traffic_class in (FRAME, IMAGE, FILTERED):
             data_done[request.address] = cycle
     statuses = [t for t in env.transfers if t.write and t.traffic_class == STATUS]
     for status in statuses:

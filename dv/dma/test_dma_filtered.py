@@ -1,0 +1,532 @@
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from dma_env import (DESCRIPTOR, EVENTS, FILTERED, FRAME, STATUS, TILE_BYTES, Environment, beats_to_bytes,
+                     frame_tiles, window_of)
+from dma_model import FilteredModel, ImageModel, Program, RingModel, status_word, velocity_bytes
+from test_dma import (COLS, FRAME_BEATS, FRAME_BYTES, HOLD_LIMIT, ROWS, TILE_BEATS, TILES, WATCHDOG_NS, Scoreboard,
+                      check_status_after_data, kill_case, layout, setup)
+
+
+def filtered_area(ctx):
+    return layout(ctx)["base"] + 0x60000
+
+
+def filtered_blocks(ctx):
+    return layout(ctx)["blocks"] + 0xC00
+
+
+async def send_job(env, ctx, frames, tiles, model=None, interval=1, written=None, before_block=None):
+    """Sends one job of tiles blocks of frames x 4 beats. The model places each block as it is sent, and written
+    collects (address, beats) of the blocks it places. Returns the cycles each block was held."""
+    await env.filt_start(ctx, frames)
+    if model is not None:
+        model.start(frames)
+    held = []
+    for tile in range(tiles):
+        if before_block is not None:
+            await before_block(tile)
+        beats = env.random_beats(TILE_BEATS * frames)
+        if model is not None:
+            address = model.block()
+            if address is not None and written is not None:
+                written.append((address, beats))
+        held.append(await env.send_block(ctx, beats, job_last=tile == tiles - 1, interval=interval))
+    if model is not None:
+        model.end()
+    return held
+
+
+def check_filtered(env, ctx, model, written):
+    for address, beats in written:
+        assert env.ram.read(address, len(beats) * 64) == beats_to_bytes(beats), f"block at {address:#x} differs"
+    for desc, word in model.statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert env.pulses["blocks_written"][ctx] == len(model.written), (env.pulses["blocks_written"][ctx],
+                                                                      len(model.written))
+    assert env.pulses["blocks_dropped"][ctx] == model.drops, (env.pulses["blocks_dropped"][ctx], model.drops)
+    assert env.pulses["irq_block_dropped"][ctx] == model.drops
+    assert env.pulses["irq_filter_done"][ctx] == model.irqs, (env.pulses["irq_filter_done"][ctx], model.irqs)
+    # status words of the program in buffer order
+    order = [t.address - 12 for t in env.transfers_of(ctx, True, STATUS) if t.address - 12 in model.statuses]
+    assert order == list(model.statuses), ([hex(a) for a in order], [hex(a) for a in model.statuses])
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_buffer_fill(dut):
+    """Blocks fill filtered buffers across two descriptor blocks, a buffer too small for one block is retired
+    empty, every job starts in a new buffer, and a job that finds the program ended drops its blocks."""
+    env = await setup(dut, seed=61)
+    ctx = 2
+    lay = layout(ctx)
+    area, block_a = filtered_area(ctx), filtered_blocks(ctx)
+    block_b = block_a + 0x100
+    frames = 4
+    size = frames * TILE_BYTES
+    env.write_block(block_a, [(2 * size, area, 1), (size + 512, area + 0x1000, 0), (512, area + 0x2000, 1)],
+                    branch=(block_b, 2))
+    env.write_block(block_b, [(4 * size, area + 0x3000, 1), (3 * size, area + 0x5000, 0)])
+    env.write_block(lay["blocks"], [(2 * FRAME_BYTES, lay["ring"], 0), (2 * FRAME_BYTES, lay["ring"] + 0x1000, 1)])
+    env.configure(ctx, ring_cmdptr=lay["blocks"] | 2, filter_cmdptr=block_a | 3, cols=COLS, rows=ROWS,
+                  ring_frames=8)
+    await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block_a | 3))
+    ring = RingModel(Program(env.read_word, lay["blocks"] | 2), TILES, 8)
+    await env.settle(ctx)
+    written, sent = [], []
+
+    async def frames_beside():
+        for _ in range(4):
+            beats = env.random_beats(FRAME_BEATS)
+            ring.frame()
+            sent.append(beats)
+            await env.send_frame(ctx, beats, gaps=0.3)
+
+    task = cocotb.start_soon(frames_beside())
+    for _ in range(4):
+        await send_job(env, ctx, frames, TILES, model, written=written)
+        await env.settle(ctx)
+    await task
+    await env.settle(ctx)
+    assert model.drops == TILES, model.drops
+    check_filtered(env, ctx, model, written)
+    Scoreboard("scoreboard", None, env).check_frames(ctx, ring, sent)
+    assert env.cmdptr_readback(ctx, filtered=True) == 0, hex(env.cmdptr_readback(ctx, filtered=True))
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_end_and_wake(dut):
+    """A job that finds the program ended drops the rest of its blocks, a wake in the middle of a job takes effect
+    at the next job, which starts at tile 0 in the new buffer, and the image and ring programs go on."""
+    env = await setup(dut, seed=62)
+    ctx = 5
+    lay = layout(ctx)
+    area, block_a = filtered_area(ctx), filtered_blocks(ctx)
+    block_b = block_a + 0x100
+    frames = 4
+    size = frames * TILE_BYTES
+    env.write_block(block_a, [(2 * size, area, 0)])
+    image_block = lay["blocks"] + 0x800
+    env.write_block(image_block, [(FRAME_BYTES, lay["images"] + 0x1000 * i, 1) for i in range(3)])
+    env.write_block(lay["blocks"], [(4 * FRAME_BYTES, lay["ring"], 0)])
+    env.configure(ctx, ring_cmdptr=lay["blocks"] | 1, image_cmdptr=image_block | 3, filter_cmdptr=block_a | 1,
+                  cols=COLS, rows=ROWS, ring_frames=8)
+    await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block_a | 1))
+    images = ImageModel(Program(env.read_word, image_block | 3), TILES)
+    ring = RingModel(Program(env.read_word, lay["blocks"] | 1), TILES, 8)
+    await env.settle(ctx)
+    written, sent, shown = [], [], []
+
+    async def image_and_frames():
+        beats = env.random_beats(FRAME_BEATS)
+        shown.append((images.image(False), beats))
+        await env.image_start(ctx)
+        await env.send_image(ctx, beats, gaps=0.3)
+        for _ in range(2):
+            beats = env.random_beats(FRAME_BEATS)
+            ring.frame()
+            sent.append(beats)
+            await env.send_frame(ctx, beats, gaps=0.3)
+
+    # first job: two blocks fill the only buffer, the third finds the program ended
+    task = cocotb.start_soon(image_and_frames())
+    await send_job(env, ctx, frames, TILES, model, written=written)
+    await task
+    await env.settle(ctx)
+    assert model.drops == 1
+    assert env.cmdptr_readback(ctx, filtered=True) == 0
+
+    # a block is appended, and the wake comes after the second job's first block was dropped
+    env.write_block(block_b, [(4 * size, area + 0x2000, 1)])
+    env.set_branch(block_a, 1, (block_b, 1))
+
+    async def wake_after_first(tile):
+        if tile == 1:
+            await env.wake(ctx)
+            model.program.wake()
+            await env.settle(ctx)
+
+    await send_job(env, ctx, frames, TILES, model, written=written, before_block=wake_after_first)
+    await env.settle(ctx)
+    assert model.drops == 1 + TILES
+    assert env.cmdptr_readback(ctx, filtered=True) == block_b | 1, hex(env.cmdptr_readback(ctx, filtered=True))
+    task = cocotb.start_soon(image_and_frames())
+    before = len(written)
+    await send_job(env, ctx, frames, TILES, model, written=written)
+    await task
+    await env.settle(ctx)
+    assert [address for address, _ in written[before:]] == [area + 0x2000 + size * tile for tile in range(TILES)]
+    check_filtered(env, ctx, model, written)
+    assert env.read_word(block_b + 12) & (1 << 25), "drop-before missing after the dropped blocks"
+    for address, beats in shown:
+        assert env.ram.read(address, FRAME_BYTES) == beats_to_bytes(beats)
+    for desc, word in images.statuses.items():
+        assert env.read_word(desc + 12) == word
+    assert env.pulses["images_written"][ctx] == 2 and env.pulses["images_dropped"][ctx] == 0
+    Scoreboard("scoreboard", None, env).check_frames(ctx, ring, sent)
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_wake_stale(dut):
+    """Wake after a stale prefetch: the filtered program finds the block appended after the prefetched one."""
+    env = await setup(dut, seed=63)
+    ctx = 3
+    area, a = filtered_area(ctx), filtered_blocks(ctx)
+    b, c = a + 0x100, a + 0x200
+    frames = 4
+    size = frames * TILE_BYTES
+    env.write_block(a, [(size, area, 0)], branch=(b, 1))
+    env.write_block(b, [(size, area + 0x1000, 0)])
+    env.write_block(c, [(2 * size, area + 0x2000, 1)])
+    env.configure(ctx, filter_cmdptr=a | 1, cols=COLS, rows=ROWS)
+    await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, a | 1))
+    await env.settle(ctx)
+    fetched = [t.address for t in env.transfers_of(ctx, False, DESCRIPTOR)]
+    assert (b & ~63) in fetched, "block B was not prefetched"
+    env.set_branch(b, 1, (c, 1))
+    await env.wake(ctx)
+    model.program.wake()
+    written = []
+    await send_job(env, ctx, frames, TILES, model, written=written)
+    await env.settle(ctx)
+    assert model.drops == 0 and len(written) == TILES
+    assert written[-1][0] == area + 0x2000
+    check_filtered(env, ctx, model, written)
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_hold_limit(dut):
+    """Slow write responses at a write limit of 1 make a filtered block hold the stream for the limit. The block
+    is cut, the rest of its job is dropped, its buffer is retired at the job's end, the next job is written in
+    full, and the frames of another context keep their pace."""
+    env = Environment(dut, 64, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    slow, fast = 0, 1
+    area, block = filtered_area(slow), filtered_blocks(slow)
+    frames = 16
+    size = frames * TILE_BYTES
+    env.write_block(block, [(TILES * size, area, 1), (TILES * size, area + 0x4000, 1)])
+    env.configure(slow, filter_cmdptr=block | 2, cols=COLS, rows=ROWS, write_limit=1)
+    lay = layout(fast)
+    env.write_block(lay["blocks"], [(8 * FRAME_BYTES, lay["ring"], 0)])
+    env.configure(fast, ring_cmdptr=lay["blocks"] | 1, cols=COLS, rows=ROWS, ring_frames=16)
+    for ctx in (slow, fast):
+        await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block | 2))
+    ring = RingModel(Program(env.read_word, lay["blocks"] | 1), TILES, 16)
+    await env.settle()
+    env.writer.slow_ranges.append((area, area + 0x4000, (300, 400)))
+
+    sent, solo, beside = [], [], []
+    for _ in range(2):
+        beats = env.random_beats(FRAME_BEATS)
+        ring.frame()
+        sent.append(beats)
+        solo.append(await env.send_frame_timed(fast, beats))
+
+    async def frames_beside():
+        for _ in range(6):
+            beats = env.random_beats(FRAME_BEATS)
+            ring.frame()
+            sent.append(beats)
+            beside.append(await env.send_frame_timed(fast, beats))
+            await ClockCycles(dut.clk, 40)
+
+    task = cocotb.start_soon(frames_beside())
+    blocks = []
+    await env.filt_start(slow, frames)
+    held = []
+    for tile in range(TILES):
+        beats = env.random_beats(TILE_BEATS * frames)
+        blocks.append(beats)
+        held.append(await env.send_block(slow, beats, job_last=tile == TILES - 1))
+    await task
+    await env.settle(limit=60000)
+
+    # the first block took its buffer and was cut, so the model places and cuts it
+    model.start(frames)
+    landed = env.ram.read(area, size) == beats_to_bytes(blocks[0])
+    assert not landed, "the first block was written in full"
+    assert held[0] >= HOLD_LIMIT, held
+    model.block(cut=True)
+    for _ in range(1, TILES):
+        assert model.block() is None
+    model.end()
+    dut._log.info(f"filtered blocks held {held} cycles, frames beside held {beside}, alone {solo}")
+    assert env.most_writes[slow] <= 1
+
+    env.writer.slow_ranges.clear()
+    env.configure(slow, filter_cmdptr=block | 2, cols=COLS, rows=ROWS, write_limit=8)
+    written = []
+    await send_job(env, slow, frames, TILES, model, written=written)
+    await env.settle(limit=60000)
+    assert [address for address, _ in written] == [area + 0x4000 + size * tile for tile in range(TILES)]
+    check_filtered(env, slow, model, written)
+    assert env.read_word(block + 12) == status_word(TILES * size, False, True)
+    Scoreboard("scoreboard", None, env).check_frames(fast, ring, sent)
+    assert max(beside) <= max(solo) + 2 * TILE_BEATS, (solo, beside)
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_pace_low_limit(dut):
+    """Small blocks (N = 32) at one beat in 16 cycles, a write limit of 2 and ordinary write latency: nothing
+    is dropped and no block holds the stream."""
+    env = await setup(dut, seed=65)
+    ctx = 4
+    cols, rows = 16, 16
+    tiles = frame_tiles(cols, rows)
+    area, block = filtered_area(ctx), filtered_blocks(ctx)
+    frames = 32
+    size = frames * TILE_BYTES
+    env.write_block(block, [(2 * size, area + 2 * size * i, i & 1) for i in range(4)])
+    env.configure(ctx, filter_cmdptr=block | 4, cols=cols, rows=rows, write_limit=2)
+    await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block | 4))
+    await env.settle(ctx)
+    written = []
+    held = []
+    for _ in range(2):
+        held += await send_job(env, ctx, frames, tiles, model, interval=16, written=written)
+    await env.settle(ctx)
+    dut._log.info(f"blocks held the stream at most {max(held)} cycles")
+    assert model.drops == 0 and len(written) == 2 * tiles
+    assert max(held) < 16, held
+    check_filtered(env, ctx, model, written)
+    assert env.most_writes[ctx] <= 2
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_bus_error_and_window(dut):
+    """An error response to a filtered write and a filtered burst past the window kill their contexts. The rest of
+    the job is taken at full rate, no status is written for the open buffer, and another context's frames are
+    all written."""
+    env = await setup(dut, seed=66)
+    frames = 4
+    size = frames * TILE_BYTES
+    other = 7
+    lay = layout(other)
+    env.write_block(lay["blocks"], [(8 * FRAME_BYTES, lay["ring"], 0)])
+    env.configure(other, ring_cmdptr=lay["blocks"] | 1, cols=COLS, rows=ROWS, ring_frames=16)
+    await env.run_context(other)
+    ring = RingModel(Program(env.read_word, lay["blocks"] | 1), TILES, 16)
+    sent = []
+
+    async def frames_beside(count):
+        for _ in range(count):
+            beats = env.random_beats(FRAME_BEATS)
+            ring.frame()
+            sent.append(beats)
+            await env.send_frame(other, beats, gaps=0.3)
+
+    # error response in the second block
+    ctx = 6
+    area, block = filtered_area(ctx), filtered_blocks(ctx)
+    env.write_block(block, [(4 * size, area, 1)])
+    env.configure(ctx, filter_cmdptr=block | 1, cols=COLS, rows=ROWS)
+    env.write_error_ranges.append((area + size + 64, area + size + 128))
+    await env.run_context(ctx)
+    await env.settle(ctx)
+    task = cocotb.start_soon(frames_beside(4))
+    await env.filt_start(ctx, frames)
+    first = env.random_beats(TILE_BEATS * frames)
+    await env.send_block(ctx, first)
+    await env.send_block(ctx, env.random_beats(TILE_BEATS * frames))
+    await kill_case(env, ctx, "data_write")
+    start = env.cycle
+    held = await env.send_block(ctx, env.random_beats(TILE_BEATS * frames), job_last=True)
+    assert held <= 1 and env.cycle - start <= TILE_BEATS * frames + 2, (held, env.cycle - start)
+    await task
+    await env.settle()
+    assert env.read_word(block + 12) == 0, "status written for the buffer of a killed job"
+    assert env.ram.read(area, size) == beats_to_bytes(first)
+    assert env.pulses["blocks_written"][ctx] <= 1 and env.pulses["blocks_dropped"][ctx] == 0
+    assert env.pulses["irq_filter_done"][ctx] == 0
+
+    # a buffer whose first block ends past the window limit
+    ctx = 3
+    lay3 = layout(ctx)
+    block = filtered_blocks(ctx)
+    env.write_block(block, [(4 * size, lay3["limit"] - 512, 0)])
+    env.configure(ctx, filter_cmdptr=block | 1, cols=COLS, rows=ROWS)
+    await env.run_context(ctx)
+    await env.settle(ctx)
+    env.kills.clear()
+    task = cocotb.start_soon(frames_beside(3))
+    await env.filt_start(ctx, frames)
+    await env.send_block(ctx, env.random_beats(TILE_BEATS * frames))
+    await kill_case(env, ctx, "window")
+    for tile in range(1, TILES):
+        start = env.cycle
+        await env.send_block(ctx, env.random_beats(TILE_BEATS * frames), job_last=tile == TILES - 1)
+        assert env.cycle - start <= TILE_BEATS * frames + 2
+    await task
+    await env.settle()
+    assert len(env.transfers_of(ctx, True, FILTERED)) == 2
+    assert env.read_word(block + 12) == 0
+    Scoreboard("scoreboard", None, env).check_frames(other, ring, sent)
+    assert not env.violations, env.violations[:3]
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_abort(dut):
+    """An abort in the middle of a block ends the job without a status, and the next job writes the same buffer
+    from its start."""
+    env = await setup(dut, seed=67)
+    ctx = 1
+    area, block = filtered_area(ctx), filtered_blocks(ctx)
+    frames = 4
+    size = frames * TILE_BYTES
+    env.write_block(block, [(4 * size, area, 1), (4 * size, area + 0x2000, 1)])
+    env.configure(ctx, filter_cmdptr=block | 2, cols=COLS, rows=ROWS)
+    await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block | 2))
+    await env.settle(ctx)
+    await env.filt_start(ctx, frames)
+    model.start(frames)
+    beats = env.random_beats(TILE_BEATS * frames)
+    assert model.block() == area
+    await env.send_block(ctx, beats)
+    partial = env.random_beats(TILE_BEATS * frames)
+    await env.send_block(ctx, partial, count=9)
+    await env.filt_abort(ctx)
+    model.abort()
+    await env.settle(ctx)
+    assert env.read_word(block + 12) == 0
+    assert env.pulses["blocks_written"][ctx] == 1
+    written = []
+    await send_job(env, ctx, frames, TILES, model, written=written)
+    await env.settle(ctx)
+    assert [address for address, _ in written] == [area + size * tile for tile in range(TILES)]
+    check_filtered(env, ctx, model, written)
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_velocity_image(dut):
+    """Velocity beats go behind the power image in their own order. A buffer with room for the power image only
+    takes it with status bit 27 and counts the skip, and a buffer too small for the power image drops both."""
+    env = await setup(dut, seed=68)
+    ctx = 4
+    lay = layout(ctx)
+    pixels = COLS * ROWS
+    velocity = velocity_bytes(pixels)
+    velocity_beats = velocity // 64
+    image_block = lay["blocks"] + 0x800
+    sizes = [FRAME_BYTES + velocity, FRAME_BYTES + 256, 512, FRAME_BYTES + velocity + 0x300, FRAME_BYTES + 256]
+    env.write_block(image_block, [(count, lay["images"] + 0x1000 * i, i & 1) for i, count in enumerate(sizes)])
+    env.configure(ctx, image_cmdptr=image_block | len(sizes), cols=COLS, rows=ROWS)
+    await env.run_context(ctx)
+    model = ImageModel(Program(env.read_word, image_block | len(sizes)), TILES, pixels)
+    await env.settle(ctx)
+    placed = []
+    for number, with_velocity in enumerate([True, True, True, True, False]):
+        power = env.random_beats(FRAME_BEATS)
+        phases = env.random_beats(velocity_beats) if with_velocity else []
+        # four-beat groups of each kind in random order, each kind in its own order
+        groups = [(0, power[i:i + 4]) for i in range(0, len(power), 4)]
+        groups += [(1, phases[i:i + 4]) for i in range(0, len(phases), 4)]
+        order = sorted(range(len(groups)), key=lambda _: env.rng.random())
+        queues = {0: [g for g in groups if g[0] == 0], 1: [g for g in groups if g[0] == 1]}
+        beats, kinds = [], []
+        for index in order:
+            kind = groups[index][0]
+            chunk = queues[kind].pop(0)[1]
+            beats += chunk
+            kinds += [kind] * len(chunk)
+        address = model.image(False, velocity=with_velocity)
+        placed.append((address, model.velocity_address, power, phases))
+        await env.image_start(ctx, velocity=with_velocity)
+        await env.send_image(ctx, beats, gaps=0.2, velocity=kinds)
+        await env.settle(ctx)
+    for address, velocity_address, power, phases in placed:
+        if address is None:
+            continue
+        assert env.ram.read(address, FRAME_BYTES) == beats_to_bytes(power)
+        if velocity_address is not None:
+            assert env.ram.read(velocity_address, velocity) == beats_to_bytes(phases)
+        else:
+            assert env.ram.read(address + FRAME_BYTES, 256) == bytes(256), "skipped velocity image was written"
+    for desc, word in model.statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert model.skipped == 1 and model.drops == 1
+    assert env.pulses["velocities_skipped"][ctx] == model.skipped
+    assert env.pulses["irq_velocity_skipped"][ctx] == model.skipped
+    assert env.pulses["images_written"][ctx] == len(model.written)
+    assert env.pulses["images_dropped"][ctx] == model.drops
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_write_round_robin(dut):
+    """Frames keep their pace while the filtered stream, with a job of the same context and then one of another
+    context, offers a beat in every cycle, and the filtered blocks are all written."""
+    env = await setup(dut, seed=69, latency=(2, 6), ready=1.0, write_pause=0.0)
+    ctx, other = 1, 2
+    frames = 32
+    size = frames * TILE_BYTES
+    models, blocks_written = {}, {}
+    lay = layout(ctx)
+    env.write_block(lay["blocks"], [(16 * FRAME_BYTES, lay["ring"], 0)])
+    for c in (ctx, other):
+        area, block = filtered_area(c), filtered_blocks(c)
+        env.write_block(block, [(TILES * size, area, 0)])
+        env.configure(c, ring_cmdptr=lay["blocks"] | 1 if c == ctx else 0, filter_cmdptr=block | 1, cols=COLS,
+                      rows=ROWS, ring_frames=16)
+        await env.run_context(c)
+        models[c] = FilteredModel(Program(env.read_word, block | 1))
+        blocks_written[c] = []
+    ring = RingModel(Program(env.read_word, lay["blocks"] | 1), TILES, 16)
+    await env.settle()
+
+    async def frame_pace(count):
+        """Frames one after another at a beat per cycle; returns the cycles from each frame's first beat to its
+        last burst on AW."""
+        spans = []
+        for _ in range(count):
+            beats = env.random_beats(FRAME_BEATS)
+            ring.frame()
+            sent.append(beats)
+            start = env.cycle
+            await env.send_frame(ctx, beats)
+            while len(env.transfers_of(ctx, True, FRAME)) < len(sent) * TILES:
+                await RisingEdge(dut.clk)
+            spans.append(env.transfers_of(ctx, True, FRAME)[-1].cycle - start)
+        return spans
+
+    sent = []
+    solo = await frame_pace(3)
+    await env.settle()
+    async def jobs():
+        for c in (ctx, other):
+            await send_job(env, c, frames, TILES, models[c], written=blocks_written[c])
+
+    task = cocotb.start_soon(jobs())
+    await ClockCycles(dut.clk, 30)
+    beside = await frame_pace(6)
+    await task
+    await env.settle(limit=60000)
+    dut._log.info(f"frame from first beat to last AW: alone {solo}, beside two filtered streams {beside}")
+    # each frame burst waits at most one filtered burst
+    assert max(beside) <= max(solo) + TILES * TILE_BEATS + TILE_BEATS, (solo, beside)
+    Scoreboard("scoreboard", None, env).check_frames(ctx, ring, sent)
+    for c in (ctx, other):
+        check_filtered(env, c, models[c], blocks_written[c])
+    check_status_after_data(env)
+    env.check_clean()
