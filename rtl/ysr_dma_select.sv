@@ -68,9 +68,9 @@ module ysr_dma_select
       .grant_valid(grant_valid)
   );
 
-  // lowest source of the granted context, or with Rotate the first one after the last source taken
+  // lowest source of the granted context, or with Rotate the first one after the context's last source taken
   logic [Sources-1:0] candidate;
-  logic [SourceW-1:0] last_source;
+  logic [SourceW-1:0] last_source[Contexts];
   logic upper_found;
   logic [SourceW-1:0] upper_source;
 
@@ -88,7 +88,7 @@ module ysr_dma_select
       if (candidate[s]) begin
         source = SourceW'(s);
       end
-      if (candidate[s] && (SourceW'(s) > last_source)) begin
+      if (candidate[s] && (SourceW'(s) > last_source[take_ctx])) begin
         upper_found  = 1'b1;
         upper_source = SourceW'(s);
       end
@@ -100,9 +100,11 @@ module ysr_dma_select
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_source <= SourceW'(Sources - 1);
+      for (int c = 0; c < Contexts; c++) begin
+        last_source[c] <= SourceW'(Sources - 1);
+      end
     end else if (Rotate && take) begin
-      last_source <= source;
+      last_source[take_ctx] <= source;
     end
   end
 
