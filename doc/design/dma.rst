@@ -1,8 +1,8 @@
 DMA context engine
 ==================
 
-ysr_dma runs the two descriptor programs of every context, writes compound frames and power Doppler images
-to host memory, reads frames back as tiles for the SVD engine, and is the block's only AXI4 master. Every
+ysr_dma runs the three descriptor programs of every context, writes compound frames, power Doppler and
+velocity images and filtered ensembles to host memory, reads frames back as tiles for the SVD engine, and is the block's only AXI4 master. Every
 unit inside it serves all contexts, and all per-context state sits in small tables indexed by context, so a
 context that dies or stalls holds nothing that another context needs. The behaviour seen at the ports is
 given in the interface chapter on descriptor programs and host memory.
@@ -19,15 +19,17 @@ Structure
    * - ysr_dma
      - frame size per context, dead state and kill reporting, response routing by traffic class, busy
    * - ysr_dma_program
-     - block fetch, prefetch, head buffer, end of program, wake and CommandPtr readback of the 16 programs
+     - block fetch, prefetch, head buffer, end of program, wake and CommandPtr readback of the 24 programs
    * - ysr_dma_frame
      - frame intake, stream hold limit, ring buffer fill, completion, frame table, frame events, ring releases
    * - ysr_dma_image
-     - image intake, stream hold limit, one image per buffer, completion, abort
+     - image intake, stream hold limit, one image per buffer, velocity placement, completion, abort
+   * - ysr_dma_filtered
+     - filtered block intake, stream hold limit, buffer fill by blocks, job end, drops, completion, abort
    * - ysr_dma_records
-     - per-context record queues of the frame and image paths, response counts, completion arbiter
+     - per-context record queues of the frame, image and filtered paths, response counts, completion arbiter
    * - ysr_dma_burst
-     - packs a beat stream into 256-byte write bursts, used by the frame and image paths
+     - packs a beat stream into 256-byte write bursts on one or two page runs, used by the three write paths
    * - ysr_dma_status
      - per-context status word queues, narrow status writes, interrupt causes after the write response
    * - ysr_dma_tile
@@ -35,7 +37,7 @@ Structure
    * - ysr_dma_axi
      - outstanding limits, W ordering, R and B registers, around one request select per channel
    * - ysr_dma_select
-     - round-robin choice of a context with room, lowest source of that context, window stage
+     - round-robin choice of a context with room, then of a source of that context, window stage
    * - ysr_dma_window
      - two-stage range check of one request against its context's window
    * - ysr_dma_pkg
@@ -69,14 +71,27 @@ Ports
      - in, out, in
      - image_beat_t
      - power Doppler images, 16 pixels per beat, last on the final beat
-   * - image_start_valid, image_start_ctx
+   * - image_start_valid, image_start_ctx, image_start_velocity
      - in
-     - logic, ctx_t
-     - one-cycle pulse before the job's projection tile reads. It clears the context's gap tracking.
+     - logic, ctx_t, logic
+     - one-cycle pulse before the job's projection tile reads. It clears the context's gap tracking and sets
+       whether the image carries a velocity image (beats with velocity set).
    * - image_abort_valid, image_abort_ctx
      - in
      - logic, ctx_t
      - one-cycle pulse that ends the context's open image. No further beat of that image may follow.
+   * - filt_valid, filt_ready, filt_beat
+     - in, out, in
+     - filt_beat_t
+     - filtered ensemble, N x 4 beats per block, block_last on a block's final beat, last on the job's
+   * - filt_start_valid, filt_start_ctx, filt_start_frames
+     - in
+     - logic, ctx_t, [FrameCountW-1:0]
+     - one-cycle pulse before a job's first filtered beat, with N
+   * - filt_abort_valid, filt_abort_ctx
+     - in
+     - logic, ctx_t
+     - one-cycle pulse that ends the context's filtered ensemble. No further beat of it may follow.
    * - tile_req_valid, tile_req_ready, tile_req
      - in, out, in
      - tile_req_t
@@ -85,10 +100,10 @@ Ports
      - out
      - tile_rsp_t
      - four beats per read (beat 0 to 3), or one flushed response with beat 3. Never stalled.
-   * - frame_event_valid, frame_event_ready, frame_event
-     - out, in, out
+   * - frame_event_valid, frame_event
+     - out
      - frame_event_t
-     - one event per written frame
+     - one-cycle pulse per written frame, never held
    * - ring_release_valid, ring_release
      - out
      - ring_release_t
@@ -101,7 +116,7 @@ Ports
      - in
      - [Contexts-1:0]
      - context control from the registers, run_set and wake are pulses
-   * - ring_cmdptr, image_cmdptr
+   * - ring_cmdptr, image_cmdptr, filter_cmdptr
      - in
      - [31:0] per context
      - program starts
@@ -121,11 +136,13 @@ Ports
      - in
      - [GridDimW-1:0] per context
      - grid size, for the frame and image size
-   * - frames_written, frames_dropped, images_written, images_dropped
+   * - frames_written, frames_dropped, images_written, images_dropped, velocities_skipped, blocks_written,
+       blocks_dropped
      - out
      - [Contexts-1:0]
-     - counter increment pulses
-   * - irq_image_done, irq_frame_dropped, irq_image_dropped
+     - counter increment pulses, at most one per context and cycle
+   * - irq_image_done, irq_frame_dropped, irq_image_dropped, irq_filter_done, irq_block_dropped,
+       irq_velocity_skipped
      - out
      - [Contexts-1:0]
      - interrupt cause pulses
@@ -133,22 +150,27 @@ Ports
      - out
      - [Contexts-1:0]
      - the context holds work or an outstanding transaction
-   * - ring_cmdptr_rb, image_cmdptr_rb
+   * - ring_cmdptr_rb, image_cmdptr_rb, filter_cmdptr_rb
      - out
      - [31:0] per context
      - CommandPtr readback
 
 Per-context inputs are unpacked arrays [Contexts]. Every ready and valid output is low while rst_n is low.
-The pulses of frames_written, frames_dropped and images_dropped and the two dropped causes leave from
-registers, one cycle after the completion or decision that raises them.
+The pulses of frames_written, frames_dropped, images_dropped, blocks_written and blocks_dropped and the
+three dropped causes leave from registers, one cycle after the completion or decision that raises them.
+velocities_skipped and its cause pulse with images_written, at the status write response. A block is
+decided as dropped when its first beat reaches the intake, or when it is cut, and the intake holds one block
+at a time, so blocks_dropped never needs more than one pulse per cycle. Each later block of a dropped job is
+counted as it passes.
 
 Programs
 --------
 
-Each of the 16 programs keeps a slot for one block, a head register that holds its current buffer, the
+Each of the 24 programs keeps a slot for one block, a head register that holds its current buffer, the
 branch word of the slot's block, its last block's final descriptor address, a wake flag and a re-read state.
-Descriptors of the slot are kept in four prefetch banks (ysr_ram_1r1w, 32 words of 42 bits each), one
-descriptor per bank and row, so that a 512-bit read beat writes its four descriptors in one cycle. A
+Program p of context c and kind k (ring 0, image 1, filtered 2) is number 3c + k, and a small table gives
+the context and kind of an arbiter index. Descriptors of the slot are kept in four prefetch banks
+(ysr_ram_1r1w, 48 words of 42 bits each), one descriptor per bank and row, so that a 512-bit read beat writes its four descriptors in one cycle. A
 round-robin arbiter over the programs grants descriptor reads, with at most one read in flight per context,
 and a second arbiter loads the next descriptor of a ready slot into an empty head. Loading the last
 descriptor of a block frees the slot, and a nonzero branch starts the prefetch of the next block into it at
@@ -189,6 +211,38 @@ cut for frames).
 The image path has the same intake, drain state and packer with a two-entry record queue per context. The
 head buffer is retired when the image has drained, so an aborted or cut image leaves it in place.
 
+The image start pulse stores whether the context's next image carries velocity. The decide stage then
+compares the buffer with frame_bytes + velocity_bytes (velocity_bytes in 256-byte units is
+(frame_tiles + 1) / 2) and chooses both images or the power image alone. The packer keeps two page
+counters, the power image's from the buffer start and the velocity image's from frame_bytes, and each burst
+takes the counter of its beats' kind, which changes only at four-beat bounds. In a power-only buffer the
+intake takes velocity beats at full rate without passing them to the packer. When the image's last beat is
+such a beat, the intake closes the packer through its flush, which finds no partial burst. The record carries
+the skip, which sets status bit 27 and, with the status write response, pulses velocities_skipped.
+
+Filtered path
+-------------
+
+ysr_dma_filtered has the intake states, drain, packer and hold counter of the image path and a four-entry
+record queue per context. The start pulse loads the context's block size N (in 256-byte units) and clears
+its dropping flag. Each block is decided at its first beat. A block of a dropping job, or one that finds no
+head buffer with the program ended or run clear, is dropped and sets the flag. A block that fits in the rest
+of the head buffer is written at the head's page plus the fill offset. Otherwise the decide stage retires the
+head buffer by pushing a status record and popping the head, and decides again once the next head is
+loaded, so a buffer that cannot hold one block is retired with a fill of zero.
+
+The record queue holds two kinds of records in order. A block record counts the block's bursts and, once
+they are answered, pulses blocks_written. A status record carries the status word of a retired buffer and
+has no bursts, so it completes after every block before it. A block is decided only while two record places
+are free, so the status that ends its job always finds one. The end of a job (the beat with last, seen in
+the write, drain or discard state) marks the context's buffer as due when the job has used it, and a small
+arbiter pushes the status record of one due context per cycle in which the intake pushes nothing. A cut
+block restores the fill offset, sets the dropping flag and is flagged in its record, which then completes
+without a count. An abort clears the fill offset and leaves the head in place.
+
+Status words of the filtered path have the filtered kind, so their write response raises filter-done instead
+of image-done.
+
 Stream hold limit
 -----------------
 
@@ -212,8 +266,10 @@ is counted as a dropped image.
 Status writes and interrupts
 ----------------------------
 
-Status requests of the two paths enter a four-entry queue of their context, one per cycle with alternating
-priority. Each queue is offered as its own write source, so a status word waiting for its context's write
+Status requests of the three paths enter a four-entry queue of their context, one per cycle. The frame and
+image paths alternate, and a filtered word that was passed over goes first in the next cycle. A frame or
+image completion needs room for two more words beside those waiting at the paths, and a filtered completion
+for three, so all three can load a word for one context in the same cycle. Each queue is offered as its own write source, so a status word waiting for its context's write
 limit holds only that context's queue. A status write is issued with AWSIZE 2 and its strobe on the word's
 four bytes, and its data enters one shared queue in issue order. Issued status writes are remembered per
 context in a four-entry queue, and the write response pops it and raises image-done and IMAGES_WRITTEN.
@@ -239,10 +295,13 @@ Bus interface
 -------------
 
 The read sources are one descriptor slot and one tile slot per context. The write sources are one status
-queue per context, the frame packer and the image packer. Each presents one request with its context. A
-request is eligible when its context is below its outstanding limit, is dead, or the request is a discard.
-One ysr_dma_select per channel holds an eight-way round-robin arbiter that picks a context, and the lowest
-eligible source of that context wins. The winner goes through the window stage and is then issued, or
+queue per context, the frame packer, the image packer and the filtered packer. Each presents one request
+with its context. A request is eligible when its context is below its outstanding limit, is dead, or the
+request is a discard. One ysr_dma_select per channel holds an eight-way round-robin arbiter that picks a
+context. On the read side the lowest eligible source of that context wins. On the write side each context
+remembers the source it last sent, and the first eligible source after it wins, so the status words and
+the three streams of one context take turns by request, and a filtered stream that offers a burst in every
+cycle leaves every other burst to the frame stream. The winner goes through the window stage and is then issued, or
 dropped if it violates the window, is a discard or its context is dead. A dropped write still takes its place
 in the W order queue, which then drains the source's beats without sending them. Outstanding counts rise at
 the grant and fall at the drop or the response, discards excepted, so the limit is exact and covers the
@@ -281,14 +340,20 @@ Assertions
 Each module ends with its assertions. They cover request stability on AR, AW, W and the internal request
 ports, no burst across 4 KB, outstanding counts within their limits, record and queue bounds, one descriptor
 read per context, read data only for an outstanding tile read, flushed completions only for dead contexts,
-ring indices within the ring, one context per frame and per image, no burst of another object queued behind
-a cut, fetch and lookup stages that never wait for a live context, one status and one tile issue per cycle,
-and the block's handshakes low in reset.
+ring indices within the ring, one context per frame, image and filtered block, no burst of another object
+queued behind a cut, fetch and lookup stages that never wait for a live context, one status and one tile issue
+per cycle, every filtered block inside its buffer, a buffer retired only while it is current and a job end
+only for a used buffer, one filtered record per cycle, and the block's handshakes low in reset.
+
+The formal proofs of the unit (formal/dma*.sby) check the window, the 4 KB rule and the outstanding limits on
+every AXI request at the ports, the filtered class included. A cover statement shows that a filtered burst
+reaches AW within the depth of the bounded proof.
 
 Verification
 ------------
 
-The unit testbench is dv/dma (cocotb with pyuvm on Verilator, run by ``python3 dv/run.py dma``). Host memory
+The unit testbench is dv/dma (cocotb with pyuvm on Verilator, run by ``python3 dv/run.py dma``), with the
+tests of the filtered stream and the velocity image in a second test module. Host memory
 is a cocotbext-axi AxiRamWrite for the write channels with random backpressure and injected write errors,
 and a read responder of the testbench that interleaves bursts of different IDs at random with random
 latency and injected read errors on chosen address ranges. The isolation tests replace the AxiRamWrite with a
@@ -363,6 +428,33 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
    * - test_descriptor_fetch_beside_slow
      - a context at a read limit of 1 whose blocks straddle a 4 KB line and answer after 600 to 800 cycles,
        beside two contexts that fetch a block for every frame and keep their solo pace
+   * - test_filtered_buffer_fill
+     - blocks across buffers of two descriptor blocks, a buffer too small for one block retired empty, every
+       job in a new buffer, a job that finds the program ended, statuses in order and after data, frames of
+       the same context beside
+   * - test_filtered_end_and_wake
+     - a job's blocks dropped from the program's end, a wake after a dropped block taking effect at the next
+       job at tile 0 of the new buffer, drop-before, readback, the context's images and frames unaffected
+   * - test_filtered_wake_stale
+     - wake after a stale prefetch of the filtered program
+   * - test_filtered_hold_limit
+     - a write limit of 1 and write responses of 300 to 400 cycles: the first block is cut at the hold
+       limit, the rest of the job dropped, the buffer retired empty with drop-before at the job's end, the
+       next job written in full, another context's frames at their solo pace
+   * - test_filtered_pace_low_limit
+     - N = 32, a beat every 16 cycles, a write limit of 2 and ordinary write latency: no block dropped or
+       held for 16 cycles
+   * - test_filtered_bus_error_and_window
+     - EvtDataWrite and EvtWindow on filtered bursts, the rest of the job taken at full rate, no status for
+       the open buffer, another context's frames all written
+   * - test_filtered_abort
+     - an abort in the middle of a block, no status, the next job written from the buffer's start
+   * - test_velocity_image
+     - power and velocity beats in random four-beat order placed at the buffer start and at frame_bytes, a
+       power-only buffer with bit 27 and the skip count, an undersized buffer, an image without velocity
+   * - test_write_round_robin
+     - frames of a context beside a filtered stream of the same context and then of another one, each
+       offering a beat in every cycle, take at most one filtered burst more per frame burst than alone
 
 A status word cannot leave the window once its descriptor was fetched, so the status class has no window
 test. DECERR takes the same path as SLVERR (bit 1 of the response) and is not injected separately.

@@ -28,7 +28,8 @@ branch to the next block.
      - req_count, the buffer size in bytes, a nonzero multiple of 256
    * - w0
      - 28
-     - irq, which raises the image-done cause of the context once the buffer's status has been written
+     - irq, which raises the image-done cause of the context (filter-done for the filtered program) once the
+       buffer's status has been written
    * - w0
      - 31:29, 27:24
      - zero
@@ -56,9 +57,10 @@ The error is raised when the descriptor becomes the program's current buffer, or
    * - 23:0
      - res_count, bytes of the buffer left unused
    * - 24
-     - complete, set when the buffer holds its frames or its image
+     - complete, set when the buffer holds its frames, its image or at least one filtered block
    * - 25
-     - drop-before, set when this program dropped a frame or an image since its previous status word
+     - drop-before, set when this program dropped a frame, an image or a filtered block since its previous
+       status word
    * - 26
      - gap (images only), set when a frame of the ensemble after the first was preceded by a dropped frame
    * - 27
@@ -164,9 +166,7 @@ frame or image has held its stream for 256 such cycles, it is dropped:
 A frame or image of one context therefore delays the frames or images of other contexts behind it by at most
 256 cycles beyond the pace of the bus. A frame or image of a context that is below its write limit, has its
 current buffer and has record room waits only for the bus. A context whose descriptor reads or write
-responses are slower than the limit loses its own frames and images and no other context's. Note that
-frame_event_ready low holds the completion of every context's frames, and so their records, which is why the
-block ties it high.
+responses are slower than the limit loses its own frames and images and no other context's.
 
 The tile request port takes a tile request of a live context only while no earlier tile request of the same
 context waits to be issued. A tile request therefore waits at the port only behind its own context's read
@@ -192,6 +192,10 @@ Ordering
      - the frame events of its earlier frames (ring order)
    * - status words of one program
      - the status words of its earlier buffers
+   * - BLOCKS_WRITTEN
+     - the write responses of all bursts of that block
+   * - filter-done cause
+     - the write response of the filtered buffer's status
 
 Bus use
 -------
@@ -199,14 +203,16 @@ Bus use
 The AXI ID is {ctx[2:0], class[2:0]} with the classes 0 descriptor, 1 status, 2 frame, 3 tile, 4 image and
 5 filtered.
 Read responses of one ID return in order and responses of different IDs may interleave at any beat. Frames,
-images and tiles move in 256-byte bursts of four 512-bit beats, descriptor blocks in bursts of up to three
+images, filtered blocks and tiles move in 256-byte bursts of four 512-bit beats, descriptor blocks in bursts of up to three
 beats, and status words as single 4-byte writes (AWSIZE 2). No burst crosses a 4 KB line. Bursts are INCR,
 AxCACHE is 0011 and AxPROT is 000.
 
 BUS_LIMITS.READS and BUS_LIMITS.WRITES bound the requests of a context that have been issued and not answered.
 A limit of 0 acts as 1, and a read limit above 16 acts as 16. Read requests and write requests are each
 arbitrated round robin between contexts, so a context at its limit or with a slow stream never holds the bus
-for another.
+for another. The write requests of one context (status words and bursts of the frame, image and filtered
+streams) also take turns, one request each, so a stream that offers a burst in every cycle delays a burst of
+another stream by at most one of its own.
 
 Every request is compared with the context's window before it is issued. It must satisfy
 WINDOW_BASE <= address and address + bytes <= WINDOW_LIMIT, where bytes is the whole burst. Descriptor reads

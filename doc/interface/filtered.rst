@@ -80,6 +80,9 @@ bytes with pixel k in bits 16k+15:16k, and is padded with zeros to velocity_byte
    * - less than frame_bytes
      - the image is dropped as without velocity, and the velocity image with it
 
+A velocity skip is counted, and its cause raised, when the write response of the image's status arrives,
+together with IMAGES_WRITTEN. A power-only buffer takes the velocity beats and discards them.
+
 Filtered program
 ----------------
 
@@ -114,7 +117,9 @@ block has been written.
    * - 31:26
      - zero
 
-A status word is written only after the write responses of every block in its buffer, and a filtered buffer
+The status of a buffer that cannot hold one block has res_count = req_count, complete clear, and
+drop-before as for any other buffer. A status word is written only after the write responses of every block
+in its buffer, and a filtered buffer
 whose descriptor has w0.irq set raises the filter-done cause once that status word's write response has
 arrived. A block is counted in BLOCKS_WRITTEN when the write responses of all its bursts have arrived.
 
@@ -135,6 +140,9 @@ filtered ensemble is dropped. The block in progress is cut like a frame (its iss
 rest of its beats are taken at one per cycle and discarded) and counts as dropped with every later block of
 the job. The buffer that held the cut block is retired at the end of the job with the res_count of its
 complete blocks and drop-before set. The SVD engine goes on at full rate.
+
+Besides a descriptor fetch in flight and the context's write limit, a block waits on its own account while
+its context has three blocks or retired buffers whose write responses or status words are still due.
 
 Each frame pair of the reconstruction takes at least 128 cycles, so the filtered stream offers at most one
 beat in 16 cycles, the pace of the frame stream for which the write limits are sized. A context that is below
@@ -195,6 +203,10 @@ Where requests meet
    * - wake while a job's blocks are being dropped
      - the program fetches its new block, the job's later blocks are still dropped, and the next job starts
        in the new buffer
+   * - filtered ensemble stopped by ``filt_abort_valid``
+     - the blocks already written stay in memory and are counted once their write responses have arrived. The
+       buffer the job was filling keeps no status and stays current, and the next job writes it from its
+       start.
    * - filtered, frame and image bursts ready in the same cycle
      - the write channel takes whole bursts in round robin over the streams, so no stream waits for more
        than two bursts of the others
