@@ -105,35 +105,35 @@ module ysr_dma_image
       .DataDepth(8),
       .Contexts(Contexts)
   ) u_burst (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .open        (burst_open),
-      .open_ctx    (current),
-      .open_page   (head[cur].page),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .open            (burst_open),
+      .open_ctx        (current),
+      .open_page       (head[cur].page),
       .open_second_page(head[cur].page + PageW'(frame_tiles[cur])),
-      .beat_valid  (burst_beat_valid),
-      .beat_ready  (burst_beat_ready),
-      .beat_data   (image_beat.data),
-      .beat_last   (image_beat.last),
-      .beat_second (image_beat.velocity && current_velocity),
-      .abort       (burst_abort),
-      .cut         (cut),
-      .close_valid (close_valid),
-      .close_ctx   (close_ctx),
-      .close_bursts(close_bursts),
-      .wr_valid    (wr_valid),
-      .wr_ready    (wr_ready),
-      .wr_req      (wr_req),
-      .data_valid  (data_valid),
-      .data        (data),
-      .data_pop    (data_pop),
+      .beat_valid      (burst_beat_valid),
+      .beat_ready      (burst_beat_ready),
+      .beat_data       (image_beat.data),
+      .beat_last       (image_beat.last),
+      .beat_second     (image_beat.velocity && current_velocity),
+      .abort           (burst_abort),
+      .cut             (cut),
+      .close_valid     (close_valid),
+      .close_ctx       (close_ctx),
+      .close_bursts    (close_bursts),
+      .wr_valid        (wr_valid),
+      .wr_ready        (wr_ready),
+      .wr_req          (wr_req),
+      .data_valid      (data_valid),
+      .data            (data),
+      .data_pop        (data_pop),
       /* verilator lint_off PINCONNECTEMPTY */
-      .active      (),
+      .active          (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .skip_valid  (skip_valid),
-      .skip_ctx    (skip_ctx),
-      .drained     (burst_drained),
-      .holding     (burst_holding)
+      .skip_valid      (skip_valid),
+      .skip_ctx        (skip_ctx),
+      .drained         (burst_drained),
+      .holding         (burst_holding)
   );
 
   // image start decision
@@ -293,6 +293,7 @@ module ysr_dma_image
   logic [1:0] done_flags;
   logic done_gap;
   logic done_aborted;
+  logic [StatusWordW-1:0] done_word;
   logic flag_valid;
   logic [Contexts-1:0] complete_open;
   logic [1:0] flag_set;
@@ -315,6 +316,9 @@ module ysr_dma_image
   end
 
   assign done_aborted = done_flags[FlagAborted];
+  assign done_word = status_word(
+      done.residue, !done.undersized, done.drop_before, done_gap
+  ) | (StatusWordW'(done.skipped) << StatusVelocitySkipped);
   assign flag_valid = ((intake == IntakeWrite) && ((beat_take && image_beat.last) || abort_hit)) || cut;
 
   always_comb begin
@@ -372,8 +376,7 @@ module ysr_dma_image
         status <= '{
             ctx: ctx_t'(complete_index),
             desc: done.desc,
-            word: status_word(done.residue, !done.undersized, done.drop_before, done_gap) |
-                (StatusWordW'(done.skipped) << StatusVelocitySkipped),
+            word: done_word,
             irq: done.irq && !done.undersized,
             image: !done.undersized,
             filtered: 1'b0,

@@ -15,22 +15,22 @@ module ysr_dma_program
     input  logic     [Contexts-1:0] kill,
     input  logic     [Contexts-1:0] run_set,
     input  logic     [Contexts-1:0] wake,
-    input  logic     [AxiAddrW-1:0] ring_cmdptr    [Contexts],
-    input  logic     [AxiAddrW-1:0] image_cmdptr   [Contexts],
-    input  logic     [AxiAddrW-1:0] filter_cmdptr  [Contexts],
+    input  logic     [AxiAddrW-1:0] ring_cmdptr     [Contexts],
+    input  logic     [AxiAddrW-1:0] image_cmdptr    [Contexts],
+    input  logic     [AxiAddrW-1:0] filter_cmdptr   [Contexts],
     output logic     [Contexts-1:0] rd_valid,
     input  logic     [Contexts-1:0] rd_ready,
-    output dma_req_t                rd_req         [Contexts],
+    output dma_req_t                rd_req          [Contexts],
     input  logic                    r_valid,
     input  ctx_t                    r_ctx,
     input  logic     [AxiDataW-1:0] r_data,
     output logic     [Programs-1:0] head_valid,
-    output buffer_t                 head           [Programs],
+    output buffer_t                 head            [Programs],
     input  logic     [Programs-1:0] head_pop,
     output logic     [Programs-1:0] ended,
     output logic     [Contexts-1:0] program_error,
-    output logic     [AxiAddrW-1:0] ring_cmdptr_rb [Contexts],
-    output logic     [AxiAddrW-1:0] image_cmdptr_rb[Contexts],
+    output logic     [AxiAddrW-1:0] ring_cmdptr_rb  [Contexts],
+    output logic     [AxiAddrW-1:0] image_cmdptr_rb [Contexts],
     output logic     [AxiAddrW-1:0] filter_cmdptr_rb[Contexts],
     output logic     [Contexts-1:0] busy
 );
@@ -571,9 +571,10 @@ module ysr_dma_program
       program_error[r1_ctx] = 1'b1;
     end
     for (int c = 0; c < Contexts; c++) begin
-      if (run_set[c] && (bad_z(ring_cmdptr[c][3:0]) || bad_z(image_cmdptr[c][3:0]) ||
-                         bad_z(filter_cmdptr[c][3:0]))) begin
-        program_error[c] = 1'b1;
+      for (int k = 0; k < ProgramKinds; k++) begin
+        if (run_set[c] && bad_z(start_ptr[ProgramKinds*c+k][3:0])) begin
+          program_error[c] = 1'b1;
+        end
       end
     end
   end
@@ -595,8 +596,7 @@ module ysr_dma_program
 
 `ifndef SYNTHESIS
   one_read_per_context :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_take |-> !op_busy[ctx_of(fetch_index)])
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_take |-> !op_busy[ctx_of(fetch_index)])
   else $error("ysr_dma_program: second descriptor read for a context");
 
   // a waiting request keeps its slot and burst

@@ -23,7 +23,7 @@ module ysr_dma_status
     output logic        [Contexts-1:0] filtered_room,
     output logic        [Contexts-1:0] wr_valid,
     input  logic        [Contexts-1:0] wr_ready,
-    output dma_req_t                   wr_req        [Contexts],
+    output dma_req_t                   wr_req            [Contexts],
     output logic                       data_valid,
     output axi_w_t                     data,
     input  logic                       data_pop,
