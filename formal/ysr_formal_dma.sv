@@ -363,6 +363,9 @@ module ysr_formal_dma
       write_within_4k :
       assert (!m_axi_req.aw_valid || (aw_end[WideW-1:12] == WideW'(m_axi_req.aw.addr) >> 12) ||
               aw_end[11:0] == '0 && aw_end[WideW-1:12] == (WideW'(m_axi_req.aw.addr) >> 12) + 1'b1);
+      data_write_in_page :
+      assert (!m_axi_req.aw_valid || !(m_axi_req.aw.id[2:0] inside {TcFrame, TcImage, TcFiltered}) ||
+              (m_axi_req.aw.addr[7:0] == '0 && m_axi_req.aw.size == BeatSize && m_axi_req.aw.len < 8'd4));
     end
   end
 

@@ -661,6 +661,13 @@ module ysr_dma
       port_aw_end <= PortEndW'(window_limit[port_aw_ctx]))
   else $error("ysr_dma: write request outside the window of its ID's context");
 
+  // frames, images and filtered blocks, whole or cut, stay inside one 256-byte page
+  data_write_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_req.aw_valid && (m_axi_req.aw.id[2:0] inside {TcFrame, TcImage, TcFiltered}) |->
+      m_axi_req.aw.addr[7:0] == '0 && m_axi_req.aw.size == BeatSize && m_axi_req.aw.len < 8'd4)
+  else $error("ysr_dma: data burst outside its 256-byte page");
+
   for (genvar c = 0; c < Contexts; c++) begin : g_port_limits
     reads_within_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
