@@ -452,6 +452,9 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
    * - test_velocity_image
      - power and velocity beats in random four-beat order placed at the buffer start and at frame_bytes, a
        power-only buffer with bit 27 and the skip count, an undersized buffer, an image without velocity
+   * - test_filtered_random_traffic
+     - three contexts with frames, images with and without velocity and filtered jobs of random N, random
+       latency and backpressure, checked against the model
    * - test_write_round_robin
      - frames of a context beside a filtered stream of the same context and then of another one, each
        offering a beat in every cycle, take at most one filtered burst more per frame burst than alone

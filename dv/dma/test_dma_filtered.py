@@ -530,3 +530,91 @@ async def test_write_round_robin(dut):
         check_filtered(env, c, models[c], blocks_written[c])
     check_status_after_data(env)
     env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_random_traffic(dut):
+    """Three contexts with frames, images with and without velocity and filtered jobs of random N at random
+    latency and backpressure, checked against the model."""
+    env = await setup(dut, seed=70, latency=(1, 30), ready=0.7, write_pause=0.3)
+    contexts = [1, 4, 6]
+    pixels = COLS * ROWS
+    rings, images, filters = {}, {}, {}
+    sent = {ctx: [] for ctx in contexts}
+    shown = {ctx: [] for ctx in contexts}
+    blocks_sent = {ctx: [] for ctx in contexts}
+    for ctx in contexts:
+        lay = layout(ctx)
+        env.write_block(lay["blocks"], [(env.rng.randint(1, 3) * FRAME_BYTES, lay["ring"] + 0x1000 * i,
+                                         env.rng.randint(0, 1)) for i in range(8)])
+        image_block = lay["blocks"] + 0x800
+        image_sizes = [FRAME_BYTES, FRAME_BYTES + 256, FRAME_BYTES + velocity_bytes(pixels),
+                       FRAME_BYTES + velocity_bytes(pixels) + 0x200, 512]
+        env.write_block(image_block, [(env.rng.choice(image_sizes), lay["images"] + 0x1000 * i,
+                                       env.rng.randint(0, 1)) for i in range(8)])
+        area, first = filtered_area(ctx), filtered_blocks(ctx)
+        second = first + 0x100
+        address = area
+        buffers = []
+        for _ in range(12):
+            count = 256 * env.rng.randint(1, 16)
+            buffers.append((count, address, env.rng.randint(0, 1)))
+            address += count + 256 * env.rng.randint(0, 2)
+        env.write_block(first, buffers[:6], branch=(second, 6))
+        env.write_block(second, buffers[6:])
+        env.configure(ctx, ring_cmdptr=lay["blocks"] | 8, image_cmdptr=image_block | 8, filter_cmdptr=first | 6,
+                      cols=COLS, rows=ROWS, ring_frames=64, read_limit=env.rng.randint(1, 16),
+                      write_limit=env.rng.randint(2, 8))
+        await env.run_context(ctx)
+        rings[ctx] = RingModel(Program(env.read_word, lay["blocks"] | 8), TILES, 64)
+        images[ctx] = ImageModel(Program(env.read_word, image_block | 8), TILES, pixels)
+        filters[ctx] = FilteredModel(Program(env.read_word, first | 6))
+    await env.settle()
+
+    async def frame_stream():
+        for _ in range(24):
+            ctx = env.rng.choice(contexts)
+            beats = env.random_beats(FRAME_BEATS)
+            if rings[ctx].frame() is not None:
+                sent[ctx].append(beats)
+            await env.send_frame(ctx, beats, gaps=0.2)
+
+    async def image_stream():
+        for _ in range(10):
+            ctx = env.rng.choice(contexts)
+            with_velocity = env.rng.random() < 0.7
+            power = env.random_beats(FRAME_BEATS)
+            phases = env.random_beats(velocity_bytes(pixels) // 64) if with_velocity else []
+            address = images[ctx].image(False, velocity=with_velocity)
+            shown[ctx].append((address, images[ctx].velocity_address, power, phases))
+            # the velocity image after the power image, as the reconstruction of the last tile ends it
+            await env.image_start(ctx, velocity=with_velocity)
+            await env.send_image(ctx, power + phases, gaps=0.3, velocity=[0] * len(power) + [1] * len(phases))
+
+    async def filtered_stream():
+        for _ in range(9):
+            ctx = env.rng.choice(contexts)
+            await send_job(env, ctx, env.rng.randint(1, 6), TILES, filters[ctx], interval=env.rng.randint(1, 3),
+                           written=blocks_sent[ctx])
+
+    tasks = [cocotb.start_soon(stream()) for stream in (frame_stream, image_stream, filtered_stream)]
+    for task in tasks:
+        await task
+    await env.settle()
+    for ctx in contexts:
+        Scoreboard("scoreboard", None, env).check_frames(ctx, rings[ctx], sent[ctx])
+        for address, velocity_address, power, phases in shown[ctx]:
+            if address is not None:
+                assert env.ram.read(address, FRAME_BYTES) == beats_to_bytes(power)
+            if velocity_address is not None:
+                assert env.ram.read(velocity_address, len(phases) * 64) == beats_to_bytes(phases)
+        for desc, word in images[ctx].statuses.items():
+            assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+        assert env.pulses["velocities_skipped"][ctx] == images[ctx].skipped
+        check_filtered(env, ctx, filters[ctx], blocks_sent[ctx])
+    written = sum(len(filters[ctx].written) for ctx in contexts)
+    dut._log.info(f"{len(env.frame_events)} frames, {sum(len(v) for v in shown.values())} images, {written} "
+                  f"filtered blocks, {sum(f.drops for f in filters.values())} dropped, {len(env.transfers)} requests")
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
