@@ -102,6 +102,15 @@ Weaknesses found by reasoning
      - A context whose descriptor reads or write responses are slower than the hold limit loses its own frames
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
+   * - random draws of the slow image test
+     - ``dma`` test_slow_images_beside_fast needs some but not all slow images to reach the hold limit, which
+       depends on its random write latencies. At seed 3, outside the suite's seeds, every slow image is
+       written and the test fails. The same happens on the engine without the filtered stream.
+   * - write turns within a context
+     - The status words and the frame, image and filtered bursts of one context take turns on the write
+       channel. Before the filtered stream the lowest source of a context went first, so the issue order, and
+       with it the cycle of a status word or burst, can differ from earlier runs where one context had two
+       write requests ready at once. The unit suite checks the outcomes, not that order.
    * - host reads of the tables
      - A host read of the angle or window table waits while the delay generator uses the table port. The wait
        is bounded by the gap between parameter loads, about 80 cycles.
@@ -126,7 +135,8 @@ Weaknesses found by reasoning
    * - formal proofs
      - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
        descriptor path first reaches the port at step 19 and has no proof. The stream hold limit, the tile tag
-       filter and the full-rate discard of a dead context's frames and images have no proof. The compound bank
+       filter, the placement of filtered blocks in their buffers and the full-rate discard of a dead context's
+       frames, images and filtered blocks have no proof. The compound bank
        proof assumes the delay generator's firing-start parity rule, which is proved only in simulation.
    * - timeout boundary in the ingress proofs
      - The ingress proofs show that no grant is taken and no late beat is written once FIRE_TIMEOUT is
