@@ -258,8 +258,8 @@ work locally:
   also ends this way. For one context these responses are all out within 20 cycles of the kill output, and
   each further context killed at the same time adds up to 18 cycles. A tile request of a dead context
   accepted later completes the same way, 3 cycles after it is accepted when no earlier flush is waiting.
-* Frames and images of the context are accepted at one beat per cycle, with one idle cycle at the start of
-  each frame or image, and discarded. A frame in progress is cut off, and every frame of the context that
+* Frames, images and filtered blocks of the context are accepted at one beat per cycle, with one idle cycle
+  at the start of each frame, image or block, and discarded. A frame in progress is cut off, and every frame of the context that
   was numbered but not yet announced by a frame event is returned in a ring release.
 * Status words, frame events and interrupt causes that were still waiting are dropped.
 
@@ -301,7 +301,7 @@ Where requests meet
    * - run cleared in the middle of a frame
      - the frame is written and completes normally. No new descriptor fetch starts while run is clear, and a
        frame that then finds no current buffer is dropped.
-   * - kill during a frame or image drain
+   * - kill during a frame, image or filtered block drain
      - bursts not yet issued are dropped, the rest of the stream is accepted and discarded, nothing waits on
        the bus
    * - kill with tile reads outstanding
