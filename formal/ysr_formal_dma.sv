@@ -265,7 +265,7 @@ module ysr_formal_dma
     end else begin
       frame_waiting <= frame_valid && !frame_ready;
       image_waiting <= image_valid && !image_ready;
-      filt_waiting  <= filt_valid && !filt_ready && !filt_abort_valid;
+      filt_waiting  <= filt_valid && !filt_ready;
       tile_waiting  <= tile_req_valid && !tile_req_ready;
     end
   end
@@ -326,7 +326,8 @@ module ysr_formal_dma
       assume (!image_waiting || (image_valid && image_beat.ctx == image_last.ctx &&
                                  image_beat.last == image_last.last &&
                                  image_beat.velocity == image_last.velocity));
-      assume (!filt_waiting || (filt_valid && filt_beat.ctx == filt_last.ctx &&
+      // an abort ends the ensemble, so its beat may be withdrawn in the abort cycle
+      assume (!filt_waiting || filt_abort_valid || (filt_valid && filt_beat.ctx == filt_last.ctx &&
                                 filt_beat.block_last == filt_last.block_last &&
                                 filt_beat.last == filt_last.last));
       assume (!filt_valid || 32'(filt_beat.ctx) < Contexts);

@@ -485,9 +485,9 @@ module ysr_dma_filtered
 
   stream_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      filt_valid && !filt_ready && !abort_valid |=> filt_valid && $stable(
+      filt_valid && !filt_ready |=> abort_valid || (filt_valid && $stable(
       filt_beat.ctx
-  ))
+  )))
   else $error("ysr_dma_filtered: beat withdrawn");
 
   block_inside_buffer :

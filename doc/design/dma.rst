@@ -448,7 +448,8 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
      - EvtDataWrite and EvtWindow on filtered bursts, the rest of the job taken at full rate, no status for
        the open buffer, another context's frames all written
    * - test_filtered_abort
-     - an abort in the middle of a block, no status, the next job written from the buffer's start
+     - an abort in the middle of a block and one while the first block waits for a slow descriptor fetch, no
+       status, the next job written from the buffer's start
    * - test_velocity_image
      - power and velocity beats in random four-beat order placed at the buffer start and at frame_bytes, a
        power-only buffer with bit 27 and the skip count, an undersized buffer, an image without velocity

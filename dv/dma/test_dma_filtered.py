@@ -413,6 +413,30 @@ async def test_filtered_abort(dut):
     await env.settle(ctx)
     assert [address for address, _ in written] == [area + size * tile for tile in range(TILES)]
     check_filtered(env, ctx, model, written)
+
+    # an abort while the first block waits for a slow descriptor fetch
+    ctx = 2
+    area, block = filtered_area(ctx), filtered_blocks(ctx)
+    env.write_block(block, [(4 * size, area, 1)])
+    env.reader.slow_ranges.append((block, block + 64, (300, 400)))
+    env.configure(ctx, filter_cmdptr=block | 1, cols=COLS, rows=ROWS)
+    await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block | 1))
+    await env.filt_start(ctx, frames)
+    dut.filt_valid.value = 1
+    dut.filt_ctx.value = ctx
+    dut.filt_data.value = 0
+    dut.filt_block_last.value = 0
+    dut.filt_last.value = 0
+    await ClockCycles(dut.clk, 40)
+    assert not int(dut.filt_ready.value), "a block was taken before its buffer arrived"
+    await env.filt_abort(ctx)
+    await env.settle(ctx)
+    written = []
+    await send_job(env, ctx, frames, TILES, model, written=written)
+    await env.settle(ctx)
+    assert [address for address, _ in written] == [area + size * tile for tile in range(TILES)]
+    check_filtered(env, ctx, model, written)
     check_status_after_data(env)
     env.check_clean()
 
