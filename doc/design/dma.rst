@@ -2,10 +2,10 @@ DMA context engine
 ==================
 
 ysr_dma runs the three descriptor programs of every context, writes compound frames, power Doppler and
-velocity images and filtered ensembles to host memory, reads frames back as tiles for the SVD engine, and is the block's only AXI4 master. Every
-unit inside it serves all contexts, and all per-context state sits in small tables indexed by context, so a
-context that dies or stalls holds nothing that another context needs. The behaviour seen at the ports is
-given in the interface chapter on descriptor programs and host memory.
+velocity images and filtered ensembles to host memory, reads frames back as tiles for the SVD engine, and is
+the block's only AXI4 master. Every unit inside it serves all contexts, and all per-context state sits in
+small tables indexed by context, so a context that dies or stalls holds nothing that another context needs.
+The behaviour seen at the ports is given in the interface chapter on descriptor programs and host memory.
 
 Structure
 ---------
@@ -166,15 +166,15 @@ counted as it passes.
 Programs
 --------
 
-Each of the 24 programs keeps a slot for one block, a head register that holds its current buffer, the
-branch word of the slot's block, its last block's final descriptor address, a wake flag and a re-read state.
-Program p of context c and kind k (ring 0, image 1, filtered 2) is number 3c + k, and a small table gives
-the context and kind of an arbiter index. Descriptors of the slot are kept in four prefetch banks
-(ysr_ram_1r1w, 48 words of 42 bits each), one descriptor per bank and row, so that a 512-bit read beat writes its four descriptors in one cycle. A
-round-robin arbiter over the programs grants descriptor reads, with at most one read in flight per context,
-and a second arbiter loads the next descriptor of a ready slot into an empty head. Loading the last
-descriptor of a block frees the slot, and a nonzero branch starts the prefetch of the next block into it at
-once. A zero branch marks the block as the last one. A set wake flag then starts a one-beat re-read of the
+Each of the 24 programs keeps a slot for one block, a head register that holds its current buffer, the branch
+word of the slot's block, its last block's final descriptor address, a wake flag and a re-read state. Program
+p of context c and kind k (ring 0, image 1, filtered 2) is number 3c + k, and a small table gives the context
+and kind of an arbiter index. Descriptors of the slot are kept in four prefetch banks (ysr_ram_1r1w, 48 words
+of 42 bits each), one descriptor per bank and row, so that a 512-bit read beat writes its four descriptors in
+one cycle. A round-robin arbiter over the programs grants descriptor reads, with at most one read in flight
+per context, and a second arbiter loads the next descriptor of a ready slot into an empty head. Loading the
+last descriptor of a block frees the slot, and a nonzero branch starts the prefetch of the next block into it
+at once. A zero branch marks the block as the last one. A set wake flag then starts a one-beat re-read of the
 branch word, and the flag is cleared when that read is granted, so a wake that arrives during the read is
 kept.
 
@@ -294,18 +294,18 @@ only a beat already registered can delay the flush, and the bound of the interfa
 Bus interface
 -------------
 
-The read sources are one descriptor slot and one tile slot per context. The write sources are one status
-queue per context, the frame packer, the image packer and the filtered packer. Each presents one request
-with its context. A request is eligible when its context is below its outstanding limit, is dead, or the
-request is a discard. One ysr_dma_select per channel holds an eight-way round-robin arbiter that picks a
-context. On the read side the lowest eligible source of that context wins. On the write side each context
-remembers the source it last sent, and the first eligible source after it wins, so the status words and
-the three streams of one context take turns by request, and a filtered stream that offers a burst in every
-cycle leaves every other burst to the frame stream. The winner goes through the window stage and is then issued, or
-dropped if it violates the window, is a discard or its context is dead. A dropped write still takes its place
-in the W order queue, which then drains the source's beats without sending them. Outstanding counts rise at
-the grant and fall at the drop or the response, discards excepted, so the limit is exact and covers the
-requests inside the window stage. AR, AW and W leave from registers, and R and B are registered on entry.
+The read sources are one descriptor slot and one tile slot per context. The write sources are one status queue
+per context, the frame packer, the image packer and the filtered packer. Each presents one request with its
+context. A request is eligible when its context is below its outstanding limit, is dead, or the request is a
+discard. One ysr_dma_select per channel holds an eight-way round-robin arbiter that picks a context. On the
+read side the lowest eligible source of that context wins. On the write side each context remembers the source
+it last sent, and the first eligible source after it wins, so the status words and the three streams of one
+context take turns by request, and a filtered stream that offers a burst in every cycle leaves every other
+burst to the frame stream. The winner goes through the window stage and is then issued, or dropped if it
+violates the window, is a discard or its context is dead. A dropped write still takes its place in the W order
+queue, which then drains the source's beats without sending them. Outstanding counts rise at the grant and
+fall at the drop or the response, discards excepted, so the limit is exact and covers the requests inside the
+window stage. AR, AW and W leave from registers, and R and B are registered on entry.
 
 Kill and dead state
 -------------------

@@ -203,9 +203,9 @@ Bus use
 The AXI ID is {ctx[2:0], class[2:0]} with the classes 0 descriptor, 1 status, 2 frame, 3 tile, 4 image and
 5 filtered.
 Read responses of one ID return in order and responses of different IDs may interleave at any beat. Frames,
-images, filtered blocks and tiles move in 256-byte bursts of four 512-bit beats, descriptor blocks in bursts of up to three
-beats, and status words as single 4-byte writes (AWSIZE 2). No burst crosses a 4 KB line. Bursts are INCR,
-AxCACHE is 0011 and AxPROT is 000.
+images, filtered blocks and tiles move in 256-byte bursts of four 512-bit beats, descriptor blocks in bursts
+of up to three beats, and status words as single 4-byte writes (AWSIZE 2). No burst crosses a 4 KB line.
+Bursts are INCR, AxCACHE is 0011 and AxPROT is 000.
 
 BUS_LIMITS.READS and BUS_LIMITS.WRITES bound the requests of a context that have been issued and not answered.
 A limit of 0 acts as 1, and a read limit above 16 acts as 16. Read requests and write requests are each
@@ -259,8 +259,8 @@ work locally:
   each further context killed at the same time adds up to 18 cycles. A tile request of a dead context
   accepted later completes the same way, 3 cycles after it is accepted when no earlier flush is waiting.
 * Frames, images and filtered blocks of the context are accepted at one beat per cycle, with one idle cycle
-  at the start of each frame, image or block, and discarded. A frame in progress is cut off, and every frame of the context that
-  was numbered but not yet announced by a frame event is returned in a ring release.
+  at the start of each frame, image or block, and discarded. A frame in progress is cut off, and every frame
+  of the context that was numbered but not yet announced by a frame event is returned in a ring release.
 * Status words, frame events and interrupt causes that were still waiting are dropped.
 
 Busy falls once the context holds no work and no outstanding bus transaction. Dead is cleared by software.

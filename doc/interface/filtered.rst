@@ -117,11 +117,11 @@ block has been written.
    * - 31:26
      - zero
 
-The status of a buffer that cannot hold one block has res_count = req_count, complete clear, and
-drop-before as for any other buffer. A status word is written only after the write responses of every block
-in its buffer, and a filtered buffer
-whose descriptor has w0.irq set raises the filter-done cause once that status word's write response has
-arrived. A block is counted in BLOCKS_WRITTEN when the write responses of all its bursts have arrived.
+The status of a buffer that cannot hold one block has res_count = req_count, complete clear, and drop-before
+as for any other buffer. A status word is written only after the write responses of every block in its buffer,
+and a filtered buffer whose descriptor has w0.irq set raises the filter-done cause once that status word's
+write response has arrived. A block is counted in BLOCKS_WRITTEN when the write responses of all its bursts
+have arrived.
 
 A block that finds the filtered program with no current buffer, ended or with run clear, is dropped. So is
 every later block of the same job, even if a wake gives the program a new block in the meantime. Resuming
