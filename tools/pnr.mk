@@ -3,6 +3,8 @@ PYTHON ?= python3
 LAYOUT_OUT = $(BUILD)/pnr
 LAYOUT_CORES ?= 4
 LAYOUT_CFG ?= ysr_pkg::YsrLayoutCfg
+# units that take a configuration of their own, as top=configuration
+LAYOUT_UNIT_CFGS ?= ysr_gram=ysr_pkg::YsrLayoutGramCfg
 LAYOUT_EXE ?= $(shell command -v laypnr)
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 LAYOUT_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
@@ -24,6 +26,7 @@ LAYOUT_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RV
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
 layout_list = $(word 2,$(subst :, ,$(filter $(1):%,$(LAYOUT_UNITS))))
+layout_cfg = $(or $(patsubst $(1)=%,%,$(filter $(1)=%,$(LAYOUT_UNIT_CFGS))),$(LAYOUT_CFG))
 layout_flow = $(MAKE) --no-print-directory --no-keep-going -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(abspath $(LAYOUT_OUT)/$(1)/flow) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(LAYOUT_CORES) \
   LAYOUT_TOP=$(1) LAYOUT_NETLIST=$(abspath $(LAYOUT_OUT)/$(1)/synth/$(1).v) LAYOUT_DIR=$(abspath pnr)
@@ -40,7 +43,7 @@ pnr-synth-%:
 	@test -n "$(call layout_list,$*)" || (echo "pnr: $* is not in LAYOUT_UNITS"; exit 1)
 	@rm -rf $(LAYOUT_OUT)/$*/synth $(LAYOUT_OUT)/$*/equiv $(LAYOUT_OUT)/$*/reset
 	@mkdir -p $(LAYOUT_OUT)/$*/synth $(LAYOUT_OUT)/$*/equiv/in
-	gatesyn --top $* -G Cfg=$(LAYOUT_CFG) $(foreach lib,$(LAYOUT_SLOW_LIBS) $(LAYOUT_MACRO_LIBS),--lib $(lib)) \
+	gatesyn --top $* -G Cfg=$(call layout_cfg,$*) $(foreach lib,$(LAYOUT_SLOW_LIBS) $(LAYOUT_MACRO_LIBS),--lib $(lib)) \
 	  --sdc pnr/constraint.sdc $(foreach cell,$(LAYOUT_DONT_USE),--dont-use '$(cell)') \
 	  --threads $(LAYOUT_CORES) --same-polarity --stages $(LAYOUT_OUT)/$*/equiv/in/stages \
 	  --stat $(LAYOUT_OUT)/$*/synth/$*.stat -o $(LAYOUT_OUT)/$*/synth/$*.v \
@@ -65,7 +68,7 @@ pnr-check-%:
 # equivalence of the routed netlist; the checker wants its inputs one folder below where it runs
 pnr-equiv-%:
 	@mkdir -p $(LAYOUT_OUT)/$*/equiv/in
-	gatesyn ref --top $* -G Cfg=$(LAYOUT_CFG) $(foreach lib,$(LAYOUT_SLOW_LIBS) $(LAYOUT_MACRO_LIBS),--lib $(lib)) \
+	gatesyn ref --top $* -G Cfg=$(call layout_cfg,$*) $(foreach lib,$(LAYOUT_SLOW_LIBS) $(LAYOUT_MACRO_LIBS),--lib $(lib)) \
 	  --findings $(LAYOUT_OUT)/$*/equiv/in/findings.txt -o $(LAYOUT_OUT)/$*/equiv/in/ref.v \
 	  -f $(call layout_list,$*) -f rtl/macros.f > $(LAYOUT_OUT)/$*/equiv/ref.log 2>&1 \
 	  || (tail -20 $(LAYOUT_OUT)/$*/equiv/ref.log; exit 1)
