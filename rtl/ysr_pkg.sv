@@ -80,6 +80,24 @@ package ysr_pkg;
     out_fifo_depth: 64
   };
 
+  // The layout build of the Gram accumulator takes a tile of 16 pixels, because its multiply array at 64 pixels
+  // does not fit the memory of the layout flow. A tile is then a quarter of a DMA burst, so this build serves
+  // the layout alone.
+  localparam ysr_cfg_t YsrLayoutGramCfg = '{
+    num_contexts: 2,
+    num_channels: 16,
+    num_samples: 384,
+    max_pixels: 1024,
+    max_angles: 4,
+    max_frames: 16,
+    ring_frames: 32,
+    rot_lanes: 16,
+    tile_pixels: 16,
+    rf_slots: 3,
+    column_interleave: 8,
+    out_fifo_depth: 64
+  };
+
   // field widths, fixed at full size so that reduced builds share every type
   localparam int unsigned CtxW = 3;
   localparam int unsigned AngleW = 4;
