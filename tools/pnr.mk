@@ -19,7 +19,7 @@ LAYOUT_UNITS ?= ysr_rf_ingress:rtl/rf_ingress.f ysr_fire_sched:rtl/fire_sched.f 
 LAYOUT_SLOW_LIBS = $(foreach kind,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz, \
   $(LAYOUT_LIB_DIR)/asap7sc7p5t_$(kind))
-LAYOUT_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64
+LAYOUT_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64
 LAYOUT_MACRO_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(LAYOUT_LIB_DIR)/$(macro).lib)
 LAYOUT_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 LAYOUT_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \

@@ -4,7 +4,7 @@ OUT = $(BUILD)/synth
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SLOW_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
 MACRO_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 TOP ?= ysr_top
 LIST ?= rtl/ysr_top.f
 
