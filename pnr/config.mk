@@ -9,10 +9,12 @@ export SDC_FILE = $(LAYOUT_DIR)/constraint.sdc
 # SRAM macros behind the RAM wrappers
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
   $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 # The steps work at the slow corner and the reports cover both. The macros have a single Liberty view, which
@@ -28,14 +30,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
-
-# Signal routing of ysr_compound stops at M4. A via dropped from M5 onto a metal-4 pin of fakeregfile_128x64
-# overhangs the pin towards the macro's own power strap, 0.024 um away, and breaks the M4 spacing rules, so
-# the pins must be entered on M4 from outside the macro.
-ifeq ($(LAYOUT_TOP),ysr_compound)
-export MAX_ROUTING_LAYER = M4
-export MIN_CLK_ROUTING_LAYER = M3
-endif
 
 # ysr_pd has some 13,000 ports, more than its die edge holds at every second track
 ifeq ($(LAYOUT_TOP),ysr_pd)
