@@ -50,6 +50,7 @@ module ysr_tile_fetch
 
   // request side
   logic                   issuing_q;
+  logic [ TileCountW-1:0] tiles_q;
   logic [ TileCountW-1:0] issue_tile_q;
   logic [FrameCountW-1:0] issue_row_q;
   logic [      RingW-1:0] issue_ring_q;
@@ -67,7 +68,7 @@ module ysr_tile_fetch
   logic                   complete_q;
 
   assign issue_half = issue_tile_q[0];
-  assign issue_ok = issuing_q && (issue_tile_q < tiles) && (issue_row_q != '0 || !half_busy_q[issue_half]);
+  assign issue_ok = issuing_q && (issue_tile_q < tiles_q) && (issue_row_q != '0 || !half_busy_q[issue_half]);
   assign tile_req_valid = issue_ok;
   assign issue_fire = tile_req_valid && tile_req_ready;
 
@@ -87,6 +88,7 @@ module ysr_tile_fetch
     if (!rst_n) begin
       issuing_q <= 1'b0;
       accepting_q <= 1'b0;
+      tiles_q <= '0;
       issue_tile_q <= '0;
       issue_row_q <= '0;
       issue_ring_q <= '0;
@@ -102,6 +104,7 @@ module ysr_tile_fetch
     end else if (start) begin
       issuing_q <= 1'b1;
       accepting_q <= 1'b1;
+      tiles_q <= tiles;
       issue_tile_q <= '0;
       issue_row_q <= '0;
       issue_ring_q <= ring_base;
@@ -147,7 +150,7 @@ module ysr_tile_fetch
         end
       end
 
-      if (issue_tile_q == tiles && recv_tile_q == tiles) begin
+      if (issue_tile_q == tiles_q && recv_tile_q == tiles_q) begin
         issuing_q <= 1'b0;
       end
     end
@@ -180,6 +183,29 @@ module ysr_tile_fetch
 
   assign half_full = half_full_q;
 
+  // issues and returns are counted one cycle after they happen
+  logic               issued_q;
+  logic [JobTagW-1:0] issued_tag_q;
+  ctx_t               issued_ctx_q;
+  logic               returned_q;
+  logic [JobTagW-1:0] returned_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q   <= 1'b0;
+      returned_q <= 1'b0;
+    end else begin
+      issued_q   <= issue_fire;
+      returned_q <= tile_rsp_valid && rsp_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issued_tag_q   <= job_tag;
+    issued_ctx_q   <= job_ctx;
+    returned_tag_q <= tile_rsp.tag;
+  end
+
   // outstanding reads per tag, counted down by every return including dropped ones
   logic [PendingW-1:0] pending_q[TagCount];
   ctx_t                tag_ctx_q[TagCount];
@@ -194,20 +220,22 @@ module ysr_tile_fetch
       for (int t = 0; t < TagCount; t++) begin
         logic up;
         logic down;
-        up   = issue_fire && (job_tag == JobTagW'(t));
-        down = tile_rsp_valid && rsp_last && (tile_rsp.tag == JobTagW'(t)) && (pending_q[t] != '0);
+        up   = issued_q && (issued_tag_q == JobTagW'(t));
+        down = returned_q && (returned_tag_q == JobTagW'(t)) && (pending_q[t] != '0);
         if (up && !down) begin
           pending_q[t] <= pending_q[t] + 1'b1;
         end else if (down && !up) begin
           pending_q[t] <= pending_q[t] - 1'b1;
         end
         if (up) begin
-          tag_ctx_q[t] <= job_ctx;
+          tag_ctx_q[t] <= issued_ctx_q;
         end
       end
     end
   end
 
+  // A tag shows as pending from the cycle after its issue, as if the count had no delay, so that its frames
+  // are never released under a read. It is shown one cycle longer after its last return.
   always_comb begin
     reads_pending = '0;
     for (int t = 0; t < TagCount; t++) begin
@@ -215,6 +243,10 @@ module ysr_tile_fetch
       if (tag_pending[t]) begin
         reads_pending[tag_ctx_q[t]] = 1'b1;
       end
+    end
+    if (issued_q) begin
+      tag_pending[issued_tag_q]   = 1'b1;
+      reads_pending[issued_ctx_q] = 1'b1;
     end
   end
 
@@ -226,8 +258,10 @@ module ysr_tile_fetch
   ));
 
   return_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tile_rsp_valid && rsp_last |-> pending_q[tile_rsp.tag] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) returned_q |-> pending_q[returned_tag_q] != '0);
+
+  tiles_held :
+  assert property (@(posedge clk) disable iff (!rst_n) issuing_q && !start && !cancel |-> tiles == tiles_q);
 
   beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)

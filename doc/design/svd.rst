@@ -38,7 +38,7 @@ Tile fetch and buffer
 
 A tile is read as one request per frame (256 bytes, four beats). The fetcher fills one half of the tile buffer while the compute side reads the other. It may start the requests of tile t+1 as soon as the half that held tile t-1 has been released by the compute side, so the fetch of the next tile overlaps the use of the current one. Returns of the running job's tag are assembled in a three-beat staging register and written as one 2,048-bit row on the fourth beat, because the SRAM macros have no write mask. A half is marked full one cycle after its last row is written, so the compute side never reads a row in the cycle it is written. Returns of any other tag are counted and dropped, and flushed returns are counted and not written.
 
-Outstanding requests are counted per tag (16 counters) and mapped to contexts through a tag-to-context table written at issue. This gives the per-context read counts that hold a context busy after its job was aborted, and it lets the scheduler refuse to reuse a tag that still has reads in flight.
+Outstanding requests are counted per tag (16 counters) and mapped to contexts through a tag-to-context table written at issue. This gives the per-context read counts that hold a context busy after its job was aborted, and it lets the scheduler refuse to reuse a tag that still has reads in flight. Issues and returns are registered before they reach the counters, so that no port drives a counter through logic. A tag is shown as pending from the cycle after its first issue, as without the register, and stays pending one cycle longer after its last return. The fetcher takes the tile count of the job at start, and the count must not change while the job runs.
 
 MAC array
 ---------
