@@ -40,23 +40,18 @@ Targets not met
        LIST=rtl/bf_datapath.f``). The reduced 16-lane layout meets the clock with 97.6 ps to spare
        (``make -f tools/pnr.mk pnr-unit-ysr_bf_datapath``), so the miss depends on the wire load estimated
        over the full-size block.
-   * - layout of ysr_compound
-     - With signal routing held to metal 2 to metal 4 the router leaves no violation, but hold misses by 61.3 ps
-       at the fast corner on the frame outputs (``storage[2][75]`` of the output FIFO's head to ``frame[75]``)
-       and by 8.4 ps at the slow corner (``ctl_s2[2]`` to ``ctl_s3[2]``), and hold repair stopped at its buffer
-       limit (``make -f tools/pnr.mk pnr-unit-ysr_compound``). With metal 2 to metal 7, the earlier runs left
-       1,583 router violations at the metal-4 pins of the FIFO's fakeregfile_128x64 macros, where a via from
-       metal 5 overhangs the pin towards the macro's power strap, and 1,842 with a wider halo and lower density.
    * - layout of the other units and of the top
-     - Nine units pass at the layout build, each run with its own target (``make -f tools/pnr.mk
+     - Ten units pass at the layout build, each run with its own target (``make -f tools/pnr.mk
        pnr-unit-UNIT``). ysr_gram and ysr_jacobi did not complete (rows below and the timing chapter), ysr_svd
        and ``ysr_top`` are not laid out whole, and ``make pnr`` as a whole has not been run.
    * - layout of ysr_gram and ysr_jacobi
      - Neither reached a routed result in its one run (``make -f tools/pnr.mk pnr-unit-UNIT``). ysr_gram
        missed setup by 342 ps on a port path and by 297 ps on the adder tree's root after clock tree synthesis,
-       and was stopped after global routing for lack of memory. ysr_jacobi needed a core utilization of 27% to
-       place its 27,727 port bits, routed with no violation, and ran out of memory after routing, with setup
-       missing by 968 ps and hold by 149 ps at global routing. Both misses and their next RTL changes are
+       and was stopped after global routing for lack of memory. The port path, from ``tiles`` into the pending
+       counts of the tile fetch, now starts at registers, and the unit now takes a layout build with a 16-pixel
+       tile, whose layout has not been run. ysr_jacobi needed a core utilization of 27% to place its 27,727
+       port bits, routed with no violation, and ran out of memory after routing, with setup missing by 968 ps
+       and hold by 149 ps at global routing. Both misses and their next RTL changes are
        given in the timing chapter, section Layouts that did not complete.
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
@@ -147,6 +142,11 @@ Weaknesses found by reasoning
    * - coverage of arms that end in return
      - Verilator counts no hit for an arm that leaves a function by ``return``, so ten such arms count as
        missed in ``make coverage``.
+   * - 16-pixel layout build of the Gram accumulator
+     - ``YsrLayoutGramCfg`` serves the layout alone. A tile of 16 pixels is a quarter of the 256-byte burst that
+       the DMA engine returns, and the tile fetch then writes the first beat of each return as the row. The
+       testbench of ``svd_gram`` is written for 64-pixel tiles and takes no configuration, so this build is
+       only elaborated and synthesized, not simulated.
    * - top-level cover points
      - The bins that ``make test`` does not reach are listed with their reasons in
        ``dv/coverage_exclusions.txt``. Among them are faults of the contexts without a fault plan and an

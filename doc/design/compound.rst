@@ -108,7 +108,7 @@ follow, and the final beat of the frame carries last.
 
 The output FIFO (ysr_compound_fifo) has Cfg.out_fifo_depth entries of 517 bits. They are kept in a
 one-read, one-write RAM (ysr_ram_1r1w), because at full size the FIFO holds 33,088 bits, far above the 4,096 bits
-that are built from registers. Three head registers (a ysr_fifo) are filled ahead from the RAM, so the head
+that are built from registers. The RAM is placed as nine fakeregfile_64x64 macros. Three head registers (a ysr_fifo) are filled ahead from the RAM, so the head
 beat is held steady while frame_ready is low and a beat can leave every cycle. A beat pushed in cycle t is
 offered to the DMA engine in cycle t + 3 at the earliest. The entry count covers the RAM, the read in flight
 and the head registers. pixel_hold is a register that is set while fewer

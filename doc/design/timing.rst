@@ -28,9 +28,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - -14
      - ``make synth TOP=ysr_bf_datapath LIST=rtl/bf_datapath.f``
    * - ysr_compound
-     - 10,080
-     - 218,482.5
-     - +8
+     - 10,093
+     - 218,070.3
+     - +12
      - ``make synth TOP=ysr_compound LIST=rtl/compound.f``
    * - ysr_fire_sched
      - 12,178
@@ -83,7 +83,7 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +6
      - ``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``
 
-ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_128x64 macros
+ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_64x64 macros
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
 fakeregfile_128x64 macros. ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and
 140,074 registers, and its latest path runs into the low partial product of a multiplier in the second rank
@@ -105,7 +105,10 @@ fakeram7_256x32 and 1,601 fakeregfile_128x64), in 1,503,723.6 square micrometres
 963,433. The estimate misses the clock by 123 ps. The latest path runs in the multiply array of the Gram
 accumulator, from the pixel operand ``s0_xr`` into the low partial product ``s1_low`` of a 16 by 24 bit
 product, which meets the clock with 5 ps to spare when ysr_gram is synthesized alone. The run takes about 6
-minutes with four threads and 12 GB of memory.
+minutes with four threads and 12 GB of memory. These figures predate the mapping of one-read, one-write RAMs of
+up to 64 words to fakeregfile_64x64 (section Layout results), which moves the nine macros of the compound
+output FIFO to that macro, and the whole design has not been synthesized again since. ysr_dma, synthesized
+alone after the change, keeps its 32 fakeregfile_128x64 macros and its figures in the table above.
 
 This is the second run of the whole design. The first one also missed by 123 ps, on the delay generator's
 common pipeline register ``stage[18]`` into the delay register of lane 44. That register now has one copy per
@@ -276,7 +279,8 @@ SRAM macros that the RAM wrappers map to. The design is far above the 40,000 cel
 whole, and ``ysr_top`` cannot be reduced below that, because a tile stays at 64 pixels (one 256-byte burst)
 and the Gram multiply array and the projection bank of the power Doppler unit scale with the tile alone. The
 units are therefore laid out one at a time, each from the reduced build ``ysr_pkg::YsrLayoutCfg``, which the
-flow selects through the ``Cfg`` parameter of the unit's top.
+flow selects through the ``Cfg`` parameter of the unit's top. ysr_gram takes ``ysr_pkg::YsrLayoutGramCfg``,
+which differs only in its tile of 16 pixels.
 
 .. list-table:: reduced build for layout
    :header-rows: 1
@@ -343,13 +347,13 @@ cannot parse.
 Layout results
 ~~~~~~~~~~~~~~
 
-Nine of the ten units laid out pass every condition, and ysr_compound misses hold. Every figure comes from the
-final RTL, with each unit run alone by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, one unit after
-another. ``make pnr`` as a whole, which also lays out ysr_gram and ysr_jacobi, has not been run. Cells are
-standard cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area is the
-standard-cell area and the die area in square micrometres. Slack is in picoseconds after extraction of the
-routed layout. The run time is that of the layout flow from floorplan to final report, on three cores of a
-shared machine.
+The ten units laid out pass every condition. Each unit was run alone by ``make -f tools/pnr.mk pnr-unit-UNIT
+LAYOUT_CORES=3``, one unit after another, except ysr_compound, whose figures come from a later run of ``make -f
+tools/pnr.mk pnr-unit-ysr_compound`` on four cores, after its output FIFO moved to the 64-word register file
+macro. ``make pnr`` as a whole, which also lays out ysr_gram and ysr_jacobi, has not been run. Cells are standard
+cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area is the standard-cell
+area and the die area in square micrometres. Slack is in picoseconds after extraction of the routed layout. The
+run time is that of the layout flow from floorplan to final report, on three cores of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -466,20 +470,20 @@ shared machine.
      - 296,004
      - 8.9
    * - ysr_compound
-     - 35,664
+     - 23,877
      - 25
-     - 2,661 / 22,533
-     - +106.4
-     - -61.3
-     - +291.3
-     - -8.4
+     - 2,051 / 21,575
+     - +322.3
+     - +2.6
+     - +457.6
+     - +45.1
      - 0
-     - 19,697
-     - 3.5
+     - 15,090
+     - 2.2
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
-(ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched) to 12 minutes (ysr_pd), and the ten units took 39 minutes in
-all. The routed netlist of each unit was checked as follows.
+(ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched) to 12 minutes (ysr_pd). ysr_compound took about 3 minutes. The
+routed netlist of each unit was checked as follows.
 
 .. list-table:: checks of the routed netlists
    :header-rows: 1
@@ -538,31 +542,41 @@ with the flow's default the run stops at pin placement. ``pnr/config.mk`` theref
 unit on every track (``PLACE_PINS_ARGS``). Its hold slack at BC is the smallest of the units that pass, 1.8 ps
 in a power lane's squarer (``s1_exp`` to ``s2_exp``).
 
-ysr_compound does not pass, because hold misses at both corners. At BC the frame outputs miss by up to 61.3 ps
-(``u_pack.u_fifo.u_head.storage[2][75]`` to ``frame[75]``, and the other frame bits alike), and at WC
-``ctl_s2[2]`` to ``ctl_s3[2]`` misses by 8.4 ps. Hold repair after global routing found 727 endpoints that
-missed and stopped at its buffer limit after 4,239 buffers. The router leaves no violation, because
-``pnr/config.mk`` keeps the signal routing of this unit on M2 to M4 and its clock nets on M3 and M4.
+The output FIFO of ysr_compound is placed as nine fakeregfile_64x64 macros, because the RAM wrapper takes
+the 64-word register file macro for a one-read, one-write RAM of up to 64 words. It was placed as nine
+fakeregfile_128x64 macros before, and their pins could not be routed cleanly. With the platform's layers (M2
+to M7) the router left 1,583 violations, 1,578 of them within 0.2 um of the pin edge of eight of the nine
+macros. Most were M4 spacing, end-of-line and corner violations against the macro's power straps (1,032) or
+its other shapes (469). Each signal pin of the macro is a 0.024 um square of M4 at its edge, and the M4 power
+straps begin 0.024 um further in. A wire that enters the pin on M4 from outside the macro is clean, but a via
+dropped from M5 onto the pin has an M4 pad 0.046 um wide, which overhangs the pin towards the strap, and the
+router drops such vias where a net arrives over the macro. A 10 um halo with 30% core utilization and a
+placement density of 0.5 left 1,842 violations. Of the flow settings tried on a test design of one such macro
+outside the repository (via-in-pin layers of M4 or M5, off-track routing, the platform's power grid for
+blocks, a macro grid with M5 obstructions or with an M5 strap of its own near the pin edge, and a top routing
+layer of M4), only the last removed the violations and left the macro connected to the power grid.
 
-With the platform's layers (M2 to M7), run by the same target before the cap, the router leaves 1,583
-violations on ysr_compound, and the extraction refuses a layout with shorts, so no timing is reported. 1,578
-of them lie within 0.2 um of the pin edge of eight of the nine fakeregfile_128x64 macros of the output FIFO.
-Most are M4 spacing, end-of-line and corner violations against the macro's power straps (1,032) or its other
-shapes (469). The cause lies in the macro's abstract. Each signal pin is a 0.024 um square of M4 at the edge
-of the macro, and the M4 power straps begin 0.024 um further in. A wire that enters the pin on M4 from outside
-the macro is clean. A via dropped from M5 onto the pin has an M4 pad 0.046 um wide, which overhangs the pin
-towards the strap. The router drops such vias where a net arrives over the macro rather than from the pin
-side. A test design of one such macro behind a few registers, laid out by the same flow outside the
-repository, showed the same violations when its pin edge faced the core edge 2 um away and none when it faced
-open core. Of the flow settings tried on it, which were via-in-pin layers of M4 or M5, off-track routing, the
-platform's power grid for blocks, a macro grid with M5 obstructions or with an M5 strap of its own near the
-pin edge, and a top routing layer of M4, only the last removed the violations and left the macro connected to
-the power grid. The two earlier attempts were the platform defaults and a 10 um halo with 30% core utilization
-and a placement density of 0.5, which left 1,842 violations.
+With signal routing held to M2 to M4 the router left no violation, but hold missed at both corners, by 61.3 ps
+at BC on the frame outputs (``u_pack.u_fifo.u_head.storage[2][75]`` to ``frame[75]``) and by 8.4 ps at WC
+(``ctl_s2[2]`` to ``ctl_s3[2]``). The clock nets were then routed and estimated on M3 and M4 alone. Hold
+repair after global routing found 727 endpoints that missed and stopped at its buffer limit after 4,239
+buffers. This run was repeated on the RTL before the change, with the same figures.
 
-The cap on the routing layers costs hold, because the clock nets are then routed and estimated on M3 and M4
-alone. With all layers, hold repair after global routing found 13 endpoints that missed. The cap is set for
-ysr_compound alone. At full size ysr_jacobi holds 20 fakeregfile_128x64 macros and is likely to meet the same
+The pins of fakeregfile_64x64 have the same shape, but its power straps begin 0.072 um inside the pin, and
+the router leaves no violation on the platform's layers. The cap on the routing layers is therefore gone.
+Hold repair after global routing finds 307 endpoints that miss, and the routed unit meets hold with 2.6 ps
+to spare at BC, into the write data of an accumulator bank (``sum_s3[31]``). The 64-word macro also takes
+less area than the 128-word one, of which the FIFO used half the words.
+
+Two other ways were weighed. A FIFO built from registers, nine slices of 64 entries of at most 64 bits behind
+the RAM wrapper, was laid out by the same target and passed, with hold met by 8.8 ps at BC. It took 21,770
+square micrometres of standard cells and a die of 56,535 at the layout build, against 2,051 and 21,575 with
+the macros, and at full size the synthesis of the unit (``make synth TOP=ysr_compound LIST=rtl/compound.f``)
+then estimated a miss of 160 ps on the accumulate of stage 3 (``scaled_s2`` to ``sum_s3``), against 12 ps to
+spare with the macros. A registered frame output was not tried, because the failing paths started at the
+head registers of the FIFO already and the slow-corner miss lay between two pipeline registers.
+
+ysr_jacobi holds 20 fakeregfile_128x64 macros at full size, 256 words deep, and is likely to meet the same
 violations, but at the layout build its rotation copies stay in registers.
 
 Reset from an unknown state
@@ -572,7 +586,7 @@ Each routed netlist is simulated with the platform's cell models and without tim
 with ``rst_n`` low for 10 clock cycles and every other input at 0, and then two cycles out of reset. Every
 output must then be known, except the data outputs listed in ``pnr/reset_data_outputs.txt``, each of which is
 qualified by a valid signal that is known. The SRAM macros are simulated by the behavioural models in
-``pnr/macro_models.sv``. Every unit of the table passes, ysr_compound included.
+``pnr/macro_models.sv``. Every unit of the table passes.
 
 ysr_rf_store has no valid output of its own. Its read data (``rd_even``, ``rd_odd``) come from macros that hold
 X until written, and the beamforming lanes take them only under the valid bit of their ``lane_ctl``, so both
@@ -618,6 +632,20 @@ The read-side selects of the eigensolver's store (``item_data_next_is_v``, ``rea
 single flags of very large fan-out, as the copy flag was before it was held per bank, and the copy from
 ``v_rsp`` to ``a_req`` has no register. Both are the next RTL changes for this unit's layout.
 
+In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
+and returns are registered before they reach the pending count of their tag, so no port reaches
+``pending_q`` through logic. A tag still shows as pending from the cycle after its first issue, and it shows
+as idle one cycle later than before after its last return (design chapter on the SVD engine, section Tile
+fetch and buffer). The suites ``svd_gram``, ``svd`` and ``svd_pd`` pass with this change.
+
+ysr_gram is now laid out from ``ysr_pkg::YsrLayoutGramCfg``, the layout build with a tile of 16 pixels, which
+cuts the multiply array and the tile rows to a quarter. ``tools/pnr.mk`` gives a unit its own configuration
+through ``LAYOUT_UNIT_CFGS``, and every other unit keeps ``YsrLayoutCfg``. The synthesis step
+(``make -f tools/pnr.mk pnr-synth-ysr_gram``) gives 184,142 cells, of which 25,411 are registers and 32 are
+fakeram7_256x32 macros, in 37,560.2 square micrometres, against 742,166 cells at 64 pixels. It meets the clock
+with 1 ps to spare by its estimate, and the latest path runs in the multiply array from ``s2_high_im`` into
+``s3_im``. The layout of this build has not been run.
+
 Netlist of the reduced top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -629,6 +657,10 @@ The synthesis step of the layout flow gives 2,494,188 cells, of which 449,631 ar
 (240 fakeram7_256x32 and 9 fakeregfile_128x64), in 448,418.0 square micrometres. It estimates that the netlist
 misses the clock by 89 ps, on the low half of a projection accumulator in ysr_mac_array (``s3_re`` to
 ``acc_low_re``), a path that meets with 7 ps to spare when ysr_gram is synthesized alone.
+
+These figures come from the RTL before the changes described above to the compound output FIFO, the RAM
+wrapper and the tile fetch, and ``make pnr-top`` has not been run since. Its nine fakeregfile_128x64 macros
+are the compound output FIFO, which now takes fakeregfile_64x64.
 
 The netlist is simulated with the platform's cell models without timing and the behavioural models of the SRAM
 macros, with every net starting at X. From reset it leaves every control output known, and the 11 outputs that
