@@ -53,6 +53,7 @@ module ysr_fp_mul (
   end
 
   // stage 2: sum of the partial products
+  // the outer products do not overlap, so they form one operand and the add takes three instead of four
   logic s2_sign;
   logic signed [9:0] s2_exp;
   logic [47:0] s2_product;
@@ -63,8 +64,7 @@ module ysr_fp_mul (
   always_ff @(posedge clk) begin
     s2_sign <= s1_sign;
     s2_exp <= s1_exp;
-    s2_product <= {16'd0, s1_low_low} + {8'd0, s1_low_high, 16'd0} + {8'd0, s1_high_low, 16'd0}
-        + {s1_high_high, 32'd0};
+    s2_product <= {s1_high_high, s1_low_low} + {8'd0, s1_low_high, 16'd0} + {8'd0, s1_high_low, 16'd0};
     s2_zero <= s1_zero;
     s2_special <= s1_special;
     s2_special_value <= s1_special_value;
@@ -91,8 +91,8 @@ module ysr_fp_mul (
       sticky = |s2_product[21:0];
       norm_exp = s2_exp;
     end
-    round_up = guard && (sticky || kept[0]);
-    rounded = {1'b0, kept} + {24'd0, round_up};
+    round_up  = guard && (sticky || kept[0]);
+    rounded   = {1'b0, kept} + {24'd0, round_up};
     final_exp = rounded[24] ? norm_exp + 10'sd1 : norm_exp;
   end
 
