@@ -13,7 +13,6 @@ module ysr_jacobi #(
     input  logic      [                      31:0] start_tolerance,
     input  logic      [                       4:0] start_sweep_limit,
     input  logic                                   kill,
-    input  logic                                   abandon,
     output logic                                   done,
     output logic      [                       4:0] done_sweeps,
     output logic      [                      31:0] done_offdiag,
@@ -42,6 +41,7 @@ module ysr_jacobi #(
 
   localparam int unsigned BlocksMax = Cfg.max_frames / 2;
   localparam int unsigned ColGroups = (BlocksMax + BankGroups - 1) / BankGroups;
+  localparam int unsigned Units = Cfg.rot_lanes / LanesPerUnit;
 
   typedef logic [BlockW-1:0] block_t;
 
@@ -62,7 +62,6 @@ module ysr_jacobi #(
   logic [31:0] skip_level;
   logic [31:0] stop_level;
   logic [31:0] sweep_max;
-  logic abandon_pending;
   logic [7:0] drain_count;
   logic step_begin;
 
@@ -70,10 +69,10 @@ module ysr_jacobi #(
   item_t issue;
   item_t item_return;
   item_t item_data;
-  unit_entries_t read_entry;
-  logic read_live;
-  logic read_to_v;
-  logic copy_read;
+  entry_t read_entry[Units][EntriesPerUnit];
+  logic [Banks-1:0] read_a;
+  logic [Banks-1:0] read_v;
+  logic [Banks-1:0] copy_read;
   bank_addr_t copy_read_addr;
   logic phase_last;
   logic step_issued;
@@ -83,7 +82,8 @@ module ysr_jacobi #(
   logic reserve;
 
   ysr_jacobi_issue #(
-      .ColGroups(ColGroups)
+      .ColGroups(ColGroups),
+      .Units    (Units)
   ) u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -100,8 +100,8 @@ module ysr_jacobi #(
       .item_return     (item_return),
       .item_data       (item_data),
       .read_entry      (read_entry),
-      .read_live       (read_live),
-      .read_to_v       (read_to_v),
+      .read_a          (read_a),
+      .read_v          (read_v),
       .copy_read       (copy_read),
       .copy_read_addr  (copy_read_addr),
       .phase_last      (phase_last),
@@ -112,8 +112,8 @@ module ysr_jacobi #(
   );
 
   // rotations, block units and parameter unit
-  unit_words_t data;
-  unit_results_t result;
+  store_word_t data[Units][EntriesPerUnit];
+  cfp32_t result[Units][EntriesPerUnit];
   item_t applied;
   logic param_valid;
   logic [BlockW:0] param_index;
@@ -126,7 +126,8 @@ module ysr_jacobi #(
   logic rotations_settled;
 
   ysr_jacobi_apply #(
-      .BlocksMax(BlocksMax)
+      .BlocksMax(BlocksMax),
+      .Units    (Units)
   ) u_apply (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -155,6 +156,7 @@ module ysr_jacobi #(
 
   ysr_jacobi_access #(
       .ColGroups (ColGroups),
+      .Units     (Units),
       .bank_req_t(bank_req_t),
       .bank_rsp_t(bank_rsp_t)
   ) u_access (
@@ -167,8 +169,8 @@ module ysr_jacobi #(
       .issue         (issue),
       .item_data     (item_data),
       .read_entry    (read_entry),
-      .read_live     (read_live),
-      .read_to_v     (read_to_v),
+      .read_a        (read_a),
+      .read_v        (read_v),
       .copy_read     (copy_read),
       .copy_read_addr(copy_read_addr),
       .applied       (applied),
@@ -236,7 +238,6 @@ module ysr_jacobi #(
       skip_level <= '0;
       stop_level <= '0;
       sweep_max <= '0;
-      abandon_pending <= 1'b0;
       drain_count <= '0;
       step_begin <= 1'b0;
       done <= 1'b0;
@@ -255,9 +256,6 @@ module ysr_jacobi #(
       step_begin <= 1'b0;
       if (drain_count != 0) begin
         drain_count <= drain_count - 1'b1;
-      end
-      if (abandon && state != StIdle) begin
-        abandon_pending <= 1'b1;
       end
       if (state != StIdle) begin
         stat_cycles <= stat_cycles + 1;
@@ -285,7 +283,6 @@ module ysr_jacobi #(
             sweep_limit <= start_sweep_limit;
             sweeps <= '0;
             sweep_max <= '0;
-            abandon_pending <= 1'b0;
             stat_steps <= '0;
             stat_skips <= '0;
             stat_cycles <= '0;
@@ -328,10 +325,7 @@ module ysr_jacobi #(
         StStep: begin
           if (step_issued && step_settled) begin
             stat_steps <= stat_steps + 1;
-            if (abandon_pending) begin
-              stopped <= 1'b1;
-              state   <= StIdle;
-            end else if (last_step) begin
+            if (last_step) begin
               step <= '0;
               odd <= 1'b0;
               pairs <= blocks;
@@ -361,10 +355,6 @@ module ysr_jacobi #(
         StDrain: begin
           if (drain_count == 0) begin
             state <= after_drain;
-            if (abandon_pending && after_drain != StTrace) begin
-              stopped <= 1'b1;
-              state   <= StIdle;
-            end
           end
         end
 
@@ -411,6 +401,11 @@ module ysr_jacobi #(
   assign start_ready = out_of_reset && (state == StIdle);
   assign busy = (state != StIdle);
   assign solver_active = busy;
+
+  // the bank map keeps at most four block units apart, and the item arithmetic shifts by the unit count
+  if (Cfg.rot_lanes != 4 && Cfg.rot_lanes != 8 && Cfg.rot_lanes != 16) begin : g_lanes_unsupported
+    $error("ysr_jacobi: rot_lanes must be 4, 8 or 16");
+  end
 
   ready_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_ready |-> !busy);

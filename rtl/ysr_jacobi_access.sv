@@ -1,98 +1,117 @@
 module ysr_jacobi_access #(
     parameter int unsigned ColGroups = 8,
+    parameter int unsigned Units = 4,
     parameter type bank_req_t = ysr_jacobi_pkg::bank_req_t,
     parameter type bank_rsp_t = ysr_jacobi_pkg::bank_rsp_t
 ) (
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
-    input  logic                                                       kill,
-    input  logic                                                       idle,
-    input  logic                          [ ysr_jacobi_pkg::SizeW-1:0] size,
-    input  logic                          [ ysr_jacobi_pkg::SizeW-1:0] size_padded,
+    input logic clk,
+    input logic rst_n,
+    input logic kill,
+    input logic idle,
+    input logic [ysr_jacobi_pkg::SizeW-1:0] size,
+    input logic [ysr_jacobi_pkg::SizeW-1:0] size_padded,
     // only the kind, position and valid of the issued item are read here
     // verilator lint_off UNUSEDSIGNAL
-    input  ysr_jacobi_pkg::item_t                                      issue,
+    input ysr_jacobi_pkg::item_t issue,
     // verilator lint_on UNUSEDSIGNAL
-    input  ysr_jacobi_pkg::item_t                                      item_data,
-    input  ysr_jacobi_pkg::unit_entries_t                              read_entry,
-    input  logic                                                       read_live,
-    input  logic                                                       read_to_v,
-    input  logic                                                       copy_read,
-    input  ysr_jacobi_pkg::bank_addr_t                                 copy_read_addr,
-    input  ysr_jacobi_pkg::item_t                                      applied,
-    input  ysr_jacobi_pkg::unit_results_t                              result,
-    input  logic                                                       param_valid,
-    input  logic                          [  ysr_jacobi_pkg::BlockW:0] param_index,
-    input  logic                          [                      31:0] param_app,
-    input  logic                          [                      31:0] param_aqq,
-    input  ysr_pkg::cfp32_t                                            param_offdiag,
-    output ysr_jacobi_pkg::unit_words_t                                data,
-    output logic                          [                      31:0] trace,
-    output bank_req_t                                                  a_req,
-    input  bank_rsp_t                                                  a_rsp,
-    output bank_req_t                                                  v_req,
-    input  bank_rsp_t                                                  v_rsp,
-    output logic                                                       d_wr_valid,
-    output logic                          [ysr_jacobi_pkg::BlockW-1:0] d_wr_block,
-    output logic                          [                      31:0] d_wr_data     [2]
+    input ysr_jacobi_pkg::item_t item_data,
+    input ysr_jacobi_pkg::entry_t read_entry[Units][ysr_jacobi_pkg::EntriesPerUnit],
+    input logic [ysr_jacobi_pkg::Banks-1:0] read_a,
+    input logic [ysr_jacobi_pkg::Banks-1:0] read_v,
+    input logic [ysr_jacobi_pkg::Banks-1:0] copy_read,
+    input ysr_jacobi_pkg::bank_addr_t copy_read_addr,
+    input ysr_jacobi_pkg::item_t applied,
+    input ysr_pkg::cfp32_t result[Units][ysr_jacobi_pkg::EntriesPerUnit],
+    input logic param_valid,
+    input logic [ysr_jacobi_pkg::BlockW:0] param_index,
+    input logic [31:0] param_app,
+    input logic [31:0] param_aqq,
+    input ysr_pkg::cfp32_t param_offdiag,
+    output ysr_jacobi_pkg::store_word_t data[Units][ysr_jacobi_pkg::EntriesPerUnit],
+    output logic [31:0] trace,
+    output bank_req_t a_req,
+    input bank_rsp_t a_rsp,
+    output bank_req_t v_req,
+    input bank_rsp_t v_rsp,
+    output logic d_wr_valid,
+    output logic [ysr_jacobi_pkg::BlockW-1:0] d_wr_block,
+    output logic [31:0] d_wr_data[2]
 );
 
   import ysr_pkg::*;
   import ysr_jacobi_pkg::*;
 
   localparam int unsigned BankW = $clog2(Banks);
+  localparam int unsigned Entries = Units * EntriesPerUnit;
 
   typedef logic [BankW-1:0] bank_index_t;
 
   // crossbar from the banks to the block units
-  bank_index_t read_bank_held [BlockUnits][EntriesPerUnit];
-  bank_addr_t  copy_addr_held;
+  bank_index_t read_bank_held[Units][EntriesPerUnit];
 
   always_ff @(posedge clk) begin
-    for (int unit = 0; unit < BlockUnits; unit++) begin
+    for (int unit = 0; unit < Units; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
         read_bank_held[unit][slot] <= read_entry[unit][slot].bank;
       end
     end
-    copy_addr_held <= copy_read_addr;
   end
 
-  // read side of the stage after the request, held from the issue stage's decision
-  logic item_data_next_is_v;
+  // store of each bank's read word, one flag per bank
+  // the flags are kept apart in synthesis, because a single flag in front of every read word misses the clock
+  (* keep *) logic [Banks-1:0] read_from_v;
+  store_word_t read_word[Banks];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      item_data_next_is_v <= 1'b0;
+      read_from_v <= '0;
     end else if (kill) begin
-      item_data_next_is_v <= 1'b0;
+      read_from_v <= '0;
     end else begin
-      item_data_next_is_v <= read_to_v;
+      read_from_v <= read_v;
     end
   end
 
-  // copy of V into A, one flag per bank
-  // the flags are kept apart in synthesis, because a single flag in front of every write port misses the clock
-  (* keep *) logic [Banks-1:0] copy_write;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_write <= '0;
-    end else if (kill) begin
-      copy_write <= '0;
-    end else begin
-      copy_write <= {Banks{copy_read}};
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      read_word[bank] = read_from_v[bank] ? v_rsp.rd_data[bank] : a_rsp.rd_data[bank];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unit = 0; unit < BlockUnits; unit++) begin
+    for (int unit = 0; unit < Units; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-        if (item_data_next_is_v) begin
-          data[unit][slot] <= v_rsp.rd_data[read_bank_held[unit][slot]];
-        end else begin
-          data[unit][slot] <= a_rsp.rd_data[read_bank_held[unit][slot]];
-        end
+        data[unit][slot] <= read_word[read_bank_held[unit][slot]];
       end
+    end
+  end
+
+  // copy of V into A, one flag per bank
+  // the word read from V is registered before it is written, so that no path runs from one store port to another
+  (* keep *) logic [Banks-1:0] copy_read_done;
+  (* keep *) logic [Banks-1:0] copy_write;
+  bank_addr_t copy_addr_held;
+  bank_addr_t copy_write_addr;
+  logic [2*Fp32W-1:0] copy_word[Banks];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_read_done <= '0;
+      copy_write <= '0;
+    end else if (kill) begin
+      copy_read_done <= '0;
+      copy_write <= '0;
+    end else begin
+      copy_read_done <= copy_read;
+      copy_write <= copy_read_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    copy_addr_held  <= copy_read_addr;
+    copy_write_addr <= copy_addr_held;
+    for (int bank = 0; bank < Banks; bank++) begin
+      copy_word[bank] <= v_rsp.rd_data[bank][2*Fp32W-1:0];
     end
   end
 
@@ -173,16 +192,16 @@ module ysr_jacobi_access #(
   );
 
   // writes, registered so that the crossbar sees registered selects and words
-  entry_t entry_next[BlockUnits][EntriesPerUnit];
-  store_word_t word_next[BlockUnits][EntriesPerUnit];
-  logic to_v_next[BlockUnits][EntriesPerUnit];
-  entry_t write_entry[BlockUnits][EntriesPerUnit];
-  store_word_t write_word[BlockUnits][EntriesPerUnit];
-  logic write_to_v[BlockUnits][EntriesPerUnit];
-  logic [Banks-1:0] a_select_next[BlockUnits][EntriesPerUnit];
-  logic [Banks-1:0] v_select_next[BlockUnits][EntriesPerUnit];
-  logic [Banks-1:0] a_select[BlockUnits][EntriesPerUnit];
-  logic [Banks-1:0] v_select[BlockUnits][EntriesPerUnit];
+  entry_t entry_next[Units][EntriesPerUnit];
+  store_word_t word_next[Units][EntriesPerUnit];
+  logic to_v_next[Units][EntriesPerUnit];
+  entry_t write_entry[Units][EntriesPerUnit];
+  store_word_t write_word[Units][EntriesPerUnit];
+  logic write_to_v[Units][EntriesPerUnit];
+  logic [Banks-1:0] a_select_next[Units][EntriesPerUnit];
+  logic [Banks-1:0] v_select_next[Units][EntriesPerUnit];
+  logic [Banks-1:0] a_select[Units][EntriesPerUnit];
+  logic [Banks-1:0] v_select[Units][EntriesPerUnit];
   logic write_from_lanes;
   logic applied_is_v;
   logic [SizeW-1:0] convert_row;
@@ -192,7 +211,7 @@ module ysr_jacobi_access #(
   assign applied_is_v = (applied.kind == KindV) || (applied.kind == KindEdgeRow) || (applied.kind == KindEdgeCol);
 
   always_comb begin
-    for (int unit = 0; unit < BlockUnits; unit++) begin
+    for (int unit = 0; unit < Units; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
         entry_next[unit][slot] = '0;
         word_next[unit][slot]  = '0;
@@ -200,17 +219,17 @@ module ysr_jacobi_access #(
       end
     end
 
-    // identity into V while A converts
+    // identity into V while A converts, on the upper slots of the first unit
     if (issue.valid && issue.kind == KindConvert) begin
       for (int slot = 0; slot < 4; slot++) begin
-        entry_next[1][slot] = index_entry(
+        entry_next[0][4+slot] = index_entry(
           SizeW'({issue.row, 1'b0}) + SizeW'(slot >> 1),
           SizeW'({issue.col, 1'b0}) + SizeW'(slot & 1),
           1'b1,
           ColGroups
         );
-        to_v_next[1][slot] = 1'b1;
-        word_next[1][slot] = ((issue.row == issue.col) && (slot == 0 || slot == 3)) ?
+        to_v_next[0][4+slot] = 1'b1;
+        word_next[0][4+slot] = ((issue.row == issue.col) && (slot == 0 || slot == 3)) ?
             StoreEntryW'(FpOne) : '0;
       end
     end
@@ -233,9 +252,9 @@ module ysr_jacobi_access #(
 
     // rotated blocks, exchanged
     if (applied.valid) begin
-      for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int unit = 0; unit < Units; unit++) begin
         for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-          entry_next[unit][slot] = item_entry(applied, unit, slot, size_padded, ColGroups);
+          entry_next[unit][slot] = item_entry(applied, Units, unit, slot, size_padded, ColGroups);
           to_v_next[unit][slot]  = (applied.kind == KindV);
           word_next[unit][slot]  = StoreEntryW'(result[unit][applied_is_v?(slot^1) : (slot^3)]);
         end
@@ -245,7 +264,7 @@ module ysr_jacobi_access #(
 
   // bank selects decoded ahead of the crossbar, one-hot per store
   always_comb begin
-    for (int unit = 0; unit < BlockUnits; unit++) begin
+    for (int unit = 0; unit < Units; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
         a_select_next[unit][slot] = '0;
         v_select_next[unit][slot] = '0;
@@ -262,7 +281,7 @@ module ysr_jacobi_access #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int unit = 0; unit < Units; unit++) begin
         for (int slot = 0; slot < EntriesPerUnit; slot++) begin
           write_entry[unit][slot] <= '0;
           a_select[unit][slot] <= '0;
@@ -271,7 +290,7 @@ module ysr_jacobi_access #(
       end
       write_from_lanes <= 1'b0;
     end else if (kill) begin
-      for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int unit = 0; unit < Units; unit++) begin
         for (int slot = 0; slot < EntriesPerUnit; slot++) begin
           write_entry[unit][slot] <= '0;
           a_select[unit][slot] <= '0;
@@ -344,27 +363,41 @@ module ysr_jacobi_access #(
     diag_word <= diag_held;
   end
 
-  // bank requests
+  // the entries of a read meet in an or, because they come from one item and so fall in different banks
+  logic [Banks-1:0] read_hit;
+  bank_addr_t read_addr[Banks];
+
   always_comb begin
-    a_req = '0;
-    v_req = '0;
-    for (int unit = 0; unit < BlockUnits; unit++) begin
+    read_hit = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      read_addr[bank] = '0;
+    end
+    for (int unit = 0; unit < Units; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-        if (read_entry[unit][slot].valid && read_live) begin
-          if (read_to_v) begin
-            v_req.rd_en[read_entry[unit][slot].bank]   = 1'b1;
-            v_req.rd_addr[read_entry[unit][slot].bank] = read_entry[unit][slot].addr;
-          end else begin
-            a_req.rd_en[read_entry[unit][slot].bank]   = 1'b1;
-            a_req.rd_addr[read_entry[unit][slot].bank] = read_entry[unit][slot].addr;
+        for (int bank = 0; bank < Banks; bank++) begin
+          if (read_entry[unit][slot].valid && (read_entry[unit][slot].bank == BankW'(bank))) begin
+            read_hit[bank] = 1'b1;
+            read_addr[bank] |= read_entry[unit][slot].addr;
           end
         end
       end
     end
+  end
+
+  // bank requests
+  always_comb begin
+    a_req = '0;
+    v_req = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      a_req.rd_en[bank]   = read_a[bank] && read_hit[bank];
+      a_req.rd_addr[bank] = read_addr[bank];
+      v_req.rd_en[bank]   = (read_v[bank] && read_hit[bank]) || copy_read[bank];
+      v_req.rd_addr[bank] = read_addr[bank] | (copy_read[bank] ? copy_read_addr : '0);
+    end
 
     // writes meet in an or, which holds because no two writers share a bank in a cycle
     for (int bank = 0; bank < Banks; bank++) begin
-      for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int unit = 0; unit < Units; unit++) begin
         for (int slot = 0; slot < EntriesPerUnit; slot++) begin
           a_req.wr_en[bank] |= a_select[unit][slot][bank];
           a_req.wr_addr[bank] |= a_select[unit][slot][bank] ? write_entry[unit][slot].addr : '0;
@@ -382,17 +415,11 @@ module ysr_jacobi_access #(
     end
 
     // eigenvectors copied into A for the second projection read
-    if (copy_read) begin
-      for (int bank = 0; bank < Banks; bank++) begin
-        v_req.rd_en[bank]   = 1'b1;
-        v_req.rd_addr[bank] = copy_read_addr;
-      end
-    end
     for (int bank = 0; bank < Banks; bank++) begin
       if (copy_write[bank]) begin
         a_req.wr_en[bank]   = 1'b1;
-        a_req.wr_addr[bank] = copy_addr_held;
-        a_req.wr_data[bank] = v_rsp.rd_data[bank];
+        a_req.wr_addr[bank] = copy_write_addr;
+        a_req.wr_data[bank] = StoreEntryW'(copy_word[bank]);
       end
     end
   end
@@ -421,10 +448,10 @@ module ysr_jacobi_access #(
       v_write_count[bank] = '0;
     end
     bank_conflict = 1'b0;
-    for (int unit = 0; unit < BlockUnits; unit++) begin
+    for (int unit = 0; unit < Units; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-        if (read_entry[unit][slot].valid && read_live) begin
-          if (read_to_v) begin
+        if (read_entry[unit][slot].valid && (read_a[0] || read_v[0])) begin
+          if (read_v[0]) begin
             v_read_count[read_entry[unit][slot].bank] += 1'b1;
           end else begin
             a_read_count[read_entry[unit][slot].bank] += 1'b1;
@@ -458,7 +485,7 @@ module ysr_jacobi_access #(
 
   always_comb begin
     select_mismatch = 1'b0;
-    for (int unit = 0; unit < BlockUnits; unit++) begin
+    for (int unit = 0; unit < Units; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
         expected_select = write_entry[unit][slot].valid ? (Banks'(1) << write_entry[unit][slot].bank) : '0;
         if (write_to_v[unit][slot]) begin
@@ -481,8 +508,14 @@ module ysr_jacobi_access #(
   else $error("ysr_jacobi_access: diagonal write-back met a lane write");
 
   copy_flags_agree :
-  assert property (@(posedge clk) disable iff (!rst_n) (copy_write == '0) || (copy_write == '1))
-  else $error("ysr_jacobi_access: the copy flags of the banks differ");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((copy_write == '0) || (copy_write == '1)) && ((read_from_v == '0) || (read_from_v == '1)))
+  else $error("ysr_jacobi_access: the copy or read flags of the banks differ");
+
+  // no entry is read while the copy reads every bank of V
+  copy_reads_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_read[0] |-> (read_hit == '0))
+  else $error("ysr_jacobi_access: an entry was read during the copy");
 
   selects_follow_entries :
   assert property (@(posedge clk) disable iff (!rst_n) !select_mismatch)

@@ -1,29 +1,30 @@
 module ysr_jacobi_apply #(
-    parameter int unsigned BlocksMax = 128
+    parameter int unsigned BlocksMax = 128,
+    parameter int unsigned Units = 4
 ) (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  logic                                                     kill,
-    input  logic                                                     flush,
+    input logic clk,
+    input logic rst_n,
+    input logic kill,
+    input logic flush,
     // the pair count of this stage is not needed
     // verilator lint_off UNUSEDSIGNAL
-    input  ysr_jacobi_pkg::item_t                                    item_return,
+    input ysr_jacobi_pkg::item_t item_return,
     // verilator lint_on UNUSEDSIGNAL
-    input  ysr_jacobi_pkg::item_t                                    item_data,
-    input  ysr_jacobi_pkg::unit_words_t                              data,
-    input  logic                          [                    31:0] skip_level,
-    output ysr_jacobi_pkg::unit_results_t                            result,
-    output ysr_jacobi_pkg::item_t                                    applied,
-    output logic                                                     param_valid,
-    output logic                          [ysr_jacobi_pkg::BlockW:0] param_index,
-    output logic                          [                    31:0] param_app,
-    output logic                          [                    31:0] param_aqq,
-    output logic                          [                    31:0] param_magnitude,
-    output ysr_pkg::cfp32_t                                          param_offdiag,
-    output logic                                                     param_skip,
-    output logic                                                     param_equal,
-    output logic                                                     reserve,
-    output logic                                                     rotations_settled
+    input ysr_jacobi_pkg::item_t item_data,
+    input ysr_jacobi_pkg::store_word_t data[Units][ysr_jacobi_pkg::EntriesPerUnit],
+    input logic [31:0] skip_level,
+    output ysr_pkg::cfp32_t result[Units][ysr_jacobi_pkg::EntriesPerUnit],
+    output ysr_jacobi_pkg::item_t applied,
+    output logic param_valid,
+    output logic [ysr_jacobi_pkg::BlockW:0] param_index,
+    output logic [31:0] param_app,
+    output logic [31:0] param_aqq,
+    output logic [31:0] param_magnitude,
+    output ysr_pkg::cfp32_t param_offdiag,
+    output logic param_skip,
+    output logic param_equal,
+    output logic reserve,
+    output logic rotations_settled
 );
 
   import ysr_pkg::*;
@@ -33,6 +34,8 @@ module ysr_jacobi_apply #(
   localparam int unsigned RotAddrW = $clog2(RotDepth);
   localparam int unsigned DiagAddrW = $clog2(BlocksMax);
   localparam int unsigned RotW = 3 * Fp32W;
+  localparam int unsigned UnitShift = $clog2(Units);
+  localparam int unsigned UnitW = (Units > 1) ? UnitShift : 1;
 
   typedef logic [BlockW-1:0] block_t;
   typedef logic [RotAddrW-1:0] rot_addr_t;
@@ -83,29 +86,29 @@ module ysr_jacobi_apply #(
   // rotation copies: one per block unit for its column pair, one for the row pair of the item
   rotation_t rotation_word;
   rot_addr_t rotation_waddr;
-  rot_addr_t col_raddr[BlockUnits];
+  rot_addr_t col_raddr[Units];
   rot_addr_t row_raddr;
-  rotation_t col_rotation[BlockUnits];
+  rotation_t col_rotation[Units];
   rotation_t row_rotation;
 
   assign rotation_word  = '{sin_im: param_sin.im, sin_re: param_sin.re, cos: param_cos};
   assign rotation_waddr = rot_addr(param_index[BlockW], param_index[BlockW-1:0]);
 
-  // near-diagonal items pair 4j+u with the next pair, so a row rotation is the column rotation of the unit before
+  // unit u of a near-diagonal item pairs Uj+u with the next pair, so its row rotation is the column rotation of unit u-1
   always_comb begin
-    for (int unit = 0; unit < BlockUnits; unit++) begin
+    for (int unit = 0; unit < Units; unit++) begin
       col_raddr[unit] = rot_addr(
         item_return.odd,
-        block_t'(4 * 32'(item_return.col) + unit + ((item_return.kind == KindA1) ? 1 : 0))
+        block_t'(Units * 32'(item_return.col) + unit + ((item_return.kind == KindA1) ? 1 : 0))
       );
     end
     row_raddr = rot_addr(
       item_return.odd,
-      (item_return.kind == KindA1) ? block_t'(4 * 32'(item_return.col)) : item_return.row
+      (item_return.kind == KindA1) ? block_t'(Units * 32'(item_return.col)) : item_return.row
     );
   end
 
-  for (genvar unit = 0; unit < BlockUnits; unit++) begin : g_col_copy
+  for (genvar unit = 0; unit < Units; unit++) begin : g_col_copy
     ysr_ram_1r1w #(
         .Depth(RotDepth),
         .Width(RotW)
@@ -134,7 +137,7 @@ module ysr_jacobi_apply #(
   );
 
   // conjugate column rotation of an edge column item, decided with the read address
-  logic [BlockUnits-1:0] conjugate;
+  logic [Units-1:0] conjugate;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,26 +145,26 @@ module ysr_jacobi_apply #(
     end else if (kill) begin
       conjugate <= '0;
     end else begin
-      conjugate <= {BlockUnits{item_return.kind == KindEdgeCol}};
+      conjugate <= {Units{item_return.kind == KindEdgeCol}};
     end
   end
 
   // block units
   logic data_is_v;
-  logic [31:0] unit_cos[BlockUnits];
-  cfp32_t unit_sin[BlockUnits];
-  logic [31:0] row_cos[BlockUnits];
-  cfp32_t row_sin[BlockUnits];
+  logic [31:0] unit_cos[Units];
+  cfp32_t unit_sin[Units];
+  logic [31:0] row_cos[Units];
+  cfp32_t row_sin[Units];
 
   // V and the unpaired edges of an odd step use the first rank only
   assign data_is_v = (item_data.kind == KindV) || (item_data.kind == KindEdgeRow)
       || (item_data.kind == KindEdgeCol);
 
-  for (genvar unit = 0; unit < BlockUnits; unit++) begin : g_units
+  for (genvar unit = 0; unit < Units; unit++) begin : g_units
     rotation_t row_word;
     cfp32_t unit_data[EntriesPerUnit];
 
-    assign row_word = (item_data.kind == KindA1 && unit > 0) ? col_rotation[(unit+BlockUnits-1)%BlockUnits]
+    assign row_word = (item_data.kind == KindA1 && unit > 0) ? col_rotation[(unit+Units-1)%Units]
         : row_rotation;
     assign unit_cos[unit] = col_rotation[unit].cos;
     assign unit_sin[unit] = '{
@@ -220,25 +223,25 @@ module ysr_jacobi_apply #(
     cfp32_t apq;
   } feed_t;
 
-  feed_t arriving[BlockUnits];
-  feed_t queue[BlockUnits];
+  feed_t arriving[Units];
+  feed_t queue[Units];
   feed_t feed_read;
   logic arriving_any;
   logic queue_tail_busy;
-  block_t partner[BlockUnits];
+  block_t partner[Units];
   block_t last_pair;
   block_t last_col;
-  logic [1:0] last_unit;
+  logic [UnitW-1:0] last_unit;
 
   assign last_pair = applied.pairs - 1'b1;
-  assign last_col  = last_pair >> 2;
-  assign last_unit = last_pair[1:0];
+  assign last_col  = last_pair >> UnitShift;
+  assign last_unit = UnitW'(last_pair & block_t'(Units - 1));
 
   always_comb begin
     arriving_any = 1'b0;
     queue_tail_busy = 1'b0;
-    for (int unit = 0; unit < BlockUnits; unit++) begin
-      partner[unit] = block_t'(4 * 32'(applied.col) + unit);
+    for (int unit = 0; unit < Units; unit++) begin
+      partner[unit] = block_t'(Units * 32'(applied.col) + unit);
       if (unit > 0) begin
         queue_tail_busy |= queue[unit].valid;
       end
@@ -272,12 +275,12 @@ module ysr_jacobi_apply #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int unit = 0; unit < Units; unit++) begin
         queue[unit] <= '0;
       end
       feed_read <= '0;
     end else if (kill || flush) begin
-      for (int unit = 0; unit < BlockUnits; unit++) begin
+      for (int unit = 0; unit < Units; unit++) begin
         queue[unit] <= '0;
       end
       feed_read <= '0;
@@ -285,10 +288,10 @@ module ysr_jacobi_apply #(
       if (arriving_any) begin
         queue <= arriving;
       end else begin
-        for (int unit = 0; unit < BlockUnits - 1; unit++) begin
-          queue[unit] <= queue[unit+1];
+        for (int unit = 1; unit < Units; unit++) begin
+          queue[unit-1] <= queue[unit];
         end
-        queue[BlockUnits-1] <= '0;
+        queue[Units-1] <= '0;
       end
       feed_read <= queue[0];
     end
@@ -378,13 +381,13 @@ module ysr_jacobi_apply #(
 
   always_comb begin
     rotations_settled = (pending == '0) && !arriving_any && !feed_read.valid;
-    for (int unit = 0; unit < BlockUnits; unit++) begin
+    for (int unit = 0; unit < Units; unit++) begin
       rotations_settled &= !queue[unit].valid;
     end
   end
 
   conjugate_follows_item :
-  assert property (@(posedge clk) disable iff (!rst_n) conjugate == {BlockUnits{item_data.kind == KindEdgeCol}});
+  assert property (@(posedge clk) disable iff (!rst_n) conjugate == {Units{item_data.kind == KindEdgeCol}});
 
   // an item that feeds the parameter unit finds the queue drained
   feed_queue_drained :

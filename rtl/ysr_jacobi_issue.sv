@@ -1,37 +1,41 @@
 module ysr_jacobi_issue #(
-    parameter int unsigned ColGroups = 8
+    parameter int unsigned ColGroups = 8,
+    parameter int unsigned Units = 4
 ) (
-    input  logic                                                       clk,
-    input  logic                                                       rst_n,
-    input  logic                                                       kill,
-    input  ysr_jacobi_pkg::state_e                                     state,
-    input  logic                                                       restart,
-    input  logic                          [ ysr_jacobi_pkg::SizeW-1:0] size_padded,
-    input  logic                          [ysr_jacobi_pkg::BlockW-1:0] blocks,
-    input  logic                                                       odd,
-    input  logic                          [ysr_jacobi_pkg::BlockW-1:0] pairs,
-    input  logic                                                       forward,
-    input  logic                                                       reserve,
-    output ysr_jacobi_pkg::item_t                                      issue,
-    output ysr_jacobi_pkg::item_t                                      item_return,
-    output ysr_jacobi_pkg::item_t                                      item_data,
-    output ysr_jacobi_pkg::unit_entries_t                              read_entry,
-    output logic                                                       read_live,
-    output logic                                                       read_to_v,
-    output logic                                                       copy_read,
-    output ysr_jacobi_pkg::bank_addr_t                                 copy_read_addr,
-    output logic                                                       phase_last,
-    output logic                                                       step_issued,
-    output logic                                                       param_reads_idle,
-    output logic                                                       a_landed,
-    output logic                                                       v_landed
+    input logic clk,
+    input logic rst_n,
+    input logic kill,
+    input ysr_jacobi_pkg::state_e state,
+    input logic restart,
+    input logic [ysr_jacobi_pkg::SizeW-1:0] size_padded,
+    input logic [ysr_jacobi_pkg::BlockW-1:0] blocks,
+    input logic odd,
+    input logic [ysr_jacobi_pkg::BlockW-1:0] pairs,
+    input logic forward,
+    input logic reserve,
+    output ysr_jacobi_pkg::item_t issue,
+    output ysr_jacobi_pkg::item_t item_return,
+    output ysr_jacobi_pkg::item_t item_data,
+    output ysr_jacobi_pkg::entry_t read_entry[Units][ysr_jacobi_pkg::EntriesPerUnit],
+    output logic [ysr_jacobi_pkg::Banks-1:0] read_a,
+    output logic [ysr_jacobi_pkg::Banks-1:0] read_v,
+    output logic [ysr_jacobi_pkg::Banks-1:0] copy_read,
+    output ysr_jacobi_pkg::bank_addr_t copy_read_addr,
+    output logic phase_last,
+    output logic step_issued,
+    output logic param_reads_idle,
+    output logic a_landed,
+    output logic v_landed
 );
 
   import ysr_pkg::*;
   import ysr_jacobi_pkg::*;
 
   localparam int unsigned SinceW = 7;
-  localparam int unsigned GapW = $clog2(FeedSpacing);
+  localparam int unsigned UnitShift = $clog2(Units);
+  localparam int unsigned GapW = (Units > 1) ? UnitShift : 1;
+  // first column item of a block row that holds a pair at distance 2 or more
+  localparam int unsigned FirstBlockCol = 2 >> UnitShift;
 
   typedef logic [BlockW-1:0] block_t;
 
@@ -72,9 +76,9 @@ module ysr_jacobi_issue #(
   block_t edge_items;
   block_t near_total;
 
-  assign col_count  = block_t'((32'(pairs) + 3) / 4);
+  assign col_count  = block_t'((32'(pairs) + Units - 1) >> UnitShift);
   assign row_count  = block_t'((32'(size_padded) + 3) / 4);
-  assign a1_count   = block_t'((32'(pairs) + 2) / 4);
+  assign a1_count   = (pairs != 0) ? block_t'((32'(pairs) + Units - 2) >> UnitShift) : '0;
   assign edge_items = (odd && pairs != 0) ? block_t'(2) : '0;
   assign near_total = edge_items + a1_count;
 
@@ -115,7 +119,7 @@ module ysr_jacobi_issue #(
     if (fresh) begin
       rest = rest_from(RestEdgeRow, odd, col_count, pairs);
       rest_row = '0;
-      rest_col = (rest == RestEdgeRow) ? block_t'(1) : '0;
+      rest_col = (rest == RestEdgeRow) ? block_t'(1) : ((rest == RestBlock) ? block_t'(FirstBlockCol) : '0);
     end else begin
       rest = rest_q;
       rest_row = rest_row_q;
@@ -156,10 +160,10 @@ module ysr_jacobi_issue #(
       near_item.kind = KindA1;
       near_item.col  = near - edge_items;
       // the next feeding item waits until this one's elements have entered the parameter unit
-      if (32'(pairs) >= 4 * 32'(near_item.col) + FeedSpacing + 1) begin
-        near_gap = GapW'(FeedSpacing - 1);
+      if (32'(pairs) >= Units * 32'(near_item.col) + Units + 1) begin
+        near_gap = GapW'(Units - 1);
       end else begin
-        near_gap = GapW'(32'(pairs) - 2 - 4 * 32'(near_item.col));
+        near_gap = GapW'(32'(pairs) - 2 - Units * 32'(near_item.col));
       end
     end
 
@@ -199,6 +203,17 @@ module ysr_jacobi_issue #(
     near_ok = (near < near_total) && (gap == 0) && !reserved[0];
     rest_ok = (rest != RestDone) && !reserved[0];
     v_ok = !v_done && !(v_first && !v_landed);
+  end
+
+  // phase after the last rest item of this one
+  rest_e rest_next;
+
+  always_comb begin
+    unique case (rest)
+      RestEdgeRow: rest_next = rest_from(RestEdgeCol, odd, col_count, pairs);
+      RestEdgeCol: rest_next = rest_from(RestBlock, odd, col_count, pairs);
+      default: rest_next = RestDone;
+    endcase
   end
 
   // issue
@@ -306,16 +321,12 @@ module ysr_jacobi_issue #(
           end
           if (pick_rest) begin
             if (rest_phase_last) begin
-              rest_q <= (rest == RestEdgeRow) ? rest_from(
-                  RestEdgeCol, odd, col_count, pairs
-              ) : ((rest == RestEdgeCol) ? rest_from(
-                  RestBlock, odd, col_count, pairs
-              ) : RestDone);
+              rest_q <= rest_next;
               rest_row_q <= '0;
-              rest_col_q <= '0;
+              rest_col_q <= (rest_next == RestBlock) ? block_t'(FirstBlockCol) : '0;
             end else if (rest == RestBlock && rest_col == col_count - 1) begin
               rest_row_q <= rest_row + 1'b1;
-              rest_col_q <= block_t'((32'(rest_row) + 3) / 4);
+              rest_col_q <= block_t'((32'(rest_row) + 3) >> UnitShift);
             end else begin
               rest_col_q <= rest_col + 1'b1;
             end
@@ -378,39 +389,70 @@ module ysr_jacobi_issue #(
       item_read   <= '0;
       item_return <= '0;
       item_data   <= '0;
-      read_live   <= 1'b0;
-      copy_read   <= 1'b0;
     end else if (kill) begin
       item_read   <= '0;
       item_return <= '0;
       item_data   <= '0;
-      read_live   <= 1'b0;
-      copy_read   <= 1'b0;
     end else begin
       item_read   <= issue;
       item_return <= item_read;
       item_data   <= item_return;
-      read_live   <= issue.valid && (issue.kind != KindCopy);
-      copy_read   <= issue.valid && (issue.kind == KindCopy);
     end
   end
 
-  // the store side of a read is decided here, so that its crossbar selects come from registers
+  // the store side of a read is decided here and held once per bank, so that no flag drives every bank
+  (* keep *) logic [Banks-1:0] a_read_held;
+  (* keep *) logic [Banks-1:0] v_read_held;
+  (* keep *) logic [Banks-1:0] copy_read_held;
+  logic issue_reads_a;
+  logic issue_reads_v;
+  logic issue_copies;
+
+  assign issue_reads_v = issue.valid && (issue.kind == KindV);
+  assign issue_copies  = issue.valid && (issue.kind == KindCopy);
+  assign issue_reads_a = issue.valid && (issue.kind != KindV) && (issue.kind != KindCopy);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_read_held <= '0;
+      v_read_held <= '0;
+      copy_read_held <= '0;
+    end else if (kill) begin
+      a_read_held <= '0;
+      v_read_held <= '0;
+      copy_read_held <= '0;
+    end else begin
+      a_read_held <= {Banks{issue_reads_a}};
+      v_read_held <= {Banks{issue_reads_v}};
+      copy_read_held <= {Banks{issue_copies}};
+    end
+  end
+
+  assign read_a = a_read_held;
+  assign read_v = v_read_held;
+  assign copy_read = copy_read_held;
+
   always_ff @(posedge clk) begin
-    read_to_v <= (issue.kind == KindV);
     copy_read_addr <= bank_addr_t'(32'(issue.row) * ColGroups + 32'(issue.col));
   end
 
   always_ff @(posedge clk) begin
-    for (int unit = 0; unit < BlockUnits; unit++) begin
+    for (int unit = 0; unit < Units; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-        read_entry[unit][slot] <= item_entry(issue, unit, slot, size_padded, ColGroups);
+        read_entry[unit][slot] <= item_entry(issue, Units, unit, slot, size_padded, ColGroups);
       end
     end
   end
 
   assign param_reads_idle = !((item_read.valid && item_read.kind == KindDiag)
       || (item_return.valid && item_return.kind == KindDiag) || (item_data.valid && item_data.kind == KindDiag));
+
+  read_flags_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((a_read_held == '0) || (a_read_held == '1)) && ((v_read_held == '0) || (v_read_held == '1))
+      && ((copy_read_held == '0) || (copy_read_held == '1)) && !((a_read_held[0] || copy_read_held[0]) && v_read_held[0])
+      && !(a_read_held[0] && copy_read_held[0]))
+  else $error("ysr_jacobi_issue: the read flags of the banks differ");
 
   no_a_write_in_reserved_slot :
   assert property (@(posedge clk) disable iff (!rst_n) reserved[0] |-> !issue_writes_a)

@@ -31,12 +31,9 @@ package ysr_jacobi_pkg;
   localparam int unsigned StoreEntryW = 2 * GramW;
   localparam int unsigned SizeW = 9;
 
-  localparam int unsigned BlockUnits = 4;
+  // block units of four lanes, each with one column pair of an item
+  localparam int unsigned LanesPerUnit = 4;
   localparam int unsigned EntriesPerUnit = 8;
-  localparam int unsigned Entries = BlockUnits * EntriesPerUnit;
-
-  // items that feed the parameter unit are issued at least this far apart
-  localparam int unsigned FeedSpacing = BlockUnits;
 
   localparam logic [31:0] FpOne = 32'h3F800000;
   localparam logic [31:0] FpHalfSqrt2 = 32'h3F3504F3;
@@ -98,11 +95,6 @@ package ysr_jacobi_pkg;
     bank_addr_t addr;
   } entry_t;
 
-  // per block unit and slot
-  typedef entry_t unit_entries_t[BlockUnits][EntriesPerUnit];
-  typedef store_word_t unit_words_t[BlockUnits][EntriesPerUnit];
-  typedef cfp32_t unit_results_t[BlockUnits][EntriesPerUnit];
-
   // group of block (row, col)
   function automatic logic [3:0] group_of(logic [3:0] row, logic [3:0] col);
     return row + 4'(3 * col);
@@ -128,8 +120,9 @@ package ysr_jacobi_pkg;
 
   // entry of one slot of one block unit for an item, which does not depend on its forward flag
   // verilator lint_off UNUSEDSIGNAL
-  function automatic entry_t item_entry(item_t item, int unsigned unit, int unsigned slot,
-                                        logic [SizeW-1:0] padded, int unsigned col_groups);
+  function automatic entry_t item_entry(item_t item, int unsigned unit_count, int unsigned unit,
+                                        int unsigned slot, logic [SizeW-1:0] padded,
+                                        int unsigned col_groups);
     entry_t entry;
     logic [SizeW-1:0] first;
     logic [SizeW-1:0] row;
@@ -137,7 +130,7 @@ package ysr_jacobi_pkg;
     logic [BlockW-1:0] partner;
     entry   = '0;
     first   = SizeW'(item.odd);
-    partner = BlockW'(4 * 32'(item.col) + unit);
+    partner = BlockW'(unit_count * 32'(item.col) + unit);
     unique case (item.kind)
       KindConvert: begin
         if (unit == 0 && slot < 4) begin

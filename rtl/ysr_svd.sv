@@ -244,7 +244,6 @@ module ysr_svd
       .start_tolerance(job_tolerance),
       .start_sweep_limit(job_sweeps),
       .kill(unit_abort),
-      .abandon(1'b0),
       .done(jacobi_done),
       .done_sweeps(jacobi_sweeps),
       .done_offdiag(jacobi_offdiag),

@@ -1,3 +1,4 @@
+import hashlib
 import json
 import os
 import struct
@@ -44,7 +45,7 @@ class EigenBench:
             cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
             cocotb.start_soon(self._count())
             self.clock_started = True
-        for name in ["start_valid", "kill", "abandon", "g_rd_valid", "g_wr_valid", "p_rd_valid", "p_diag_valid"]:
+        for name in ["start_valid", "kill", "g_rd_valid", "g_wr_valid", "p_rd_valid", "p_diag_valid"]:
             getattr(dut, name).value = 0
         for name in ["start_size", "start_threshold", "start_tolerance", "start_sweep_limit", "g_rd_row", "g_rd_col",
                      "g_wr_row", "g_wr_col", "g_wr_mask", "p_rd_row", "p_rd_col_a", "p_rd_col_b", "p_diag_index"]:
@@ -105,8 +106,7 @@ class EigenBench:
         dut.g_rd_valid.value = 0
         return words
 
-    async def run(self, size, threshold=0.0, tolerance=DEFAULT_TOLERANCE, sweep_limit=8, kill_after=None,
-                  abandon_after=None):
+    async def run(self, size, threshold=0.0, tolerance=DEFAULT_TOLERANCE, sweep_limit=8, kill_after=None):
         dut = self.dut
         dut.start_size.value = size
         dut.start_threshold.value = fp32(threshold)
@@ -120,13 +120,7 @@ class EigenBench:
         begin = self.cycle
         result = {}
         while True:
-            if kill_after is not None and self.cycle - begin == kill_after:
-                dut.kill.value = 1
-            elif abandon_after is not None and self.cycle - begin == abandon_after:
-                dut.abandon.value = 1
-            else:
-                dut.kill.value = 0
-                dut.abandon.value = 0
+            dut.kill.value = int(kill_after is not None and self.cycle - begin == kill_after)
             await RisingEdge(dut.clk)
             await ReadOnly()
             if int(dut.done.value):
@@ -144,7 +138,6 @@ class EigenBench:
             await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.kill.value = 0
-        dut.abandon.value = 0
         for _ in range(4):
             await FallingEdge(dut.clk)
         assert int(dut.busy.value) == 0
@@ -306,5 +299,9 @@ class JacobiTest(uvm_test):
         dut._log.info("%s: %d sweeps, %d skips, %d equal-diagonal rotations, %d cycles, %.0f per sweep, "
                       "%.1f per step, off-diagonal %.3g", name, result["sweeps"], result["skips"], result["equal"],
                       result["stat_cycles"], per_sweep, per_sweep / padded, offdiag)
-        record(name, size, result)
+        # the digest of the results lets runs of two builds be compared bit for bit
+        words = np.concatenate([diag.astype(np.float32).view(np.uint32),
+                                vectors.astype(np.complex64).view(np.uint32).ravel()])
+        lanes = int(dut.rot_lanes.value) if hasattr(dut, "rot_lanes") else 16
+        record(name, size, dict(result, lanes=lanes, digest=hashlib.sha256(words.tobytes()).hexdigest()[:16]))
         return matrix, result

@@ -1,0 +1,2 @@
+-f rtl/jacobi.f
+dv/jacobi/ysr_eigensolver_harness.sv

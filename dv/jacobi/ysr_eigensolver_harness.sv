@@ -1,0 +1,100 @@
+module ysr_eigensolver_harness #(
+    parameter int unsigned RotLanes = 16
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    output logic                 [                      4:0] rot_lanes,
+    // job
+    input  logic                                             start_valid,
+    output logic                                             start_ready,
+    input  logic                 [ysr_jacobi_pkg::SizeW-1:0] start_size,
+    input  logic                 [                     31:0] start_threshold,
+    input  logic                 [                     31:0] start_tolerance,
+    input  logic                 [                      4:0] start_sweep_limit,
+    input  logic                                             kill,
+    output logic                                             done,
+    output logic                 [                      4:0] done_sweeps,
+    output logic                 [                     31:0] done_offdiag,
+    output logic                                             stopped,
+    output logic                                             busy,
+    // gram port
+    input  logic                                             g_rd_valid,
+    input  logic                 [      ysr_pkg::FrameW-1:0] g_rd_row,
+    input  logic                 [      ysr_pkg::FrameW-1:0] g_rd_col,
+    output ysr_pkg::gram_entry_t                             g_rd_data        [2],
+    input  logic                                             g_wr_valid,
+    input  logic                 [      ysr_pkg::FrameW-1:0] g_wr_row,
+    input  logic                 [      ysr_pkg::FrameW-1:0] g_wr_col,
+    input  logic                 [                      1:0] g_wr_mask,
+    input  ysr_pkg::gram_entry_t                             g_wr_data        [2],
+    // projection port
+    input  logic                                             p_rd_valid,
+    input  logic                 [      ysr_pkg::FrameW-1:0] p_rd_row,
+    input  logic                 [      ysr_pkg::FrameW-1:0] p_rd_col_a,
+    input  logic                 [      ysr_pkg::FrameW-1:0] p_rd_col_b,
+    output ysr_pkg::cfp32_t                                  p_rd_a,
+    output ysr_pkg::cfp32_t                                  p_rd_b,
+    input  logic                                             p_diag_valid,
+    input  logic                 [      ysr_pkg::FrameW-1:0] p_diag_index,
+    output logic                 [                     31:0] p_diag,
+    // statistics
+    output logic                 [                     31:0] stat_steps,
+    output logic                 [                     31:0] stat_skips,
+    output logic                 [                     31:0] stat_cycles,
+    output logic                 [                     31:0] stat_equal
+);
+
+  // full-size build with the lane count of the suite
+  function automatic ysr_pkg::ysr_cfg_t with_lanes(int unsigned lanes);
+    ysr_pkg::ysr_cfg_t cfg;
+    cfg = ysr_pkg::YsrDefaultCfg;
+    cfg.rot_lanes = lanes;
+    return cfg;
+  endfunction
+
+  localparam ysr_pkg::ysr_cfg_t Cfg = with_lanes(RotLanes);
+
+  assign rot_lanes = 5'(RotLanes);
+
+  ysr_eigensolver #(
+      .Cfg(Cfg)
+  ) u_eigen (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_valid      (start_valid),
+      .start_ready      (start_ready),
+      .start_size       (start_size),
+      .start_threshold  (start_threshold),
+      .start_tolerance  (start_tolerance),
+      .start_sweep_limit(start_sweep_limit),
+      .kill             (kill),
+      .done             (done),
+      .done_sweeps      (done_sweeps),
+      .done_offdiag     (done_offdiag),
+      .stopped          (stopped),
+      .busy             (busy),
+      .g_rd_valid       (g_rd_valid),
+      .g_rd_row         (g_rd_row),
+      .g_rd_col         (g_rd_col),
+      .g_rd_data        (g_rd_data),
+      .g_wr_valid       (g_wr_valid),
+      .g_wr_row         (g_wr_row),
+      .g_wr_col         (g_wr_col),
+      .g_wr_mask        (g_wr_mask),
+      .g_wr_data        (g_wr_data),
+      .p_rd_valid       (p_rd_valid),
+      .p_rd_row         (p_rd_row),
+      .p_rd_col_a       (p_rd_col_a),
+      .p_rd_col_b       (p_rd_col_b),
+      .p_rd_a           (p_rd_a),
+      .p_rd_b           (p_rd_b),
+      .p_diag_valid     (p_diag_valid),
+      .p_diag_index     (p_diag_index),
+      .p_diag           (p_diag),
+      .stat_steps       (stat_steps),
+      .stat_skips       (stat_skips),
+      .stat_cycles      (stat_cycles),
+      .stat_equal       (stat_equal)
+  );
+
+endmodule
