@@ -73,7 +73,7 @@ package ysr_pkg;
     max_angles: 4,
     max_frames: 16,
     ring_frames: 32,
-    rot_lanes: 16,
+    rot_lanes: 4,
     tile_pixels: 64,
     rf_slots: 3,
     column_interleave: 8,
