@@ -56,8 +56,10 @@ Targets not met
        missed setup by 342 ps on a port path and by 297 ps on the adder tree's root after clock tree synthesis,
        and was stopped after global routing for lack of memory. ysr_jacobi needed a core utilization of 27% to
        place its 27,727 port bits, routed with no violation, and ran out of memory after routing, with setup
-       missing by 968 ps and hold by 149 ps at global routing. Both misses and their next RTL changes are
-       given in the timing chapter, section Layouts that did not complete.
+       missing by 968 ps and hold by 149 ps at global routing. Both misses and the RTL changes made since
+       are given in the timing chapter, section Layouts that did not complete. ysr_jacobi has not been laid
+       out again. With 4 lanes its synthesis step meets the clock in 343,798 cells (``make -f tools/pnr.mk
+       pnr-synth-ysr_jacobi``), but it keeps 27,726 port bits on a smaller die.
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The
@@ -123,6 +125,11 @@ Weaknesses found by reasoning
        the ports do not show whether a frame's last beat and a ring release ever met in one cycle, and the
        kill allowance can hide a lost count in KillDuringImageWrite. No unit-level or formal check covers the
        count.
+   * - store ports of the eigensolver
+     - ysr_jacobi has 27,726 port bits at every lane count, because its A and V store ports carry all 64
+       banks with full-size addresses and 96-bit words for V as well as A. At the layout build pin placement
+       needs a lower core utilization or pins on every track. Laying out ysr_eigensolver with its store, or
+       narrowing the V words and the addresses, would remove most of these ports.
    * - formal proofs
      - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
        descriptor path first reaches the port at step 19 and has no proof. The stream hold limit, the tile tag

@@ -78,17 +78,17 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +2
      - ``make synth TOP=ysr_pd LIST=rtl/svd.f``
    * - ysr_jacobi
-     - 961,939
-     - 121,933.1
-     - +6
+     - 898,296
+     - 117,001.5
+     - +37
      - ``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``
 
 ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_128x64 macros
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
 fakeregfile_128x64 macros. ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and
-140,074 registers, and its latest path runs into the low partial product of a multiplier in the second rank
-of a block unit. ysr_gram, ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its file
-list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a power
+144,474 registers, and its latest path runs from the macro read of the row rotation copy into the low partial
+product of a multiplier in the first rank of a block unit. ysr_gram, ysr_svd_sched and ysr_pd are parts of
+the SVD engine and are built from its file list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a power
 lane's square. The synthesis of ysr_delay_gen takes about 2 minutes and that of ysr_bf_datapath about 2
 minutes, with four threads.
 
@@ -210,6 +210,17 @@ meets with 14 ps to spare in 884,169 cells, and its latest path runs into the su
 before these changes met with 21 ps to spare in 970,399 cells, so the miss of 37 ps from ``item_data`` that
 was recorded for an earlier build did not recur.
 
+For the layout, the eigensolver's copy of V into A now registers the word read from V before it is written
+into A, which moves the write one cycle later inside the drain that follows the copy. The choice of store for
+a read and the copy flag are held in one register per bank in the issue stage, and the choice of store for
+the returned words in one register per bank one cycle later, all kept apart in synthesis. The entries of a
+read meet in an OR in front of each bank, like the writes. The FP32 multiplier now adds its two outer
+partial products, which do not overlap, as one operand, so stage 2 adds three operands instead of four.
+Without that change the unit missed the clock by 1 ps at full size, on this sum in a lane's multiplier. At 16
+lanes no schedule changed, the jacobi suite gives the same results and cycles as before bit for bit, and
+``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f`` meets the clock with 37 ps to spare in 898,296 cells. That
+run took 6 minutes 31 seconds at a peak of 3.0 GB with three threads.
+
 The Gram accumulator missed the clock by 199 ps in the synthesis step of the layout flow, on one level of the
 adder tree in ysr_mac_array (``tree_im`` level 3 to level 4). Without the smallest cell sizes, synthesis builds
 the adds of the MAC array as carry chains that no longer fit the period at 34 bits and more. Splitting the tree
@@ -303,8 +314,11 @@ flow selects through the ``Cfg`` parameter of the unit's top.
    * - ring_frames
      - 512
      - 32
-   * - num_samples, rot_lanes, tile_pixels, rf_slots, column_interleave, out_fifo_depth
-     - 384, 16, 64, 3, 8, 64
+   * - rot_lanes
+     - 16
+     - 4
+   * - num_samples, tile_pixels, rf_slots, column_interleave, out_fifo_depth
+     - 384, 64, 3, 8, 64
      - unchanged
 
 The sample count stays at full size so that the RF banks of ysr_rf_store map to SRAM macros, as they do in the
@@ -585,10 +599,10 @@ Layouts that did not complete
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ysr_gram and ysr_jacobi were each run once with the final RTL (``make -f tools/pnr.mk pnr-unit-UNIT
-LAYOUT_CORES=3``) and did not reach a routed result. Both keep their full multiply arrays and store ports at the
-layout build, because the tile stays at 64 pixels and the eigensolver's lanes and banks do not scale with the
-configuration. The figures below are the flow's own estimates at the step where each run stopped, not sign-off
-figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
+LAYOUT_CORES=3``) and did not reach a routed result. Both kept their full multiply arrays and store ports at
+the layout build, because the tile stays at 64 pixels and the eigensolver's lanes and banks did not then scale
+with the configuration. The figures below are the flow's own estimates at the step where each run stopped,
+not sign-off figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
 
 .. list-table::
    :header-rows: 1
@@ -614,9 +628,21 @@ figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
        between registers (``u_access.item_data_next_is_v`` to ``data[2965]``). Hold missed by 149 ps at the
        fast corner on the combinational copy from ``v_rsp`` to ``a_req``, with 65,514 hold buffers added.
 
-The read-side selects of the eigensolver's store (``item_data_next_is_v``, ``read_to_v``, ``read_live``) are
-single flags of very large fan-out, as the copy flag was before it was held per bank, and the copy from
-``v_rsp`` to ``a_req`` has no register. Both are the next RTL changes for this unit's layout.
+The eigensolver has since been changed for its next layout run, which has not been made. The copy from
+``v_rsp`` to ``a_req`` is registered, so no path runs from one store port to another. The read-side selects
+(``item_data_next_is_v``, ``read_to_v`` and ``read_live`` of that run) are now held in one register per bank,
+and the words of A and V are selected per bank before the crossbar to the block units. The number of
+rotation lanes follows ``rot_lanes``, which is 4 at the layout build (Jacobi eigensolver and SVD store).
+The synthesis step of the layout flow (``make -f tools/pnr.mk pnr-synth-ysr_jacobi``) then meets the clock
+with 42 ps to spare in 343,798 cells, of which 65,153 are registers, in 49,220.5 square micrometres, against
+884,169 cells and 134,364 registers with 16 lanes. It took 3 minutes 21 seconds at a peak of 2.4 GB with
+three threads, and its latest path runs through the sum of the partial products of a multiplier in the
+parameter unit.
+
+The lane count does not change the store ports, which are set by the 64 banks of A and V, so the unit still
+has 27,726 port bits (one fewer than before, for the removed ``abandon`` input). Its die at the default
+utilization is smaller than before, so pin placement is expected to fail again unless the core utilization
+is lowered, as in the earlier run, or the pins are placed on every track.
 
 Netlist of the reduced top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
