@@ -452,7 +452,7 @@ module ysr_jacobi_issue #(
       ((a_read_held == '0) || (a_read_held == '1)) && ((v_read_held == '0) || (v_read_held == '1))
       && ((copy_read_held == '0) || (copy_read_held == '1)) && !((a_read_held[0] || copy_read_held[0]) && v_read_held[0])
       && !(a_read_held[0] && copy_read_held[0]))
-  else $error("ysr_jacobi_issue: the read flags of the banks differ");
+  else $error("ysr_jacobi_issue: the read flags of the banks differ or overlap");
 
   no_a_write_in_reserved_slot :
   assert property (@(posedge clk) disable iff (!rst_n) reserved[0] |-> !issue_writes_a)
