@@ -649,7 +649,9 @@ Netlist of the reduced top
 
 ``make pnr-top`` takes ``ysr_top`` at the layout build through synthesis, a reset check, a record of the
 end-to-end test and its replay on the netlist. It ran in 11 minutes 44 seconds at a peak of 14.5 GB on the RTL of
-this release, and every step passed. The netlist is not placed.
+this release, and every step passed. The netlist is not placed. The figures of this section were taken while
+the layout build still had 16 rotation lanes, and ``make pnr-top`` has not been run with 4. On the RTL with 4
+lanes, EndToEnd at the layout build passes (``dv/run.py top_layout_record --slow``, 341 s).
 
 The synthesis step of the layout flow gives 2,494,188 cells, of which 449,631 are registers, and 249 macros
 (240 fakeram7_256x32 and 9 fakeregfile_128x64), in 448,418.0 square micrometres. It estimates that the netlist
