@@ -51,8 +51,10 @@ Targets not met
        counts of the tile fetch, now starts at registers, and the unit now takes a layout build with a 16-pixel
        tile, whose layout has not been run. ysr_jacobi needed a core utilization of 27% to place its 27,727
        port bits, routed with no violation, and ran out of memory after routing, with setup missing by 968 ps
-       and hold by 149 ps at global routing. Both misses and their next RTL changes are
-       given in the timing chapter, section Layouts that did not complete.
+       and hold by 149 ps at global routing. Both misses and the RTL changes made since are given in the timing
+       chapter, section Layouts that did not complete. ysr_jacobi has not been laid out again. With 4 lanes its
+       synthesis step meets the clock in 343,798 cells (``make -f tools/pnr.mk pnr-synth-ysr_jacobi``), but it
+       keeps 27,726 port bits on a smaller die.
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The
@@ -137,6 +139,11 @@ Weaknesses found by reasoning
      - The cover points take the job phase from the context's requests, so the run clear of a dead context
        is classed by the requests of its aborted job. The clear of context 5 in KillDuringSolve therefore
        counts as a clear in the solve phase, and the clears of the other kill tests count the same way.
+   * - store ports of the eigensolver
+     - ysr_jacobi has 27,726 port bits at every lane count, because its A and V store ports carry all 64
+       banks with full-size addresses and 96-bit words for V as well as A. At the layout build pin placement
+       needs a lower core utilization or pins on every track. Laying out ysr_eigensolver with its store, or
+       narrowing the V words and the addresses, would remove most of these ports.
    * - formal proofs
      - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
        descriptor path first reaches the port at step 19 and has no proof. The stream hold limit, the tile tag
