@@ -102,10 +102,6 @@ Weaknesses found by reasoning
      - A context whose descriptor reads or write responses are slower than the hold limit loses its own frames
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
-   * - random draws of the slow image test
-     - ``dma`` test_slow_images_beside_fast needs some but not all slow images to reach the hold limit, which
-       depends on its random write latencies. At seed 3, outside the suite's seeds, every slow image is
-       written and the test fails. The same happens on the engine without the filtered stream.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and

@@ -420,8 +420,10 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
      - eight fast tile reads take no longer than alone while a context at a read limit of 1 waits 600
        cycles for a response with a second read queued
    * - test_slow_images_beside_fast
-     - images of a context with a write limit of 1 and slow write responses hold the image stream at most
-       the hold limit, and the images of a fast context are all written
+     - images of a context with a write limit of 1 and write responses of 10 to 150 cycles hold the image
+       stream at most the hold limit, only an image that reached the limit is dropped, and the images of a
+       fast context are all written. Responses of 300 to 400 cycles then cut the next slow image, and
+       responses of at most 40 cycles let the image after it into the buffer that the cut left current.
    * - test_slow_status_beside_fast
      - status words of a slow context wait behind its own bursts while three fast contexts, which retire
        a buffer with every frame, keep their solo pace

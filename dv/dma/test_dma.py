@@ -1171,7 +1171,9 @@ async def test_tile_reads_beside_read_limit(dut):
 @cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
 async def test_slow_images_beside_fast(dut):
     """Images of a context with a write limit of 1 and slow write responses hold the image stream at most the
-    hold limit each, beyond the pace of a fast context alone, and every image of the fast context is written."""
+    hold limit each, beyond the pace of a fast context alone, and every image of the fast context is written.
+    A slow image is dropped only after holding the stream for the limit. Responses slower than the limit then
+    cut the next slow image, and fast ones let the image after it into the same buffer."""
     env = Environment(dut, 47, per_id_writes=True)
     env.set_memory_latency(1.0, (2, 12))
     await env.start()
@@ -1180,11 +1182,12 @@ async def test_slow_images_beside_fast(dut):
     models = {}
     for ctx in (slow, fast):
         lay = layout(ctx)
-        env.write_block(lay["blocks"] + 0x800, [(FRAME_BYTES, lay["images"] + 0x1000 * i, i & 1) for i in range(8)])
-        env.configure(ctx, image_cmdptr=(lay["blocks"] + 0x800) | 8, cols=COLS, rows=ROWS,
-                      write_limit=1 if ctx == slow else 8)
+        first, second = lay["blocks"] + 0x800, lay["blocks"] + 0x880
+        env.write_block(first, [(FRAME_BYTES, lay["images"] + 0x1000 * i, i & 1) for i in range(8)], (second, 8))
+        env.write_block(second, [(FRAME_BYTES, lay["images"] + 0x1000 * i, i & 1) for i in range(8, 16)])
+        env.configure(ctx, image_cmdptr=first | 8, cols=COLS, rows=ROWS, write_limit=1 if ctx == slow else 8)
         await env.run_context(ctx)
-        models[ctx] = ImageModel(Program(env.read_word, (lay["blocks"] + 0x800) | 8), TILES)
+        models[ctx] = ImageModel(Program(env.read_word, first | 8), TILES)
     _, limit = window_of(slow)
     env.writer.slow_ranges.append((layout(slow)["images"], limit, (10, 150)))
     await env.settle()
@@ -1197,19 +1200,31 @@ async def test_slow_images_beside_fast(dut):
         solo.append(await env.send_timed("image", fast, beats))
         sent[fast].append(beats)
     held = {slow: [], fast: []}
-    for _ in range(rounds):
+
+    async def round_of_images():
         for ctx in (slow, fast):
             beats = env.random_beats(FRAME_BEATS)
             await env.image_start(ctx)
             held[ctx].append(await env.send_timed("image", ctx, beats))
             sent[ctx].append(beats)
+
+    for _ in range(rounds):
+        await round_of_images()
     await env.settle(limit=20000)
+
+    # whether a random round reaches the limit depends on its draws, so two rounds follow whose outcome the
+    # limit decides: a burst waiting over 300 cycles at the write limit, then none waiting over 40 per burst
+    for latency in ((300, 400), (10, 40)):
+        env.writer.slow_ranges[-1] = (layout(slow)["images"], limit, latency)
+        await round_of_images()
+        await env.settle(limit=20000)
+    total = rounds + 2
 
     # the wait for the last bursts of a slow image is seen on the first beat of the image after it
     fast_hold = max(solo) + TILE_BEATS
-    slow_hold = [held[slow][r] + held[fast][r] for r in range(rounds)]
+    slow_hold = [held[slow][r] + held[fast][r] for r in range(total)]
     dut._log.info(f"image stream held: slow image and the one after it at most {max(slow_hold)} cycles, "
-                  f"slow images written {env.pulses['images_written'][slow]} of {rounds}")
+                  f"slow images written {env.pulses['images_written'][slow]} of {total}")
     assert max(slow_hold) <= HOLD_LIMIT + 2 * fast_hold, slow_hold
 
     for beats in sent[fast]:
@@ -1219,19 +1234,19 @@ async def test_slow_images_beside_fast(dut):
         assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
     assert env.pulses["images_written"][fast] == len(sent[fast])
 
-    written = 0
+    landed = []
     for number, beats in enumerate(sent[slow]):
         buffer = models[slow].program.current()
-        landed = env.ram.read(buffer["data"], FRAME_BYTES) == beats_to_bytes(beats)
-        if not landed:
+        landed.append(env.ram.read(buffer["data"], FRAME_BYTES) == beats_to_bytes(beats))
+        if not landed[-1]:
             assert slow_hold[number] >= HOLD_LIMIT, (number, slow_hold)
-        written += landed
-        models[slow].image(False, held_out=not landed)
+        models[slow].image(False, held_out=not landed[-1])
+    assert landed[rounds:] == [False, True], landed
+    written = sum(landed)
     for desc, word in models[slow].statuses.items():
         assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
     assert env.pulses["images_written"][slow] == written
-    assert env.pulses["images_dropped"][slow] == models[slow].drops == rounds - written
-    assert 0 < written < rounds, written
+    assert env.pulses["images_dropped"][slow] == models[slow].drops == total - written
     assert env.most_writes[slow] <= 1
     assert not env.kills
     check_status_after_data(env)
