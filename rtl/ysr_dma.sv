@@ -89,18 +89,25 @@ module ysr_dma
   localparam int unsigned WriteFiltered = Contexts + 2;
 
   // frame size in 256-byte tiles
+  logic [GridDimW-1:0] cols_q[Contexts];
+  logic [GridDimW-1:0] rows_q[Contexts];
   logic [2*GridDimW-1:0] pixels[Contexts];
   logic [TilesW-1:0] frame_tiles[Contexts];
 
+  // the grid is registered at the port, because the port delay and the product do not fit one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < Contexts; c++) begin
+        cols_q[c] <= '0;
+        rows_q[c] <= '0;
         pixels[c] <= '0;
         frame_tiles[c] <= '0;
       end
     end else begin
       for (int c = 0; c < Contexts; c++) begin
-        pixels[c] <= grid_cols[c] * grid_rows[c];
+        cols_q[c] <= grid_cols[c];
+        rows_q[c] <= grid_rows[c];
+        pixels[c] <= cols_q[c] * rows_q[c];
         frame_tiles[c] <= TilesW'(({1'b0, pixels[c]} + (2 * GridDimW + 1)'(Cfg.tile_pixels - 1)) >>
                                   $clog2(
             Cfg.tile_pixels

@@ -90,11 +90,16 @@ module ysr_dma_burst
     end else begin
       close_valid <= 1'b0;
 
+      // the pages follow the open ports while no object is open, so that open only starts the object and
+      // the decision behind it does not reach these registers
+      if (!active) begin
+        page <= open_page;
+        second_page <= open_second_page;
+      end
+
       if (open) begin
         active <= 1'b1;
         active_ctx <= open_ctx;
-        page <= open_page;
-        second_page <= open_second_page;
         second_open <= 1'b0;
         partial <= '0;
         bursts <= '0;

@@ -149,7 +149,6 @@ module ysr_dma_filtered
   logic decide_drop;
   logic decide_dead;
   logic decide_wait;
-  logic decide_discard;
   logic beat_take;
   logic end_seen;
 
@@ -211,15 +210,15 @@ module ysr_dma_filtered
     end
   end
 
-  assign decide_discard = decide_dead || decide_drop;
   assign burst_open = decide_write;
   // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
   assign burst_beat_valid = filt_valid && (intake == IntakeWrite) && !current_dead && !abort_hit;
   assign burst_abort = (intake == IntakeWrite) && (current_dead || abort_hit);
 
+  // filt_ready does not wait for the decision: a dropped block is taken from the next cycle
   always_comb begin
     unique case (intake)
-      IntakeDecide: filt_ready = decide_discard;
+      IntakeDecide: filt_ready = decide_dead;
       IntakeWrite: filt_ready = !abort_hit && (current_dead || burst_beat_ready);
       IntakeDiscard: filt_ready = !abort_hit;
       default: filt_ready = 1'b0;
@@ -255,6 +254,8 @@ module ysr_dma_filtered
             intake <= IntakeWrite;
             current_slot <= record_slot;
             current_fill <= fill[cur];
+          end else if (decide_drop) begin
+            intake <= IntakeDiscard;
           end else if (beat_take) begin
             intake <= filt_beat.block_last ? IntakeIdle : IntakeDiscard;
           end
@@ -284,13 +285,19 @@ module ysr_dma_filtered
   end
 
   // the buffer of a finished job is retired here, one context per cycle, when the intake does not push
+  logic decide_push;
+  logic push_block;
   logic intake_push;
   logic end_push;
   logic [CtxIndexW-1:0] end_index;
   logic [Contexts-1:0] end_ready;
   logic drain_end;
 
-  assign intake_push = decide_write || decide_retire;
+  // the record and its context are chosen before the abort port is seen, which then only withholds the push
+  assign decide_push = (intake == IntakeDecide) && !current_dead && !dropping[cur] && head_valid[cur] && room &&
+      !end_due[cur];
+  assign push_block = decide_push && fits;
+  assign intake_push = decide_push && !abort_hit;
   assign drain_end = (intake == IntakeDrain) && current_end && !current_dead && (burst_drained || cut);
 
   always_comb begin
@@ -299,7 +306,7 @@ module ysr_dma_filtered
     for (int c = Contexts - 1; c >= 0; c--) begin
       end_ready[c] = end_due[c] && !dead[c] && (32'(record_count[c]) < RecordDepth);
       if (end_ready[c]) begin
-        end_push  = !intake_push;
+        end_push  = !decide_push;
         end_index = CtxIndexW'(c);
       end
     end
@@ -312,21 +319,31 @@ module ysr_dma_filtered
   filt_record_t done;
   logic done_cut;
   logic [Contexts-1:0] complete_open;
-  logic [CountW-1:0] retire_fill;
+  filt_record_t intake_record;
+  filt_record_t end_record;
 
   assign push_valid = intake_push || end_push;
-  assign push_ctx = intake_push ? cur : end_index;
-  assign retire_fill = fill[push_ctx];
+  assign push_ctx   = decide_push ? cur : end_index;
 
+  // both records are formed in full and the push only chooses one
   always_comb begin
-    record_in = '{
-        is_status: !decide_write,
-        desc: head[push_ctx].desc,
-        irq: head[push_ctx].irq,
-        residue: head[push_ctx].count - retire_fill,
-        complete: retire_fill != '0,
-        drop_before: drop_pending[push_ctx]
+    intake_record = '{
+        is_status: !fits,
+        desc: head[cur].desc,
+        irq: head[cur].irq,
+        residue: head[cur].count - fill[cur],
+        complete: fill[cur] != '0,
+        drop_before: drop_pending[cur]
     };
+    end_record = '{
+        is_status: 1'b1,
+        desc: head[end_index].desc,
+        irq: head[end_index].irq,
+        residue: head[end_index].count - fill[end_index],
+        complete: fill[end_index] != '0,
+        drop_before: drop_pending[end_index]
+    };
+    record_in = decide_push ? intake_record : end_record;
   end
 
   always_comb begin
@@ -348,7 +365,7 @@ module ysr_dma_filtered
       .push_valid    (push_valid),
       .push_ctx      (push_ctx),
       .push_record   (record_in),
-      .push_closed   (!decide_write),
+      .push_closed   (!push_block),
       .push_slot     (record_slot),
       /* verilator lint_off PINCONNECTEMPTY */
       .room          (),
@@ -494,6 +511,10 @@ module ysr_dma_filtered
   assert property (@(posedge clk) disable iff (!rst_n)
       decide_write |-> fill_sum <= {1'b0, head[cur].count})
   else $error("ysr_dma_filtered: block beyond its buffer");
+
+  intake_push_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_push == (decide_write || decide_retire))
+  else $error("ysr_dma_filtered: record push differs from the block decision");
 
   one_push_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(intake_push && end_push))

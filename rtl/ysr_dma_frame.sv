@@ -447,6 +447,18 @@ module ysr_dma_frame
   logic [RingCountW-1:0] release_add[Contexts];
   logic [CtxIndexW-1:0] release_index;
   logic release_any;
+  logic [Contexts-1:0] cut_done;
+
+  // a completed cut frame is counted a cycle later, because the completion arbiter leaves no time for the sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_done <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        cut_done[c] <= complete_valid && done_cut && (complete_index == CtxIndexW'(c));
+      end
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
@@ -457,7 +469,7 @@ module ysr_dma_frame
       if ((cur == CtxIndexW'(c)) && (decide_drop || decide_dead || decide_error)) begin
         release_add[c] = release_add[c] + 1'b1;
       end
-      if (complete_valid && done_cut && (complete_index == CtxIndexW'(c))) begin
+      if (cut_done[c]) begin
         release_add[c] = release_add[c] + 1'b1;
       end
     end
@@ -495,7 +507,7 @@ module ysr_dma_frame
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      busy[c] = (record_count[c] != '0) || (release_pending[c] != '0) || burst_holding[c] ||
+      busy[c] = (record_count[c] != '0) || (release_pending[c] != '0) || cut_done[c] || burst_holding[c] ||
           ((intake != IntakeIdle) && (cur == CtxIndexW'(c)));
     end
   end

@@ -144,7 +144,6 @@ module ysr_dma_image
   logic decide_small;
   logic decide_drop;
   logic decide_dead;
-  logic decide_discard;
   logic decide_wait;
   logic beat_take;
   logic [CountW-1:0] residue;
@@ -215,7 +214,6 @@ module ysr_dma_image
     end
   end
 
-  assign decide_discard = decide_dead || decide_small || decide_drop;
   assign burst_open = decide_write;
   // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
   assign burst_beat_valid = image_valid && (intake == IntakeWrite) && !current_dead && !abort_hit &&
@@ -224,9 +222,10 @@ module ysr_dma_image
   assign burst_abort = (intake == IntakeWrite) &&
       (current_dead || abort_hit || (image_valid && skip_beat && image_beat.last));
 
+  // image_ready does not wait for the size check: a dropped or undersized image is taken from the next cycle
   always_comb begin
     unique case (intake)
-      IntakeDecide: image_ready = decide_discard;
+      IntakeDecide: image_ready = decide_dead;
       IntakeWrite: image_ready = !abort_hit && (current_dead || skip_beat || burst_beat_ready);
       IntakeDiscard: image_ready = !abort_hit;
       default: image_ready = 1'b0;
@@ -260,6 +259,8 @@ module ysr_dma_image
             current_slot <= record_slot;
             current_velocity <= velocity_on[cur];
             current_skip <= skip_velocity;
+          end else if (decide_small || decide_drop) begin
+            intake <= IntakeDiscard;
           end else if (beat_take) begin
             intake <= image_beat.last ? IntakeIdle : IntakeDiscard;
           end

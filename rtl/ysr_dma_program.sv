@@ -109,13 +109,13 @@ module ysr_dma_program
 
   // descriptor read arbitration
   logic [Programs-1:0] fetch_want;
-  // the arbiter's index output is used instead
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [Programs-1:0] fetch_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [ProgramW-1:0] fetch_index;
   logic fetch_valid;
+  logic fetch_run;
   logic fetch_take;
+  logic [Contexts-1:0] run_q;
+  logic [Programs-1:0] program_run;
   logic a_valid;
   logic a_move;
   logic a_branch;
@@ -131,10 +131,21 @@ module ysr_dma_program
   logic [CtxIndexW-1:0] a_ctx;
   logic [1:0] a_kind;
 
+  // the requests see run one cycle late, because the port's delay and the 24-way arbiter do not fit one
+  // cycle, and the grant is checked against the port so that no fetch starts once run has fallen
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= '0;
+    end else begin
+      run_q <= run;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < Programs; p++) begin
-      fetch_want[p] = !dead[p/ProgramKinds] && run[p/ProgramKinds] && !op_busy[p/ProgramKinds] &&
+      fetch_want[p] = !dead[p/ProgramKinds] && run_q[p/ProgramKinds] && !op_busy[p/ProgramKinds] &&
           ((slot_state[p] == SlotWant) || (reread[p] == RereadWant));
+      program_run[p] = run[p/ProgramKinds];
     end
   end
 
@@ -157,7 +168,8 @@ module ysr_dma_program
   end
 
   assign a_move = a_valid && (!b_valid[a_ctx] || b_done[a_ctx]);
-  assign fetch_take = fetch_valid && (!a_valid || a_move);
+  assign fetch_run = |(fetch_grant & program_run);
+  assign fetch_take = fetch_valid && fetch_run && (!a_valid || a_move);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,10 +321,9 @@ module ysr_dma_program
   // prefetch banks, one descriptor per bank and row
   logic load_take;
   logic [Programs-1:0] load_want;
-  // the arbiter's index output is used instead
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [Programs-1:0] load_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Programs-1:0] slot_last;
+  logic [Programs-1:0] branch_on;
   logic [ProgramW-1:0] load_index;
   desc_entry_t bank_rdata[Banks];
   logic ld_valid;
@@ -326,7 +337,7 @@ module ysr_dma_program
   desc_entry_t ld_entry;
   logic [DescAddrW-1:0] ld_desc;
   logic load_last;
-  logic [AxiAddrW-1:0] load_branch;
+  logic [DescZW-1:0] load_branch_z;
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     ysr_ram_1r1w #(
@@ -343,10 +354,13 @@ module ysr_dma_program
     );
   end
 
+  // the block end and branch of every slot are decoded ahead of the grant, which then selects them
   always_comb begin
     for (int p = 0; p < Programs; p++) begin
       load_want[p] = (slot_state[p] == SlotReady) && !head_valid[p] && !loading[p] &&
           !dead[p/ProgramKinds];
+      slot_last[p] = (slot_index[p] + 1'b1 == slot_z[p]);
+      branch_on[p] = (slot_branch[p][3:0] != '0) && !bad_z(slot_branch[p][3:0]);
     end
   end
 
@@ -362,8 +376,8 @@ module ysr_dma_program
       .grant_valid(load_take)
   );
 
-  assign load_last = (slot_index[load_index] + 1'b1 == slot_z[load_index]);
-  assign load_branch = slot_branch[load_index];
+  assign load_last = |(load_grant & slot_last);
+  assign load_branch_z = slot_branch[load_index][DescZW-1:0];
   assign ld_entry = bank_rdata[ld_bank];
   assign ld_desc = ld_block + DescAddrW'(ld_index);
 
@@ -386,7 +400,7 @@ module ysr_dma_program
         ld_block <= slot_addr[load_index];
         ld_z <= slot_z[load_index];
         ld_index <= slot_index[load_index];
-        ld_end <= load_last && (load_branch[3:0] == '0);
+        ld_end <= load_last && (load_branch_z == '0);
       end
     end
   end
@@ -432,16 +446,18 @@ module ysr_dma_program
       end
     end else begin
       // load into the head
-      if (load_take) begin
-        loading[load_index] <= 1'b1;
-        slot_index[load_index] <= slot_index[load_index] + 1'b1;
-        if (load_last) begin
-          if ((load_branch[3:0] != '0) && !bad_z(load_branch[3:0])) begin
-            slot_state[load_index] <= SlotWant;
-            slot_addr[load_index] <= load_branch[AxiAddrW-1:4];
-            slot_z[load_index] <= load_branch[3:0];
-          end else begin
-            slot_state[load_index] <= SlotEmpty;
+      for (int p = 0; p < Programs; p++) begin
+        if (load_grant[p]) begin
+          loading[p] <= 1'b1;
+          slot_index[p] <= slot_index[p] + 1'b1;
+          if (slot_last[p]) begin
+            if (branch_on[p]) begin
+              slot_state[p] <= SlotWant;
+              slot_addr[p] <= slot_branch[p][AxiAddrW-1:4];
+              slot_z[p] <= slot_branch[p][3:0];
+            end else begin
+              slot_state[p] <= SlotEmpty;
+            end
           end
         end
       end
@@ -564,7 +580,7 @@ module ysr_dma_program
     if (ld_valid && ld_entry.bad) begin
       program_error[ld_ctx] = 1'b1;
     end
-    if (load_take && load_last && bad_z(load_branch[3:0])) begin
+    if (load_take && load_last && bad_z(load_branch_z)) begin
       program_error[ctx_of(load_index)] = 1'b1;
     end
     if (r1_valid && r1_final && op_branch[r1_ctx] && bad_z(r1_branch_word[3:0])) begin
@@ -595,6 +611,10 @@ module ysr_dma_program
   end
 
 `ifndef SYNTHESIS
+  fetch_only_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_take |-> run[ctx_of(fetch_index)])
+  else $error("ysr_dma_program: descriptor read granted while run is clear");
+
   one_read_per_context :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_take |-> !op_busy[ctx_of(fetch_index)])
   else $error("ysr_dma_program: second descriptor read for a context");

@@ -57,16 +57,54 @@ module ysr_dma_records
 
   // completion in response order
   logic [Contexts-1:0] complete_ready;
-  // the arbiter's index output is used instead
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [Contexts-1:0] complete_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [BurstCountW-1:0] done_bursts;
+  logic [BurstCountW-1:0] head_bursts[Contexts];
+  logic [BurstCountW+1:0] left[Contexts];
+  logic [1:0] arrived[Contexts];
+  logic [BurstCountW:0] keep_sum[Contexts];
+  logic [BurstCountW:0] take_sum[Contexts];
+  logic [Contexts-1:0] answered;
+  logic [Contexts-1:0] recheck;
+  logic skipped;
+  ctx_t skipped_ctx;
 
+  // a discarded burst comes straight from the write grant, so it is counted a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skipped <= 1'b0;
+      skipped_ctx <= '0;
+    end else begin
+      skipped <= skip_valid;
+      skipped_ctx <= skip_ctx;
+    end
+  end
+
+  // the responses left after the head record are formed before the grant, which then only selects a sum
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      complete_ready[c] = (count[c] != '0) && closed[c][head[c]] &&
-          (responses[c] >= (BurstCountW + 1)'(bursts[c][head[c]])) && !dead[c] && complete_open[c];
+      head_bursts[c] = bursts[c][head[c]];
+      left[c] = {1'b0, responses[c]} - (BurstCountW + 2)'(head_bursts[c]);
+      complete_ready[c] = (count[c] != '0) && closed[c][head[c]] && answered[c] && !recheck[c] && !dead[c] &&
+          complete_open[c];
+      arrived[c] = 2'(b_valid && (b_ctx == ctx_t'(c)) && !dead[c]) +
+          2'(skipped && (skipped_ctx == ctx_t'(c)) && !dead[c]);
+      keep_sum[c] = responses[c] + (BurstCountW + 1)'(arrived[c]);
+      take_sum[c] = left[c][BurstCountW:0] + (BurstCountW + 1)'(arrived[c]);
+    end
+  end
+
+  // the response check is registered, because with the arbiter behind it the path misses the clock. A
+  // completion or a close of the context in the cycle before can raise the burst count of the head record,
+  // so the registered check is ignored for a cycle after either.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered <= '0;
+      recheck  <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        answered[c] <= !left[c][BurstCountW+1];
+        recheck[c]  <= complete_grant[c] || (close_valid && (close_ctx == CtxIndexW'(c)));
+      end
     end
   end
 
@@ -84,7 +122,6 @@ module ysr_dma_records
 
   assign done = records[complete_index][head[complete_index]];
   assign done_flags = flags[complete_index][head[complete_index]];
-  assign done_bursts = bursts[complete_index][head[complete_index]];
 
   // pointers and response counts
   always_ff @(posedge clk or negedge rst_n) begin
@@ -106,17 +143,13 @@ module ysr_dma_records
           if (push_valid && (push_ctx == CtxIndexW'(c))) begin
             tail[c] <= tail[c] + 1'b1;
           end
-          if (complete_valid && (complete_index == CtxIndexW'(c))) begin
+          if (complete_grant[c]) begin
             head[c] <= head[c] + 1'b1;
           end
           count[c] <= count[c]
               + (PtrW + 1)'(push_valid && (push_ctx == CtxIndexW'(c)))
-              - (PtrW + 1)'(complete_valid && (complete_index == CtxIndexW'(c)));
-          responses[c] <= responses[c]
-              + (BurstCountW + 1)'(b_valid && (b_ctx == ctx_t'(c)) && !dead[c])
-              + (BurstCountW + 1)'(skip_valid && (skip_ctx == ctx_t'(c)) && !dead[c])
-              - ((complete_valid && (complete_index == CtxIndexW'(c))) ?
-                 (BurstCountW + 1)'(done_bursts) : '0);
+              - (PtrW + 1)'(complete_grant[c]);
+          responses[c] <= complete_grant[c] ? take_sum[c] : keep_sum[c];
         end
       end
     end
@@ -141,6 +174,11 @@ module ysr_dma_records
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < Contexts; c++) begin : g_records
+    complete_when_answered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        complete_grant[c] |-> responses[c] >= (BurstCountW + 1)'(head_bursts[c]))
+    else $error("ysr_dma_records: record of context %0d completed before its responses", c);
+
     records_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(count[c]) <= Depth)
     else $error("ysr_dma_records: record overflow on context %0d", c);

@@ -45,12 +45,39 @@ module ysr_dma_select
     end
   end
 
+  // the source of every context is chosen beside the context arbiter, which then only selects one choice:
+  // the lowest source, or with Rotate the first one after the context's last source taken
+  logic [SourceW-1:0] last_source[Contexts];
+  logic [SourceW-1:0] choice[Contexts];
+  logic [Contexts-1:0] choice_counted;
+
   always_comb begin
-    request = '0;
-    for (int s = 0; s < Sources; s++) begin
-      for (int c = 0; c < Contexts; c++) begin
-        if (valid[s] && (req[s].ctx == ctx_t'(c)) && allowed[s]) begin
+    logic candidate;
+    logic upper_found;
+    logic [SourceW-1:0] upper_source;
+    for (int c = 0; c < Contexts; c++) begin
+      request[c] = 1'b0;
+      choice[c] = '0;
+      upper_found = 1'b0;
+      upper_source = '0;
+      for (int s = Sources - 1; s >= 0; s--) begin
+        candidate = valid[s] && (req[s].ctx == ctx_t'(c)) && allowed[s];
+        if (candidate) begin
           request[c] = 1'b1;
+          choice[c]  = SourceW'(s);
+        end
+        if (candidate && (SourceW'(s) > last_source[c])) begin
+          upper_found  = 1'b1;
+          upper_source = SourceW'(s);
+        end
+      end
+      if (Rotate && upper_found) begin
+        choice[c] = upper_source;
+      end
+      choice_counted[c] = 1'b1;
+      for (int s = 0; s < Sources; s++) begin
+        if (choice[c] == SourceW'(s)) begin
+          choice_counted[c] = !req[s].discard;
         end
       end
     end
@@ -68,35 +95,7 @@ module ysr_dma_select
       .grant_valid(grant_valid)
   );
 
-  // lowest source of the granted context, or with Rotate the first one after the context's last source taken
-  logic [Sources-1:0] candidate;
-  logic [SourceW-1:0] last_source[Contexts];
-  logic upper_found;
-  logic [SourceW-1:0] upper_source;
-
-  always_comb begin
-    for (int s = 0; s < Sources; s++) begin
-      candidate[s] = valid[s] && (req[s].ctx == ctx_t'(take_ctx)) && allowed[s];
-    end
-  end
-
-  always_comb begin
-    source = '0;
-    upper_found = 1'b0;
-    upper_source = '0;
-    for (int s = Sources - 1; s >= 0; s--) begin
-      if (candidate[s]) begin
-        source = SourceW'(s);
-      end
-      if (candidate[s] && (SourceW'(s) > last_source[take_ctx])) begin
-        upper_found  = 1'b1;
-        upper_source = SourceW'(s);
-      end
-    end
-    if (Rotate && upper_found) begin
-      source = upper_source;
-    end
-  end
+  assign source = choice[take_ctx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,7 +108,7 @@ module ysr_dma_select
   end
 
   assign take = grant_valid && window_ready;
-  assign take_counted = take && !window_req.discard;
+  assign take_counted = take && choice_counted[take_ctx];
 
   always_comb begin
     for (int s = 0; s < Sources; s++) begin

@@ -198,8 +198,29 @@ module ysr_dma_status
   end
 
   assign issued = queue[issue_ctx][queue_head[issue_ctx]];
-  assign lane   = {issued.desc[1:0], 4'hC};
   assign record = issue && !dead[issue_ctx];
+
+  // the word enters the data queue a cycle after its issue, because the grant leaves no time for the
+  // placement in the beat. The write data waits for it in address order, and the held word counts as queued.
+  logic data_held;
+  logic [StatusWordW-1:0] held_word;
+  logic [QueuePtrW:0] data_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_held <= 1'b0;
+      held_word <= '0;
+      lane <= '0;
+    end else begin
+      data_held <= issue;
+      if (issue) begin
+        held_word <= issued.word;
+        lane <= {issued.desc[1:0], 4'hC};
+      end
+    end
+  end
+
+  assign data_ready = 32'(data_count) + 32'(data_held) < QueueDepth;
 
   ysr_fifo #(
       .T    (axi_w_t),
@@ -207,21 +228,17 @@ module ysr_dma_status
   ) u_data (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(issue),
-      .in_ready(data_ready),
+      .in_valid(data_held),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .in_data(
-      '{
-          data: AxiDataW'(issued.word) << {lane, 3'b000},
-          strb: AxiStrbW'(4'hF) << lane,
-          last: 1'b1
-      }
+      '{data: AxiDataW'(held_word) << {lane, 3'b000}, strb: AxiStrbW'(4'hF) << lane, last: 1'b1}
       ),
       .out_valid(data_valid),
       .out_ready(data_pop),
       .out_data(data),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count(data_count)
   );
 
   // write responses in issue order per context

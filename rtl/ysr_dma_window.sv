@@ -21,13 +21,15 @@ module ysr_dma_window
   logic [AxiAddrW:0] stage_end;
   logic [AxiAddrW-1:0] stage_base;
   logic [AxiAddrW-1:0] stage_limit;
-  logic [BytesW-1:0] in_bytes;
+  logic [BytesW-1:0] stage_bytes;
 
-  assign in_bytes = BytesW'((BytesW'(in_req.len) + 1'b1) << in_req.size);
+  // the end address is formed behind the stage register, because the request select leaves no time for it
+  assign stage_bytes = BytesW'((BytesW'(stage_req.len) + 1'b1) << stage_req.size);
+  assign stage_end = {1'b0, stage_req.addr} + (AxiAddrW + 1)'(stage_bytes);
   assign stage_ready = !out_valid || out_ready;
   assign in_ready = rst_n && (!stage_valid || stage_ready);
 
-  // end address
+  // request and window
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
@@ -41,7 +43,6 @@ module ysr_dma_window
   always_ff @(posedge clk) begin
     if (in_valid && in_ready) begin
       stage_req   <= in_req;
-      stage_end   <= {1'b0, in_req.addr} + (AxiAddrW + 1)'(in_bytes);
       stage_base  <= base;
       stage_limit <= limit;
     end
