@@ -102,6 +102,11 @@ Weaknesses found by reasoning
      - A context whose descriptor reads or write responses are slower than the hold limit loses its own frames
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
+   * - timing margin of the DMA engine
+     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` meets the clock with 5 ps to spare and the synthesis step of
+       the layout build with 2 ps. While the engine's paths were shortened, small edits moved the estimate by
+       up to 120 ps and the latest path between modules, so many paths lie close to the period and the
+       margin may not hold in a layout, which has not been run for this version.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and

@@ -172,7 +172,9 @@ p of context c and kind k (ring 0, image 1, filtered 2) is number 3c + k, and a 
 and kind of an arbiter index. Descriptors of the slot are kept in four prefetch banks (ysr_ram_1r1w, 48 words
 of 42 bits each), one descriptor per bank and row, so that a 512-bit read beat writes its four descriptors in
 one cycle. A round-robin arbiter over the programs grants descriptor reads, with at most one read in flight
-per context, and a second arbiter loads the next descriptor of a ready slot into an empty head. Loading the
+per context, and a second arbiter loads the next descriptor of a ready slot into an empty head. The fetch
+requests see run through a register, and the grant is checked against the run port, so a fetch starts one
+cycle after run rises and never once it has fallen. Loading the
 last descriptor of a block frees the slot, and a nonzero branch starts the prefetch of the next block into it
 at once. A zero branch marks the block as the last one. A set wake flag then starts a one-beat re-read of the
 branch word, and the flag is cleared when that read is granted, so a wake that arrives during the read is
@@ -200,7 +202,10 @@ when the frame was its last, and the next frame is decided.
 
 Write responses of the frame class are counted per context. A record completes when it is closed and its
 context has counted as many responses as its bursts, and a round-robin arbiter completes one record per
-cycle. Completion writes the frame table, loads the frame event and, for the last frame of a buffer, the
+cycle. The check that the head record is answered is registered, so a record completes one cycle after the
+response that answers it, and the check is ignored for a cycle after a completion or a close of the same
+context. Bursts that leave as discards are counted one cycle after they pass the write select, and the ring
+release of a completed cut frame follows one cycle after its completion. Completion writes the frame table, loads the frame event and, for the last frame of a buffer, the
 status request. A context completes only while its status queue has room for two more words, which covers a
 word already waiting at either path, so the completion registers never wait on a full queue. The frame table
 is one ysr_ram_1r1w of Contexts x RING_FRAMES words of 25 bits (8 x 512 at full size, 102 kbit), written at
@@ -209,7 +214,11 @@ the record type as a parameter and a few flag bits that are set after the start 
 cut for frames).
 
 The image path has the same intake, drain state and packer with a two-entry record queue per context. The
-head buffer is retired when the image has drained, so an aborted or cut image leaves it in place.
+head buffer is retired when the image has drained, so an aborted or cut image leaves it in place. As with
+frames, image_ready in the decide stage depends only on the dead state, so a dropped or undersized image is
+taken from the cycle after its decision. The filtered path takes a dropped block the same way. The packers'
+page registers follow their open ports while no object is open, so that the decision opens an object
+without loading its address.
 
 The image start pulse stores whether the context's next image carries velocity. The decide stage then
 compares the buffer with frame_bytes + velocity_bytes (velocity_bytes in 256-byte units is
@@ -271,7 +280,8 @@ image paths alternate, and a filtered word that was passed over goes first in th
 image completion needs room for two more words beside those waiting at the paths, and a filtered completion
 for three, so all three can load a word for one context in the same cycle. Each queue is offered as its own write source, so a status word waiting for its context's write
 limit holds only that context's queue. A status write is issued with AWSIZE 2 and its strobe on the word's
-four bytes, and its data enters one shared queue in issue order. Issued status writes are remembered per
+four bytes, and its data enters one shared queue in issue order, one cycle after the issue. A word held
+for that cycle counts as queued when the next issue checks the queue for room. Issued status writes are remembered per
 context in a four-entry queue, and the write response pops it and raises image-done and IMAGES_WRITTEN.
 
 Tiles
@@ -297,15 +307,18 @@ Bus interface
 The read sources are one descriptor slot and one tile slot per context. The write sources are one status queue
 per context, the frame packer, the image packer and the filtered packer. Each presents one request with its
 context. A request is eligible when its context is below its outstanding limit, is dead, or the request is a
-discard. One ysr_dma_select per channel holds an eight-way round-robin arbiter that picks a context. On the
-read side the lowest eligible source of that context wins. On the write side each context remembers the source
-it last sent, and the first eligible source after it wins, so the status words and the three streams of one
+discard. One ysr_dma_select per channel holds an eight-way round-robin arbiter that picks a context, and the
+source of every context is chosen beside it, so the grant only selects one choice. On the read side the
+lowest eligible source of a context wins. On the write side each context remembers the source it last sent,
+and the first eligible source after it wins, so the status words and the three streams of one
 context take turns by request, and a filtered stream that offers a burst in every cycle leaves every other
 burst to the frame stream. The winner goes through the window stage and is then issued, or dropped if it
 violates the window, is a discard or its context is dead. A dropped write still takes its place in the W order
 queue, which then drains the source's beats without sending them. Outstanding counts rise at the grant and
 fall at the drop or the response, discards excepted, so the limit is exact and covers the requests inside the
-window stage. AR, AW and W leave from registers, and R and B are registered on entry.
+window stage. The window stage registers the request and its context's window, then forms the end address
+and compares both ends in its second cycle. AR, AW and W leave from registers, and R and B are registered on
+entry.
 
 Kill and dead state
 -------------------
@@ -330,7 +343,7 @@ Latencies
    * - R beat on the bus to tile_rsp_valid
      - 2
    * - last write response of a frame to frame_event_valid
-     - 3
+     - 4
    * - frame or image first beat to first beat accepted
      - 2
 

@@ -53,9 +53,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +29
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 99,593
-     - 23,871.6
-     - +16
+     - 136,809
+     - 29,691.9
+     - +5
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
      - 62,980
@@ -176,6 +176,55 @@ frame's drop flag and the registered dead state of the context, so frames of a d
 full rate. A frame that is dropped or refused is taken from the cycle after the decision, one cycle later
 than before. The unit now meets the clock with 1 ps to spare, and its latest path runs from the record
 pointers to frames_written.
+
+With the filtered stream, the velocity image and the write turns, ``make synth TOP=ysr_dma LIST=rtl/dma.f``
+missed by 105 ps, from the run port through the 24-way descriptor fetch arbiter into the re-read state of a
+program. Each later run moved the latest path to another part of the engine, with estimates between -21 ps
+and -142 ps, so the paths were taken one at a time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - latest path
+     - change
+   * - run port to the re-read state of a program
+     - the fetch requests see run one cycle late, and the grant is checked against the port, so no fetch
+       starts once run has fallen
+   * - record head to the response count
+     - the responses left after the head record are formed before the completion grant, which only selects
+       the sum, and the check that the head record is answered is registered. It is ignored for a cycle after
+       a completion or a close of the context.
+   * - grid ports to the pixel count
+     - the grid is registered at the port
+   * - abort port to the filtered record queue
+     - the filtered record and its context are chosen before the abort is seen, which only withholds the push
+   * - record head to the ring release count
+     - a completed cut frame is added to the ring release a cycle later
+   * - frame request to the status data queue
+     - a status word enters the data queue a cycle after its issue, with the held word counted as queued
+   * - image request to a frame record's response count
+     - a discarded burst is counted a cycle after it passes the write select
+   * - filtered head to the record queue
+     - the intake's record and the job end's record are both formed, and the push selects one
+   * - program load arbiter to the slot state
+     - the block end and the branch of every slot are decoded ahead of the load grant
+   * - filtered request to the window stage
+     - the end address is formed behind the window stage register
+   * - image intake to image_ready
+     - a dropped or undersized image, and a dropped filtered block, are taken from the cycle after the
+       decision, as dropped frames already were
+   * - filtered intake to the packer page
+     - the packers' page registers follow the open ports while no object is open
+   * - filtered request to the outstanding count
+     - the write select chooses the source of every context beside the context arbiter, which then selects
+       one choice
+
+The unit now meets the clock with 5 ps to spare, and its latest path runs from the dead state of a context
+to frame_ready. The synthesis step of the layout build (``make -f tools/pnr.mk pnr-synth-ysr_dma``) meets the
+clock with 2 ps to spare at 88,834 cells, with its latest path from the image intake's context into the
+velocity page of the image packer. A completion now follows its last write response one cycle later than before, and so do the
+ring release of a cut frame, the write data of a status word and the count of a discarded burst.
 
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
 one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with
