@@ -18,7 +18,10 @@ module ysr_bf_lane
   localparam int unsigned SplitW = 8;
   localparam int unsigned HighW = PhasorW - SplitW;
   localparam int unsigned HighProductW = InterpW + HighW;
-  localparam int unsigned LowProductW = InterpW + SplitW + 1;
+  localparam int unsigned InterpSplitW = 15;
+  localparam int unsigned InterpHighW = InterpW - InterpSplitW;
+  localparam int unsigned MiddleProductW = InterpHighW + SplitW + 1;
+  localparam int unsigned LowProductW = InterpSplitW + SplitW + 2;
   localparam int unsigned ProductW = InterpW + PhasorW;
   localparam int unsigned RotateShift = 15;
   localparam int unsigned QuarterTurn = 256;
@@ -179,10 +182,15 @@ module ysr_bf_lane
   end
 
   // stage 6: rotation partial products, the phasor split into a signed high and an unsigned low byte
+  // the product of the low byte is split again, at bit 15 of v, so it is no wider than 16 by 16 bits
   logic signed [HighProductW-1:0] high_ic_s6;
   logic signed [HighProductW-1:0] high_qs_s6;
   logic signed [HighProductW-1:0] high_is_s6;
   logic signed [HighProductW-1:0] high_qc_s6;
+  logic signed [MiddleProductW-1:0] middle_ic_s6;
+  logic signed [MiddleProductW-1:0] middle_qs_s6;
+  logic signed [MiddleProductW-1:0] middle_is_s6;
+  logic signed [MiddleProductW-1:0] middle_qc_s6;
   logic signed [LowProductW-1:0] low_ic_s6;
   logic signed [LowProductW-1:0] low_qs_s6;
   logic signed [LowProductW-1:0] low_is_s6;
@@ -194,9 +202,14 @@ module ysr_bf_lane
     return HighProductW'(value) * HighProductW'(coef);
   endfunction
 
-  function automatic logic signed [LowProductW-1:0] low_product(logic signed [InterpW-1:0] value,
+  function automatic logic signed [MiddleProductW-1:0] middle_product(
+      logic signed [InterpHighW-1:0] value, logic [SplitW-1:0] coef);
+    return MiddleProductW'(value) * $signed({1'b0, coef});
+  endfunction
+
+  function automatic logic signed [LowProductW-1:0] low_product(logic [InterpSplitW-1:0] value,
                                                                 logic [SplitW-1:0] coef);
-    return LowProductW'(value) * $signed({1'b0, coef});
+    return LowProductW'($signed({1'b0, value})) * $signed({1'b0, coef});
   endfunction
 
   always_ff @(posedge clk) begin
@@ -204,16 +217,22 @@ module ysr_bf_lane
     high_qs_s6 <= high_product(interp_q_s5, ws_s5[PhasorW-1-:HighW]);
     high_is_s6 <= high_product(interp_i_s5, ws_s5[PhasorW-1-:HighW]);
     high_qc_s6 <= high_product(interp_q_s5, wc_s5[PhasorW-1-:HighW]);
-    low_ic_s6  <= low_product(interp_i_s5, wc_s5[SplitW-1:0]);
-    low_qs_s6  <= low_product(interp_q_s5, ws_s5[SplitW-1:0]);
-    low_is_s6  <= low_product(interp_i_s5, ws_s5[SplitW-1:0]);
-    low_qc_s6  <= low_product(interp_q_s5, wc_s5[SplitW-1:0]);
-    valid_s6   <= valid_s5;
+    middle_ic_s6 <= middle_product(interp_i_s5[InterpW-1-:InterpHighW], wc_s5[SplitW-1:0]);
+    middle_qs_s6 <= middle_product(interp_q_s5[InterpW-1-:InterpHighW], ws_s5[SplitW-1:0]);
+    middle_is_s6 <= middle_product(interp_i_s5[InterpW-1-:InterpHighW], ws_s5[SplitW-1:0]);
+    middle_qc_s6 <= middle_product(interp_q_s5[InterpW-1-:InterpHighW], wc_s5[SplitW-1:0]);
+    low_ic_s6 <= low_product(interp_i_s5[InterpSplitW-1:0], wc_s5[SplitW-1:0]);
+    low_qs_s6 <= low_product(interp_q_s5[InterpSplitW-1:0], ws_s5[SplitW-1:0]);
+    low_is_s6 <= low_product(interp_i_s5[InterpSplitW-1:0], ws_s5[SplitW-1:0]);
+    low_qc_s6 <= low_product(interp_q_s5[InterpSplitW-1:0], wc_s5[SplitW-1:0]);
+    valid_s6 <= valid_s5;
   end
 
-  // stage 7: high and low halves of re and im
+  // stage 7: high, middle and low parts of re and im
   logic signed [HighProductW:0] high_re_s7;
   logic signed [HighProductW:0] high_im_s7;
+  logic signed [MiddleProductW:0] middle_re_s7;
+  logic signed [MiddleProductW:0] middle_im_s7;
   logic signed [LowProductW:0] low_re_s7;
   logic signed [LowProductW:0] low_im_s7;
   logic valid_s7;
@@ -221,9 +240,11 @@ module ysr_bf_lane
   always_ff @(posedge clk) begin
     high_re_s7 <= (HighProductW + 1)'(high_ic_s6) - (HighProductW + 1)'(high_qs_s6);
     high_im_s7 <= (HighProductW + 1)'(high_is_s6) + (HighProductW + 1)'(high_qc_s6);
-    low_re_s7  <= (LowProductW + 1)'(low_ic_s6) - (LowProductW + 1)'(low_qs_s6);
-    low_im_s7  <= (LowProductW + 1)'(low_is_s6) + (LowProductW + 1)'(low_qc_s6);
-    valid_s7   <= valid_s6;
+    middle_re_s7 <= (MiddleProductW + 1)'(middle_ic_s6) - (MiddleProductW + 1)'(middle_qs_s6);
+    middle_im_s7 <= (MiddleProductW + 1)'(middle_is_s6) + (MiddleProductW + 1)'(middle_qc_s6);
+    low_re_s7 <= (LowProductW + 1)'(low_ic_s6) - (LowProductW + 1)'(low_qs_s6);
+    low_im_s7 <= (LowProductW + 1)'(low_is_s6) + (LowProductW + 1)'(low_qc_s6);
+    valid_s7 <= valid_s6;
   end
 
   // stage 8: recombine, scale, drop invalid lanes
@@ -233,8 +254,10 @@ module ysr_bf_lane
   logic signed [ProductW:0] full_im;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign full_re = ((ProductW + 1)'(high_re_s7) <<< SplitW) + (ProductW + 1)'(low_re_s7);
-  assign full_im = ((ProductW + 1)'(high_im_s7) <<< SplitW) + (ProductW + 1)'(low_im_s7);
+  assign full_re = ((ProductW + 1)'(high_re_s7) <<< SplitW) + ((ProductW + 1)'(middle_re_s7) <<< InterpSplitW) +
+      (ProductW + 1)'(low_re_s7);
+  assign full_im = ((ProductW + 1)'(high_im_s7) <<< SplitW) + ((ProductW + 1)'(middle_im_s7) <<< InterpSplitW) +
+      (ProductW + 1)'(low_im_s7);
 
   always_ff @(posedge clk) begin
     out_i <= valid_s7 ? full_re[RotateShift+:LaneSumW] : '0;
