@@ -62,7 +62,7 @@ module ysr_gram
     input  logic      proj_bank_free
 );
 
-  localparam int unsigned MacSumLatency = 11;
+  localparam int unsigned MacSumLatency = 12;
   localparam int unsigned MacAccLatency = 5;
   localparam int unsigned StoreReadTap = 1 + MacSumLatency - GramReadLatency;
   localparam int unsigned SumTap = 1 + MacSumLatency;

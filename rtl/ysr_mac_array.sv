@@ -25,7 +25,7 @@ module ysr_mac_array
     output proj_acc_t acc[2][Pixels]
 );
 
-  localparam int unsigned LowW = 16;
+  localparam int unsigned LowW = 15;
   localparam int unsigned HighW = CoefW - LowW;
   localparam int unsigned LowProductW = PixelCompW + LowW + 1;
   localparam int unsigned HighProductW = PixelCompW + HighW;
@@ -33,15 +33,18 @@ module ysr_mac_array
   localparam int unsigned TermHighW = ProjTermW - LowW;
 
   typedef logic signed [CoefW-1:0] operand_t;
+  typedef logic signed [PixelCompW-1:0] pixel_comp_t;
 
   // stage 0: operands per pixel and set
-  logic                         s0_valid;
-  logic                         s0_first;
-  gram_mode_e                   s0_mode;
-  logic signed [PixelCompW-1:0] s0_xr    [Pixels];
-  logic signed [PixelCompW-1:0] s0_xi    [Pixels];
-  operand_t                     s0_ar    [     2] [Pixels];
-  operand_t                     s0_ai    [     2] [Pixels];
+  // the 16-bit operand has one register per set, kept apart in synthesis, because one register in front of
+  // the products of both sets misses the clock in the full design
+  logic        s0_valid;
+  logic        s0_first;
+  gram_mode_e  s0_mode;
+  (* keep *)pixel_comp_t s0_xr    [2][Pixels];
+  (* keep *)pixel_comp_t s0_xi    [2][Pixels];
+  operand_t    s0_ar    [2][Pixels];
+  operand_t    s0_ai    [2][Pixels];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,23 +62,29 @@ module ysr_mac_array
   // operand registers load only with data, which keeps the multipliers quiet between passes
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      for (int p = 0; p < Pixels; p++) begin
-        s0_xr[p] <= row[p].i;
-        s0_xi[p] <= row[p].q;
-        for (int s = 0; s < 2; s++) begin
-          if (mode == ModeGram) begin
-            s0_ar[s][p] <= operand_t'(held[s][p].i);
-            s0_ai[s][p] <= -operand_t'(held[s][p].q);
-          end else begin
-            s0_ar[s][p] <= coef[s].re;
-            s0_ai[s][p] <= coef[s].im;
-          end
+      for (int s = 0; s < 2; s++) begin
+        for (int p = 0; p < Pixels; p++) begin
+          unique case (mode)
+            ModeGram: begin
+              s0_xr[s][p] <= row[p].i;
+              s0_xi[s][p] <= row[p].q;
+              s0_ar[s][p] <= operand_t'(held[s][p].i);
+              s0_ai[s][p] <= -operand_t'(held[s][p].q);
+            end
+            default: begin
+              s0_xr[s][p] <= row[p].i;
+              s0_xi[s][p] <= row[p].q;
+              s0_ar[s][p] <= coef[s].re;
+              s0_ai[s][p] <= coef[s].im;
+            end
+          endcase
         end
       end
     end
   end
 
-  // stage 1: each 16x24 product as two partial products
+  // stage 1: each 16x24 product as a 16x16 product of the unsigned low operand bits and a 16x9 product of
+  // the signed high bits
   // stage 2: the complex sums of the partial products in three slices, the low slice with its carry
   logic                           s1_valid;
   logic                           s1_first;
@@ -94,12 +103,11 @@ module ysr_mac_array
   logic signed [  HighProductW:0] s2_high_re  [2][Pixels];
   logic signed [  HighProductW:0] s2_high_im  [2][Pixels];
 
-  function automatic logic signed [LowProductW-1:0] low_part(logic signed [PixelCompW-1:0] x,
-                                                             logic [LowW-1:0] a);
+  function automatic logic signed [LowProductW-1:0] low_part(pixel_comp_t x, logic [LowW-1:0] a);
     return LowProductW'(x) * $signed({1'b0, a});
   endfunction
 
-  function automatic logic signed [HighProductW-1:0] high_part(logic signed [PixelCompW-1:0] x,
+  function automatic logic signed [HighProductW-1:0] high_part(pixel_comp_t x,
                                                                logic signed [HighW-1:0] a);
     return HighProductW'(x) * a;
   endfunction
@@ -131,14 +139,14 @@ module ysr_mac_array
       for (int s = 0; s < 2; s++) begin
         for (int p = 0; p < Pixels; p++) begin
           // products: xr*ar, xi*ai, xi*ar, xr*ai
-          s1_low[s][p][0]  <= low_part(s0_xr[p], s0_ar[s][p][LowW-1:0]);
-          s1_low[s][p][1]  <= low_part(s0_xi[p], s0_ai[s][p][LowW-1:0]);
-          s1_low[s][p][2]  <= low_part(s0_xi[p], s0_ar[s][p][LowW-1:0]);
-          s1_low[s][p][3]  <= low_part(s0_xr[p], s0_ai[s][p][LowW-1:0]);
-          s1_high[s][p][0] <= high_part(s0_xr[p], s0_ar[s][p][CoefW-1:LowW]);
-          s1_high[s][p][1] <= high_part(s0_xi[p], s0_ai[s][p][CoefW-1:LowW]);
-          s1_high[s][p][2] <= high_part(s0_xi[p], s0_ar[s][p][CoefW-1:LowW]);
-          s1_high[s][p][3] <= high_part(s0_xr[p], s0_ai[s][p][CoefW-1:LowW]);
+          s1_low[s][p][0]  <= low_part(s0_xr[s][p], s0_ar[s][p][LowW-1:0]);
+          s1_low[s][p][1]  <= low_part(s0_xi[s][p], s0_ai[s][p][LowW-1:0]);
+          s1_low[s][p][2]  <= low_part(s0_xi[s][p], s0_ar[s][p][LowW-1:0]);
+          s1_low[s][p][3]  <= low_part(s0_xr[s][p], s0_ai[s][p][LowW-1:0]);
+          s1_high[s][p][0] <= high_part(s0_xr[s][p], s0_ar[s][p][CoefW-1:LowW]);
+          s1_high[s][p][1] <= high_part(s0_xi[s][p], s0_ai[s][p][CoefW-1:LowW]);
+          s1_high[s][p][2] <= high_part(s0_xi[s][p], s0_ar[s][p][CoefW-1:LowW]);
+          s1_high[s][p][3] <= high_part(s0_xr[s][p], s0_ai[s][p][CoefW-1:LowW]);
         end
       end
     end
@@ -184,17 +192,36 @@ module ysr_mac_array
     s3_mode  <= s2_mode;
   end
 
+  // the join selects between two sums of its upper half by the carry of its lower half, because the
+  // 26-bit add with the low slice carry misses the clock as one carry chain
+  localparam int unsigned JoinLowW = TermHighW / 2;
+  localparam int unsigned JoinHighW = TermHighW - JoinLowW;
+
+  function automatic logic [TermHighW-1:0] join_high(
+      logic signed [HighProductW:0] high, logic signed [MiddleW-1:0] middle_sum, logic carry);
+    logic [TermHighW-1:0] high_ext;
+    logic [TermHighW-1:0] middle_ext;
+    logic [JoinLowW:0] lower;
+    logic [JoinHighW-1:0] upper;
+    high_ext = TermHighW'(high);
+    middle_ext = TermHighW'(middle_sum);
+    lower = (JoinLowW + 1)'(high_ext[JoinLowW-1:0]) + (JoinLowW + 1)'(middle_ext[JoinLowW-1:0]) +
+        (JoinLowW + 1)'(carry);
+    upper = lower[JoinLowW] ?
+        high_ext[TermHighW-1:JoinLowW] + middle_ext[TermHighW-1:JoinLowW] + JoinHighW'(1) :
+        high_ext[TermHighW-1:JoinLowW] + middle_ext[TermHighW-1:JoinLowW];
+    return {upper, lower[JoinLowW-1:0]};
+  endfunction
+
   always_ff @(posedge clk) begin
     if (s2_valid) begin
       for (int s = 0; s < 2; s++) begin
         for (int p = 0; p < Pixels; p++) begin
           s3_re[s][p] <= {
-            TermHighW'(s2_high_re[s][p]) + TermHighW'(s2_middle_re[s][p]) + TermHighW'(s2_carry_re[s][p]),
-            s2_low_re[s][p]
+            join_high(s2_high_re[s][p], s2_middle_re[s][p], s2_carry_re[s][p]), s2_low_re[s][p]
           };
           s3_im[s][p] <= {
-            TermHighW'(s2_high_im[s][p]) + TermHighW'(s2_middle_im[s][p]) + TermHighW'(s2_carry_im[s][p]),
-            s2_low_im[s][p]
+            join_high(s2_high_im[s][p], s2_middle_im[s][p], s2_carry_im[s][p]), s2_low_im[s][p]
           };
         end
       end
@@ -206,24 +233,26 @@ module ysr_mac_array
   // carry, because a full-width add per stage misses the clock in the layout build
   localparam int unsigned TreeLowW = GramTreeW / 2;
   localparam int unsigned TreeHighW = GramTreeW - TreeLowW;
+  localparam int unsigned RootLowW = TreeHighW / 2;
+  localparam int unsigned RootHighW = TreeHighW - RootLowW;
 
-  logic                 tree_valid   [TreeLevels+2];
+  logic                 tree_valid   [TreeLevels+3];
   logic [ TreeLowW-1:0] tree_low_re  [TreeLevels+1] [2][Pixels];
   logic [ TreeLowW-1:0] tree_low_im  [TreeLevels+1] [2][Pixels];
   logic                 tree_carry_re[TreeLevels+1] [2][Pixels];
   logic                 tree_carry_im[TreeLevels+1] [2][Pixels];
-  logic [TreeHighW-1:0] tree_high_re [TreeLevels+1] [2][Pixels];
-  logic [TreeHighW-1:0] tree_high_im [TreeLevels+1] [2][Pixels];
-  logic [ TreeLowW-1:0] sum_low_re   [           2];
-  logic [ TreeLowW-1:0] sum_low_im   [           2];
+  logic [TreeHighW-1:0] tree_high_re [  TreeLevels] [2][Pixels];
+  logic [TreeHighW-1:0] tree_high_im [  TreeLevels] [2][Pixels];
 
   assign tree_valid[0] = s3_valid && (s3_mode == ModeGram);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tree_valid[TreeLevels+1] <= 1'b0;
-    end else begin
-      tree_valid[TreeLevels+1] <= tree_valid[TreeLevels];
+  for (genvar level = TreeLevels; level < TreeLevels + 2; level++) begin : g_root_valid
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tree_valid[level+1] <= 1'b0;
+      end else begin
+        tree_valid[level+1] <= tree_valid[level];
+      end
     end
   end
 
@@ -268,7 +297,21 @@ module ysr_mac_array
                 (TreeLowW + 1)'(tree_low_im[level][s][2*node]) + (TreeLowW + 1)'(tree_low_im[level][s][2*node+1]);
           end
         end
+      end
+      for (genvar node = Nodes; node < Pixels; node++) begin : g_idle
+        assign tree_low_re[level+1][s][node]   = '0;
+        assign tree_low_im[level+1][s][node]   = '0;
+        assign tree_carry_re[level+1][s][node] = 1'b0;
+        assign tree_carry_im[level+1][s][node] = 1'b0;
+      end
+    end
+  end
 
+  // high halves of every level but the root
+  for (genvar level = 0; level < TreeLevels - 1; level++) begin : g_tree_high
+    localparam int unsigned Nodes = Pixels >> (level + 1);
+    for (genvar s = 0; s < 2; s++) begin : g_set
+      for (genvar node = 0; node < Nodes; node++) begin : g_node
         always_ff @(posedge clk) begin
           if (tree_valid[level+1]) begin
             tree_high_re[level+1][s][node] <= tree_high_re[level][s][2*node] +
@@ -279,31 +322,71 @@ module ysr_mac_array
         end
       end
       for (genvar node = Nodes; node < Pixels; node++) begin : g_idle
-        assign tree_low_re[level+1][s][node]   = '0;
-        assign tree_low_im[level+1][s][node]   = '0;
-        assign tree_carry_re[level+1][s][node] = 1'b0;
-        assign tree_carry_im[level+1][s][node] = 1'b0;
-        assign tree_high_re[level+1][s][node]  = '0;
-        assign tree_high_im[level+1][s][node]  = '0;
+        assign tree_high_re[level+1][s][node] = '0;
+        assign tree_high_im[level+1][s][node] = '0;
       end
     end
   end
 
-  // root: the low half waits for its high half
-  always_ff @(posedge clk) begin
-    if (tree_valid[TreeLevels]) begin
-      for (int s = 0; s < 2; s++) begin
-        sum_low_re[s] <= tree_low_re[TreeLevels][s][0];
-        sum_low_im[s] <= tree_low_im[TreeLevels][s][0];
+  // root: the high half is split once more and its upper part follows one stage later, because a 20-bit
+  // add of the root was built as a carry chain that missed the clock in the layout build
+  logic [ TreeLowW-1:0] root_low_re   [2];
+  logic [ TreeLowW-1:0] root_low_im   [2];
+  logic [ RootLowW-1:0] root_middle_re[2];
+  logic [ RootLowW-1:0] root_middle_im[2];
+  logic                 root_carry_re [2];
+  logic                 root_carry_im [2];
+  logic [RootHighW-1:0] root_upper_re [2] [2];
+  logic [RootHighW-1:0] root_upper_im [2] [2];
+  logic [ TreeLowW-1:0] sum_low_re    [2];
+  logic [ TreeLowW-1:0] sum_low_im    [2];
+  logic [ RootLowW-1:0] sum_middle_re [2];
+  logic [ RootLowW-1:0] sum_middle_im [2];
+  logic [RootHighW-1:0] sum_high_re   [2];
+  logic [RootHighW-1:0] sum_high_im   [2];
+
+  for (genvar s = 0; s < 2; s++) begin : g_root
+    logic [TreeHighW-1:0] left_re;
+    logic [TreeHighW-1:0] left_im;
+    logic [TreeHighW-1:0] right_re;
+    logic [TreeHighW-1:0] right_im;
+
+    assign left_re  = tree_high_re[TreeLevels-1][s][0];
+    assign left_im  = tree_high_im[TreeLevels-1][s][0];
+    assign right_re = tree_high_re[TreeLevels-1][s][1];
+    assign right_im = tree_high_im[TreeLevels-1][s][1];
+
+    always_ff @(posedge clk) begin
+      if (tree_valid[TreeLevels]) begin
+        root_low_re[s] <= tree_low_re[TreeLevels][s][0];
+        root_low_im[s] <= tree_low_im[TreeLevels][s][0];
+        {root_carry_re[s], root_middle_re[s]} <= (RootLowW + 1)'(left_re[RootLowW-1:0]) +
+            (RootLowW + 1)'(right_re[RootLowW-1:0]) + (RootLowW + 1)'(tree_carry_re[TreeLevels][s][0]);
+        {root_carry_im[s], root_middle_im[s]} <= (RootLowW + 1)'(left_im[RootLowW-1:0]) +
+            (RootLowW + 1)'(right_im[RootLowW-1:0]) + (RootLowW + 1)'(tree_carry_im[TreeLevels][s][0]);
+        root_upper_re[s][0] <= left_re[TreeHighW-1:RootLowW];
+        root_upper_re[s][1] <= right_re[TreeHighW-1:RootLowW];
+        root_upper_im[s][0] <= left_im[TreeHighW-1:RootLowW];
+        root_upper_im[s][1] <= right_im[TreeHighW-1:RootLowW];
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (tree_valid[TreeLevels+1]) begin
+        sum_low_re[s] <= root_low_re[s];
+        sum_low_im[s] <= root_low_im[s];
+        sum_middle_re[s] <= root_middle_re[s];
+        sum_middle_im[s] <= root_middle_im[s];
+        sum_high_re[s] <= root_upper_re[s][0] + root_upper_re[s][1] + RootHighW'(root_carry_re[s]);
+        sum_high_im[s] <= root_upper_im[s][0] + root_upper_im[s][1] + RootHighW'(root_carry_im[s]);
+      end
+    end
+
+    assign sum_re[s] = GramW'($signed({sum_high_re[s], sum_middle_re[s], sum_low_re[s]}));
+    assign sum_im[s] = GramW'($signed({sum_high_im[s], sum_middle_im[s], sum_low_im[s]}));
   end
 
-  assign sum_valid = tree_valid[TreeLevels+1];
-  for (genvar s = 0; s < 2; s++) begin : g_sum
-    assign sum_re[s] = GramW'($signed({tree_high_re[TreeLevels][s][0], sum_low_re[s]}));
-    assign sum_im[s] = GramW'($signed({tree_high_im[TreeLevels][s][0], sum_low_im[s]}));
-  end
+  assign sum_valid = tree_valid[TreeLevels+2];
 
   // projection mode: accumulate over the frames of a pass
   // every accumulator is split at the middle bit, and the carry out of the low half is added into the high
@@ -312,6 +395,7 @@ module ysr_mac_array
   localparam int unsigned AccLowW = ProjAccW / 2;
   localparam int unsigned AccHighW = ProjAccW - AccLowW;
 
+  logic                accumulate;
   logic [ProjAccW-1:0] term_re     [2][Pixels];
   logic [ProjAccW-1:0] term_im     [2][Pixels];
   logic [ AccLowW-1:0] acc_low_re  [2][Pixels];
@@ -321,13 +405,15 @@ module ysr_mac_array
   logic                acc_carry_re[2][Pixels];
   logic                acc_carry_im[2][Pixels];
 
+  assign accumulate = s3_valid && (s3_mode == ModeProject);
+
   for (genvar s = 0; s < 2; s++) begin : g_acc
     for (genvar p = 0; p < Pixels; p++) begin : g_pixel
       assign term_re[s][p] = ProjAccW'(s3_re[s][p]);
       assign term_im[s][p] = ProjAccW'(s3_im[s][p]);
 
       always_ff @(posedge clk) begin
-        if (s3_valid && s3_mode == ModeProject) begin
+        if (accumulate) begin
           if (s3_first) begin
             {acc_carry_re[s][p], acc_low_re[s][p]} <= (AccLowW + 1)'(term_re[s][p][AccLowW-1:0]);
             {acc_carry_im[s][p], acc_low_im[s][p]} <= (AccLowW + 1)'(term_im[s][p][AccLowW-1:0]);

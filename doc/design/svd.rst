@@ -43,9 +43,9 @@ Outstanding requests are counted per tag (16 counters) and mapped to contexts th
 MAC array
 ---------
 
-Every cell multiplies a 16+16-bit pixel by a 24+24-bit operand. In Gram mode the imaginary part of the held row is negated as it is loaded, so conj(h) x and x c are the same complex product and stages 1 to 3 work alike in both modes. Each real 16x24 product is split into a 16x16 product of the low operand bits and a 16x8 product of the high bits in stage 1. Stage 2 adds the real and imaginary parts in three slices: bits 0 to 15 of the low products with their carry, the bits above them, and the high products. Stage 3 joins the slices into the complex result. The operand registers and the multiplier stages load only when their stage holds data.
+Every cell multiplies a 16+16-bit pixel by a 24+24-bit operand. Each operand set has its own copy of the 16-bit operand register, kept apart in synthesis, because a single register in front of the products of both sets misses the clock in the full design. In Gram mode the imaginary part of the held row is negated as it is loaded, so conj(h) x and x c are the same complex product and stages 1 to 3 work alike in both modes. Each real 16x24 product is split in stage 1 into a 16x16 product of the low 15 operand bits (unsigned) and a 16x9 product of the signed high 9 bits. Stage 2 adds the real and imaginary parts in three slices: bits 0 to 14 of the low products with their carry, the bits above them, and the high products. Stage 3 joins the slices into the complex result, and its 26-bit add selects between two sums of its upper half by the carry of its lower half. The operand registers and the multiplier stages load only when their stage holds data.
 
-No stage of the array adds more than 25 bits, because longer adds miss the clock in the layout build. The adder tree therefore adds the low 19 bits of every level first and the high 20 bits one stage later with the registered carry, and the root's low half waits one stage for its high half. Each accumulator is held as a low and a high half of 24 bits with a pending carry. A frame adds into the low half and adds the previous carry into the high half, and the accumulator output adds the pending carry into the high half. The first frame of a pass drops the carry of the pass before.
+No stage of the array adds more than 25 bits in one carry chain, because longer adds miss the clock in the layout build. The adder tree therefore adds the low 19 bits of every level first and the high 20 bits one stage later with the registered carry. At the root the high half is split once more, into 10 bits that are added with the carry of the low half and 10 bits that are added one stage later, and the lower parts wait for the upper one. Each accumulator is held as a low and a high half of 24 bits with a pending carry. A frame adds into the low half and adds the previous carry into the high half, and the accumulator output adds the pending carry into the high half. The first frame of a pass drops the carry of the pass before.
 
 .. list-table::
    :header-rows: 1
@@ -65,14 +65,15 @@ No stage of the array adds more than 25 bits, because longer adds miss the clock
    * - 3
      - conj(h) x (33 bits used)
      - x c (41 bits)
-   * - 4 to 10
-     - two 64-input adder trees, one level per stage, the high halves one stage behind
+   * - 4 to 11
+     - two 64-input adder trees, one level per stage, the high halves one stage behind, the root's upper part
+       two stages behind
      - accumulation over t (48 bits, written at stage 4)
 
 Gram phase
 ----------
 
-For every tile and every even i, rows i and i+1 are read into the held registers (two cycles), then rows j = i to N-1 are streamed, one per cycle. The two tree sums are the contributions of the tile to entries (i, j) and (i+1, j). The store read is issued ten cycles after the tile buffer read, its data arrives with the tree sums two cycles later, and the sum is written back one cycle after that. The first tile writes without reading. Entry (i+1, i) lies below the diagonal and is masked, as is row i+1 when N is odd. Consecutive entries of a stream differ, and a tile takes at least 16 cycles, so no read can meet a write of the same entry still in flight. The accumulation is exact: with 16-bit pixels a tile contributes less than 2^38 and a frame of 32,768 pixels less than 2^47.
+For every tile and every even i, rows i and i+1 are read into the held registers (two cycles), then rows j = i to N-1 are streamed, one per cycle. The two tree sums are the contributions of the tile to entries (i, j) and (i+1, j). The store read is issued eleven cycles after the tile buffer read, its data arrives with the tree sums two cycles later, and the sum is written back one cycle after that. The first tile writes without reading. Entry (i+1, i) lies below the diagonal and is masked, as is row i+1 when N is odd. Consecutive entries of a stream differ, and a tile takes at least 16 cycles, so no read can meet a write of the same entry still in flight. The accumulation is exact: with 16-bit pixels a tile contributes less than 2^38 and a frame of 32,768 pixels less than 2^47.
 
 A tile takes N(N+2)/4 + N cycles for even N, about N^2/4, which is the N(N+1)/2 entries over 128 complex MACs per cycle, times 2 for the two operand sets.
 
@@ -98,7 +99,7 @@ The two projection banks are held in 16 instances of ysr_ram_1r1w, one per drain
    * - coefficient request to coefficient
      - 5 (CoefLatency)
    * - tile row read to tree sums
-     - 12
+     - 13
    * - tile row read to accumulators complete
      - 6
    * - bank drain start to power written
