@@ -159,12 +159,13 @@ module ysr_delay_gen
     end
   end
 
-  // shared reciprocal of the pixel depth
-  logic [GainW-1:0] gain;
+  // shared reciprocal of the pixel depth, one copy per group of lanes
+  logic [TxGroups-1:0][GainW-1:0] gain;
 
   ysr_recip #(
       .DepthW(DepthW),
-      .GainW (GainW)
+      .GainW (GainW),
+      .Copies(TxGroups)
   ) u_recip (
       .clk   (clk),
       .enable(advance),
@@ -230,7 +231,7 @@ module ysr_delay_gen
         .apod_offset      (stage[ApodStage].column_offset),
         .apod_bank        (stage[ApodStage].bank),
         .delay_tx         (delay_tx[lane/TxGroupLanes]),
-        .delay_gain       (gain),
+        .delay_gain       (gain[lane/TxGroupLanes]),
         .check_pixel      (stage_pixel[CheckStage]),
         .check_channels   (check_channels),
         .check_samples    (check_samples),

@@ -1,13 +1,14 @@
 module ysr_recip #(
     parameter  int unsigned DepthW  = 17,
     parameter  int unsigned GainW   = 25,
+    parameter  int unsigned Copies  = 1,
     localparam int unsigned Latency = ysr_delay_pkg::RecipLatency
 ) (
-    input  logic              clk,
-    input  logic              enable,
-    input  logic [DepthW-1:0] depth,
-    input  logic [       7:0] fnum,
-    output logic [ GainW-1:0] gain
+    input  logic                         clk,
+    input  logic                         enable,
+    input  logic [DepthW-1:0]            depth,
+    input  logic [       7:0]            fnum,
+    output logic [Copies-1:0][GainW-1:0] gain
 );
 
   localparam int unsigned SeedW = 11;
@@ -135,8 +136,24 @@ module ysr_recip #(
       ) - $signed(
           32'(back_low) + (32'(back_high) << 13)
       );
-      gain <= quotient[2] + GainW'(remainder >= $signed(32'(depth_q[15])));
     end
   end
+
+  // one copy of the gain per group of lanes, kept apart in synthesis, because a single register in front of
+  // every lane's window index product misses the clock in the full design
+  (* keep *) logic [Copies-1:0][GainW-1:0] gain_copy;
+  logic [GainW-1:0] gain_next;
+
+  assign gain_next = quotient[2] + GainW'(remainder >= $signed(32'(depth_q[15])));
+
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      for (int copy = 0; copy < Copies; copy++) begin
+        gain_copy[copy] <= gain_next;
+      end
+    end
+  end
+
+  assign gain = gain_copy;
 
 endmodule
