@@ -362,8 +362,20 @@ module ysr_gram
   logic                    mac_valid;
   logic                    mac_first;
   logic                    sum_valid;
-  logic signed [GramW-1:0] sum_re    [2];
-  logic signed [GramW-1:0] sum_im    [2];
+  logic signed [GramW-1:0] sum_re    [     2];
+  logic signed [GramW-1:0] sum_im    [     2];
+  coef_t                   coef_row  [Pixels];
+  iq16_t                   vector    [     2];
+
+  // reconstruction mode is not sequenced here yet
+  always_comb begin
+    for (int p = 0; p < Pixels; p++) begin
+      coef_row[p] = '0;
+    end
+    for (int s = 0; s < 2; s++) begin
+      vector[s] = '0;
+    end
+  end
 
   assign mac_valid = (mode_q == ModeGram) ? pipe[1].valid : pipe[CoefLatency].valid;
   assign mac_first = pipe[CoefLatency].first;
@@ -379,6 +391,8 @@ module ysr_gram
       .row(row),
       .held(held_q),
       .coef(coef),
+      .coef_row(coef_row),
+      .vector(vector),
       .sum_valid(sum_valid),
       .sum_re(sum_re),
       .sum_im(sum_im),
@@ -439,6 +453,9 @@ module ysr_gram
   assign proj_last_tile = acc_side.last_tile;
 
 `ifndef SYNTHESIS
+  mode_supported :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> mode inside {ModeGram, ModeProject});
+
   sum_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
       (mode_q == ModeGram && sum_side.valid) |-> sum_valid);

@@ -15,13 +15,15 @@ module ysr_mac_array
     input iq16_t      row     [Pixels],
     input iq16_t      held    [     2][Pixels],
     input coef_t      coef    [     2],
+    input coef_t      coef_row[Pixels],
+    input iq16_t      vector  [     2],
 
     // Gram mode: one conjugated product sum per operand set
     output logic                    sum_valid,
     output logic signed [GramW-1:0] sum_re   [2],
     output logic signed [GramW-1:0] sum_im   [2],
 
-    // projection mode: one accumulator per pixel and operand set
+    // projection and reconstruction modes: one accumulator per pixel and operand set
     output proj_acc_t acc[2][Pixels]
 );
 
@@ -34,6 +36,8 @@ module ysr_mac_array
 
   typedef logic signed [CoefW-1:0] operand_t;
   typedef logic signed [PixelCompW-1:0] pixel_comp_t;
+
+  localparam pixel_comp_t MostNegative = {1'b1, {(PixelCompW - 1) {1'b0}}};
 
   // stage 0: operands per pixel and set
   // the 16-bit operand has one register per set, kept apart in synthesis, because one register in front of
@@ -70,6 +74,12 @@ module ysr_mac_array
               s0_xi[s][p] <= row[p].q;
               s0_ar[s][p] <= operand_t'(held[s][p].i);
               s0_ai[s][p] <= -operand_t'(held[s][p].q);
+            end
+            ModeReconstruct: begin
+              s0_xr[s][p] <= vector[s].i;
+              s0_xi[s][p] <= -vector[s].q;
+              s0_ar[s][p] <= coef_row[p].re;
+              s0_ai[s][p] <= coef_row[p].im;
             end
             default: begin
               s0_xr[s][p] <= row[p].i;
@@ -171,8 +181,9 @@ module ysr_mac_array
     end
   end
 
-  // stage 3: x * conj(held) in Gram mode, x * coef in projection mode
-  // the held operand enters stage 0 already conjugated, so both modes share stages 2 and 3
+  // stage 3: x * conj(held) in Gram mode, x * coef in projection mode, conj(vector) * coef_row in
+  // reconstruction mode
+  // the conjugated operand enters stage 0 already negated, so every mode shares stages 2 and 3
   logic                        s3_valid;
   logic                        s3_first;
   gram_mode_e                  s3_mode;
@@ -388,7 +399,7 @@ module ysr_mac_array
 
   assign sum_valid = tree_valid[TreeLevels+2];
 
-  // projection mode: accumulate over the frames of a pass
+  // projection and reconstruction modes: accumulate over the frames of a pass
   // every accumulator is split at the middle bit, and the carry out of the low half is added into the high
   // half with the next frame, because a full-width add misses the clock in the layout build. The pending carry
   // of the last frame is added on the way out, and a first frame drops the carry of the pass before.
@@ -405,7 +416,7 @@ module ysr_mac_array
   logic                acc_carry_re[2][Pixels];
   logic                acc_carry_im[2][Pixels];
 
-  assign accumulate = s3_valid && (s3_mode == ModeProject);
+  assign accumulate = s3_valid && (s3_mode == ModeProject || s3_mode == ModeReconstruct);
 
   for (genvar s = 0; s < 2; s++) begin : g_acc
     for (genvar p = 0; p < Pixels; p++) begin : g_pixel
@@ -441,6 +452,17 @@ module ysr_mac_array
   tree_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       tree_valid[0] |-> s3_re[0][0] == ProjTermW'(GramTermW'(s3_re[0][0])));
+
+  mode_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> mode inside {ModeGram, ModeProject, ModeReconstruct});
+
+  // the vector enters conjugated as a 16-bit operand, which has no room for +32768
+  vector_negatable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_valid && mode == ModeReconstruct) |->
+      vector[0].i != MostNegative && vector[0].q != MostNegative &&
+      vector[1].i != MostNegative && vector[1].q != MostNegative);
 `endif
 
 endmodule

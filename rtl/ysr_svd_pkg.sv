@@ -44,9 +44,10 @@ package ysr_svd_pkg;
     logic signed [ProjAccW-1:0] re;
   } proj_acc_t;
 
-  typedef enum logic {
-    ModeGram = 1'b0,
-    ModeProject = 1'b1
+  typedef enum logic [1:0] {
+    ModeGram = 2'd0,
+    ModeProject = 2'd1,
+    ModeReconstruct = 2'd2
   } gram_mode_e;
 
   // virtual time added per served cycle: round(2^16 / weight), weight 0 counts as 1

@@ -21,7 +21,7 @@ The SVD engine is built around one MAC array that serves two phases of a job. In
    * - ysr_tile_buffer
      - two halves of 256 rows x 2,048 bits behind ysr_ram_sp
    * - ysr_mac_array
-     - 64 pixels x 2 operand sets of complex multiply, two 64-input adder trees, 128 accumulators
+     - 64 pixels x 2 operand sets of complex multiply in three modes, two 64-input adder trees, 128 accumulators
    * - ysr_pd
      - power Doppler unit: ranking, coefficient supply, power
    * - ysr_pd_rank
@@ -43,19 +43,39 @@ Outstanding requests are counted per tag (16 counters) and mapped to contexts th
 MAC array
 ---------
 
-Every cell multiplies a 16+16-bit pixel by a 24+24-bit operand. Each operand set has its own copy of the 16-bit operand register, kept apart in synthesis, because a single register in front of the products of both sets misses the clock in the full design. In Gram mode the imaginary part of the held row is negated as it is loaded, so conj(h) x and x c are the same complex product and stages 1 to 3 work alike in both modes. Each real 16x24 product is split in stage 1 into a 16x16 product of the low 15 operand bits (unsigned) and a 16x9 product of the signed high 9 bits. Stage 2 adds the real and imaginary parts in three slices: bits 0 to 14 of the low products with their carry, the bits above them, and the high products. Stage 3 joins the slices into the complex result, and its 26-bit add selects between two sums of its upper half by the carry of its lower half. The operand registers and the multiplier stages load only when their stage holds data.
+Every cell multiplies a 16+16-bit operand by a 24+24-bit operand. In Gram and projection mode the 16-bit operand is the pixel. Each operand set has its own copy of the 16-bit operand register, kept apart in synthesis, because a single register in front of the products of both sets misses the clock in the full design. A conjugated operand is negated as it is loaded, so stages 1 to 3 form the same complex product in every mode. Each real 16x24 product is split in stage 1 into a 16x16 product of the low 15 operand bits (unsigned) and a 16x9 product of the signed high 9 bits. Stage 2 adds the real and imaginary parts in three slices: bits 0 to 14 of the low products with their carry, the bits above them, and the high products. Stage 3 joins the slices into the complex result, and its 26-bit add selects between two sums of its upper half by the carry of its lower half. The operand registers and the multiplier stages load only when their stage holds data.
 
 No stage of the array adds more than 25 bits in one carry chain, because longer adds miss the clock in the layout build. The adder tree therefore adds the low 19 bits of every level first and the high 20 bits one stage later with the registered carry. At the root the high half is split once more, into 10 bits that are added with the carry of the low half and 10 bits that are added one stage later, and the lower parts wait for the upper one. Each accumulator is held as a low and a high half of 24 bits with a pending carry. A frame adds into the low half and adds the previous carry into the high half, and the accumulator output adds the pending carry into the high half. The first frame of a pass drops the carry of the pass before.
 
 .. list-table::
    :header-rows: 1
 
+   * - mode
+     - 16-bit operand of set s
+     - 24-bit operand of set s, pixel p
+     - result
+   * - Gram (ModeGram)
+     - tile row j, pixel p
+     - conj(held[s][p]), held rows i and i+1
+     - tree sum over p of x conj(h)
+   * - projection (ModeProject)
+     - tile row t, pixel p
+     - coef[s], columns a and b
+     - acc[s][p], sum over the pass of x c
+   * - reconstruction (ModeReconstruct)
+     - conj(vector[s])
+     - coef_row[p]
+     - acc[s][p], sum over the pass of y conj(v)
+
+.. list-table::
+   :header-rows: 1
+
    * - stage
      - Gram mode
-     - projection mode
+     - projection and reconstruction modes
    * - 0
-     - tile row j, held rows i and i+1
-     - tile row t, coefficients of columns a and b
+     - operands
+     - same
    * - 1
      - partial products
      - same
@@ -64,11 +84,34 @@ No stage of the array adds more than 25 bits in one carry chain, because longer 
      - same
    * - 3
      - conj(h) x (33 bits used)
-     - x c (41 bits)
+     - x c or y conj(v) (41 bits)
    * - 4 to 11
      - two 64-input adder trees, one level per stage, the high halves one stage behind, the root's upper part
        two stages behind
-     - accumulation over t (48 bits, written at stage 4)
+     - accumulation over the pass (48 bits, written at stage 4)
+
+Reconstruction mode
+~~~~~~~~~~~~~~~~~~~
+
+Reconstruction mode forms, per pixel p and operand set s, the sum over a pass of coef_row[p] conj(vector[s]). The coefficient row (y_k[p] of one selected column k) is the same for both sets and takes the 24-bit side. The V entries take the 16-bit side, V[t, k] in set 0 and V[t+1, k] in set 1, and each is broadcast to the 64 pixels. The imaginary part of the V entry is negated as it is loaded into the 16-bit operand register, so neither component may be -32768, and an assertion checks this at the input. This is the mode in which the two sets have different 16-bit operands.
+
+The products go into the projection accumulators, with in_first starting a new sum, and reach them at the same stage as in projection mode. Gram and projection results are the same as before the mode was added. ysr_gram ties coef_row and vector to zero and never selects the mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - use
+   * - coef_row[64]
+     - 24+24 bits each
+     - coefficient of each pixel, 24-bit operand of both sets
+   * - vector[2]
+     - 16+16 bits each
+     - V entry of each set, conjugated into the 16-bit operand
+   * - acc[2][64]
+     - 48+48 bits each
+     - sum over the pass, valid five cycles after the last frame enters (MacAccLatency)
 
 Gram phase
 ----------
@@ -204,5 +247,7 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - svd, ProjectionAbortTest
 
 The Gram and projection datapaths are also tested alone at full size (suite svd_gram): exact Gram entries for N = 4, 5 and 8 with random and extreme pixels, and exact projection accumulators against integer sums. In the same suite, stale_returns_dropped cancels a job with reads in flight and starts the next job at once. The old returns arrive during the next job, with random beat fields on the idle bus. The next job's Gram matrix must be exact, and the pending outputs per tag and per context must follow the returns counted by the testbench.
+
+The MAC array is also tested alone (suite svd_mac), against an integer model of every Gram sum and of every accumulator in every cycle. reconstruct_exact streams reconstruction passes of one to nine frames with idle cycles between them and first flags in mid-stream, with full-scale coefficients and V components of +-32767 among random values. reconstruct_full_scale sums passes of 20 to 30 frames with every operand at an extreme. modes_mixed interleaves Gram frames with projection and reconstruction passes, and gram_and_projection_exact runs the two earlier modes alone with extreme pixels, held rows and coefficients. Each Gram sum must come 12 cycles after its frame.
 
 The power Doppler unit is tested alone at full size as well (suite svd_pd). rank_selection ranks nine sets of eigenvalues (N from 8 to 40, with ties, zeros of both signs, subnormals and cutoffs past N) and compares the selected columns with an independent ranking. It also checks that done stays low in reset, pulses once per start, and comes only after every eigenvalue has been read. coefficient_rounding converts 2,048 V entries (ties, saturation, zeros, subnormals and infinities) and compares each with an integer model of rounding to nearest even.
