@@ -28,18 +28,20 @@ Targets not met
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
        exchange of the odd-even ordering travels with its data.
    * - full-size synthesis of the whole design
-     - ``make synth`` on ``ysr_top`` estimates -123 ps at 600 MHz (4,262,751 cells, 667,169 registers, 2,561
-       macros, 1,503,723.6 square micrometres). The latest path runs in the Gram multiply array, from the pixel
-       operand into a low partial product, a path that meets the clock with 5 ps to spare when ysr_gram is
-       synthesized alone. The first run missed by the same 123 ps on the delay generator, whose register was
-       then copied per lane group. The estimate of the wire load over the whole block is the difference in
-       both runs.
+     - ``make synth`` on ``ysr_top`` estimates -42 ps at 600 MHz (4,286,729 cells, 675,935 registers, 2,561
+       macros, 1,509,331.0 square micrometres). The latest path runs in the eigensolver, from the row select of
+       a rotation copy's RAM wrapper into the low partial product of a block unit's multiplier, a path that
+       meets the clock when ysr_jacobi is synthesized alone. The earlier runs missed by 123 ps on the delay
+       generator's pipeline register and on the Gram multiply array, and by 80 ps on the delay generator's
+       gain, and each was mended by copying or splitting the register or product. The estimate of the wire
+       load over the whole block is the difference in every run.
    * - beamforming datapath timing
-     - Synthesis estimates -14 ps at 600 MHz on the low rotation product (``wc_s5`` to ``low_qc_s6``, a 20 by
-       9 bit product) after the phasor and rotation splits (``make synth TOP=ysr_bf_datapath
-       LIST=rtl/bf_datapath.f``). The reduced 16-lane layout meets the clock with 97.6 ps to spare
-       (``make -f tools/pnr.mk pnr-unit-ysr_bf_datapath``), so the miss depends on the wire load estimated
-       over the full-size block.
+     - Synthesis estimates -64 ps at 600 MHz on the interpolation of stage 5 (``frac_s4`` to ``interp_q_s5``)
+       after the low rotation product was split at bit 15 of v (``make synth TOP=ysr_bf_datapath
+       LIST=rtl/bf_datapath.f``). Before that split the unit missed by 14 ps, and three other splits gave
+       -95 ps, -94 ps and -86 ps, each on a different lane stage (timing chapter, section Changes for timing). The product of v and the phasor's high byte is still 20 by 8 bits in one stage. The reduced
+       16-lane layout met the clock with 97.6 ps to spare before the split (``make -f tools/pnr.mk
+       pnr-unit-ysr_bf_datapath``), so the miss depends on the wire load estimated over the full-size block.
    * - layout of ysr_compound
      - With signal routing held to metal 2 to metal 4 the router leaves no violation, but hold misses by 61.3 ps
        at the fast corner on the frame outputs (``storage[2][75]`` of the output FIFO's head to ``frame[75]``)
@@ -54,10 +56,12 @@ Targets not met
    * - layout of ysr_gram and ysr_jacobi
      - Neither reached a routed result in its one run (``make -f tools/pnr.mk pnr-unit-UNIT``). ysr_gram
        missed setup by 342 ps on a port path and by 297 ps on the adder tree's root after clock tree synthesis,
-       and was stopped after global routing for lack of memory. ysr_jacobi needed a core utilization of 27% to
-       place its 27,727 port bits, routed with no violation, and ran out of memory after routing, with setup
-       missing by 968 ps and hold by 149 ps at global routing. Both misses and their next RTL changes are
-       given in the timing chapter, section Layouts that did not complete.
+       and was stopped after global routing for lack of memory. The root's high half has since been split
+       once more, and the layout has not been run on that RTL. The root's sum still enters the 48-bit add of
+       the Gram read-modify-write in one stage, which the layout may also build as a carry chain. ysr_jacobi
+       needed a core utilization of 27% to place its 27,727 port bits, routed with no violation, and ran out
+       of memory after routing, with setup missing by 968 ps and hold by 149 ps at global routing. Both misses
+       and their next RTL changes are given in the timing chapter, section Layouts that did not complete.
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The

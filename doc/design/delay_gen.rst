@@ -110,7 +110,9 @@ table indexed by zn[15:8] gives 2^26 / zn to about 10 bits. Two Newton steps y (
 zn, and y2, about 2^47 / zn. Each step is computed as y << k plus y times the small error term, which keeps the
 multipliers narrow. The estimate q = (FNUM y2) >> (27 - s) is the exact quotient or one less, and the last stage
 adds 1 when 2^20 FNUM - q z >= z. Every multiplier has one operand of at most 13 bits, and products wider than
-16 x 16 are formed as two halves in one stage and summed in the next. The latency is 17 cycles at one result per cycle. The unit test compares it with integer division
+16 x 16 are formed as two halves in one stage and summed in the next. The latency is 17 cycles at one result per cycle. The gain is registered as one copy per
+group of 16 lanes, kept apart in synthesis, because a single register in front of every lane's offset x gain
+product misses the clock in the full design. The unit test compares it with integer division
 for every depth from 16 to 2^17 - 1 at FNUM 255 and for 30,000 random pairs (suite delay_recip).
 
 Banks and loading

@@ -11,7 +11,8 @@ Results
 -------
 
 The target for every unit is a worst slack of 0 ps or more at 600 MHz. Area is in square micrometres and
-includes the SRAM macros. Cells count standard cells and macros.
+includes the SRAM macros. Cells count standard cells and macros. Every unit of the table was synthesized once
+on the RTL of this release.
 
 .. list-table::
    :header-rows: 1
@@ -23,9 +24,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - worst slack (ps)
      - measured by
    * - ysr_bf_datapath
-     - 837,740
-     - 107,317.9
-     - -14
+     - 866,520
+     - 110,842.7
+     - -64
      - ``make synth TOP=ysr_bf_datapath LIST=rtl/bf_datapath.f``
    * - ysr_compound
      - 10,080
@@ -33,9 +34,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +8
      - ``make synth TOP=ysr_compound LIST=rtl/compound.f``
    * - ysr_fire_sched
-     - 12,178
-     - 1,718.6
-     - +6
+     - 12,350
+     - 1,727.9
+     - +1
      - ``make synth TOP=ysr_fire_sched LIST=rtl/fire_sched.f``
    * - ysr_rf_ingress
      - 5,173
@@ -48,9 +49,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +24
      - ``make synth TOP=ysr_rf_store LIST=rtl/rf_ingress.f``
    * - ysr_delay_gen
-     - 1,087,714
-     - 140,719.6
-     - +29
+     - 1,088,213
+     - 141,095.0
+     - +45
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
      - 99,593
@@ -58,19 +59,19 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +16
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
-     - 62,980
-     - 10,288.2
-     - +4
+     - 62,635
+     - 10,194.3
+     - +1
      - ``make synth TOP=ysr_regs LIST=rtl/regs.f``
    * - ysr_gram
-     - 711,439
-     - 138,384.1
-     - +5
+     - 749,042
+     - 141,847.0
+     - +1
      - ``make synth TOP=ysr_gram LIST=rtl/svd.f``
    * - ysr_svd_sched
-     - 12,240
-     - 1,581.3
-     - +3
+     - 12,220
+     - 1,583.5
+     - +7
      - ``make synth TOP=ysr_svd_sched LIST=rtl/svd.f``
    * - ysr_pd
      - 165,163
@@ -100,20 +101,22 @@ Full-size synthesis
 -------------------
 
 ``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. The whole design
-has 4,262,751 cells, of which 667,169 are registers and 2,561 are macros (64 fakeram7_2048x39, 896
-fakeram7_256x32 and 1,601 fakeregfile_128x64), in 1,503,723.6 square micrometres, of which the macros take
-963,433. The estimate misses the clock by 123 ps. The latest path runs in the multiply array of the Gram
-accumulator, from the pixel operand ``s0_xr`` into the low partial product ``s1_low`` of a 16 by 24 bit
-product, which meets the clock with 5 ps to spare when ysr_gram is synthesized alone. The run takes about 6
-minutes with four threads and 12 GB of memory.
+has 4,286,729 cells, of which 675,935 are registers and 2,561 are macros (64 fakeram7_2048x39, 896
+fakeram7_256x32 and 1,601 fakeregfile_128x64), in 1,509,331.0 square micrometres, of which the macros take
+963,433. The estimate misses the clock by 42 ps. The latest path runs in the eigensolver, from the registered
+row select of a rotation copy's RAM wrapper (``u_apply.u_row_copy``, ``read_row``) into the low partial product
+``s1_low_high`` of a multiplier of block unit 0 (``g_units[0]``). ysr_jacobi alone meets the clock (results
+table). The run took 18.5 minutes with four threads and 12.0 GB of memory on a shared machine, against about 6
+minutes when the machine is idle.
 
-This is the second run of the whole design. The first one also missed by 123 ps, on the delay generator's
-common pipeline register ``stage[18]`` into the delay register of lane 44. That register now has one copy per
-group of 16 lanes, kept apart in synthesis (ysr_delay_gen alone then meets the clock with 29 ps to spare), and the eigensolver's copy and write selects and the Gram
-accumulator's adds were changed as described below, so the latest path has moved into the Gram multiply
-array. In both runs the difference from the units synthesized alone comes from the wire load that synthesis
-estimates over the whole block, and a layout of the full design, which has not been run, is needed to judge
-it.
+This is the fourth run of the whole design. The first missed by 123 ps on the delay generator's common pipeline
+register ``stage[18]`` into the delay register of lane 44, and the second by 123 ps in the Gram multiply array,
+from the pixel operand ``s0_xr`` into the low partial product ``s1_low``. After the changes to the multiply
+array and the beamforming lane described below, the third missed by 80 ps, from the delay generator's gain
+register into a lane's window index product (4,304,724 cells). The gain now has one copy per group of 16 lanes,
+and the latest path has moved into the eigensolver, whose RTL is outside these changes. In every run the
+difference from the units synthesized alone comes from the wire load that synthesis estimates over the whole
+block, and a layout of the full design, which has not been run, is needed to judge it.
 
 Paths that miss
 ---------------
@@ -126,14 +129,50 @@ Paths that miss
      - latest path
      - logic on the path and remedy
    * - ysr_bf_datapath
-     - g_lane[70].u_lane.wc_s5 to low_qc_s6
-     - the low part of a rotation product, the 20 bits of v times the unsigned low byte of the phasor. Synthesis
-       sizes every lane stage to just fit the period, so each one has only a few picoseconds to spare before
-       the wire load of the whole block is counted, and every split tried so far moved the latest path from
-       one product stage to another (below). A further split of this 20 by 9 bit product is next.
+     - g_lane[107].u_lane.frac_s4 to interp_q_s5
+     - the interpolation of stage 5, which the rotation splits did not change. Synthesis sizes every lane stage
+       to just fit the period, so each one has only a few picoseconds to spare before the wire load of the
+       whole block is counted, and every split tried so far moved the latest path from one stage to another
+       (below). The unit missed by 14 ps before the low rotation product was split, and the size of the miss
+       after each split did not follow the size of the unit.
+   * - ysr_top
+     - u_svd.u_eigen.u_jacobi.u_apply.u_row_copy read_row to g_units[0]...u_mul.s1_low_high
+     - the registered row select of a rotation copy's RAM wrapper in front of the low partial product of a
+       block unit's multiplier, -42 ps in the full-size synthesis of the whole design. The path meets the clock
+       when ysr_jacobi is synthesized alone, and its remedy lies in the eigensolver's apply unit.
 
 Changes for timing
 ------------------
+
+The low rotation product of the beamforming lane (20 by 9 bits) is now split at bit 15 of v, into a 16 by 9
+bit product of the low 15 bits and a 5 by 9 bit product of the high bits, and stage 8 adds three parts in
+place of two. The lane stays bit-exact at 16 cycles. The unit then has 866,520 cells and 117,740 registers
+and misses by 64 ps, on the interpolation of stage 5 (``frac_s4`` to ``interp_q_s5``). Three other splits were
+synthesized the same way. Splitting v at bit 15 for both rotation products, with the phasor whole, made the
+low product 16 by 16 bits and gave -95 ps on that product (``ws_s5`` to ``low_qs_s6``, 831,895 cells). Splitting
+the low 15 bits of v once more at the phasor's low byte, so that every rotation product is at most 16 by 16
+bits, gave -94 ps on the phasor partial product of stage 4 (``sin_s3`` to ``sin_middle_s4``, 874,251 cells),
+a stage that the change did not touch. Adding the 5 by 9 bit product into the product of the high byte, which
+leaves two parts as before, gave -86 ps on the phasor partial product of stage 4 (``sin_s3`` to ``sin_top_s4``)
+with 820,192 cells, fewer than before the split, so the miss does not follow the size of the unit. The split
+into three parts is kept. The product of v and the phasor's high byte stays 20 by 8 bits.
+
+In the multiply array of the Gram accumulator, each operand set now has its own copy of the 16-bit operand
+register, kept apart in synthesis in the way of the delay generator's transmit delay, and each 16 by 24 bit
+product is split into a 16 by 16 bit product of the unsigned low 15 bits and a 16 by 9 bit product of the
+signed high 9 bits. The first run of ``make synth TOP=ysr_gram LIST=rtl/svd.f`` with this split missed by 23
+ps on the 26-bit join of stage 3 (``s2_high_im`` to ``s3_im``), one bit wider than before. The join now
+selects between two sums of its upper half by the carry of its lower half, and the unit meets the clock with 1
+ps to spare, on a 16 by 16 bit partial product of stage 1 (``s0_ar`` to ``s1_low``). The adder tree's root,
+whose 20-bit high half was built as a carry chain in the layout run, now adds the lower 10 bits of that half
+with the carry of the low half and the upper 10 bits one stage later. The tree sums therefore arrive 13 cycles
+after the tile row read (MacSumLatency is 12), and the Gram read-modify-write taps follow. The projection
+latency is unchanged. The layout of ysr_gram has not been run again.
+
+The third full-size run of the whole design missed by 80 ps from the delay generator's gain register
+(``u_recip.gain``) into the window index product of lane 42 (``index_high``). The reciprocal now registers one
+copy of the gain per group of 16 lanes, kept apart in synthesis, and ``make synth TOP=ysr_delay_gen
+LIST=rtl/delay_gen.f`` meets the clock with 45 ps to spare, on a gain copy into a lane's ``index_low``.
 
 The weighted phasor of the beamforming lane, which missed by 138 ps, is now formed in stage 4 as three partial
 products, the weight times each 5-bit part of the table magnitude, and summed in stage 5, which before only
