@@ -167,7 +167,10 @@ ps to spare, on a 16 by 16 bit partial product of stage 1 (``s0_ar`` to ``s1_low
 whose 20-bit high half was built as a carry chain in the layout run, now adds the lower 10 bits of that half
 with the carry of the low half and the upper 10 bits one stage later. The tree sums therefore arrive 13 cycles
 after the tile row read (MacSumLatency is 12), and the Gram read-modify-write taps follow. The projection
-latency is unchanged. The layout of ysr_gram has not been run again.
+latency is unchanged. The synthesis step of the layout flow (``make -f tools/pnr.mk pnr-synth-ysr_gram``)
+now meets the clock with 23 ps to spare at 751,664 cells, on a partial product of stage 1 (``s0_ar`` to
+``s1_low``). The layout of ysr_gram has not been run again, so the root is not yet checked after clock tree
+synthesis.
 
 The third full-size run of the whole design missed by 80 ps from the delay generator's gain register
 (``u_recip.gain``) into the window index product of lane 42 (``index_high``). The reciprocal now registers one
