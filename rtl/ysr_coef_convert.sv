@@ -1,18 +1,22 @@
 module ysr_coef_convert
   import ysr_pkg::*;
-(
+#(
+    parameter int unsigned Width = CoefW,
+    parameter int unsigned FractionBits = 22,
+    parameter bit Symmetric = 1'b0
+) (
     input  logic                    clk,
     input  logic        [Fp32W-1:0] a,
-    output logic signed [CoefW-1:0] y
+    output logic signed [Width-1:0] y
 );
 
-  localparam int unsigned FractionBits = 22;
   localparam int unsigned ManW = 24;
-  localparam logic [CoefW-1:0] Largest = {1'b0, {(CoefW - 1) {1'b1}}};
+  localparam logic [Width-1:0] Largest = {1'b0, {(Width - 1) {1'b1}}};
+  localparam logic [Width-1:0] Smallest = Symmetric ? -Largest : ~Largest;
 
   // the value is man * 2^(exp - SaturateExp) units of 2^-22: at or above SaturateExp it cannot fit,
   // and a right shift past the mantissa leaves less than half a unit
-  localparam int unsigned SaturateExp = 127 + CoefW - 1 - FractionBits;
+  localparam int unsigned SaturateExp = 127 + Width - 1 - FractionBits;
   localparam int unsigned ZeroExp = SaturateExp - ManW - 1;
 
   logic              sign;
@@ -59,9 +63,9 @@ module ysr_coef_convert
     if (s1_zero) begin
       y <= '0;
     end else if (s1_saturate || rounded > (ManW + 1)'(Largest)) begin
-      y <= s1_sign ? ~Largest : Largest;
+      y <= s1_sign ? Smallest : Largest;
     end else begin
-      y <= s1_sign ? -CoefW'(rounded) : CoefW'(rounded);
+      y <= s1_sign ? -Width'(rounded) : Width'(rounded);
     end
   end
 
