@@ -18,6 +18,7 @@ module ysr_svd_store #(
     // projection port
     input  logic                                    p_rd_valid,
     input  logic                   [ysr_pkg::FrameW-1:0] p_rd_row,
+    input  logic                   [ysr_pkg::FrameW-1:0] p_rd_row_b,
     input  logic                   [ysr_pkg::FrameW-1:0] p_rd_col_a,
     input  logic                   [ysr_pkg::FrameW-1:0] p_rd_col_b,
     output ysr_pkg::cfp32_t                         p_rd_a,
@@ -78,7 +79,7 @@ module ysr_svd_store #(
   assign gram_wr_bank[0] = bank_of(g_wr_row[4:0], g_wr_col[4:0]);
   assign gram_wr_bank[1] = bank_of(g_wr_row[4:0] | 5'd1, g_wr_col[4:0]);
   assign proj_bank_a = bank_of(p_rd_row[4:0], col_a_phys[4:0]);
-  assign proj_bank_b = bank_of(p_rd_row[4:0], col_b_phys[4:0]);
+  assign proj_bank_b = bank_of(p_rd_row_b[4:0], col_b_phys[4:0]);
 
   logic [Banks-1:0] a_rd_en;
   bank_addr_t a_rd_addr[Banks];
@@ -120,7 +121,7 @@ module ysr_svd_store #(
         v_rd_en[proj_bank_a] = 1'b1;
         v_rd_addr[proj_bank_a] = entry_addr(p_rd_row, col_a_phys);
         a_rd_en[proj_bank_b] = 1'b1;
-        a_rd_addr[proj_bank_b] = entry_addr(p_rd_row, col_b_phys);
+        a_rd_addr[proj_bank_b] = entry_addr(p_rd_row_b, col_b_phys);
       end
     end
   end

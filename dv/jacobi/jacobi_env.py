@@ -47,7 +47,8 @@ class EigenBench:
         for name in ["start_valid", "kill", "abandon", "g_rd_valid", "g_wr_valid", "p_rd_valid", "p_diag_valid"]:
             getattr(dut, name).value = 0
         for name in ["start_size", "start_threshold", "start_tolerance", "start_sweep_limit", "g_rd_row", "g_rd_col",
-                     "g_wr_row", "g_wr_col", "g_wr_mask", "p_rd_row", "p_rd_col_a", "p_rd_col_b", "p_diag_index"]:
+                     "g_wr_row", "g_wr_col", "g_wr_mask", "p_rd_row", "p_rd_row_b", "p_rd_col_a", "p_rd_col_b",
+                     "p_diag_index"]:
             getattr(dut, name).value = 0
         dut.g_wr_data[0].value = 0
         dut.g_wr_data[1].value = 0
@@ -174,6 +175,7 @@ class EigenBench:
                 t, k = requests[index]
                 dut.p_rd_valid.value = 1
                 dut.p_rd_row.value = t
+                dut.p_rd_row_b.value = t
                 dut.p_rd_col_a.value = k
                 dut.p_rd_col_b.value = (k + 1) % size
             else:
