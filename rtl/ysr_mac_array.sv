@@ -15,6 +15,8 @@ module ysr_mac_array
     input iq16_t      row     [Pixels],
     input iq16_t      held    [     2][Pixels],
     input coef_t      coef    [     2],
+    input coef_t      coef_row[Pixels],
+    input iq16_t      vector  [     2],
 
     // Gram mode: one conjugated product sum per operand set
     output logic                    sum_valid,
@@ -38,8 +40,8 @@ module ysr_mac_array
   logic                         s0_valid;
   logic                         s0_first;
   gram_mode_e                   s0_mode;
-  logic signed [PixelCompW-1:0] s0_xr    [Pixels];
-  logic signed [PixelCompW-1:0] s0_xi    [Pixels];
+  logic signed [PixelCompW-1:0] s0_xr    [     2] [Pixels];
+  logic signed [PixelCompW-1:0] s0_xi    [     2] [Pixels];
   operand_t                     s0_ar    [     2] [Pixels];
   operand_t                     s0_ai    [     2] [Pixels];
 
@@ -60,10 +62,15 @@ module ysr_mac_array
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int p = 0; p < Pixels; p++) begin
-        s0_xr[p] <= row[p].i;
-        s0_xi[p] <= row[p].q;
         for (int s = 0; s < 2; s++) begin
-          if (mode == ModeGram) begin
+          s0_xr[s][p] <= row[p].i;
+          s0_xi[s][p] <= row[p].q;
+          if (mode == ModeReconstruct) begin
+            s0_xr[s][p] <= vector[s].i;
+            s0_xi[s][p] <= -vector[s].q;
+            s0_ar[s][p] <= coef_row[p].re;
+            s0_ai[s][p] <= coef_row[p].im;
+          end else if (mode == ModeGram) begin
             s0_ar[s][p] <= operand_t'(held[s][p].i);
             s0_ai[s][p] <= -operand_t'(held[s][p].q);
           end else begin
@@ -131,14 +138,14 @@ module ysr_mac_array
       for (int s = 0; s < 2; s++) begin
         for (int p = 0; p < Pixels; p++) begin
           // products: xr*ar, xi*ai, xi*ar, xr*ai
-          s1_low[s][p][0]  <= low_part(s0_xr[p], s0_ar[s][p][LowW-1:0]);
-          s1_low[s][p][1]  <= low_part(s0_xi[p], s0_ai[s][p][LowW-1:0]);
-          s1_low[s][p][2]  <= low_part(s0_xi[p], s0_ar[s][p][LowW-1:0]);
-          s1_low[s][p][3]  <= low_part(s0_xr[p], s0_ai[s][p][LowW-1:0]);
-          s1_high[s][p][0] <= high_part(s0_xr[p], s0_ar[s][p][CoefW-1:LowW]);
-          s1_high[s][p][1] <= high_part(s0_xi[p], s0_ai[s][p][CoefW-1:LowW]);
-          s1_high[s][p][2] <= high_part(s0_xi[p], s0_ar[s][p][CoefW-1:LowW]);
-          s1_high[s][p][3] <= high_part(s0_xr[p], s0_ai[s][p][CoefW-1:LowW]);
+          s1_low[s][p][0]  <= low_part(s0_xr[s][p], s0_ar[s][p][LowW-1:0]);
+          s1_low[s][p][1]  <= low_part(s0_xi[s][p], s0_ai[s][p][LowW-1:0]);
+          s1_low[s][p][2]  <= low_part(s0_xi[s][p], s0_ar[s][p][LowW-1:0]);
+          s1_low[s][p][3]  <= low_part(s0_xr[s][p], s0_ai[s][p][LowW-1:0]);
+          s1_high[s][p][0] <= high_part(s0_xr[s][p], s0_ar[s][p][CoefW-1:LowW]);
+          s1_high[s][p][1] <= high_part(s0_xi[s][p], s0_ai[s][p][CoefW-1:LowW]);
+          s1_high[s][p][2] <= high_part(s0_xi[s][p], s0_ar[s][p][CoefW-1:LowW]);
+          s1_high[s][p][3] <= high_part(s0_xr[s][p], s0_ai[s][p][CoefW-1:LowW]);
         end
       end
     end
@@ -327,7 +334,7 @@ module ysr_mac_array
       assign term_im[s][p] = ProjAccW'(s3_im[s][p]);
 
       always_ff @(posedge clk) begin
-        if (s3_valid && s3_mode == ModeProject) begin
+        if (s3_valid && s3_mode != ModeGram) begin
           if (s3_first) begin
             {acc_carry_re[s][p], acc_low_re[s][p]} <= (AccLowW + 1)'(term_re[s][p][AccLowW-1:0]);
             {acc_carry_im[s][p], acc_low_im[s][p]} <= (AccLowW + 1)'(term_im[s][p][AccLowW-1:0]);
