@@ -26,6 +26,8 @@ rtl/ysr_gram.sv
 rtl/ysr_coef_convert.sv
 rtl/ysr_pd_rank.sv
 rtl/ysr_pd_power.sv
+rtl/ysr_pd_recon.sv
+rtl/ysr_pd_image.sv
 rtl/ysr_pd.sv
 rtl/ysr_svd_sched.sv
 rtl/ysr_svd.sv

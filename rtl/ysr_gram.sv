@@ -24,6 +24,8 @@ module ysr_gram
     input  logic       [FrameCountW-1:0] frames,
     input  logic       [ TileCountW-1:0] tiles,
     input  logic       [     FrameW-1:0] pairs,
+    input  logic                         reconstruct,
+    input  logic       [FrameCountW-1:0] columns,
     output logic                         done,
     output logic                         tile_done,
 
@@ -53,13 +55,29 @@ module ysr_gram
     output logic  [FrameW-1:0] coef_req_row,
     input  coef_t              coef          [2],
 
+    // reconstruction operands
+    output logic                recon_req_valid,
+    output logic                recon_req_first,
+    output logic   [FrameW-1:0] recon_req_row,
+    output logic   [FrameW-1:0] recon_req_column,
+    input  coef_t               coef_row        [Pixels],
+    input  iq16_t               vector          [     2],
+    input  logic                recon_pass_ready,
+    input  logic                recon_tile_ready,
+
     // projection results, one bank per pass
     output logic      proj_valid,
     output logic      proj_first_pass,
     output logic      proj_last_pass,
     output logic      proj_last_tile,
+    output logic [FrameW-1:0] proj_pair,
     output proj_acc_t proj_acc       [2][Pixels],
-    input  logic      proj_bank_free
+    input  logic      proj_bank_free,
+
+    // reconstructed frame pairs in the same accumulators
+    output logic              recon_valid,
+    output logic [FrameW-1:0] recon_row,
+    output logic              recon_last_tile
 );
 
   localparam int unsigned MacSumLatency = 11;
@@ -71,9 +89,11 @@ module ysr_gram
   localparam int unsigned PipeDepth = (SumTap > AccTap) ? SumTap : AccTap;
   localparam int unsigned MinTileCycles = 16;
   localparam int unsigned PeriodW = $clog2(MinTileCycles + 1);
+  localparam int unsigned PassTimerW = $clog2(ReconPassMin + 1);
 
   typedef struct packed {
     logic valid;
+    logic recon;
     logic [FrameW-1:0] outer;
     logic [FrameW-1:0] inner;
     logic mask_low;
@@ -85,13 +105,15 @@ module ysr_gram
     logic last_tile;
   } side_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StIdle,
     StWait,
     StLoadHeld0,
     StLoadHeld1,
     StStream,
     StTail,
+    StReconWait,
+    StRecon,
     StDrain
   } state_e;
 
@@ -102,6 +124,11 @@ module ysr_gram
   logic       [FrameCountW-1:0] inner_q;
   logic       [    PeriodW-1:0] period_q;
   logic       [            1:0] credits_q;
+  logic                         recon_q;
+  logic       [ PassTimerW-1:0] pass_timer_q;
+  logic                         last_column;
+  logic                         pass_start_ok;
+  logic                         proj_pass_start;
   logic       [            1:0] half_full;
   logic       [            1:0] half_release;
   logic                         half;
@@ -118,6 +145,9 @@ module ysr_gram
   assign last_inner = (inner_q + 1'b1 == frames);
   assign outer_has_pair = (outer_q + 1'b1 < frames);
   assign pass_credit = (inner_q != '0) || (credits_q != '0);
+  assign last_column = (inner_q + 1'b1 >= columns);
+  assign pass_start_ok = (pass_timer_q == PassTimerW'(ReconPassMin)) && recon_pass_ready &&
+      ((outer_q != '0) || recon_tile_ready);
 
   // issue record of this cycle
   always_comb begin
@@ -134,7 +164,19 @@ module ysr_gram
     if (state_q == StStream) begin
       issue.valid = (mode_q == ModeGram) || pass_credit;
     end
+
+    // a reconstruction pass covers frames t and t + 1, one selected column per cycle
+    if (state_q == StRecon) begin
+      issue.valid = (inner_q != '0) || pass_start_ok;
+      issue.recon = 1'b1;
+      issue.mask_low = 1'b0;
+      issue.last = last_column;
+      issue.first_pass = 1'b0;
+      issue.last_pass = (outer_q + FrameCountW'(2) >= frames);
+    end
   end
+
+  assign proj_pass_start = issue.valid && issue.first && !issue.recon && (mode_q == ModeProject);
 
   always_comb begin
     pipe_busy = 1'b0;
@@ -161,6 +203,8 @@ module ysr_gram
       inner_q <= '0;
       period_q <= '0;
       credits_q <= '0;
+      recon_q <= 1'b0;
+      pass_timer_q <= '0;
       done <= 1'b0;
       tile_done <= 1'b0;
       half_release <= '0;
@@ -173,10 +217,16 @@ module ysr_gram
         period_q <= period_q + 1'b1;
       end
 
-      if (proj_bank_free && !(issue.valid && issue.first && mode_q == ModeProject)) begin
+      if (proj_bank_free && !proj_pass_start) begin
         credits_q <= credits_q + 1'b1;
-      end else if (!proj_bank_free && issue.valid && issue.first && mode_q == ModeProject) begin
+      end else if (!proj_bank_free && proj_pass_start) begin
         credits_q <= credits_q - 1'b1;
+      end
+
+      if (issue.valid && issue.recon && issue.first) begin
+        pass_timer_q <= PassTimerW'(1);
+      end else if (pass_timer_q != PassTimerW'(ReconPassMin)) begin
+        pass_timer_q <= pass_timer_q + 1'b1;
       end
 
       if (cancel) begin
@@ -184,8 +234,10 @@ module ysr_gram
       end else if (start) begin
         state_q <= StWait;
         mode_q <= mode;
+        recon_q <= reconstruct && (mode == ModeProject);
         tile_q <= '0;
         credits_q <= 2'd2;
+        pass_timer_q <= PassTimerW'(ReconPassMin);
         period_q <= PeriodW'(MinTileCycles);
       end else begin
         unique case (state_q)
@@ -223,9 +275,36 @@ module ysr_gram
             // the projection reads the tile a few cycles behind its coefficient requests
             if (mode_q == ModeGram || !reads_behind) begin
               half_release[half] <= 1'b1;
-              tile_done <= 1'b1;
-              tile_q <= tile_q + 1'b1;
-              state_q <= (tile_q + 1'b1 == tiles) ? StDrain : StWait;
+              if (recon_q) begin
+                outer_q <= '0;
+                inner_q <= '0;
+                state_q <= StReconWait;
+              end else begin
+                tile_done <= 1'b1;
+                tile_q <= tile_q + 1'b1;
+                state_q <= (tile_q + 1'b1 == tiles) ? StDrain : StWait;
+              end
+            end
+          end
+          // the last projection pass writes its coefficients before the first column is read
+          StReconWait: begin
+            if (!pipe_busy) begin
+              state_q <= StRecon;
+            end
+          end
+          StRecon: begin
+            if (issue.valid) begin
+              inner_q <= inner_q + 1'b1;
+              if (last_column) begin
+                inner_q <= '0;
+                if (issue.last_pass) begin
+                  tile_done <= 1'b1;
+                  tile_q <= tile_q + 1'b1;
+                  state_q <= (tile_q + 1'b1 == tiles) ? StDrain : StWait;
+                end else begin
+                  outer_q <= outer_q + FrameCountW'(2);
+                end
+              end
             end
           end
           StDrain: begin
@@ -303,7 +382,7 @@ module ysr_gram
         rd_row = RowAddrW'(outer_q + 1'b1);
       end
     end else begin
-      rd_valid = pipe[TileReadTap].valid;
+      rd_valid = pipe[TileReadTap].valid && !pipe[TileReadTap].recon;
       rd_row   = RowAddrW'(pipe[TileReadTap].inner);
     end
   end
@@ -360,6 +439,7 @@ module ysr_gram
 
   // MAC array
   logic                    mac_valid;
+  gram_mode_e              mac_mode;
   logic                    mac_first;
   logic                    sum_valid;
   logic signed [GramW-1:0] sum_re    [2];
@@ -367,6 +447,7 @@ module ysr_gram
 
   assign mac_valid = (mode_q == ModeGram) ? pipe[1].valid : pipe[CoefLatency].valid;
   assign mac_first = pipe[CoefLatency].first;
+  assign mac_mode  = pipe[CoefLatency].recon ? ModeReconstruct : mode_q;
 
   ysr_mac_array #(
       .Cfg(Cfg)
@@ -374,11 +455,13 @@ module ysr_gram
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(mac_valid),
-      .mode(mode_q),
+      .mode(mac_mode),
       .in_first(mac_first),
       .row(row),
       .held(held_q),
       .coef(coef),
+      .coef_row(coef_row),
+      .vector(vector),
       .sum_valid(sum_valid),
       .sum_re(sum_re),
       .sum_im(sum_im),
@@ -423,9 +506,14 @@ module ysr_gram
   end
 
   // coefficient requests lead the tile reads
-  assign coef_req_valid = (mode_q == ModeProject) && issue.valid;
+  assign coef_req_valid = (mode_q == ModeProject) && issue.valid && !issue.recon;
   assign coef_req_pair  = issue.outer;
   assign coef_req_row   = issue.inner;
+
+  assign recon_req_valid  = issue.valid && issue.recon;
+  assign recon_req_first  = issue.first;
+  assign recon_req_row    = issue.outer;
+  assign recon_req_column = issue.inner;
 
   // a pass hands its accumulators over when its last frame is in
   /* verilator lint_off UNUSEDSIGNAL */
@@ -433,10 +521,15 @@ module ysr_gram
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign acc_side = pipe[AccTap];
-  assign proj_valid = (mode_q == ModeProject) && acc_side.valid && acc_side.last;
+  assign proj_valid = (mode_q == ModeProject) && acc_side.valid && acc_side.last && !acc_side.recon;
   assign proj_first_pass = acc_side.first_pass;
   assign proj_last_pass = acc_side.last_pass;
   assign proj_last_tile = acc_side.last_tile;
+  assign proj_pair = acc_side.outer;
+
+  assign recon_valid = acc_side.valid && acc_side.last && acc_side.recon;
+  assign recon_row = acc_side.outer;
+  assign recon_last_tile = acc_side.last_tile;
 
 `ifndef SYNTHESIS
   sum_aligned :
@@ -445,6 +538,13 @@ module ysr_gram
 
   credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credits_q <= 2'd2);
+
+  recon_only_in_projection :
+  assert property (@(posedge clk) disable iff (!rst_n) recon_req_valid |-> mode_q == ModeProject && recon_q);
+
+  recon_pass_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recon_req_valid && recon_req_first |-> pass_timer_q == PassTimerW'(ReconPassMin));
 
   pass_needs_credit :
   assert property (@(posedge clk) disable iff (!rst_n)

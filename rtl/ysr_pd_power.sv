@@ -3,6 +3,7 @@ module ysr_pd_power
   import ysr_svd_pkg::*;
 #(
     parameter ysr_pkg::ysr_cfg_t Cfg = ysr_pkg::YsrDefaultCfg,
+    parameter type image_beat_t = ysr_pkg::image_beat_t,
     localparam int unsigned Pixels = Cfg.tile_pixels,
     localparam int unsigned Slots = Pixels / PowerLanes,
     localparam int unsigned PassSlotW = $clog2(Slots),
@@ -29,8 +30,7 @@ module ysr_pd_power
     // image stream
     output logic        image_valid,
     input  logic        image_ready,
-    output image_beat_t image_beat,
-    output logic        image_done
+    output image_beat_t image_beat
 );
 
   localparam int unsigned FromFixedLatency = 3;
@@ -125,7 +125,6 @@ module ysr_pd_power
       out_busy_q <= 1'b0;
       out_last_tile_q <= 1'b0;
       beat_q <= '0;
-      image_done <= 1'b0;
     end else if (cancel || start) begin
       bank_full_q <= '0;
       write_bank_q <= 1'b0;
@@ -137,10 +136,8 @@ module ysr_pd_power
       copy_pending_q <= 1'b0;
       out_busy_q <= 1'b0;
       beat_q <= '0;
-      image_done <= 1'b0;
     end else begin
       proj_bank_free <= 1'b0;
-      image_done <= 1'b0;
 
       if (proj_valid) begin
         bank_full_q[write_bank_q] <= 1'b1;
@@ -182,7 +179,6 @@ module ysr_pd_power
         beat_q <= beat_q + 1'b1;
         if (beat_q == 2'(Beats - 1)) begin
           out_busy_q <= 1'b0;
-          image_done <= out_last_tile_q;
         end
       end
     end

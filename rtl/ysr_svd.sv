@@ -6,6 +6,7 @@ module ysr_svd
     parameter type tile_req_t = ysr_pkg::tile_req_t,
     parameter type tile_rsp_t = ysr_pkg::tile_rsp_t,
     parameter type image_beat_t = ysr_pkg::image_beat_t,
+    parameter type filt_beat_t = ysr_pkg::filt_beat_t,
     localparam int unsigned Contexts = Cfg.num_contexts
 ) (
     input logic clk,
@@ -19,6 +20,7 @@ module ysr_svd
     input svd_cfg_t                  svd_cfg    [Contexts],
     input acq_cfg_t                  acq_cfg    [Contexts],
     input logic     [   WeightW-1:0] weight     [Contexts],
+    input filter_cfg_t               filter_cfg [Contexts],
     input logic     [RingCountW-1:0] ring_frames[Contexts],
     input logic                      kill_valid,
     input ctx_t                      kill_ctx,
@@ -40,8 +42,17 @@ module ysr_svd
     output logic                             image_start_valid,
     output ctx_t                             image_start_ctx,
     output logic          [FrameNumberW-1:0] image_start_frame,
+    output logic                             image_start_velocity,
     output logic                             image_abort_valid,
     output ctx_t                             image_abort_ctx,
+    output logic                             filt_valid,
+    input  logic                             filt_ready,
+    output filt_beat_t                       filt_beat,
+    output logic                             filt_start_valid,
+    output ctx_t                             filt_start_ctx,
+    output logic          [ FrameCountW-1:0] filt_start_frames,
+    output logic                             filt_abort_valid,
+    output ctx_t                             filt_abort_ctx,
 
     // results and status
     output logic                result_valid,
@@ -68,6 +79,8 @@ module ysr_svd
   logic       [      Fp32W-1:0] job_threshold;
   logic       [      Fp32W-1:0] job_tolerance;
   logic       [            4:0] job_sweeps;
+  filter_cfg_t                  job_filter;
+  logic [$clog2(Cfg.tile_pixels)-1:0] job_tail;
 
   // phase control
   logic                         unit_abort;
@@ -83,6 +96,7 @@ module ysr_svd
   logic                         rank_start;
   logic                         rank_done;
   logic                         image_done;
+  logic                         filt_done;
   logic       [   Contexts-1:0] reads_pending;
   logic       [   TagCount-1:0] tag_pending;
 
@@ -98,6 +112,7 @@ module ysr_svd
       .svd_cfg(svd_cfg),
       .acq_cfg(acq_cfg),
       .weight(weight),
+      .filter_cfg(filter_cfg),
       .ring_frames(ring_frames),
       .kill_valid(kill_valid),
       .kill_ctx(kill_ctx),
@@ -116,6 +131,8 @@ module ysr_svd
       .job_threshold(job_threshold),
       .job_tolerance(job_tolerance),
       .job_sweeps(job_sweeps),
+      .job_filter(job_filter),
+      .job_tail(job_tail),
       .unit_abort(unit_abort),
       .gram_start(gram_start),
       .gram_mode(gram_mode),
@@ -129,13 +146,20 @@ module ysr_svd
       .rank_start(rank_start),
       .rank_done(rank_done),
       .image_done(image_done),
+      .filt_done(filt_done),
       .reads_pending(reads_pending),
       .tag_pending(tag_pending),
       .image_start_valid(image_start_valid),
       .image_start_ctx(image_start_ctx),
       .image_start_frame(image_start_frame),
+      .image_start_velocity(image_start_velocity),
       .image_abort_valid(image_abort_valid),
       .image_abort_ctx(image_abort_ctx),
+      .filt_start_valid(filt_start_valid),
+      .filt_start_ctx(filt_start_ctx),
+      .filt_start_frames(filt_start_frames),
+      .filt_abort_valid(filt_abort_valid),
+      .filt_abort_ctx(filt_abort_ctx),
       .busy(busy),
       .engine_busy(engine_busy),
       .cycle_served(cycle_served),
@@ -166,7 +190,20 @@ module ysr_svd
   logic                     proj_last_tile;
   proj_acc_t                proj_acc        [2] [Pixels];
   logic                     proj_bank_free;
+  logic        [FrameW-1:0] proj_pair;
   logic        [FrameW-1:0] pairs;
+  logic   [FrameCountW-1:0] selected;
+  logic                     recon_req_valid;
+  logic                     recon_req_first;
+  logic        [FrameW-1:0] recon_req_row;
+  logic        [FrameW-1:0] recon_req_column;
+  coef_t                    coef_row        [Pixels];
+  iq16_t                    vector          [     2];
+  logic                     recon_pass_ready;
+  logic                     recon_tile_ready;
+  logic                     recon_valid;
+  logic        [FrameW-1:0] recon_row;
+  logic                     recon_last_tile;
 
   ysr_gram #(
       .Cfg(Cfg),
@@ -185,6 +222,8 @@ module ysr_svd
       .frames(job_frames),
       .tiles(job_tiles),
       .pairs(pairs),
+      .reconstruct(job_filter.ensemble || job_filter.velocity),
+      .columns(selected),
       .done(gram_done),
       .tile_done(gram_tile_done),
       .tile_req_valid(tile_req_valid),
@@ -207,17 +246,30 @@ module ysr_svd
       .coef_req_pair(coef_req_pair),
       .coef_req_row(coef_req_row),
       .coef(coef),
+      .recon_req_valid(recon_req_valid),
+      .recon_req_first(recon_req_first),
+      .recon_req_row(recon_req_row),
+      .recon_req_column(recon_req_column),
+      .coef_row(coef_row),
+      .vector(vector),
+      .recon_pass_ready(recon_pass_ready),
+      .recon_tile_ready(recon_tile_ready),
       .proj_valid(proj_valid),
       .proj_first_pass(proj_first_pass),
       .proj_last_pass(proj_last_pass),
       .proj_last_tile(proj_last_tile),
+      .proj_pair(proj_pair),
       .proj_acc(proj_acc),
-      .proj_bank_free(proj_bank_free)
+      .proj_bank_free(proj_bank_free),
+      .recon_valid(recon_valid),
+      .recon_row(recon_row),
+      .recon_last_tile(recon_last_tile)
   );
 
   // eigensolver and its store
   logic                p_rd_valid;
   logic   [FrameW-1:0] p_rd_row;
+  logic   [FrameW-1:0] p_rd_row_b;
   logic   [FrameW-1:0] p_rd_col_a;
   logic   [FrameW-1:0] p_rd_col_b;
   cfp32_t              p_rd_a;
@@ -261,6 +313,7 @@ module ysr_svd
       .g_wr_data(g_wr_data),
       .p_rd_valid(p_rd_valid),
       .p_rd_row(p_rd_row),
+      .p_rd_row_b(p_rd_row_b),
       .p_rd_col_a(p_rd_col_a),
       .p_rd_col_b(p_rd_col_b),
       .p_rd_a(p_rd_a),
@@ -280,7 +333,9 @@ module ysr_svd
   assign power_start = gram_start && (gram_mode == ModeProject);
 
   ysr_pd #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .image_beat_t(image_beat_t),
+      .filt_beat_t(filt_beat_t)
   ) u_pd (
       .clk(clk),
       .rst_n(rst_n),
@@ -293,8 +348,12 @@ module ysr_svd
       .rank_done(rank_done),
       .power_start(power_start),
       .pairs(pairs),
+      .selected(selected),
+      .filter(job_filter),
+      .tail_pixels(job_tail),
       .p_rd_valid(p_rd_valid),
       .p_rd_row(p_rd_row),
+      .p_rd_row_b(p_rd_row_b),
       .p_rd_col_a(p_rd_col_a),
       .p_rd_col_b(p_rd_col_b),
       .p_rd_a(p_rd_a),
@@ -306,16 +365,32 @@ module ysr_svd
       .coef_req_pair(coef_req_pair),
       .coef_req_row(coef_req_row),
       .coef(coef),
+      .recon_req_valid(recon_req_valid),
+      .recon_req_first(recon_req_first),
+      .recon_req_row(recon_req_row),
+      .recon_req_column(recon_req_column),
+      .coef_row(coef_row),
+      .vector(vector),
+      .recon_pass_ready(recon_pass_ready),
+      .recon_tile_ready(recon_tile_ready),
       .proj_valid(proj_valid),
       .proj_first_pass(proj_first_pass),
       .proj_last_pass(proj_last_pass),
       .proj_last_tile(proj_last_tile),
+      .proj_pair(proj_pair),
       .proj_acc(proj_acc),
       .proj_bank_free(proj_bank_free),
+      .recon_valid(recon_valid),
+      .recon_row(recon_row),
+      .recon_last_tile(recon_last_tile),
       .image_valid(image_valid),
       .image_ready(image_ready),
       .image_beat(image_beat),
-      .image_done(image_done)
+      .image_done(image_done),
+      .filt_valid(filt_valid),
+      .filt_ready(filt_ready),
+      .filt_beat(filt_beat),
+      .filt_done(filt_done)
   );
 
   // the kill code only matters to the registers
@@ -336,8 +411,14 @@ module ysr_svd
       image_beat
   )));
 
+  filt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filt_valid && !filt_ready && !unit_abort |=> unit_abort || (filt_valid && $stable(
+      filt_beat
+  )));
+
   idle_while_reset :
-  assert property (@(posedge clk) !rst_n |-> !tile_req_valid && !image_valid && !release_valid);
+  assert property (@(posedge clk) !rst_n |-> !tile_req_valid && !image_valid && !release_valid && !filt_valid);
 `endif
 
 endmodule

@@ -44,10 +44,17 @@ package ysr_svd_pkg;
     logic signed [ProjAccW-1:0] re;
   } proj_acc_t;
 
-  typedef enum logic {
-    ModeGram = 1'b0,
-    ModeProject = 1'b1
+  typedef enum logic [1:0] {
+    ModeGram = 2'd0,
+    ModeProject = 2'd1,
+    ModeReconstruct = 2'd2
   } gram_mode_e;
+
+  // reconstruction: 16-bit eigenvector entries, one pass per frame pair
+  localparam int unsigned VectorFractionBits = 15;
+  localparam int unsigned ReconPassMin = 128;
+  localparam int unsigned ReconSlots = 8;
+  localparam int unsigned ReconBeatPixels = AxiDataW / 32;
 
   // virtual time added per served cycle: round(2^16 / weight), weight 0 counts as 1
   function automatic logic [StrideW-1:0] stride_of(int unsigned weight);

@@ -17,6 +17,7 @@ module ysr_svd_sched
     input svd_cfg_t                  svd_cfg    [Contexts],
     input acq_cfg_t                  acq_cfg    [Contexts],
     input logic     [   WeightW-1:0] weight     [Contexts],
+    input filter_cfg_t               filter_cfg [Contexts],
     input logic     [RingCountW-1:0] ring_frames[Contexts],
 
     // events
@@ -39,6 +40,8 @@ module ysr_svd_sched
     output logic [      Fp32W-1:0] job_threshold,
     output logic [      Fp32W-1:0] job_tolerance,
     output logic [            4:0] job_sweeps,
+    output filter_cfg_t            job_filter,
+    output logic [$clog2(Cfg.tile_pixels)-1:0] job_tail,
 
     // phase control
     output logic                      unit_abort,
@@ -54,6 +57,7 @@ module ysr_svd_sched
     output logic                      rank_start,
     input  logic                      rank_done,
     input  logic                      image_done,
+    input  logic                      filt_done,
     input  logic       [Contexts-1:0] reads_pending,
     input  logic       [TagCount-1:0] tag_pending,
 
@@ -61,8 +65,16 @@ module ysr_svd_sched
     output logic                    image_start_valid,
     output ctx_t                    image_start_ctx,
     output logic [FrameNumberW-1:0] image_start_frame,
+    output logic                    image_start_velocity,
     output logic                    image_abort_valid,
     output ctx_t                    image_abort_ctx,
+
+    // filtered ensemble sideband to the filtered program
+    output logic                   filt_start_valid,
+    output ctx_t                   filt_start_ctx,
+    output logic [FrameCountW-1:0] filt_start_frames,
+    output logic                   filt_abort_valid,
+    output ctx_t                   filt_abort_ctx,
 
     // status and counters
     output logic [Contexts-1:0] busy,
@@ -114,6 +126,7 @@ module ysr_svd_sched
   logic                      job_active;
   logic                      job_aborted_q;
   logic                      image_open_q;
+  logic                      filt_open_q;
   logic                      jacobi_launched_q;
   logic   [    GridDimW-1:0] job_cols_q;
   logic   [    GridDimW-1:0] job_rows_q;
@@ -267,6 +280,7 @@ module ysr_svd_sched
       job_tag <= '0;
       job_aborted_q <= 1'b0;
       image_open_q <= 1'b0;
+      filt_open_q <= 1'b0;
       jacobi_launched_q <= 1'b0;
       gram_start <= 1'b0;
       gram_mode <= ModeGram;
@@ -274,6 +288,8 @@ module ysr_svd_sched
       unit_abort <= 1'b0;
       image_start_valid <= 1'b0;
       image_abort_valid <= 1'b0;
+      filt_start_valid <= 1'b0;
+      filt_abort_valid <= 1'b0;
       result_valid <= 1'b0;
     end else begin
       gram_start <= 1'b0;
@@ -281,12 +297,16 @@ module ysr_svd_sched
       unit_abort <= 1'b0;
       image_start_valid <= 1'b0;
       image_abort_valid <= 1'b0;
+      filt_start_valid <= 1'b0;
+      filt_abort_valid <= 1'b0;
       result_valid <= 1'b0;
 
       if (abort_now) begin
         unit_abort <= 1'b1;
         image_abort_valid <= image_open_q;
         image_open_q <= 1'b0;
+        filt_abort_valid <= filt_open_q;
+        filt_open_q <= 1'b0;
         job_aborted_q <= 1'b1;
         jacobi_launched_q <= 1'b0;
         phase_q <= PhaseEnd;
@@ -333,12 +353,20 @@ module ysr_svd_sched
               gram_mode <= ModeProject;
               image_start_valid <= 1'b1;
               image_open_q <= 1'b1;
+              filt_start_valid <= job_filter.ensemble;
+              filt_open_q <= job_filter.ensemble;
               phase_q <= PhaseProject;
             end
           end
+          // the job ends when its image and its filtered ensemble have both left
           PhaseProject: begin
             if (image_done) begin
               image_open_q <= 1'b0;
+            end
+            if (filt_done) begin
+              filt_open_q <= 1'b0;
+            end
+            if ((image_done || !image_open_q) && (filt_done || !filt_open_q)) begin
               phase_q <= PhaseEnd;
             end
           end
@@ -363,6 +391,7 @@ module ysr_svd_sched
       job_threshold <= svd_cfg[select_index].threshold;
       job_tolerance <= svd_cfg[select_index].tolerance;
       job_sweeps <= svd_cfg[select_index].sweeps;
+      job_filter <= filter_cfg[select_index];
       job_ring_frames <= ring_frames[select_index];
       job_ring_base <= base_q[select_index];
       job_first_frame_q <= first_frame_q[select_index];
@@ -372,12 +401,17 @@ module ysr_svd_sched
     if (phase_q == PhaseLaunch) begin
       job_tiles <= TileCountW'(((2 * GridDimW)'(job_cols_q) * (2 * GridDimW)'(job_rows_q) +
           (2 * GridDimW)'(Cfg.tile_pixels - 1)) >> $clog2(Cfg.tile_pixels));
+      job_tail <= $clog2(Cfg.tile_pixels)'(job_cols_q * job_rows_q);
     end
   end
 
-  assign image_start_ctx   = job_ctx;
-  assign image_start_frame = job_first_frame_q;
-  assign image_abort_ctx   = job_ctx;
+  assign image_start_ctx      = job_ctx;
+  assign image_start_frame    = job_first_frame_q;
+  assign image_start_velocity = job_filter.velocity;
+  assign image_abort_ctx      = job_ctx;
+  assign filt_start_ctx       = job_ctx;
+  assign filt_start_frames    = job_frames;
+  assign filt_abort_ctx       = job_ctx;
 
   always_ff @(posedge clk) begin
     if (jacobi_done && jacobi_launched_q && (phase_q == PhaseJacobi)) begin
@@ -575,8 +609,13 @@ module ysr_svd_sched
   unit_starts_inside_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!gram_start || phase_q == PhaseGram || phase_q == PhaseProject) &&
-      (!rank_start || phase_q == PhaseRank) && (!image_start_valid || phase_q == PhaseProject))
+      (!rank_start || phase_q == PhaseRank) && (!image_start_valid || phase_q == PhaseProject) &&
+      (!filt_start_valid || phase_q == PhaseProject))
   else $error("ysr_svd_sched: unit started outside its phase");
+
+  filt_start_with_image :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filt_start_valid |-> image_start_valid && job_filter.ensemble);
 
   job_frames_held :
   assert property (@(posedge clk) disable iff (!rst_n)
