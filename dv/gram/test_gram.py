@@ -125,8 +125,13 @@ async def run_cycles(dut, models, until, limit):
 
 async def reset(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    for name in ("start", "cancel", "tile_req_ready", "tile_rsp_valid", "proj_bank_free"):
+    for name in ("start", "cancel", "tile_req_ready", "tile_rsp_valid", "proj_bank_free", "reconstruct", "columns",
+                 "recon_pass_ready", "recon_tile_ready"):
         getattr(dut, name).value = 0
+    for s in range(2):
+        dut.vector[s].value = 0
+    for p in range(64):
+        dut.coef_row[p].value = 0
     dut.tile_rsp.value = 0
     dut.mode.value = 0
     dut.rst_n.value = 0

@@ -28,10 +28,17 @@ def acq_cfg_value(cols, rows):
     return (cols << ACQ_COLS_LSB) | (rows << ACQ_ROWS_LSB)
 
 
+def filter_cfg_value(ensemble, velocity, shift):
+    return (int(ensemble) << 6) | (int(velocity) << 5) | (shift & 0x1F)
+
+
 class ContextSetup:
     def __init__(self, ctx, frames=8, hop=4, lo=1, hi=8, cols=8, rows=8, ring=16, weight=1, sweeps=12,
-                 threshold=0, tolerance=FP_TOLERANCE):
+                 threshold=0, tolerance=FP_TOLERANCE, ensemble=False, velocity=False, shift=0):
         self.ctx = ctx
+        self.ensemble = ensemble
+        self.velocity = velocity
+        self.shift = shift
         self.frames = frames
         self.hop = hop
         self.lo = lo
@@ -157,8 +164,10 @@ class ImageSink(uvm_component):
         if int(self.dut.image_valid.value) and self.ready:
             value = int(self.dut.image_beat.value)
             last = value & 1
-            data = (value >> 1) & ((1 << 512) - 1)
-            ctx = value >> 513
+            velocity = (value >> 1) & 1
+            data = (value >> 2) & ((1 << 512) - 1)
+            ctx = value >> 514
+            assert not velocity, "velocity beat in an image without velocity"
             assert ctx in self.open, f"image beat of context {ctx} without a start"
             image = self.open[ctx]
             image["beats"].append(data)
@@ -169,6 +178,80 @@ class ImageSink(uvm_component):
                 image["power"] = np.array(words, dtype=np.uint32).view(np.float32)
                 image["end"] = cycle
                 self.images.append(self.open.pop(ctx))
+
+
+class FilteredSink(uvm_component):
+    """Takes filtered beats with random backpressure and collects each job's blocks."""
+
+    def __init__(self, name, parent, dut, rng, ready_rate=0.7):
+        super().__init__(name, parent)
+        self.dut = dut
+        self.rng = rng
+        self.ready_rate = ready_rate
+        self.ready = 0
+        self.open = {}
+        self.jobs = []
+        self.aborted = []
+
+    def drive(self, cycle):
+        self.ready = int(self.rng.random() < self.ready_rate)
+        self.dut.filt_ready.value = self.ready
+
+    def sample(self, cycle):
+        if int(self.dut.filt_start_valid.value):
+            ctx = int(self.dut.filt_start_ctx.value)
+            assert ctx not in self.open, "filtered ensemble started while another of the context is open"
+            self.open[ctx] = dict(ctx=ctx, frames=int(self.dut.filt_start_frames.value), blocks=[], beats=[],
+                                  start=cycle)
+        if int(self.dut.filt_abort_valid.value):
+            ctx = int(self.dut.filt_abort_ctx.value)
+            self.aborted.append(self.open.pop(ctx, dict(ctx=ctx)))
+        if int(self.dut.filt_valid.value) and self.ready:
+            value = int(self.dut.filt_beat.value)
+            last = value & 1
+            block_last = (value >> 1) & 1
+            data = (value >> 2) & ((1 << 512) - 1)
+            ctx = value >> 514
+            assert ctx in self.open, f"filtered beat of context {ctx} without a start"
+            job = self.open[ctx]
+            job["beats"].append(data)
+            assert block_last == (len(job["beats"]) == 4 * job["frames"]), "block_last out of place"
+            if block_last:
+                job["blocks"].append(job["beats"])
+                job["beats"] = []
+            if last:
+                job["end"] = cycle
+                self.jobs.append(self.open.pop(ctx))
+
+
+class VectorMonitor(uvm_component):
+    """Records the eigenvector entries read through the projection port and each job's selected columns."""
+
+    def __init__(self, name, parent, dut):
+        super().__init__(name, parent)
+        self.pd = dut.u_svd.u_pd
+        self.due = []
+        self.jobs = []
+
+    def drive(self, cycle):
+        pass
+
+    def sample(self, cycle):
+        pd = self.pd
+        for item in [item for item in self.due if item[0] == cycle]:
+            _, keys = item
+            words = (int(pd.p_rd_a.value), int(pd.p_rd_b.value))
+            for key, word in zip(keys, words):
+                self.jobs[-1]["vectors"][key] = word
+        self.due = [item for item in self.due if item[0] > cycle]
+        if int(pd.rank_done.value):
+            count = int(pd.u_rank.count_q.value)
+            columns = [int(pd.u_rank.column_q[k].value) for k in range(count)]
+            self.jobs.append(dict(ctx=int(pd.job_ctx.value), columns=columns, vectors={}))
+        if int(pd.p_rd_valid.value) and self.jobs:
+            keys = ((int(pd.p_rd_row.value), int(pd.p_rd_col_a.value)),
+                    (int(pd.p_rd_row_b.value), int(pd.p_rd_col_b.value)))
+            self.due.append((cycle + 2, keys))
 
 
 class GramMonitor(uvm_component):
@@ -303,7 +386,11 @@ class SvdEnv(uvm_env):
         self.sink = ImageSink("sink", self, self.dut, self.rng)
         self.gram = GramMonitor("gram", self, self.dut)
         self.jobs = JobMonitor("jobs", self, self.dut)
-        self.models = [self.control, self.port, self.source, self.sink, self.gram, self.jobs]
+        # an rng of its own keeps the other models' draws as they were
+        self.filtered = FilteredSink("filtered", self, self.dut, random.Random(self.seed + 1))
+        self.vectors = VectorMonitor("vectors", self, self.dut)
+        self.models = [self.control, self.port, self.source, self.sink, self.gram, self.jobs, self.filtered,
+                       self.vectors]
         self.cycle = 0
         self.watchers = []
 
@@ -314,6 +401,7 @@ class SvdEnv(uvm_env):
         dut.acq_cfg[setup.ctx].value = acq_cfg_value(setup.cols, setup.rows)
         dut.weight[setup.ctx].value = setup.weight
         dut.ring_frames[setup.ctx].value = setup.ring
+        dut.filter_cfg[setup.ctx].value = filter_cfg_value(setup.ensemble, setup.velocity, setup.shift)
 
     async def reset(self):
         dut = self.dut
@@ -323,7 +411,7 @@ class SvdEnv(uvm_env):
         for ctx in range(CONTEXTS):
             self.configure(ContextSetup(ctx))
         for name in ("run", "dead", "run_set", "run_clear", "kill_valid", "kill_ctx", "kill_event", "frame_valid",
-                     "frame_event", "tile_req_ready", "tile_rsp_valid", "tile_rsp", "image_ready"):
+                     "frame_event", "tile_req_ready", "tile_rsp_valid", "tile_rsp", "image_ready", "filt_ready"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         for _ in range(4):

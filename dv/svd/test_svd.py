@@ -12,6 +12,7 @@ import pyuvm  # noqa: E402
 from svd_base import (NRMSE_LIMIT_DB, SHARE_TOLERANCE, SvdTest, rank_one, record, repeated,  # noqa: E402,F401
                       synthetic, zeros)
 from svd_env import ContextSetup  # noqa: E402
+from ysr_model import svd as svd_model  # noqa: E402
 
 
 @pyuvm.test()
@@ -246,3 +247,114 @@ class StaleReturnsTest(SvdTest):
                                  20_000, "victim release")
         record("svd_stale_returns", f"{seen['during_gram']} stale beats during the other context's Gram phase "
                f"dropped, its Gram exact, NRMSE {worst:.1f} dB, victim frames released")
+
+
+def fixed_entries(words, fraction_bits, low, high):
+    # FP32 words to fixed point, rounded to nearest even and saturated, subnormals as zero
+    values = np.array(words, dtype=np.uint32).view(np.float32).astype(np.float64)
+    values[np.abs(values) < np.finfo(np.float32).tiny] = 0.0
+    return np.clip(np.round(values * 2.0 ** fraction_bits), low, high).astype(np.int64)
+
+
+def filtered_reference(frames, job, setup):
+    # integer model of the reconstruction from the eigenvector words the job read
+    size = setup.frames
+    pixels = setup.tiles * 64
+    real = np.zeros((pixels, size), dtype=object)
+    imag = np.zeros((pixels, size), dtype=object)
+    for t in range(size):
+        real[:setup.pixels, t] = [int(v) for v in frames[t][:, 0]]
+        imag[:setup.pixels, t] = [int(v) for v in frames[t][:, 1]]
+    out_re = np.zeros((pixels, size), dtype=object)
+    out_im = np.zeros((pixels, size), dtype=object)
+    for col in job["columns"]:
+        words = [job["vectors"][(t, col)] for t in range(size)]
+        v24_re = fixed_entries([w & 0xFFFFFFFF for w in words], 22, -(1 << 23), (1 << 23) - 1)
+        v24_im = fixed_entries([w >> 32 for w in words], 22, -(1 << 23), (1 << 23) - 1)
+        v16_re = fixed_entries([w & 0xFFFFFFFF for w in words], 15, -32767, 32767)
+        v16_im = fixed_entries([w >> 32 for w in words], 15, -32767, 32767)
+        y_re = real @ np.array([int(v) for v in v24_re], dtype=object) - \
+            imag @ np.array([int(v) for v in v24_im], dtype=object)
+        y_im = real @ np.array([int(v) for v in v24_im], dtype=object) + \
+            imag @ np.array([int(v) for v in v24_re], dtype=object)
+        c_re = [min(max((int(y) + (1 << 18)) >> 19, -(1 << 23)), (1 << 23) - 1) for y in y_re]
+        c_im = [min(max((int(y) + (1 << 18)) >> 19, -(1 << 23)), (1 << 23) - 1) for y in y_im]
+        for t in range(size):
+            # c * conj(v)
+            out_re[:, t] += np.array([cr * int(v16_re[t]) + ci * int(v16_im[t]) for cr, ci in zip(c_re, c_im)],
+                                     dtype=object)
+            out_im[:, t] += np.array([ci * int(v16_re[t]) - cr * int(v16_im[t]) for cr, ci in zip(c_re, c_im)],
+                                     dtype=object)
+    shift = setup.shift
+
+    def rounded(value):
+        return min(max((int(value) + (1 << (17 - shift))) >> (18 - shift), -32768), 32767)
+
+    result = np.zeros((pixels, size, 2), dtype=np.int64)
+    for p in range(setup.pixels):
+        for t in range(size):
+            result[p, t] = (rounded(out_re[p, t]), rounded(out_im[p, t]))
+    return result
+
+
+def unpack_blocks(blocks, setup):
+    pixels = setup.tiles * 64
+    result = np.zeros((pixels, setup.frames, 2), dtype=np.int64)
+    assert len(blocks) == setup.tiles, f"{len(blocks)} blocks for {setup.tiles} tiles"
+    for tile, block in enumerate(blocks):
+        assert len(block) == 4 * setup.frames
+        for index, beat in enumerate(block):
+            frame, group = divmod(index, 4)
+            for k in range(16):
+                word = (beat >> (32 * k)) & 0xFFFFFFFF
+                re = word & 0xFFFF
+                im = word >> 16
+                result[64 * tile + 16 * group + k, frame] = (re - (re >> 15 << 16), im - (im >> 15 << 16))
+    return result
+
+
+def shared(generator):
+    # the same frames for every context that asks
+    cache = []
+
+    def generate(ctx):
+        if not cache:
+            cache.extend(generator(ctx))
+        return [frame.copy() for frame in cache]
+    return generate
+
+
+@pyuvm.test()
+class FilteredEnsembleTest(SvdTest):
+    """Filtered ensemble bit-exact against an integer model, power image unchanged by the enable."""
+
+    async def scenario(self):
+        base = dict(frames=7, hop=7, lo=1, hi=7, cols=10, rows=10, ring=16, sweeps=15)
+        setups = {2: ContextSetup(2, ensemble=True, shift=6, **base), 3: ContextSetup(3, **base)}
+        generator = shared(rank_one(self.np_rng, setups[2]))
+        for setup in setups.values():
+            await self.start_context(setup, generator, limit=setup.frames)
+        await self.env.run_until(lambda: len(self.env.sink.images) >= 2 and len(self.env.filtered.jobs) >= 1,
+                                 300_000, "filtered ensemble")
+        images = {image["ctx"]: image for image in self.env.sink.images}
+        assert np.array_equal(images[2]["power"].view(np.uint32), images[3]["power"].view(np.uint32)), \
+            "power image changed by the filtered ensemble"
+        job = self.env.filtered.jobs[0]
+        assert job["ctx"] == 2 and job["frames"] == 7 and not self.env.filtered.aborted
+        setup = setups[2]
+        frames = self.env.ensemble(2, 0, setup.frames)
+        vectors = [entry for entry in self.env.vectors.jobs if entry["ctx"] == 2][0]
+        expected = filtered_reference(frames, vectors, setup)
+        measured = unpack_blocks(job["blocks"], setup)
+        mismatches = np.argwhere(np.any(measured != expected, axis=-1))
+        assert len(mismatches) == 0, (f"{len(mismatches)} filtered samples differ, first at pixel, frame "
+                                      f"{mismatches[0].tolist()}: {measured[tuple(mismatches[0])]} against "
+                                      f"{expected[tuple(mismatches[0])]}")
+        hi = min(setup.hi, setup.frames)
+        _, basis = svd_model.eigen_decomposition(frames, "svd")
+        matrix = svd_model.to_complex(frames)
+        blood = matrix @ basis[:, setup.lo:hi] @ basis[:, setup.lo:hi].conj().T * 2.0 ** setup.shift
+        sampled = measured[:setup.pixels, :, 0] + 1j * measured[:setup.pixels, :, 1]
+        error = 20.0 * np.log10(np.linalg.norm(sampled - blood) / np.linalg.norm(blood))
+        record("svd_filtered_exact", f"{setup.pixels * setup.frames} samples equal to the integer model, "
+               f"NRMSE {error:.1f} dB against float64 S V_b V_b^H")
