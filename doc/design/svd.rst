@@ -1,7 +1,7 @@
 Gram accumulator, power Doppler and SVD scheduler
 =================================================
 
-The SVD engine is built around one MAC array that serves two phases of a job. In the Gram phase it forms the exact Gram matrix of the ensemble, and in the projection phase it projects every pixel onto the selected eigenvectors. Between them the eigensolver (described with the Jacobi unit) works on the shared Gram/eigenvector store. The scheduler (ysr_svd_sched) chooses the jobs and sequences their phases, and ysr_svd connects the units.
+The SVD engine is built around one MAC array that serves two phases of a job. In the Gram phase it forms the exact Gram matrix of the ensemble, and in the projection phase it projects every pixel onto the selected eigenvectors and, for a context with the filtered ensemble or the velocity image, rebuilds the filtered frames from those projections. Between them the eigensolver (described with the Jacobi unit) works on the shared Gram/eigenvector store. The scheduler (ysr_svd_sched) chooses the jobs and sequences their phases, and ysr_svd connects the units.
 
 .. list-table::
    :header-rows: 1
@@ -23,13 +23,17 @@ The SVD engine is built around one MAC array that serves two phases of a job. In
    * - ysr_mac_array
      - 64 pixels x 2 operand sets of complex multiply, two 64-input adder trees, 128 accumulators
    * - ysr_pd
-     - power Doppler unit: ranking, coefficient supply, power
+     - power Doppler unit: ranking, coefficient and eigenvector supply, power, reconstruction, velocity
    * - ysr_pd_rank
      - eigenvalue ranking and the list of selected columns
    * - ysr_coef_convert
      - FP32 to 24-bit fixed point, 2^22 = 1.0, round to nearest even, saturating
    * - ysr_pd_power
      - two projection banks behind ysr_ram_1r1w, four FP32 power lanes, output tile
+   * - ysr_pd_recon
+     - coefficient store, frame pair slots, rounding with the filter shift, filtered beat queue
+   * - ysr_pd_image
+     - merge of the power and velocity beats into the image stream
    * - ysr_svd_pkg
      - settings struct, widths and fixed latencies of the unit
 
@@ -106,6 +110,39 @@ The two projection banks are held in 16 instances of ysr_ram_1r1w, one per drain
 
 The projection phase takes, per tile, ceil(K/2) passes of N cycles for K selected columns, so the full image costs about P N K / 128 cycles. The power lanes keep up while N is at least 16. For N = 8 every pass waits for the 16-cycle drain.
 
+Reconstruction
+--------------
+
+With FILTER.ENSEMBLE or FILTER.VELOCITY set, the Gram unit follows the projection passes of every tile with its reconstruction. The tile buffer is not read, so the half that held the tile is released when the last projection pass has read it, and the fetch of the next tile runs during the reconstruction. The first reconstruction pass waits until the side pipeline is empty, which puts the coefficients of the last projection pass in the store before they are read.
+
+A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected columns at one per cycle, in the order of the selection list (one column with zero entries for an empty selection). In ModeReconstruct the MAC array multiplies the coefficient row of column k by conj(V16[t][k]) in operand set 0 and by conj(V16[t + 1][k]) in set 1, and accumulates over k in the projection accumulators, with the latency of a projection pass. A pass starts only when three conditions hold: 128 cycles have passed since the first issue of the pass before (the pass timer, which also spans the tiles), the beat queue has room for the pass, and for the first pass of a tile the velocity estimate can take a whole tile. The tile ends after the issue of its last pair, which is where a run clear takes effect, and the next tile's projection can start in the following cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - latency (cycles)
+   * - column issue to coefficient row and V16 pair at the array
+     - 5 (CoefLatency, as for the projection)
+   * - column issue to coefficient store read
+     - 4
+   * - last column of a pair to accumulators complete
+     - 10
+   * - accumulators complete to first beat in the queue
+     - 4
+
+Coefficient store. At the end of every projection pass, the top 30 bits of the 48-bit sums of both operand sets are registered, and in the next cycle each part is rounded to c = sat24(floor((Y + 2^18) / 2^19)) and written. The rounding adds the bit below the kept part to a 24-bit value after the saturation test, so no long carry chain follows the accumulator. The store has two ysr_ram_1r1w banks of max_frames / 2 rows of 3,072 bits (64 pixels of 24+24 bits), the even columns of the selection list in bank 0 and the odd ones in bank 1. A projection pass writes its two columns into the two banks at the address of its pair, and a reconstruction reads both banks at column k / 2 and keeps the bank of k mod 2. The store is written only in the projection passes of a tile and read only in its reconstruction, so reads and writes never meet.
+
+V16 supply. The reconstruction needs V[t][k] and V[t + 1][k] in the same cycle. They lie in one 2x2 block at different quarters, hence in different banks, but the projection port read a single row. The port therefore has a second row input (p_rd_row_b) for the read from the copy in A, and the reconstruction reads V[t][k] from V and V[t + 1][k] from the copy through the same column lookup as the projection. The projection drives both rows with t, so its reads are unchanged. Each entry is converted by ysr_coef_convert with 16 bits, 15 fraction bits and the symmetric limit of 32767, alongside the 24-bit conversion of the projection. When N is odd, the second frame of the last pair reads the padded row N, whose result is not emitted.
+
+Rounding. At the end of a pass the 128 accumulators are copied in one cycle into eight slots of 16 pixels, each an instance of ysr_ram_1r1w of one 1,536-bit word, slot 4s + b holding pixels 16b to 16b + 15 of frame t + s. The slots are drained one per cycle (D = 8, four slots for the single frame of an odd N). Each drained slot passes through a 48-bit arithmetic shift by 17 - s, then the rounding x = sat16((Z + 1) / 2) floored, whose saturation test looks at the shifted bits above bit 15 and whose add is 16 bits wide. Pixels at or beyond P in the last tile are forced to zero. The result is one 512-bit beat per slot, in the order of the filtered stream.
+
+Stream packing. The rounded beats enter a queue of 16 beats with flip-flop storage, which a kill or a new job empties at once. A pass reserves its eight (or four) beats when it starts, so the queue never overflows and the array never waits on a pass in flight. The head of the queue goes to the filtered stream when FILTER.ENSEMBLE is set, with ``block_last`` on beat 3 of frame N - 1 and ``last`` on that beat of the last tile, and in the same cycle to the velocity estimate when FILTER.VELOCITY is set. With only the velocity image, the queue drains at one beat per cycle. Nothing is subtracted, and the power path sees the same passes and banks as without the enables, so the power image is bit-identical.
+
+Image stream. ysr_pd_image passes the power beats through unchanged while the velocity image is off. With it on, the velocity beats of ysr_pd_velocity and the power beats share the stream in groups of four. The source whose beat is shown first keeps the stream until four of its beats are taken, and a shown beat is never withdrawn except by an abort. ``last`` is set on the final beat of whichever source finishes second, and that beat ends the image.
+
+Per tile the reconstruction takes ceil(N/2) passes of max(K, 128) cycles, plus about 14 cycles of wait for the side pipeline after the projection. This is within the 64-cycle allowance of the specification while the streams are ready. The filtered stream offers at most 8 beats per 128 cycles.
+
 Scheduler
 ---------
 
@@ -122,7 +159,7 @@ Actions 2 to 4 wait until the trees have settled on the current values, which ta
 
 Bound. A context is selected only while it has the least value, so after its job its value exceeds the least value by at most the charge of one job. A lifted value is never above the least value, and retained values only fall under the subtraction. After the subtraction every value is therefore at most the largest job charge. A full-size job (N = 256, P = 32,768, 31 sweeps) takes fewer than 2^26 cycles and the largest stride is 2^16, so every value is below 2^42. Values are kept in 48 bits and the charge saturates.
 
-Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the next tile boundary of the Gram or projection phase and at once in the other phases. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
+Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the next tile boundary of the Gram or projection phase (after the tile's reconstruction) and at once in the other phases. The filter settings of the context are latched with the rest of the job at selection. The filtered ensemble is announced with the image at the start of the projection phase, and the job ends when both its image and its filtered ensemble have left. An abort pulses the abort of each stream that was announced and has not ended. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
 
 Budget
 ------
@@ -147,6 +184,9 @@ The budget below counts cycles of the engine per job. Tile fetch latency is hidd
    * - projection
      - T ceil(K/2) N
      - 6.4 M
+   * - reconstruction (either enable set)
+     - T ceil(N/2) max(K, 128)
+     - 6.4 M (K = 200)
 
 Measured results
 ----------------
