@@ -242,14 +242,28 @@ module ysr_pd
   logic [AxiDataW-1:0] velocity_data;
   logic                velocity_last;
 
-  assign velocity_valid = 1'b0;
-  assign velocity_data = '0;
-  assign velocity_last = 1'b0;
-  assign recon_tile_ready = 1'b1;
+  logic                velocity_tile_ready;
 
-  logic unused_samples;
-  assign unused_samples = ^{sample_valid, sample_data, sample_beat, sample_first_frame, sample_last_frame,
-                            sample_last_tile, velocity_ready};
+  ysr_pd_velocity #(
+      .Cfg(Cfg)
+  ) u_velocity (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cancel(cancel),
+      .sample_valid(sample_valid),
+      .sample_data(sample_data),
+      .sample_beat(sample_beat),
+      .sample_first_frame(sample_first_frame),
+      .sample_last_frame(sample_last_frame),
+      .sample_last_tile(sample_last_tile),
+      .tile_ready(velocity_tile_ready),
+      .velocity_valid(velocity_valid),
+      .velocity_ready(velocity_ready),
+      .velocity_data(velocity_data),
+      .velocity_last(velocity_last)
+  );
+
+  assign recon_tile_ready = !filter.velocity || velocity_tile_ready;
 
   // power accumulation and image stream
   logic        power_valid;
