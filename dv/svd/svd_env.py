@@ -156,7 +156,8 @@ class ImageSink(uvm_component):
             ctx = int(self.dut.image_start_ctx.value)
             frame = int(self.dut.image_start_frame.value)
             assert ctx not in self.open, "image started while another of the context is open"
-            self.open[ctx] = dict(ctx=ctx, frame=frame, beats=[], start=cycle)
+            self.open[ctx] = dict(ctx=ctx, frame=frame, beats=[], velocity_beats=[], kinds=[], start=cycle,
+                                  with_velocity=int(self.dut.image_start_velocity.value))
             self.starts.append((ctx, frame))
         if int(self.dut.image_abort_valid.value):
             ctx = int(self.dut.image_abort_ctx.value)
@@ -167,10 +168,11 @@ class ImageSink(uvm_component):
             velocity = (value >> 1) & 1
             data = (value >> 2) & ((1 << 512) - 1)
             ctx = value >> 514
-            assert not velocity, "velocity beat in an image without velocity"
             assert ctx in self.open, f"image beat of context {ctx} without a start"
             image = self.open[ctx]
-            image["beats"].append(data)
+            assert not velocity or image["with_velocity"], "velocity beat in an image without velocity"
+            image["kinds"].append(velocity)
+            image["velocity_beats" if velocity else "beats"].append(data)
             if last:
                 words = []
                 for beat in image["beats"]:

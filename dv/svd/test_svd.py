@@ -324,23 +324,37 @@ def shared(generator):
     return generate
 
 
+def velocity_reference(samples, pixels):
+    # lag-one phase of the rounded samples, pi at 2^15
+    x = samples[:, :, 0].astype(np.int64) + 1j * samples[:, :, 1].astype(np.int64)
+    lag = np.sum(x[:, 1:] * np.conj(x[:, :-1]), axis=1)
+    phase = np.round(np.angle(lag) * 32768.0 / np.pi).astype(np.int64)
+    phase[lag == 0] = 0
+    phase[pixels:] = 0
+    return (phase + 32768) % 65536 - 32768
+
+
 @pyuvm.test()
 class FilteredEnsembleTest(SvdTest):
     """Filtered ensemble bit-exact against an integer model, power image unchanged by the enable."""
 
     async def scenario(self):
         base = dict(frames=7, hop=7, lo=1, hi=7, cols=10, rows=10, ring=16, sweeps=15)
-        setups = {2: ContextSetup(2, ensemble=True, shift=6, **base), 3: ContextSetup(3, **base)}
+        setups = {2: ContextSetup(2, ensemble=True, shift=6, **base), 3: ContextSetup(3, **base),
+                  4: ContextSetup(4, ensemble=True, velocity=True, shift=6, **base)}
         generator = shared(rank_one(self.np_rng, setups[2]))
         for setup in setups.values():
             await self.start_context(setup, generator, limit=setup.frames)
-        await self.env.run_until(lambda: len(self.env.sink.images) >= 2 and len(self.env.filtered.jobs) >= 1,
-                                 300_000, "filtered ensemble")
+        await self.env.run_until(lambda: len(self.env.sink.images) >= 3 and len(self.env.filtered.jobs) >= 2,
+                                 400_000, "filtered ensemble")
         images = {image["ctx"]: image for image in self.env.sink.images}
-        assert np.array_equal(images[2]["power"].view(np.uint32), images[3]["power"].view(np.uint32)), \
-            "power image changed by the filtered ensemble"
-        job = self.env.filtered.jobs[0]
-        assert job["ctx"] == 2 and job["frames"] == 7 and not self.env.filtered.aborted
+        for ctx in (2, 4):
+            assert np.array_equal(images[ctx]["power"].view(np.uint32), images[3]["power"].view(np.uint32)), \
+                f"power image of context {ctx} changed by the filter enables"
+        jobs = {job["ctx"]: job for job in self.env.filtered.jobs}
+        assert jobs[2]["frames"] == 7 and not self.env.filtered.aborted
+        assert jobs[4]["blocks"] == jobs[2]["blocks"], "filtered ensemble differs with the velocity image on"
+        job = jobs[2]
         setup = setups[2]
         frames = self.env.ensemble(2, 0, setup.frames)
         vectors = [entry for entry in self.env.vectors.jobs if entry["ctx"] == 2][0]
@@ -356,5 +370,31 @@ class FilteredEnsembleTest(SvdTest):
         blood = matrix @ basis[:, setup.lo:hi] @ basis[:, setup.lo:hi].conj().T * 2.0 ** setup.shift
         sampled = measured[:setup.pixels, :, 0] + 1j * measured[:setup.pixels, :, 1]
         error = 20.0 * np.log10(np.linalg.norm(sampled - blood) / np.linalg.norm(blood))
+        self.check_velocity(images[4], measured, setup)
         record("svd_filtered_exact", f"{setup.pixels * setup.frames} samples equal to the integer model, "
                f"NRMSE {error:.1f} dB against float64 S V_b V_b^H")
+
+    def check_velocity(self, image, samples, setup):
+        kinds = image["kinds"]
+        runs = []
+        for kind in kinds:
+            if runs and runs[-1][0] == kind:
+                runs[-1][1] += 1
+            else:
+                runs.append([kind, 1])
+        assert all(count % 4 == 0 for _, count in runs), f"power and velocity beats mixed inside a group: {runs}"
+        assert image["with_velocity"] == 1
+        groups = (setup.tiles + 1) // 2
+        assert len(image["velocity_beats"]) == 4 * groups, f"{len(image['velocity_beats'])} velocity beats"
+        phases = []
+        for beat in image["velocity_beats"]:
+            phases.extend((beat >> (16 * k)) & 0xFFFF for k in range(32))
+        measured = np.array(phases, dtype=np.int64)
+        measured = (measured + 32768) % 65536 - 32768
+        expected = np.zeros(len(measured), dtype=np.int64)
+        expected[:setup.tiles * 64] = velocity_reference(samples, setup.pixels)
+        distance = np.abs((measured - expected + 32768) % 65536 - 32768)
+        assert np.all(distance[:setup.pixels] <= 2), f"phase off by {distance.max()} LSB"
+        assert np.all(measured[setup.pixels:] == 0), "padding pixels carry a phase"
+        record("svd_velocity", f"{setup.pixels} phases within {distance[:setup.pixels].max()} LSB of the lag-one "
+               f"reference, {len(image['velocity_beats'])} velocity beats in groups of four")
