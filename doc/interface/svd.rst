@@ -86,7 +86,8 @@ Ports
      - high in every cycle of a job of the context (SVD_CYCLES)
    * - ``job_completed[C]``
      - out
-     - one-cycle pulse when a job of the context completes with its image (JOBS_DONE)
+     - one-cycle pulse when a job of the context completes with its image and, with FILTER.ENSEMBLE set, its
+       filtered ensemble (JOBS_DONE)
 
 Every output valid is low while ``rst_n`` is asserted.
 
@@ -142,7 +143,8 @@ Ring release
    * - event
      - release
    * - job k completes
-     - H frames of its context, in one record, when its last image beat has been accepted
+     - H frames of its context, in one record, when its last image beat has been accepted, and with
+       FILTER.ENSEMBLE set its last filtered beat as well
    * - run cleared
      - every frame the context holds (written and not released), in one record, once the context has no job and no outstanding tile read
    * - frame written while run is clear
