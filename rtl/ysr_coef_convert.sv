@@ -14,10 +14,10 @@ module ysr_coef_convert
   localparam logic [Width-1:0] Largest = {1'b0, {(Width - 1) {1'b1}}};
   localparam logic [Width-1:0] Smallest = Symmetric ? -Largest : ~Largest;
 
-  // the value is man * 2^(exp - SaturateExp) units of 2^-22: at or above SaturateExp it cannot fit,
-  // and a right shift past the mantissa leaves less than half a unit
+  // the value is man * 2^(exp - SaturateExp - ManW + Width) units of 2^-FractionBits: at or above
+  // SaturateExp it cannot fit, and a right shift past the mantissa leaves less than half a unit
   localparam int unsigned SaturateExp = 127 + Width - 1 - FractionBits;
-  localparam int unsigned ZeroExp = SaturateExp - ManW - 1;
+  localparam int unsigned ZeroExp = SaturateExp - Width - 1;
 
   logic              sign;
   logic [       7:0] exponent;
@@ -32,7 +32,7 @@ module ysr_coef_convert
   assign mantissa = {1'b1, a[22:0]};
   assign zero = (exponent <= 8'(ZeroExp)) || (exponent == 8'hFF && a[22:0] != '0);
   assign saturate = (exponent >= 8'(SaturateExp)) && !zero;
-  assign shift = 5'(8'(SaturateExp) - exponent);
+  assign shift = 5'(8'(SaturateExp + ManW - Width) - exponent);
   assign aligned = {mantissa, {ManW{1'b0}}} >> shift;
 
   // stage 1: align, keep guard and sticky
