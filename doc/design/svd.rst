@@ -126,7 +126,7 @@ A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected
      - 5 (CoefLatency, as for the projection)
    * - column issue to coefficient store read
      - 4
-   * - last column of a pair to accumulators complete
+   * - issue of the last column of a pair to accumulators complete
      - 10
    * - accumulators complete to first beat in the queue
      - 4
