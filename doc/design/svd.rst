@@ -141,7 +141,7 @@ Stream packing. The rounded beats enter a queue of 16 beats with flip-flop stora
 
 Image stream. ysr_pd_image passes the power beats through unchanged while the velocity image is off. With it on, the velocity beats of ysr_pd_velocity and the power beats share the stream in groups of four. The source whose beat is shown first keeps the stream until four of its beats are taken, and a shown beat is never withdrawn except by an abort. ``last`` is set on the final beat of whichever source finishes second, and that beat ends the image.
 
-Per tile the reconstruction takes ceil(N/2) passes of max(K, 128) cycles, plus about 14 cycles of wait for the side pipeline after the projection. This is within the 64-cycle allowance of the specification while the streams are ready. The filtered stream offers at most 8 beats per 128 cycles.
+Per tile the reconstruction takes ceil(N/2) passes of max(K, 128) cycles, plus the wait for the side pipeline after the projection, about 14 cycles. The last pass ends with the issue of its last column, so while the streams are ready a tile ends before the sum of its passes (see the measured results). The filtered stream offers at most 8 beats per 128 cycles.
 
 Scheduler
 ---------
@@ -241,6 +241,26 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - image aborted after 4 and 1 beats, no beat after the abort, frames released
      - as specified
      - svd, ProjectionAbortTest
+   * - filtered ensemble, N = 7, K = 6, P = 100 (two tiles), shift 6, against an integer model of the reconstruction
+     - all 700 samples equal, pixels past P zero
+     - exact
+     - svd, FilteredEnsembleTest
+   * - same ensemble against float64 S V_b V_b^H
+     - NRMSE -66.0 dB
+     - none given (shows the meaning of the samples)
+     - svd, FilteredEnsembleTest
+   * - power image of the same ensemble with the filtered ensemble, and with it and the velocity image
+     - bit-identical to the image with both off
+     - bit-identical
+     - svd, FilteredEnsembleTest
+   * - velocity phases against round(atan2(Im R, Re R) 2^15 / pi) of the rounded samples
+     - within 1 LSB, four velocity beats in one group
+     - within 2 LSB
+     - svd, FilteredEnsembleTest
+   * - tile reconstruction from the last projection issue to the tile end, beyond ceil(N/2) max(K, 128)
+     - -42 cycles (no pass waited on the streams)
+     - at most 64
+     - svd, FilteredEnsembleTest
 
 The Gram and projection datapaths are also tested alone at full size (suite svd_gram): exact Gram entries for N = 4, 5 and 8 with random and extreme pixels, and exact projection accumulators against integer sums. In the same suite, stale_returns_dropped cancels a job with reads in flight and starts the next job at once. The old returns arrive during the next job, with random beat fields on the idle bus. The next job's Gram matrix must be exact, and the pending outputs per tag and per context must follow the returns counted by the testbench.
 

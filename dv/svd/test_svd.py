@@ -324,6 +324,10 @@ def shared(generator):
     return generate
 
 
+RECON_PASS = 128
+RECON_SPARE = 64
+
+
 def velocity_reference(samples, pixels):
     # lag-one phase of the rounded samples, pi at 2^15
     x = samples[:, :, 0].astype(np.int64) + 1j * samples[:, :, 1].astype(np.int64)
@@ -343,6 +347,20 @@ class FilteredEnsembleTest(SvdTest):
         setups = {2: ContextSetup(2, ensemble=True, shift=6, **base), 3: ContextSetup(3, **base),
                   4: ContextSetup(4, ensemble=True, velocity=True, shift=6, **base)}
         generator = shared(rank_one(self.np_rng, setups[2]))
+        timing = dict(projection=[], starts=[], ends=[])
+        gram = self.dut.u_svd.u_gram
+        sched = self.dut.u_svd.u_sched
+
+        def watch(cycle):
+            if int(sched.job_ctx.value) != 2:
+                return
+            if int(gram.coef_req_valid.value):
+                timing["projection"].append(cycle)
+            if int(gram.recon_req_valid.value) and int(gram.recon_req_first.value):
+                timing["starts"].append(cycle)
+            if int(gram.tile_done.value) and int(sched.phase_q.value) == 5:
+                timing["ends"].append(cycle)
+        self.env.watchers.append(watch)
         for setup in setups.values():
             await self.start_context(setup, generator, limit=setup.frames)
         await self.env.run_until(lambda: len(self.env.sink.images) >= 3 and len(self.env.filtered.jobs) >= 2,
@@ -371,8 +389,11 @@ class FilteredEnsembleTest(SvdTest):
         sampled = measured[:setup.pixels, :, 0] + 1j * measured[:setup.pixels, :, 1]
         error = 20.0 * np.log10(np.linalg.norm(sampled - blood) / np.linalg.norm(blood))
         self.check_velocity(images[4], measured, setup)
+        excess = self.check_timing(timing, setup, len(vectors["columns"]))
         record("svd_filtered_exact", f"{setup.pixels * setup.frames} samples equal to the integer model, "
                f"NRMSE {error:.1f} dB against float64 S V_b V_b^H")
+        record("svd_recon_timing", f"tile reconstruction at most {excess:+d} cycles against ceil(N/2) max(K, 128) "
+               f"(target <= +{RECON_SPARE})")
 
     def check_velocity(self, image, samples, setup):
         kinds = image["kinds"]
@@ -398,3 +419,19 @@ class FilteredEnsembleTest(SvdTest):
         assert np.all(measured[setup.pixels:] == 0), "padding pixels carry a phase"
         record("svd_velocity", f"{setup.pixels} phases within {distance[:setup.pixels].max()} LSB of the lag-one "
                f"reference, {len(image['velocity_beats'])} velocity beats in groups of four")
+
+    def check_timing(self, timing, setup, columns):
+        # a tile's reconstruction counts from its last projection issue to its end
+        passes = (setup.frames + 1) // 2
+        length = max(columns, 8, RECON_PASS)
+        assert len(timing["ends"]) == setup.tiles and len(timing["starts"]) == passes * setup.tiles
+        excess = None
+        for tile, end in enumerate(timing["ends"]):
+            starts = timing["starts"][passes * tile:passes * (tile + 1)]
+            begin = max(cycle for cycle in timing["projection"] if cycle < starts[0])
+            assert all(later - earlier >= length for earlier, later in zip(starts, starts[1:])), \
+                f"passes of tile {tile} closer than {length} cycles: {starts}"
+            value = end - begin - passes * length
+            excess = value if excess is None else max(excess, value)
+        assert excess <= RECON_SPARE, f"a tile's reconstruction exceeds its passes by {excess} cycles"
+        return excess
