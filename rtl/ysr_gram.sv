@@ -80,7 +80,7 @@ module ysr_gram
     output logic              recon_last_tile
 );
 
-  localparam int unsigned MacSumLatency = 11;
+  localparam int unsigned MacSumLatency = 12;
   localparam int unsigned MacAccLatency = 5;
   localparam int unsigned StoreReadTap = 1 + MacSumLatency - GramReadLatency;
   localparam int unsigned SumTap = 1 + MacSumLatency;
@@ -532,6 +532,9 @@ module ysr_gram
   assign recon_last_tile = acc_side.last_tile;
 
 `ifndef SYNTHESIS
+  mode_supported :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> mode inside {ModeGram, ModeProject});
+
   sum_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
       (mode_q == ModeGram && sum_side.valid) |-> sum_valid);
