@@ -15,7 +15,7 @@ The SVD engine is built around one MAC array that serves two phases of a job. In
    * - ysr_min_tree
      - pipelined least-value search over the contexts
    * - ysr_gram
-     - tile sequencing for both phases, Gram read-modify-write, coefficient requests
+     - tile sequencing for both phases and the reconstruction, Gram read-modify-write, coefficient requests
    * - ysr_tile_fetch
      - tile requests, return assembly, outstanding reads per tag
    * - ysr_tile_buffer
@@ -99,7 +99,7 @@ Reconstruction mode
 
 Reconstruction mode forms, per pixel p and operand set s, the sum over a pass of coef_row[p] conj(vector[s]). The coefficient row (y_k[p] of one selected column k) is the same for both sets and takes the 24-bit side. The V entries take the 16-bit side, V[t, k] in set 0 and V[t+1, k] in set 1, and each is broadcast to the 64 pixels. The imaginary part of the V entry is negated as it is loaded into the 16-bit operand register, so neither component may be -32768, and an assertion checks this at the input. This is the mode in which the two sets have different 16-bit operands.
 
-The products go into the projection accumulators, with in_first starting a new sum, and reach them at the same stage as in projection mode. Gram and projection results are the same as before the mode was added. ysr_gram ties coef_row and vector to zero and never selects the mode.
+The products go into the projection accumulators, with in_first starting a new sum, and reach them at the same stage as in projection mode. Gram and projection results are the same as before the mode was added. ysr_gram selects the mode for the entries of the reconstruction passes only (section Reconstruction).
 
 .. list-table::
    :header-rows: 1
