@@ -159,7 +159,7 @@ Reconstruction
 
 With FILTER.ENSEMBLE or FILTER.VELOCITY set, the Gram unit follows the projection passes of every tile with its reconstruction. The tile buffer is not read, so the half that held the tile is released when the last projection pass has read it, and the fetch of the next tile runs during the reconstruction. The first reconstruction pass waits until the side pipeline is empty, which puts the coefficients of the last projection pass in the store before they are read.
 
-A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected columns at one per cycle, in the order of the selection list (one column with zero entries for an empty selection). In ModeReconstruct the MAC array multiplies the coefficient row of column k by conj(V16[t][k]) in operand set 0 and by conj(V16[t + 1][k]) in set 1, and accumulates over k in the projection accumulators, with the latency of a projection pass. A pass starts only when three conditions hold: 128 cycles have passed since the first issue of the pass before (the pass timer, which also spans the tiles), the beat queue has room for the pass, and for the first pass of a tile the velocity estimate can take a whole tile. The tile ends with the issue of the last column of its last pair, which is where a run clear takes effect, and the next tile's projection can start in the following cycle.
+A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected columns at one per cycle, in the order of the selection list (one column with zero entries for an empty selection). In ModeReconstruct the MAC array multiplies the coefficient row of column k by conj(V16[t][k]) in operand set 0 and by conj(V16[t + 1][k]) in set 1, and accumulates over k in the projection accumulators, with the latency of a projection pass. A pass starts only when three conditions hold: 128 cycles have passed since the first issue of the pass before (the pass timer, which also spans the tiles), the beat queue has room for the pass, and for the first pass of a tile the velocity estimate can take a whole tile. The tile ends with the issue of the last column of its last pair, and the next tile's projection can start in the following cycle. A run clear takes effect there, so the beats of the tile's last pair, and any beat still queued, are cut with the stream and the tile's block stays incomplete.
 
 .. list-table::
    :header-rows: 1
@@ -282,7 +282,7 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - exact, at most -50 dB
      - svd, StaleReturnsTest
    * - run clear and kill in the projection phase
-     - image aborted after 4 and 1 beats, no beat after the abort, frames released
+     - image aborted after 4 and 2 beats, no beat after the abort, frames released
      - as specified
      - svd, ProjectionAbortTest
    * - filtered ensemble, N = 7, K = 6, P = 100 (two tiles), shift 6, against an integer model of the reconstruction
@@ -301,6 +301,12 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - within 1 LSB, four velocity beats in one group
      - within 2 LSB
      - svd, FilteredEnsembleTest
+   * - run clear and kill while the filtered ensemble streams (two tiles, both enables), then a filtered job of
+       another context
+     - image and filtered stream aborted, no beat after the aborts, frames released, the next job's blocks
+       complete and its NRMSE -102.8 dB
+     - as specified
+     - svd, FilteredAbortTest
    * - tile reconstruction from the last projection issue to the tile end, beyond ceil(N/2) max(K, 128)
      - -42 cycles (no pass waited on the streams)
      - at most 64

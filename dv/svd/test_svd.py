@@ -435,3 +435,42 @@ class FilteredEnsembleTest(SvdTest):
             excess = value if excess is None else max(excess, value)
         assert excess <= RECON_SPARE, f"a tile's reconstruction exceeds its passes by {excess} cycles"
         return excess
+
+
+@pyuvm.test()
+class FilteredAbortTest(SvdTest):
+    """Run clear and kill while the filtered ensemble streams, then a complete filtered job of another context."""
+
+    async def scenario(self):
+        base = dict(frames=8, hop=8, lo=1, hi=8, cols=16, rows=8, ring=16, sweeps=15, shift=6)
+        setups = {5: ContextSetup(5, ensemble=True, velocity=True, **base),
+                  6: ContextSetup(6, ensemble=True, velocity=True, **base),
+                  7: ContextSetup(7, ensemble=True, **base)}
+        for setup in setups.values():
+            await self.start_context(setup, synthetic(self.np_rng, setup), limit=setup.frames)
+        stopped = {}
+        filtered = self.env.filtered
+
+        def watch(cycle):
+            for ctx, action in ((5, self.env.control.clear_run), (6, self.env.control.kill)):
+                job = filtered.open.get(ctx)
+                if ctx not in stopped and job is not None and job["beats"]:
+                    stopped[ctx] = cycle
+                    action(ctx)
+        self.env.watchers.append(watch)
+        await self.env.run_until(lambda: any(job["ctx"] == 7 for job in filtered.jobs)
+                                 and {5, 6} <= {job["ctx"] for job in filtered.aborted}
+                                 and self.env.source.released.get(5, 0) == self.env.source.written[5],
+                                 400_000, "filtered aborts")
+        aborted = {job["ctx"]: job for job in filtered.aborted}
+        images = {image["ctx"] for image in self.env.sink.aborted}
+        assert {5, 6} <= images, "image not aborted with the filtered ensemble"
+        assert not any(job["ctx"] in (5, 6) for job in filtered.jobs), "a stopped job completed its ensemble"
+        job = [job for job in filtered.jobs if job["ctx"] == 7][0]
+        assert len(job["blocks"]) == setups[7].tiles and job["frames"] == 8
+        image = [image for image in self.env.sink.images if image["ctx"] == 7][0]
+        error, _, _ = self.env.image_error(image, setups[7])
+        assert error <= NRMSE_LIMIT_DB
+        record("svd_filtered_abort", f"run clear after {len(aborted[5]['blocks'])} whole blocks, kill after "
+               f"{len(aborted[6]['blocks'])}, both streams aborted, frames released, next filtered job complete, "
+               f"NRMSE {error:.1f} dB")
