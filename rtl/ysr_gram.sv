@@ -56,23 +56,23 @@ module ysr_gram
     input  coef_t              coef          [2],
 
     // reconstruction operands
-    output logic                recon_req_valid,
-    output logic                recon_req_first,
-    output logic   [FrameW-1:0] recon_req_row,
-    output logic   [FrameW-1:0] recon_req_column,
-    input  coef_t               coef_row        [Pixels],
-    input  iq16_t               vector          [     2],
-    input  logic                recon_pass_ready,
-    input  logic                recon_tile_ready,
+    output logic               recon_req_valid,
+    output logic               recon_req_first,
+    output logic  [FrameW-1:0] recon_req_row,
+    output logic  [FrameW-1:0] recon_req_column,
+    input  coef_t              coef_row        [Pixels],
+    input  iq16_t              vector          [     2],
+    input  logic               recon_pass_ready,
+    input  logic               recon_tile_ready,
 
     // projection results, one bank per pass
-    output logic      proj_valid,
-    output logic      proj_first_pass,
-    output logic      proj_last_pass,
-    output logic      proj_last_tile,
-    output logic [FrameW-1:0] proj_pair,
-    output proj_acc_t proj_acc       [2][Pixels],
-    input  logic      proj_bank_free,
+    output logic                   proj_valid,
+    output logic                   proj_first_pass,
+    output logic                   proj_last_pass,
+    output logic                   proj_last_tile,
+    output logic      [FrameW-1:0] proj_pair,
+    output proj_acc_t              proj_acc       [2][Pixels],
+    input  logic                   proj_bank_free,
 
     // reconstructed frame pairs in the same accumulators
     output logic              recon_valid,
@@ -136,10 +136,10 @@ module ysr_gram
   logic                         outer_has_pair;
   logic                         pass_credit;
   side_t                        issue;
-  side_t                        pipe           [PipeDepth+1];
+  side_t                        pipe            [PipeDepth+1];
   logic                         pipe_busy;
   logic                         reads_behind;
-  logic                         held_load      [          2];
+  logic                         held_load       [          2];
 
   assign half = tile_q[0];
   assign last_inner = (inner_q + 1'b1 == frames);

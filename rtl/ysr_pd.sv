@@ -12,18 +12,18 @@ module ysr_pd
     input logic clk,
     input logic rst_n,
 
-    input  logic                   cancel,
-    input  ctx_t                   job_ctx,
-    input  logic [FrameCountW-1:0] frames,
-    input  logic [FrameCountW-1:0] lo,
-    input  logic [FrameCountW-1:0] hi,
-    input  logic                   rank_start,
-    output logic                   rank_done,
-    input  logic                   power_start,
-    output logic [     FrameW-1:0] pairs,
-    output logic [FrameCountW-1:0] selected,
-    input  filter_cfg_t            filter,
-    input  logic [      TailW-1:0] tail_pixels,
+    input  logic                          cancel,
+    input  ctx_t                          job_ctx,
+    input  logic        [FrameCountW-1:0] frames,
+    input  logic        [FrameCountW-1:0] lo,
+    input  logic        [FrameCountW-1:0] hi,
+    input  logic                          rank_start,
+    output logic                          rank_done,
+    input  logic                          power_start,
+    output logic        [     FrameW-1:0] pairs,
+    output logic        [FrameCountW-1:0] selected,
+    input  filter_cfg_t                   filter,
+    input  logic        [      TailW-1:0] tail_pixels,
 
     // store projection port
     output logic                p_rd_valid,
@@ -44,47 +44,47 @@ module ysr_pd
     output coef_t              coef          [2],
 
     // reconstruction operands
-    input  logic              recon_req_valid,
-    input  logic              recon_req_first,
-    input  logic [FrameW-1:0] recon_req_row,
-    input  logic [FrameW-1:0] recon_req_column,
-    output coef_t             coef_row        [Pixels],
-    output iq16_t             vector          [     2],
-    output logic              recon_pass_ready,
-    output logic              recon_tile_ready,
+    input  logic               recon_req_valid,
+    input  logic               recon_req_first,
+    input  logic  [FrameW-1:0] recon_req_row,
+    input  logic  [FrameW-1:0] recon_req_column,
+    output coef_t              coef_row        [Pixels],
+    output iq16_t              vector          [     2],
+    output logic               recon_pass_ready,
+    output logic               recon_tile_ready,
 
     // projections in, image out
-    input  logic        proj_valid,
-    input  logic        proj_first_pass,
-    input  logic        proj_last_pass,
-    input  logic        proj_last_tile,
-    input  logic [FrameW-1:0] proj_pair,
-    input  proj_acc_t   proj_acc       [2][Pixels],
-    output logic        proj_bank_free,
-    input  logic        recon_valid,
-    input  logic [FrameW-1:0] recon_row,
-    input  logic        recon_last_tile,
-    output logic        image_valid,
-    input  logic        image_ready,
-    output image_beat_t image_beat,
-    output logic        image_done,
-    output logic        filt_valid,
-    input  logic        filt_ready,
-    output filt_beat_t  filt_beat,
-    output logic        filt_done
+    input  logic                     proj_valid,
+    input  logic                     proj_first_pass,
+    input  logic                     proj_last_pass,
+    input  logic                     proj_last_tile,
+    input  logic        [FrameW-1:0] proj_pair,
+    input  proj_acc_t                proj_acc       [2][Pixels],
+    output logic                     proj_bank_free,
+    input  logic                     recon_valid,
+    input  logic        [FrameW-1:0] recon_row,
+    input  logic                     recon_last_tile,
+    output logic                     image_valid,
+    input  logic                     image_ready,
+    output image_beat_t              image_beat,
+    output logic                     image_done,
+    output logic                     filt_valid,
+    input  logic                     filt_ready,
+    output filt_beat_t               filt_beat,
+    output logic                     filt_done
 );
 
   localparam int unsigned ConvertLatency = 2;
   localparam int unsigned ValidDelay = GramReadLatency + ConvertLatency;
 
   // eigenvalue ranking and column selection
-  logic [     IndexW-1:0] column_a;
-  logic [     IndexW-1:0] column_b;
-  logic                   column_a_valid;
-  logic                   column_b_valid;
-  logic [     FrameW-1:0] lookup_pair;
-  logic [     IndexW-1:0] column;
-  logic                   column_valid;
+  logic [IndexW-1:0] column_a;
+  logic [IndexW-1:0] column_b;
+  logic              column_a_valid;
+  logic              column_b_valid;
+  logic [FrameW-1:0] lookup_pair;
+  logic [IndexW-1:0] column;
+  logic              column_valid;
 
   // a reconstruction request names one column, both frames of its pair come from the two reads
   assign lookup_pair = recon_req_valid ? (recon_req_column >> 1) : coef_req_pair;

@@ -10,12 +10,12 @@ module ysr_pd_recon
     input logic clk,
     input logic rst_n,
 
-    input logic                   start,
-    input logic                   cancel,
-    input ctx_t                   job_ctx,
-    input filter_cfg_t            filter,
-    input logic [FrameCountW-1:0] frames,
-    input logic [      TailW-1:0] tail_pixels,
+    input logic                          start,
+    input logic                          cancel,
+    input ctx_t                          job_ctx,
+    input filter_cfg_t                   filter,
+    input logic        [FrameCountW-1:0] frames,
+    input logic        [      TailW-1:0] tail_pixels,
 
     // coefficients from the projection passes
     input logic                   proj_valid,
@@ -23,12 +23,12 @@ module ysr_pd_recon
     input proj_acc_t              proj_acc  [2][Pixels],
 
     // coefficient rows for the reconstruction passes
-    input  logic              recon_req_valid,
-    input  logic              recon_req_first,
-    input  logic [FrameW-1:0] recon_req_row,
-    input  logic [FrameW-1:0] recon_req_column,
-    output coef_t             coef_row        [Pixels],
-    output logic              pass_ready,
+    input  logic               recon_req_valid,
+    input  logic               recon_req_first,
+    input  logic  [FrameW-1:0] recon_req_row,
+    input  logic  [FrameW-1:0] recon_req_column,
+    output coef_t              coef_row        [Pixels],
+    output logic               pass_ready,
 
     // accumulated frame pairs
     input logic              recon_valid,
@@ -108,11 +108,11 @@ module ysr_pd_recon
   endfunction
 
   // coefficient rounding, one stage after the pass hands over
-  logic                     scale_valid_q;
-  logic [   RowAddrW-1:0]   scale_pair_q;
-  logic [    ScaledW-1:0]   scale_re_q     [2][Pixels];
-  logic [    ScaledW-1:0]   scale_im_q     [2][Pixels];
-  logic [   CoefRowW-1:0]   store_wdata    [2];
+  logic                scale_valid_q;
+  logic [RowAddrW-1:0] scale_pair_q;
+  logic [ ScaledW-1:0] scale_re_q    [2] [Pixels];
+  logic [ ScaledW-1:0] scale_im_q    [2] [Pixels];
+  logic [CoefRowW-1:0] store_wdata   [2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,10 +143,10 @@ module ysr_pd_recon
   end
 
   // coefficient store: even columns in bank 0, odd columns in bank 1
-  logic              read_valid  [CoefReadTap+1];
-  logic [FrameW-1:0] read_column [CoefReadTap+1];
-  logic              read_odd_q;
-  logic [CoefRowW-1:0] store_rdata[2];
+  logic                read_valid [CoefReadTap+1];
+  logic [  FrameW-1:0] read_column[CoefReadTap+1];
+  logic                read_odd_q;
+  logic [CoefRowW-1:0] store_rdata[            2];
 
   assign read_valid[0]  = recon_req_valid;
   assign read_column[0] = recon_req_column;
@@ -189,16 +189,16 @@ module ysr_pd_recon
   end
 
   // frame pair slots: slot 4s + b holds pixels 16b to 16b + 15 of frame t + s
-  logic                   drain_q;
-  logic [      ReconSlotW-1:0] slot_q;
-  logic [      ReconSlotW-1:0] slot_end_q;
-  logic                   pair_first_q;
-  logic                   pair_single_q;
-  logic                   pair_final_q;
-  logic                   pair_last_tile_q;
-  logic [  ReconSlotWordW-1:0] slot_wdata       [ReconSlots];
-  logic [  ReconSlotWordW-1:0] slot_rdata       [ReconSlots];
-  tag_t                   tag              [         4];
+  logic                      drain_q;
+  logic [    ReconSlotW-1:0] slot_q;
+  logic [    ReconSlotW-1:0] slot_end_q;
+  logic                      pair_first_q;
+  logic                      pair_single_q;
+  logic                      pair_final_q;
+  logic                      pair_last_tile_q;
+  logic [ReconSlotWordW-1:0] slot_wdata       [ReconSlots];
+  logic [ReconSlotWordW-1:0] slot_rdata       [ReconSlots];
+  tag_t                      tag              [         4];
 
   for (genvar slot = 0; slot < ReconSlots; slot++) begin : g_slot
     for (genvar k = 0; k < ReconBeatPixels; k++) begin : g_pack
@@ -270,11 +270,11 @@ module ysr_pd_recon
   end
 
   // rounding with the filter shift, pixels past P set to zero
-  logic [    ShiftW-1:0] shift;
-  logic [ProjAccW-1:0]   scaled_re_q [ReconBeatPixels];
-  logic [ProjAccW-1:0]   scaled_im_q [ReconBeatPixels];
-  logic [ReconBeatPixels-1:0] keep_q;
-  entry_t                rounded_q;
+  logic   [         ShiftW-1:0] shift;
+  logic   [       ProjAccW-1:0] scaled_re_q[ReconBeatPixels];
+  logic   [       ProjAccW-1:0] scaled_im_q[ReconBeatPixels];
+  logic   [ReconBeatPixels-1:0] keep_q;
+  entry_t                       rounded_q;
 
   assign shift = ShiftW'(17 - 32'(filter.shift));
 
@@ -299,13 +299,14 @@ module ysr_pd_recon
       rounded_q.last_frame <= tag[2].last_frame;
       rounded_q.last_tile <= tag[2].last_tile;
       for (int k = 0; k < ReconBeatPixels; k++) begin
-        rounded_q.data[32*k+:32] <= keep_q[k] ? {sample_of(scaled_im_q[k]), sample_of(scaled_re_q[k])} : '0;
+        rounded_q.data[32*k+:32] <= keep_q[k] ?
+            {sample_of(scaled_im_q[k]), sample_of(scaled_re_q[k])} : '0;
       end
     end
   end
 
   // beat queue, reserved a pass at a time
-  entry_t                  fifo_q         [FifoDepth];
+  entry_t                  fifo_q      [FifoDepth];
   logic   [  FifoPtrW-1:0] write_ptr_q;
   logic   [  FifoPtrW-1:0] read_ptr_q;
   logic   [FifoCountW-1:0] count_q;

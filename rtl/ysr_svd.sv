@@ -13,18 +13,18 @@ module ysr_svd
     input logic rst_n,
 
     // context state and settings
-    input logic     [  Contexts-1:0] run,
-    input logic     [  Contexts-1:0] dead,
-    input logic     [  Contexts-1:0] run_set,
-    input logic     [  Contexts-1:0] run_clear,
-    input svd_cfg_t                  svd_cfg    [Contexts],
-    input acq_cfg_t                  acq_cfg    [Contexts],
-    input logic     [   WeightW-1:0] weight     [Contexts],
-    input filter_cfg_t               filter_cfg [Contexts],
-    input logic     [RingCountW-1:0] ring_frames[Contexts],
-    input logic                      kill_valid,
-    input ctx_t                      kill_ctx,
-    input event_e                    kill_event,
+    input logic        [  Contexts-1:0] run,
+    input logic        [  Contexts-1:0] dead,
+    input logic        [  Contexts-1:0] run_set,
+    input logic        [  Contexts-1:0] run_clear,
+    input svd_cfg_t                     svd_cfg    [Contexts],
+    input acq_cfg_t                     acq_cfg    [Contexts],
+    input logic        [   WeightW-1:0] weight     [Contexts],
+    input filter_cfg_t                  filter_cfg [Contexts],
+    input logic        [RingCountW-1:0] ring_frames[Contexts],
+    input logic                         kill_valid,
+    input ctx_t                         kill_ctx,
+    input event_e                       kill_event,
 
     // DMA
     input  logic                             frame_valid,
@@ -68,37 +68,37 @@ module ysr_svd
   localparam int unsigned Pixels = Cfg.tile_pixels;
 
   // job description
-  ctx_t                         job_ctx;
-  logic       [    JobTagW-1:0] job_tag;
-  logic       [FrameCountW-1:0] job_frames;
-  logic       [FrameCountW-1:0] job_lo;
-  logic       [FrameCountW-1:0] job_hi;
-  logic       [      RingW-1:0] job_ring_base;
-  logic       [ RingCountW-1:0] job_ring_frames;
-  logic       [ TileCountW-1:0] job_tiles;
-  logic       [      Fp32W-1:0] job_threshold;
-  logic       [      Fp32W-1:0] job_tolerance;
-  logic       [            4:0] job_sweeps;
-  filter_cfg_t                  job_filter;
-  logic [$clog2(Cfg.tile_pixels)-1:0] job_tail;
+  ctx_t                                      job_ctx;
+  logic        [                JobTagW-1:0] job_tag;
+  logic        [            FrameCountW-1:0] job_frames;
+  logic        [            FrameCountW-1:0] job_lo;
+  logic        [            FrameCountW-1:0] job_hi;
+  logic        [                  RingW-1:0] job_ring_base;
+  logic        [             RingCountW-1:0] job_ring_frames;
+  logic        [             TileCountW-1:0] job_tiles;
+  logic        [                  Fp32W-1:0] job_threshold;
+  logic        [                  Fp32W-1:0] job_tolerance;
+  logic        [                        4:0] job_sweeps;
+  filter_cfg_t                               job_filter;
+  logic        [$clog2(Cfg.tile_pixels)-1:0] job_tail;
 
   // phase control
-  logic                         unit_abort;
-  logic                         gram_start;
-  gram_mode_e                   gram_mode;
-  logic                         gram_done;
-  logic                         gram_tile_done;
-  logic                         jacobi_start_valid;
-  logic                         jacobi_start_ready;
-  logic                         jacobi_done;
-  logic       [            4:0] jacobi_sweeps;
-  logic       [      Fp32W-1:0] jacobi_offdiag;
-  logic                         rank_start;
-  logic                         rank_done;
-  logic                         image_done;
-  logic                         filt_done;
-  logic       [   Contexts-1:0] reads_pending;
-  logic       [   TagCount-1:0] tag_pending;
+  logic                                      unit_abort;
+  logic                                      gram_start;
+  gram_mode_e                                gram_mode;
+  logic                                      gram_done;
+  logic                                      gram_tile_done;
+  logic                                      jacobi_start_valid;
+  logic                                      jacobi_start_ready;
+  logic                                      jacobi_done;
+  logic        [                        4:0] jacobi_sweeps;
+  logic        [                  Fp32W-1:0] jacobi_offdiag;
+  logic                                      rank_start;
+  logic                                      rank_done;
+  logic                                      image_done;
+  logic                                      filt_done;
+  logic        [               Contexts-1:0] reads_pending;
+  logic        [               TagCount-1:0] tag_pending;
 
   ysr_svd_sched #(
       .Cfg(Cfg)
@@ -171,39 +171,39 @@ module ysr_svd
   );
 
   // Gram accumulator and projection MAC array
-  logic                     g_rd_valid;
-  logic        [FrameW-1:0] g_rd_row;
-  logic        [FrameW-1:0] g_rd_col;
-  gram_entry_t              g_rd_data       [2];
-  logic                     g_wr_valid;
-  logic        [FrameW-1:0] g_wr_row;
-  logic        [FrameW-1:0] g_wr_col;
-  logic        [       1:0] g_wr_mask;
-  gram_entry_t              g_wr_data       [2];
-  logic                     coef_req_valid;
-  logic        [FrameW-1:0] coef_req_pair;
-  logic        [FrameW-1:0] coef_req_row;
-  coef_t                    coef            [2];
-  logic                     proj_valid;
-  logic                     proj_first_pass;
-  logic                     proj_last_pass;
-  logic                     proj_last_tile;
-  proj_acc_t                proj_acc        [2] [Pixels];
-  logic                     proj_bank_free;
-  logic        [FrameW-1:0] proj_pair;
-  logic        [FrameW-1:0] pairs;
-  logic   [FrameCountW-1:0] selected;
-  logic                     recon_req_valid;
-  logic                     recon_req_first;
-  logic        [FrameW-1:0] recon_req_row;
-  logic        [FrameW-1:0] recon_req_column;
-  coef_t                    coef_row        [Pixels];
-  iq16_t                    vector          [     2];
-  logic                     recon_pass_ready;
-  logic                     recon_tile_ready;
-  logic                     recon_valid;
-  logic        [FrameW-1:0] recon_row;
-  logic                     recon_last_tile;
+  logic                          g_rd_valid;
+  logic        [     FrameW-1:0] g_rd_row;
+  logic        [     FrameW-1:0] g_rd_col;
+  gram_entry_t                   g_rd_data        [     2];
+  logic                          g_wr_valid;
+  logic        [     FrameW-1:0] g_wr_row;
+  logic        [     FrameW-1:0] g_wr_col;
+  logic        [            1:0] g_wr_mask;
+  gram_entry_t                   g_wr_data        [     2];
+  logic                          coef_req_valid;
+  logic        [     FrameW-1:0] coef_req_pair;
+  logic        [     FrameW-1:0] coef_req_row;
+  coef_t                         coef             [     2];
+  logic                          proj_valid;
+  logic                          proj_first_pass;
+  logic                          proj_last_pass;
+  logic                          proj_last_tile;
+  proj_acc_t                     proj_acc         [     2] [Pixels];
+  logic                          proj_bank_free;
+  logic        [     FrameW-1:0] proj_pair;
+  logic        [     FrameW-1:0] pairs;
+  logic        [FrameCountW-1:0] selected;
+  logic                          recon_req_valid;
+  logic                          recon_req_first;
+  logic        [     FrameW-1:0] recon_req_row;
+  logic        [     FrameW-1:0] recon_req_column;
+  coef_t                         coef_row         [Pixels];
+  iq16_t                         vector           [     2];
+  logic                          recon_pass_ready;
+  logic                          recon_tile_ready;
+  logic                          recon_valid;
+  logic        [     FrameW-1:0] recon_row;
+  logic                          recon_last_tile;
 
   ysr_gram #(
       .Cfg(Cfg),

@@ -10,15 +10,15 @@ module ysr_svd_sched
     input logic rst_n,
 
     // context state and settings
-    input logic     [  Contexts-1:0] run,
-    input logic     [  Contexts-1:0] dead,
-    input logic     [  Contexts-1:0] run_set,
-    input logic     [  Contexts-1:0] run_clear,
-    input svd_cfg_t                  svd_cfg    [Contexts],
-    input acq_cfg_t                  acq_cfg    [Contexts],
-    input logic     [   WeightW-1:0] weight     [Contexts],
-    input filter_cfg_t               filter_cfg [Contexts],
-    input logic     [RingCountW-1:0] ring_frames[Contexts],
+    input logic        [  Contexts-1:0] run,
+    input logic        [  Contexts-1:0] dead,
+    input logic        [  Contexts-1:0] run_set,
+    input logic        [  Contexts-1:0] run_clear,
+    input svd_cfg_t                     svd_cfg    [Contexts],
+    input acq_cfg_t                     acq_cfg    [Contexts],
+    input logic        [   WeightW-1:0] weight     [Contexts],
+    input filter_cfg_t                  filter_cfg [Contexts],
+    input logic        [RingCountW-1:0] ring_frames[Contexts],
 
     // events
     input  logic          kill_valid,
@@ -29,19 +29,19 @@ module ysr_svd_sched
     output ring_release_t release_data,
 
     // job description, stable while the job runs
-    output ctx_t                   job_ctx,
-    output logic [    JobTagW-1:0] job_tag,
-    output logic [FrameCountW-1:0] job_frames,
-    output logic [FrameCountW-1:0] job_lo,
-    output logic [FrameCountW-1:0] job_hi,
-    output logic [      RingW-1:0] job_ring_base,
-    output logic [ RingCountW-1:0] job_ring_frames,
-    output logic [ TileCountW-1:0] job_tiles,
-    output logic [      Fp32W-1:0] job_threshold,
-    output logic [      Fp32W-1:0] job_tolerance,
-    output logic [            4:0] job_sweeps,
-    output filter_cfg_t            job_filter,
-    output logic [$clog2(Cfg.tile_pixels)-1:0] job_tail,
+    output ctx_t                                      job_ctx,
+    output logic        [                JobTagW-1:0] job_tag,
+    output logic        [            FrameCountW-1:0] job_frames,
+    output logic        [            FrameCountW-1:0] job_lo,
+    output logic        [            FrameCountW-1:0] job_hi,
+    output logic        [                  RingW-1:0] job_ring_base,
+    output logic        [             RingCountW-1:0] job_ring_frames,
+    output logic        [             TileCountW-1:0] job_tiles,
+    output logic        [                  Fp32W-1:0] job_threshold,
+    output logic        [                  Fp32W-1:0] job_tolerance,
+    output logic        [                        4:0] job_sweeps,
+    output filter_cfg_t                               job_filter,
+    output logic        [$clog2(Cfg.tile_pixels)-1:0] job_tail,
 
     // phase control
     output logic                      unit_abort,
@@ -400,7 +400,9 @@ module ysr_svd_sched
     end
     if (phase_q == PhaseLaunch) begin
       job_tiles <= TileCountW'(((2 * GridDimW)'(job_cols_q) * (2 * GridDimW)'(job_rows_q) +
-          (2 * GridDimW)'(Cfg.tile_pixels - 1)) >> $clog2(Cfg.tile_pixels));
+          (2 * GridDimW)'(Cfg.tile_pixels - 1)) >> $clog2(
+          Cfg.tile_pixels
+      ));
       job_tail <= $clog2(Cfg.tile_pixels)'(job_cols_q * job_rows_q);
     end
   end
@@ -589,8 +591,7 @@ module ysr_svd_sched
       jacobi_start_valid && !jacobi_start_ready && !abort_now |=> jacobi_start_valid);
 
   one_job_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_active && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) job_active && $past(
       job_active
   ) |-> $stable(
       job_ctx
@@ -600,8 +601,7 @@ module ysr_svd_sched
   else $error("ysr_svd_sched: job changed while one was running");
 
   job_opens_at_launch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_active && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) job_active && !$past(
       job_active
   ) |-> (phase_q == PhaseLaunch) || (phase_q == PhaseEnd && job_aborted_q))
   else $error("ysr_svd_sched: job opened in a phase other than launch");
