@@ -123,6 +123,16 @@ Weaknesses found by reasoning
        the ports do not show whether a frame's last beat and a ring release ever met in one cycle, and the
        kill allowance can hide a lost count in KillDuringImageWrite. No unit-level or formal check covers the
        count.
+   * - filtered block at a run clear
+     - A run clear takes effect with the issue of the tile's last column, so the beats of its last frame pair
+       and any beat still queued are cut with the stream, and the block of that tile is incomplete. The DMA
+       writes no status for it. ``svd`` FilteredAbortTest shows no whole block for a clear in the first tile.
+   * - reconstruction datapath at 600 MHz
+     - The 3,072-bit select between the two coefficient store banks and the 48-bit variable shift of the
+       sample rounding each take one stage. No synthesis of the changed SVD engine has been run yet.
+   * - coefficient store activity
+     - The coefficient rounding registers and the store are written at the end of every projection pass, also
+       with both filter enables clear, which costs power but no cycles.
    * - formal proofs
      - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
        descriptor path first reaches the port at step 19 and has no proof. The stream hold limit, the tile tag
