@@ -1,5 +1,6 @@
 module ysr_top
   import ysr_pkg::*;
+  import ysr_regs_pkg::*;
 #(
     parameter ysr_cfg_t Cfg = YsrDefaultCfg,
     parameter type axi_req_t = ysr_pkg::axi_req_t,
@@ -82,27 +83,7 @@ module ysr_top
 
   localparam int unsigned BusyPorts = 5;
   localparam int unsigned GroupCountW = 4;
-  localparam int unsigned CountPulses = 10;
-  localparam int unsigned CauseW = 8;
   localparam int unsigned HalfAddrW = $clog2(Cfg.num_samples / 2);
-
-  // counter slots of the register block
-  localparam int unsigned CountFramesWritten = 0;
-  localparam int unsigned CountFramesDropped = 1;
-  localparam int unsigned CountImagesWritten = 2;
-  localparam int unsigned CountImagesDropped = 3;
-  localparam int unsigned CountPacketsDiscarded = 4;
-  localparam int unsigned CountFiringsLost = 5;
-  localparam int unsigned CountGroupsDone = 6;
-  localparam int unsigned CountSvdCycles = 8;
-  localparam int unsigned CountJobsDone = 9;
-
-  // interrupt cause bits raised outside the register block
-  localparam int unsigned CauseImageDone = 0;
-  localparam int unsigned CauseFrameDropped = 1;
-  localparam int unsigned CauseImageDropped = 2;
-  localparam int unsigned CauseFiringLost = 4;
-  localparam int unsigned CausePacketDiscarded = 5;
 
   logic rst_n_sync;
 
@@ -190,6 +171,7 @@ module ysr_top
   logic [23:0] fire_timeout;
   logic [31:0] ring_cmdptr[Contexts];
   logic [31:0] image_cmdptr[Contexts];
+  logic [31:0] filter_cmdptr[Contexts];
   logic [31:0] window_base[Contexts];
   logic [31:0] window_limit[Contexts];
   logic [4:0] bus_reads[Contexts];
@@ -198,6 +180,8 @@ module ysr_top
   logic [Contexts-1:0][RingCountW-1:0] ring_frames_packed;
   logic [31:0] dma_ring_cmdptr[Contexts];
   logic [31:0] dma_image_cmdptr[Contexts];
+  logic [31:0] dma_filter_cmdptr[Contexts];
+  filter_cfg_t filter_cfg[Contexts];
   logic [FrameCountW-1:0] svd_frames[Contexts];
   logic [FrameCountW-1:0] svd_hop[Contexts];
   logic [FrameCountW-1:0] svd_cut_lo[Contexts];
@@ -289,6 +273,15 @@ module ysr_top
   logic [ysr_svd_pkg::FrameNumberW-1:0] image_start_frame;
   logic image_abort_valid;
   ctx_t image_abort_ctx;
+  logic image_start_velocity;
+  logic filt_valid;
+  logic filt_ready;
+  filt_beat_t filt_beat;
+  logic filt_start_valid;
+  ctx_t filt_start_ctx;
+  logic [FrameCountW-1:0] filt_start_frames;
+  logic filt_abort_valid;
+  ctx_t filt_abort_ctx;
   logic tile_req_valid;
   logic tile_req_ready;
   tile_req_t tile_req;
@@ -306,6 +299,12 @@ module ysr_top
   logic [Contexts-1:0] irq_image_done;
   logic [Contexts-1:0] irq_frame_dropped;
   logic [Contexts-1:0] irq_image_dropped;
+  logic [Contexts-1:0] blocks_written;
+  logic [Contexts-1:0] blocks_dropped;
+  logic [Contexts-1:0] velocities_skipped;
+  logic [Contexts-1:0] irq_filter_done;
+  logic [Contexts-1:0] irq_block_dropped;
+  logic [Contexts-1:0] irq_velocity_skipped;
   logic [Contexts-1:0] dma_busy;
 
   logic result_valid;
@@ -365,6 +364,7 @@ module ysr_top
       .fire_timeout       (fire_timeout),
       .ring_cmdptr        (ring_cmdptr),
       .image_cmdptr       (image_cmdptr),
+      .filter_cmdptr      (filter_cmdptr),
       .window_base        (window_base),
       .window_limit       (window_limit),
       .bus_reads          (bus_reads),
@@ -372,6 +372,7 @@ module ysr_top
       .ring_frames        (ring_frames),
       .dma_ring_cmdptr    (dma_ring_cmdptr),
       .dma_image_cmdptr   (dma_image_cmdptr),
+      .dma_filter_cmdptr  (dma_filter_cmdptr),
       .svd_frames         (svd_frames),
       .svd_hop            (svd_hop),
       .svd_cut_lo         (svd_cut_lo),
@@ -379,6 +380,7 @@ module ysr_top
       .jacobi_threshold   (jacobi_threshold),
       .jacobi_tolerance   (jacobi_tolerance),
       .jacobi_sweeps      (jacobi_sweeps),
+      .filter_cfg         (filter_cfg),
       .jacobi_done_valid  (result_valid),
       .jacobi_done_ctx    (result_ctx),
       .jacobi_done_sweeps (result_sweeps),
@@ -563,13 +565,21 @@ module ysr_top
       .image_start_ctx   (image_start_ctx),
       .image_abort_valid (image_abort_valid),
       .image_abort_ctx   (image_abort_ctx),
+      .image_start_velocity(image_start_velocity),
+      .filt_valid        (filt_valid),
+      .filt_ready        (filt_ready),
+      .filt_beat         (filt_beat),
+      .filt_start_valid  (filt_start_valid),
+      .filt_start_ctx    (filt_start_ctx),
+      .filt_start_frames (filt_start_frames),
+      .filt_abort_valid  (filt_abort_valid),
+      .filt_abort_ctx    (filt_abort_ctx),
       .tile_req_valid    (tile_req_valid),
       .tile_req_ready    (tile_req_ready),
       .tile_req          (tile_req),
       .tile_rsp_valid    (tile_rsp_valid),
       .tile_rsp          (tile_rsp),
       .frame_event_valid (frame_event_valid),
-      .frame_event_ready (1'b1),
       .frame_event       (frame_event),
       .ring_release_valid(ring_release_valid[1]),
       .ring_release      (ring_release[1]),
@@ -582,6 +592,7 @@ module ysr_top
       .wake              (wake),
       .ring_cmdptr       (ring_cmdptr),
       .image_cmdptr      (image_cmdptr),
+      .filter_cmdptr     (filter_cmdptr),
       .window_base       (window_base),
       .window_limit      (window_limit),
       .read_limit        (bus_reads),
@@ -596,9 +607,16 @@ module ysr_top
       .irq_image_done    (irq_image_done),
       .irq_frame_dropped (irq_frame_dropped),
       .irq_image_dropped (irq_image_dropped),
+      .blocks_written    (blocks_written),
+      .blocks_dropped    (blocks_dropped),
+      .velocities_skipped(velocities_skipped),
+      .irq_filter_done   (irq_filter_done),
+      .irq_block_dropped (irq_block_dropped),
+      .irq_velocity_skipped(irq_velocity_skipped),
       .busy              (dma_busy),
       .ring_cmdptr_rb    (dma_ring_cmdptr),
-      .image_cmdptr_rb   (dma_image_cmdptr)
+      .image_cmdptr_rb   (dma_image_cmdptr),
+      .filter_cmdptr_rb  (dma_filter_cmdptr)
   );
 
   ysr_svd #(
@@ -613,6 +631,7 @@ module ysr_top
       .svd_cfg          (svd_cfg),
       .acq_cfg          (acq_cfg),
       .weight           (weight_svd),
+      .filter_cfg       (filter_cfg),
       .ring_frames      (ring_frames),
       .kill_valid       (kill_valid),
       .kill_ctx         (kill_ctx),
@@ -632,8 +651,17 @@ module ysr_top
       .image_start_valid(image_start_valid),
       .image_start_ctx  (image_start_ctx),
       .image_start_frame(image_start_frame),
+      .image_start_velocity(image_start_velocity),
       .image_abort_valid(image_abort_valid),
       .image_abort_ctx  (image_abort_ctx),
+      .filt_valid       (filt_valid),
+      .filt_ready       (filt_ready),
+      .filt_beat        (filt_beat),
+      .filt_start_valid (filt_start_valid),
+      .filt_start_ctx   (filt_start_ctx),
+      .filt_start_frames(filt_start_frames),
+      .filt_abort_valid (filt_abort_valid),
+      .filt_abort_ctx   (filt_abort_ctx),
       .result_valid     (result_valid),
       .result_ctx       (result_ctx),
       .result_sweeps    (result_sweeps),
@@ -705,11 +733,17 @@ module ysr_top
       count_inc[c][CountGroupsDone] = closed_backlog[c] != '0;
       count_inc[c][CountSvdCycles] = svd_cycle_served[c];
       count_inc[c][CountJobsDone] = svd_job_completed[c];
+      count_inc[c][CountBlocksWritten] = blocks_written[c];
+      count_inc[c][CountBlocksDropped] = blocks_dropped[c];
+      count_inc[c][CountVelocitiesSkipped] = velocities_skipped[c];
       cause_set[c][CauseImageDone] = irq_image_done[c];
       cause_set[c][CauseFrameDropped] = irq_frame_dropped[c];
       cause_set[c][CauseImageDropped] = irq_image_dropped[c];
       cause_set[c][CauseFiringLost] = lost_count[c] != '0;
       cause_set[c][CausePacketDiscarded] = discard_count[c] != '0;
+      cause_set[c][CauseFilterDone] = irq_filter_done[c];
+      cause_set[c][CauseBlockDropped] = irq_block_dropped[c];
+      cause_set[c][CauseVelocitySkipped] = irq_velocity_skipped[c];
     end
   end
 
