@@ -16,7 +16,7 @@ module ysr_bf_datapath
     output iq_tree_t               out_sum
 );
 
-  localparam int unsigned LaneLatency = 8;
+  localparam int unsigned LaneLatency = 10;
   localparam int unsigned TreeLevels = $clog2(Lanes);
   localparam int unsigned TreeOutW = LaneSumW + TreeLevels;
   localparam int unsigned Latency = LaneLatency + TreeLevels + 1;

@@ -17,14 +17,21 @@ module ysr_bf_lane
   localparam int unsigned DiffW = SampleDataW + 1;
   localparam int unsigned SplitW = 8;
   localparam int unsigned HighW = PhasorW - SplitW;
-  localparam int unsigned HighProductW = InterpW + HighW;
+  localparam int unsigned LowerSumW = WeightPartW + 2;
+  localparam int unsigned UpperSumW = WeightedW - 2 * MagnitudePartW;
   localparam int unsigned InterpSplitW = 15;
-  localparam int unsigned InterpHighW = InterpW - InterpSplitW;
-  localparam int unsigned MiddleProductW = InterpHighW + SplitW + 1;
+  localparam int unsigned InterpTopW = InterpW - InterpSplitW;
+  localparam int unsigned TopProductW = LaneSumW;
+  localparam int unsigned HighProductW = InterpSplitW + HighW + 1;
   localparam int unsigned LowProductW = InterpSplitW + SplitW + 2;
-  localparam int unsigned ProductW = InterpW + PhasorW;
-  localparam int unsigned RotateShift = 15;
+  localparam int unsigned JoinW = HighProductW + 1;
+  localparam int unsigned JoinShift = InterpSplitW - SplitW;
   localparam int unsigned QuarterTurn = 256;
+  localparam int unsigned Pairs = 4;
+  localparam int unsigned PairIc = 0;
+  localparam int unsigned PairQs = 1;
+  localparam int unsigned PairIs = 2;
+  localparam int unsigned PairQc = 3;
 
   typedef struct packed {
     logic valid;
@@ -103,7 +110,7 @@ module ysr_bf_lane
 
   // stage 4: weighted phasor partial products, s[n+1] - s[n]
   // the table sign is applied after the product: floor(-P / 2^16) equals ~((P - 1) >>> 16), so the
-  // decrement rides on the low partial product here and the complement is a row of XOR gates in stage 5
+  // decrement rides on the low partial product here and the complement is a row of XOR gates in stage 6
   logic [WeightPartW-1:0] cos_top_s4;
   logic [WeightPartW-1:0] sin_top_s4;
   logic [WeightPartW-1:0] cos_middle_s4;
@@ -146,65 +153,103 @@ module ysr_bf_lane
     valid_s4 <= valid_s3;
   end
 
-  // stage 5: weighted phasor sum and sign, interpolation v = 16 s[n] + f (s[n+1] - s[n])
-  // the sum wraps modulo 2^32 like the unsplit product, which keeps a zero product with the sign at zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [WeightedW-1:0] weighted_cos;
-  logic [WeightedW-1:0] weighted_sin;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [InterpW-1:0] interp_i_s5;
-  logic signed [InterpW-1:0] interp_q_s5;
-  logic signed [PhasorW-1:0] wc_s5;
-  logic signed [PhasorW-1:0] ws_s5;
+  // stage 5: phasor sum of the two lower parts, interpolation step f (s[n+1] - s[n])
+  // the lowest 5 bits of the low part sit alone below the middle part, so only its upper bits are added
+  logic signed [LowerSumW-1:0] cos_lower_s5;
+  logic signed [LowerSumW-1:0] sin_lower_s5;
+  logic [WeightPartW-1:0] cos_top_s5;
+  logic [WeightPartW-1:0] sin_top_s5;
+  logic cos_negate_s5;
+  logic sin_negate_s5;
+  logic signed [SampleDataW-1:0] base_i_s5;
+  logic signed [SampleDataW-1:0] base_q_s5;
+  logic signed [InterpW-1:0] step_i_s5;
+  logic signed [InterpW-1:0] step_q_s5;
   logic valid_s5;
 
-  assign weighted_cos = (WeightedW'(cos_top_s4) << (2 * MagnitudePartW)) +
-      (WeightedW'(cos_middle_s4) << MagnitudePartW) + WeightedW'(cos_low_s4);
-  assign weighted_sin = (WeightedW'(sin_top_s4) << (2 * MagnitudePartW)) +
-      (WeightedW'(sin_middle_s4) << MagnitudePartW) + WeightedW'(sin_low_s4);
+  function automatic logic signed [LowerSumW-1:0] lower_sum(logic [WeightPartW-1:0] middle,
+                                                            logic signed [WeightPartW:0] low);
+    return LowerSumW'(middle) + LowerSumW'(low >>> MagnitudePartW);
+  endfunction
 
-  function automatic logic signed [InterpW-1:0] interpolate(logic signed [SampleDataW-1:0] base,
-                                                            logic signed [DiffW-1:0] diff,
+  function automatic logic signed [InterpW-1:0] interp_step(logic signed [DiffW-1:0] diff,
                                                             logic [DelayFracW-1:0] frac);
-    logic signed [InterpW-1:0] scaled_base;
-    logic signed [InterpW-1:0] step;
-    scaled_base = InterpW'(base) <<< DelayFracW;
-    step = InterpW'(diff) * $signed({1'b0, frac});
-    return scaled_base + step;
+    return InterpW'(diff) * $signed({1'b0, frac});
   endfunction
 
   always_ff @(posedge clk) begin
-    interp_i_s5 <= interpolate(base_i_s4, diff_i_s4, frac_s4);
-    interp_q_s5 <= interpolate(base_q_s4, diff_q_s4, frac_s4);
-    wc_s5 <= weighted_cos[WeightedW-1-:PhasorW] ^ {PhasorW{cos_negate_s4}};
-    ws_s5 <= weighted_sin[WeightedW-1-:PhasorW] ^ {PhasorW{sin_negate_s4}};
+    cos_lower_s5 <= lower_sum(cos_middle_s4, cos_low_s4);
+    sin_lower_s5 <= lower_sum(sin_middle_s4, sin_low_s4);
+    cos_top_s5 <= cos_top_s4;
+    sin_top_s5 <= sin_top_s4;
+    cos_negate_s5 <= cos_negate_s4;
+    sin_negate_s5 <= sin_negate_s4;
+    base_i_s5 <= base_i_s4;
+    base_q_s5 <= base_q_s4;
+    step_i_s5 <= interp_step(diff_i_s4, frac_s4);
+    step_q_s5 <= interp_step(diff_q_s4, frac_s4);
     valid_s5 <= valid_s4;
   end
 
-  // stage 6: rotation partial products, the phasor split into a signed high and an unsigned low byte
-  // the product of the low byte is split again, at bit 15 of v, so it is no wider than 16 by 16 bits
-  logic signed [HighProductW-1:0] high_ic_s6;
-  logic signed [HighProductW-1:0] high_qs_s6;
-  logic signed [HighProductW-1:0] high_is_s6;
-  logic signed [HighProductW-1:0] high_qc_s6;
-  logic signed [MiddleProductW-1:0] middle_ic_s6;
-  logic signed [MiddleProductW-1:0] middle_qs_s6;
-  logic signed [MiddleProductW-1:0] middle_is_s6;
-  logic signed [MiddleProductW-1:0] middle_qc_s6;
-  logic signed [LowProductW-1:0] low_ic_s6;
-  logic signed [LowProductW-1:0] low_qs_s6;
-  logic signed [LowProductW-1:0] low_is_s6;
-  logic signed [LowProductW-1:0] low_qc_s6;
+  // stage 6: weighted phasor with the sign, interpolation v = 16 s[n] + f (s[n+1] - s[n])
+  // the phasor is bits 31 to 16 of the 32-bit sum, which wraps like the unsplit product so that a zero
+  // product with the sign set stays zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [UpperSumW-1:0] weighted_cos;
+  logic [UpperSumW-1:0] weighted_sin;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [InterpW-1:0] interp_i;
+  logic signed [InterpW-1:0] interp_q;
+  logic signed [PhasorW-1:0] phasor_cos;
+  logic signed [PhasorW-1:0] phasor_sin;
   logic valid_s6;
 
-  function automatic logic signed [HighProductW-1:0] high_product(logic signed [InterpW-1:0] value,
-                                                                  logic signed [HighW-1:0] coef);
-    return HighProductW'(value) * HighProductW'(coef);
+  assign weighted_cos = UpperSumW'(cos_top_s5) + UpperSumW'(cos_lower_s5 >>> MagnitudePartW);
+  assign weighted_sin = UpperSumW'(sin_top_s5) + UpperSumW'(sin_lower_s5 >>> MagnitudePartW);
+  assign phasor_cos   = weighted_cos[UpperSumW-1-:PhasorW] ^ {PhasorW{cos_negate_s5}};
+  assign phasor_sin   = weighted_sin[UpperSumW-1-:PhasorW] ^ {PhasorW{sin_negate_s5}};
+
+  function automatic logic signed [InterpW-1:0] interpolate(logic signed [SampleDataW-1:0] base,
+                                                            logic signed [InterpW-1:0] step);
+    return (InterpW'(base) <<< DelayFracW) + step;
   endfunction
 
-  function automatic logic signed [MiddleProductW-1:0] middle_product(
-      logic signed [InterpHighW-1:0] value, logic [SplitW-1:0] coef);
-    return MiddleProductW'(value) * $signed({1'b0, coef});
+  assign interp_i = interpolate(base_i_s5, step_i_s5);
+  assign interp_q = interpolate(base_q_s5, step_q_s5);
+
+  // v and the phasor are registered once per rotation product pair and kept apart in synthesis, because a
+  // shared register drives the digit encoders of every product and its load set the latest path
+  (* keep *)logic signed [InterpW-1:0] value_s6[Pairs];
+  (* keep *)logic signed [PhasorW-1:0] coef_s6 [Pairs];
+
+  always_ff @(posedge clk) begin
+    value_s6[PairIc] <= interp_i;
+    value_s6[PairQs] <= interp_q;
+    value_s6[PairIs] <= interp_i;
+    value_s6[PairQc] <= interp_q;
+    coef_s6[PairIc] <= phasor_cos;
+    coef_s6[PairQs] <= phasor_sin;
+    coef_s6[PairIs] <= phasor_sin;
+    coef_s6[PairQc] <= phasor_cos;
+    valid_s6 <= valid_s5;
+  end
+
+  // stage 7: rotation partial products
+  // v splits at bit 15 into a signed top and an unsigned low part, and only the low part is split again
+  // at the phasor's byte, so no product is wider than 16 by 16 bits
+  logic signed [TopProductW-1:0] top_s7[Pairs];
+  logic signed [HighProductW-1:0] high_s7[Pairs];
+  logic signed [LowProductW-1:0] low_s7[Pairs];
+  logic valid_s7;
+
+  function automatic logic signed [TopProductW-1:0] top_product(logic signed [InterpTopW-1:0] value,
+                                                                logic signed [PhasorW-1:0] coef);
+    return TopProductW'(value) * TopProductW'(coef);
+  endfunction
+
+  function automatic logic signed [HighProductW-1:0] high_product(logic [InterpSplitW-1:0] value,
+                                                                  logic signed [HighW-1:0] coef);
+    return HighProductW'($signed({1'b0, value})) * HighProductW'(coef);
   endfunction
 
   function automatic logic signed [LowProductW-1:0] low_product(logic [InterpSplitW-1:0] value,
@@ -213,55 +258,57 @@ module ysr_bf_lane
   endfunction
 
   always_ff @(posedge clk) begin
-    high_ic_s6 <= high_product(interp_i_s5, wc_s5[PhasorW-1-:HighW]);
-    high_qs_s6 <= high_product(interp_q_s5, ws_s5[PhasorW-1-:HighW]);
-    high_is_s6 <= high_product(interp_i_s5, ws_s5[PhasorW-1-:HighW]);
-    high_qc_s6 <= high_product(interp_q_s5, wc_s5[PhasorW-1-:HighW]);
-    middle_ic_s6 <= middle_product(interp_i_s5[InterpW-1-:InterpHighW], wc_s5[SplitW-1:0]);
-    middle_qs_s6 <= middle_product(interp_q_s5[InterpW-1-:InterpHighW], ws_s5[SplitW-1:0]);
-    middle_is_s6 <= middle_product(interp_i_s5[InterpW-1-:InterpHighW], ws_s5[SplitW-1:0]);
-    middle_qc_s6 <= middle_product(interp_q_s5[InterpW-1-:InterpHighW], wc_s5[SplitW-1:0]);
-    low_ic_s6 <= low_product(interp_i_s5[InterpSplitW-1:0], wc_s5[SplitW-1:0]);
-    low_qs_s6 <= low_product(interp_q_s5[InterpSplitW-1:0], ws_s5[SplitW-1:0]);
-    low_is_s6 <= low_product(interp_i_s5[InterpSplitW-1:0], ws_s5[SplitW-1:0]);
-    low_qc_s6 <= low_product(interp_q_s5[InterpSplitW-1:0], wc_s5[SplitW-1:0]);
-    valid_s6 <= valid_s5;
-  end
-
-  // stage 7: high, middle and low parts of re and im
-  logic signed [HighProductW:0] high_re_s7;
-  logic signed [HighProductW:0] high_im_s7;
-  logic signed [MiddleProductW:0] middle_re_s7;
-  logic signed [MiddleProductW:0] middle_im_s7;
-  logic signed [LowProductW:0] low_re_s7;
-  logic signed [LowProductW:0] low_im_s7;
-  logic valid_s7;
-
-  always_ff @(posedge clk) begin
-    high_re_s7 <= (HighProductW + 1)'(high_ic_s6) - (HighProductW + 1)'(high_qs_s6);
-    high_im_s7 <= (HighProductW + 1)'(high_is_s6) + (HighProductW + 1)'(high_qc_s6);
-    middle_re_s7 <= (MiddleProductW + 1)'(middle_ic_s6) - (MiddleProductW + 1)'(middle_qs_s6);
-    middle_im_s7 <= (MiddleProductW + 1)'(middle_is_s6) + (MiddleProductW + 1)'(middle_qc_s6);
-    low_re_s7 <= (LowProductW + 1)'(low_ic_s6) - (LowProductW + 1)'(low_qs_s6);
-    low_im_s7 <= (LowProductW + 1)'(low_is_s6) + (LowProductW + 1)'(low_qc_s6);
+    for (int pair = 0; pair < Pairs; pair++) begin
+      top_s7[pair] <= top_product(value_s6[pair][InterpW-1-:InterpTopW], coef_s6[pair]);
+      high_s7[pair] <= high_product(
+          value_s6[pair][InterpSplitW-1:0], coef_s6[pair][PhasorW-1-:HighW]
+      );
+      low_s7[pair] <= low_product(value_s6[pair][InterpSplitW-1:0], coef_s6[pair][SplitW-1:0]);
+    end
     valid_s7 <= valid_s6;
   end
 
-  // stage 8: recombine, scale, drop invalid lanes
-  // bits below the scale shift are discarded
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [ProductW:0] full_re;
-  logic signed [ProductW:0] full_im;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign full_re = ((ProductW + 1)'(high_re_s7) <<< SplitW) + ((ProductW + 1)'(middle_re_s7) <<< InterpSplitW) +
-      (ProductW + 1)'(low_re_s7);
-  assign full_im = ((ProductW + 1)'(high_im_s7) <<< SplitW) + ((ProductW + 1)'(middle_im_s7) <<< InterpSplitW) +
-      (ProductW + 1)'(low_im_s7);
+  // stage 8: top, high and low parts of re and im
+  // the top part only feeds the lane sum of the same width, so it wraps there
+  logic signed [TopProductW-1:0] top_re_s8;
+  logic signed [TopProductW-1:0] top_im_s8;
+  logic signed [HighProductW:0] high_re_s8;
+  logic signed [HighProductW:0] high_im_s8;
+  logic signed [LowProductW:0] low_re_s8;
+  logic signed [LowProductW:0] low_im_s8;
+  logic valid_s8;
 
   always_ff @(posedge clk) begin
-    out_i <= valid_s7 ? full_re[RotateShift+:LaneSumW] : '0;
-    out_q <= valid_s7 ? full_im[RotateShift+:LaneSumW] : '0;
+    top_re_s8  <= top_s7[PairIc] - top_s7[PairQs];
+    top_im_s8  <= top_s7[PairIs] + top_s7[PairQc];
+    high_re_s8 <= (HighProductW + 1)'(high_s7[PairIc]) - (HighProductW + 1)'(high_s7[PairQs]);
+    high_im_s8 <= (HighProductW + 1)'(high_s7[PairIs]) + (HighProductW + 1)'(high_s7[PairQc]);
+    low_re_s8  <= (LowProductW + 1)'(low_s7[PairIc]) - (LowProductW + 1)'(low_s7[PairQs]);
+    low_im_s8  <= (LowProductW + 1)'(low_s7[PairIs]) + (LowProductW + 1)'(low_s7[PairQc]);
+    valid_s8   <= valid_s7;
+  end
+
+  // stage 9: high and low parts joined at the phasor's byte
+  // the low byte of the low part sits alone below the high part, so it cannot carry
+  logic signed [JoinW-1:0] join_re_s9;
+  logic signed [JoinW-1:0] join_im_s9;
+  logic signed [TopProductW-1:0] top_re_s9;
+  logic signed [TopProductW-1:0] top_im_s9;
+  logic valid_s9;
+
+  always_ff @(posedge clk) begin
+    join_re_s9 <= JoinW'(high_re_s8) + JoinW'(low_re_s8 >>> SplitW);
+    join_im_s9 <= JoinW'(high_im_s8) + JoinW'(low_im_s8 >>> SplitW);
+    top_re_s9  <= top_re_s8;
+    top_im_s9  <= top_im_s8;
+    valid_s9   <= valid_s8;
+  end
+
+  // stage 10: top part added at bit 15, invalid lanes dropped
+  // the join's low 7 bits and the low byte lie below bit 15 without overlap, so they are discarded
+  always_ff @(posedge clk) begin
+    out_i <= valid_s9 ? LaneSumW'(top_re_s9) + LaneSumW'(join_re_s9 >>> JoinShift) : '0;
+    out_q <= valid_s9 ? LaneSumW'(top_im_s9) + LaneSumW'(join_im_s9 >>> JoinShift) : '0;
   end
 
 endmodule

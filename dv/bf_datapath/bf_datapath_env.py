@@ -15,7 +15,7 @@ from ysr_model import acq  # noqa: E402
 
 LANES = 128
 RF_READ_LATENCY = 2
-LATENCY = 16
+LATENCY = 18
 
 TAG_FIELDS = [("ctx", 3), ("angle", 4), ("slot", 2), ("first_angle", 1), ("last_angle", 1),
               ("first_pixel", 1), ("last_pixel", 1), ("broken", 1), ("idle", 1), ("pixel", 15)]
