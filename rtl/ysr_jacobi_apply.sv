@@ -30,25 +30,18 @@ module ysr_jacobi_apply #(
   import ysr_pkg::*;
   import ysr_jacobi_pkg::*;
 
-  localparam int unsigned RotDepth = 2 * BlocksMax;
-  localparam int unsigned RotAddrW = $clog2(RotDepth);
   localparam int unsigned DiagAddrW = $clog2(BlocksMax);
   localparam int unsigned RotW = 3 * Fp32W;
   localparam int unsigned UnitShift = $clog2(Units);
   localparam int unsigned UnitW = (Units > 1) ? UnitShift : 1;
 
   typedef logic [BlockW-1:0] block_t;
-  typedef logic [RotAddrW-1:0] rot_addr_t;
 
   typedef struct packed {
     logic [Fp32W-1:0] sin_im;
     logic [Fp32W-1:0] sin_re;
     logic [Fp32W-1:0] cos;
   } rotation_t;
-
-  function automatic rot_addr_t rot_addr(logic odd_step, block_t pair);
-    return rot_addr_t'(32'(odd_step) * BlocksMax + 32'(pair));
-  endfunction
 
   // parameter unit
   logic param_in_valid;
@@ -84,57 +77,74 @@ module ysr_jacobi_apply #(
   );
 
   // rotation copies: one per block unit for its column pair, one for the row pair of the item
+  // each copy holds the even and the odd step in RAMs of their own
+  localparam int unsigned Copies = Units + 1;
+  localparam int unsigned RowCopy = Units;
+  localparam int unsigned Fields = RotW / Fp32W;
+
   rotation_t rotation_word;
-  rot_addr_t rotation_waddr;
-  rot_addr_t col_raddr[Units];
-  rot_addr_t row_raddr;
+  block_t copy_raddr[Copies];
+  rotation_t copy_rdata[Copies][2];
+  rotation_t copy_rotation[Copies];
   rotation_t col_rotation[Units];
   rotation_t row_rotation;
 
-  assign rotation_word  = '{sin_im: param_sin.im, sin_re: param_sin.re, cos: param_cos};
-  assign rotation_waddr = rot_addr(param_index[BlockW], param_index[BlockW-1:0]);
+  assign rotation_word = '{sin_im: param_sin.im, sin_re: param_sin.re, cos: param_cos};
 
   // unit u of a near-diagonal item pairs Uj+u with the next pair, so its row rotation is the column rotation of unit u-1
   always_comb begin
     for (int unit = 0; unit < Units; unit++) begin
-      col_raddr[unit] = rot_addr(
-        item_return.odd,
-        block_t'(Units * 32'(item_return.col) + unit + ((item_return.kind == KindA1) ? 1 : 0))
+      copy_raddr[unit] = block_t'(Units * 32'(item_return.col) + unit + ((item_return.kind == KindA1) ? 1 : 0));
+    end
+    copy_raddr[RowCopy] = (item_return.kind == KindA1) ? block_t'(Units * 32'(item_return.col)) : item_return.row;
+  end
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    for (genvar parity = 0; parity < 2; parity++) begin : g_parity
+      ysr_ram_1r1w #(
+          .Depth(BlocksMax),
+          .Width(RotW)
+      ) u_copy (
+          .clk  (clk),
+          .re   (item_return.valid && (item_return.odd == 1'(parity))),
+          .raddr(DiagAddrW'(copy_raddr[copy])),
+          .rdata(copy_rdata[copy][parity]),
+          .we   (param_valid && (param_index[BlockW] == 1'(parity))),
+          .waddr(DiagAddrW'(param_index[BlockW-1:0])),
+          .wdata(rotation_word)
       );
     end
-    row_raddr = rot_addr(
-      item_return.odd,
-      (item_return.kind == KindA1) ? block_t'(Units * 32'(item_return.col)) : item_return.row
-    );
   end
 
-  for (genvar unit = 0; unit < Units; unit++) begin : g_col_copy
-    ysr_ram_1r1w #(
-        .Depth(RotDepth),
-        .Width(RotW)
-    ) u_copy (
-        .clk  (clk),
-        .re   (item_return.valid),
-        .raddr(col_raddr[unit]),
-        .rdata(col_rotation[unit]),
-        .we   (param_valid),
-        .waddr(rotation_waddr),
-        .wdata(rotation_word)
-    );
+  // the step of the read selects the RAM, registered once per copy and field
+  // these registers are kept, because the copies read with one step and synthesis would join their selects
+  // into a single register in front of every copy's output mux
+  (* keep *) logic [Fields-1:0] read_odd[Copies];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int copy = 0; copy < Copies; copy++) begin
+        read_odd[copy] <= '0;
+      end
+    end else if (item_return.valid) begin
+      for (int copy = 0; copy < Copies; copy++) begin
+        read_odd[copy] <= {Fields{item_return.odd}};
+      end
+    end
   end
 
-  ysr_ram_1r1w #(
-      .Depth(RotDepth),
-      .Width(RotW)
-  ) u_row_copy (
-      .clk  (clk),
-      .re   (item_return.valid),
-      .raddr(row_raddr),
-      .rdata(row_rotation),
-      .we   (param_valid),
-      .waddr(rotation_waddr),
-      .wdata(rotation_word)
-  );
+  always_comb begin
+    for (int copy = 0; copy < Copies; copy++) begin
+      for (int field = 0; field < Fields; field++) begin
+        copy_rotation[copy][field*Fp32W+:Fp32W] = read_odd[copy][field]
+            ? copy_rdata[copy][1][field*Fp32W+:Fp32W] : copy_rdata[copy][0][field*Fp32W+:Fp32W];
+      end
+    end
+    for (int unit = 0; unit < Units; unit++) begin
+      col_rotation[unit] = copy_rotation[unit];
+    end
+    row_rotation = copy_rotation[RowCopy];
+  end
 
   // conjugate column rotation of an edge column item, decided with the read address
   logic [Units-1:0] conjugate;
