@@ -34,15 +34,10 @@ Targets not met
        meets the clock when ysr_jacobi is synthesized alone. The earlier runs missed by 123 ps on the delay
        generator's pipeline register and on the Gram multiply array, and by 80 ps on the delay generator's
        gain, and each was mended by copying or splitting the register or product. The estimate of the wire
-       load over the whole block is the difference in every run.
-   * - beamforming datapath timing
-     - Synthesis estimates -64 ps at 600 MHz on the interpolation of stage 5 (``frac_s4`` to ``interp_q_s5``)
-       after the low rotation product was split at bit 15 of v (``make synth TOP=ysr_bf_datapath
-       LIST=rtl/bf_datapath.f``). Before that split the unit missed by 14 ps, and three other splits gave
-       -95 ps, -94 ps and -86 ps, each on a different lane stage (timing chapter, section Changes for timing).
-       The product of v and the phasor's high byte is still 20 by 8 bits in one stage. The reduced 16-lane
-       layout met the clock with 97.6 ps to spare before the split (``make -f tools/pnr.mk
-       pnr-unit-ysr_bf_datapath``), so the miss depends on the wire load estimated over the full-size block.
+       load over the whole block is the difference in every run. The eigensolver's rotation copies have
+       since had their read selects split per copy, and ysr_bf_datapath meets the clock alone, but the whole
+       design has not been synthesized again, because ysr_top no longer elaborates against ysr_dma (the port
+       ``frame_event_ready`` is gone).
    * - layout of the other units and of the top
      - Ten units pass at the layout build, each run with its own target (``make -f tools/pnr.mk
        pnr-unit-UNIT``). ysr_gram and ysr_jacobi did not complete (rows below and the timing chapter), ysr_svd

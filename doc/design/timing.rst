@@ -24,9 +24,9 @@ on the RTL of this release.
      - worst slack (ps)
      - measured by
    * - ysr_bf_datapath
-     - 866,520
-     - 110,842.7
-     - -64
+     - 949,726
+     - 125,242.1
+     - +2
      - ``make synth TOP=ysr_bf_datapath LIST=rtl/bf_datapath.f``
    * - ysr_compound
      - 10,093
@@ -79,19 +79,20 @@ on the RTL of this release.
      - +2
      - ``make synth TOP=ysr_pd LIST=rtl/svd.f``
    * - ysr_jacobi
-     - 898,296
-     - 117,001.5
-     - +37
+     - 885,695
+     - 116,050.9
+     - +5
      - ``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``
 
 ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_64x64 macros
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
 fakeregfile_128x64 macros. ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and
-144,474 registers, and its latest path runs from the macro read of the row rotation copy into the low partial
-product of a multiplier in the first rank of a block unit. ysr_gram, ysr_svd_sched and ysr_pd are parts of
+144,498 registers, and its latest path runs inside a multiplier of the second rank of a block unit, from the
+partial product ``s1_low_high`` into ``s2_product``. The latest path of ysr_bf_datapath runs through the last
+level of its Q adder tree. ysr_gram, ysr_svd_sched and ysr_pd are parts of
 the SVD engine and are built from its file list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a power
-lane's square. The synthesis of ysr_delay_gen takes about 2 minutes and that of ysr_bf_datapath about 2
-minutes, with four threads.
+lane's square. The synthesis of ysr_delay_gen takes about 2 minutes with four threads, and that of ysr_bf_datapath
+about 2 minutes with eight.
 
 ysr_svd, which contains the eigensolver, the Gram accumulator and the power Doppler unit, is not in the table.
 It has not been synthesized alone since the rotation tables and the projection banks moved behind the RAM
@@ -120,6 +121,11 @@ and the latest path has moved into the eigensolver, whose RTL is outside these c
 difference from the units synthesized alone comes from the wire load that synthesis estimates over the whole
 block, and a layout of the full design, which has not been run, is needed to judge it.
 
+The figures above predate the ten-stage beamforming lane and the split rotation copies of the eigensolver
+(section Changes for timing). A fifth run of ``make synth`` on the RTL with these changes stopped at
+elaboration, because ysr_top still connects the port ``frame_event_ready`` of ysr_dma, which ysr_dma no longer
+has. The whole design has therefore not been synthesized with them.
+
 Paths that miss
 ---------------
 
@@ -130,21 +136,41 @@ Paths that miss
    * - unit
      - latest path
      - logic on the path and remedy
-   * - ysr_bf_datapath
-     - g_lane[107].u_lane.frac_s4 to interp_q_s5
-     - the interpolation of stage 5, which the rotation splits did not change. Synthesis sizes every lane stage
-       to just fit the period, so each one has only a few picoseconds to spare before the wire load of the
-       whole block is counted, and every split tried so far moved the latest path from one stage to another
-       (below). The unit missed by 14 ps before the low rotation product was split, and the size of the miss
-       after each split did not follow the size of the unit.
    * - ysr_top
      - u_svd.u_eigen.u_jacobi.u_apply.u_row_copy read_row to g_units[0]...u_mul.s1_low_high
      - the registered row select of a rotation copy's RAM wrapper in front of the low partial product of a
        block unit's multiplier, -42 ps in the full-size synthesis of the whole design. The path meets the clock
-       when ysr_jacobi is synthesized alone, and its remedy lies in the eigensolver's apply unit.
+       when ysr_jacobi is synthesized alone. The selects of the rotation copies are now registered per copy
+       and field (below), and the whole design has not been synthesized since.
 
 Changes for timing
 ------------------
+
+The beamforming lane now has ten stages, and ysr_bf_datapath a latency of 18 cycles at 128 lanes (design
+chapter on the beamforming datapath). The weighted phasor is summed over stages 5 and 6 in two 22-bit adds,
+the interpolation product and its add are in separate stages, and the rotation products are split so that v
+times the phasor's high byte is 16 by 8 bits and the top 5 bits of v multiply the whole phasor. Parts are
+combined over stages 8 to 10, with no add wider than 25 bits. Built this way with one shared register for v
+and one for the phasor, the unit missed by 60 ps, and the worst paths of the lane all started at a phasor
+register that drove 39 loads through the digit encoders of the products (``ws_s6`` to ``high_qs_s7``, 921,853
+cells). The paths behind the slack were read from the report of ``tools/synth_report.tcl``, and the next were
+the weighted phasor partial products of stage 4 (``cos_s3`` to ``cos_middle_s4``).
+v and the phasor are now registered once per rotation product pair and kept apart in synthesis, and ``make
+synth TOP=ysr_bf_datapath LIST=rtl/bf_datapath.f`` meets the clock with 2 ps to spare in 949,726 cells and
+159,018 registers. Its latest path runs through the last level of the Q adder tree, and the latest path in a
+lane, with 5 ps to spare, runs from a phasor copy into a high rotation product (``coef_s6`` to ``high_s7``).
+The bf_datapath suite passes with the new latency, and so do the compound and delay_gen suites, which do not
+depend on it.
+
+In the eigensolver the five rotation copies read with the same step parity, which is the top address bit of
+each copy's 256-word RAM wrapper. Synthesis joined the five registered row selects of the wrappers into one,
+so a single register (``u_apply.u_row_copy``, ``read_row``) selected the read data of every copy, and the whole
+design missed by 42 ps on it. Each copy is now two RAMs of 128 words, one per parity, and the parity select
+is registered once per copy and per 32-bit field and kept apart in synthesis. The macro count, the schedule
+and the results are unchanged. The jacobi, jacobi_lanes4 and jacobi_fp suites pass, and the 7-sweep job at
+N = 32 still takes 26,408 cycles. ``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f`` meets the clock with 5 ps
+to spare in 885,695 cells and 144,498 registers, against 37 ps before, with its latest path inside a
+second-rank multiplier. The rotation copies are no longer on its latest path.
 
 The low rotation product of the beamforming lane (20 by 9 bits) is now split at bit 15 of v, into a 16 by 9
 bit product of the low 15 bits and a 5 by 9 bit product of the high bits, and stage 8 adds three parts in
