@@ -326,6 +326,220 @@ def test_fp32_flush():
     assert values[0] == 0 and values[1] > 0 and values[2] == 1.0
 
 
+# filtered ensemble and velocity
+
+def conjugate_case(amplitude):
+    # one pixel, N = 2, S = (a, -ia)
+    return np.array([[[amplitude, 0]], [[0, -amplitude]]], dtype=np.int64)
+
+
+def test_filtered_conjugate_one_pixel():
+    frames = conjugate_case(4096)
+    filtered = svd.filtered_reference(frames, 0, 1)
+    assert np.allclose(filtered[0], [4096, -4096j])
+    samples = svd.filtered_samples_reference(frames, 0, 1, 0)
+    assert samples[0].tolist() == [[4096, 0], [0, -4096]]
+    r_re, r_im = svd.lag_one(samples)
+    assert (int(r_re[0]), int(r_im[0])) == (0, -4096 * 4096)
+    assert int(svd.velocity_codes(samples)[0]) == -16384
+    # the same answer through the integer chain, with V = (1, i) / sqrt(2) as the Gram matrix gives it
+    vectors = np.array([[1.0], [1.0j]]) / np.sqrt(2.0)
+    fixed = svd.filtered_samples_fixed(frames, vectors, 0)
+    assert np.max(np.abs(fixed - samples)) <= 1
+    assert int(svd.velocity_codes(fixed)[0]) == -16384
+    # a reconstruction without the conjugate gives (a, ia) and +pi/2
+    unconjugated = (to_complex_pixel(frames) @ vectors) @ vectors.T
+    assert np.allclose(unconjugated[0], [4096, 4096j])
+    wrong = svd.to_samples(unconjugated, 0)
+    assert int(svd.velocity_codes(wrong)[0]) == 16384
+
+
+def to_complex_pixel(frames):
+    return svd.to_complex(frames)
+
+
+def test_phase_code_rules():
+    assert svd.phase_code(0, 0) == 0
+    assert svd.phase_code(1, 0) == 0
+    assert svd.phase_code(0, 5) == 16384
+    assert svd.phase_code(0, -5) == -16384
+    assert svd.phase_code(-7, 0) == -32768
+    assert svd.phase_code(-10 ** 9, -1) == -32768
+    assert svd.phase_code(-10 ** 9, 1) == -32768
+    assert svd.phase_code(3, 3) == 8192
+    assert svd.code_distance(-32768, 32767) == 1
+    assert svd.code_distance(5, -5) == 10
+
+
+def test_lag_one_exact():
+    rng = np.random.default_rng(21)
+    samples = rng.integers(-32768, 32768, size=(5, 9, 2))
+    r_re, r_im = svd.lag_one(samples)
+    for p in range(5):
+        x = [complex(int(a), int(b)) for a, b in samples[p]]
+        total = sum(x[t + 1] * x[t].conjugate() for t in range(8))
+        assert (int(r_re[p]), int(r_im[p])) == (int(total.real), int(total.imag))
+    extreme = np.full((1, 200, 2), -32768, dtype=np.int64)
+    r_re, r_im = svd.lag_one(extreme)
+    assert r_re[0] == 199 * 2 * 32768 ** 2 and r_re[0] < 1 << 39 and r_im[0] == 0
+
+
+def test_filtered_full_range_is_identity():
+    rng = np.random.default_rng(22)
+    frames = rng.integers(-2000, 2000, size=(8, 64, 2))
+    filtered = svd.filtered_reference(frames, 0, 8)
+    assert np.allclose(filtered, svd.to_complex(frames))
+    assert np.array_equal(svd.filtered_samples_reference(frames, 0, 8, 0), np.transpose(frames, (1, 0, 2)))
+
+
+def test_filtered_rank_one_clutter_removed():
+    rng = np.random.default_rng(23)
+    spatial = rng.integers(-3000, 3000, size=(64, 2))
+    frames = np.stack([spatial] * 8)
+    samples = svd.filtered_samples_reference(frames, 1, 8, 4)
+    assert np.all(samples == 0)
+    assert np.all(svd.velocity_codes(samples) == 0)
+
+
+def test_filtered_power_matches_power_image():
+    rng = np.random.default_rng(24)
+    frames = svd.synthetic_ensemble(128, 16, rng)
+    power = svd.power_doppler_reference(frames, 2, 16)
+    assert np.allclose(svd.filtered_power(svd.filtered_reference(frames, 2, 16)), power, rtol=1e-9)
+
+
+def test_filter_shift_saturates():
+    frames = conjugate_case(20000)
+    samples = svd.filtered_samples_reference(frames, 0, 1, 2)
+    assert samples[0].tolist() == [[32767, 0], [0, -32768]]
+    small = svd.filtered_samples_reference(conjugate_case(20000), 0, 1, -16)
+    assert small[0].tolist() == [[0, 0], [0, 0]]
+
+
+def test_fixed_chain_within_target():
+    # the integer chain on float64 eigenvectors keeps a 50 dB ensemble within -50 dB of the float64 one when the
+    # clutter fills the sample range; the coefficients' 3 fraction bits leave about 0.05 units of error
+    rng = np.random.default_rng(25)
+    for frames_count in (8, 17, 32):
+        frames = svd.synthetic_ensemble(256, frames_count, rng, full_scale=24000.0)
+        lo, hi = 2, frames_count
+        shift = svd.blood_level_shift(frames, lo, hi)
+        vectors = svd.ranked_vectors(frames, lo, hi)
+        fixed = svd.filtered_samples_fixed(frames, vectors, shift)
+        reference = svd.filtered_reference(frames, lo, hi) * 2.0 ** shift
+        error = svd.nrmse_db(svd.complex_samples(fixed).view(np.float64), reference.view(np.float64))
+        assert error < -50, (frames_count, shift, error)
+        codes = svd.velocity_codes(fixed)
+        exact = svd.phase_code(*svd.lag_one(fixed))
+        assert np.all(svd.code_distance(codes, exact) == 0)
+
+
+def test_reconstruction_bound():
+    assert svd.reconstruction_extra_cycles(320, 200, 200) == 320 * (100 * 200 + 64)
+    assert svd.reconstruction_extra_cycles(4, 9, 3) == 4 * (5 * 128 + 64)
+
+
+def test_velocity_image_layout():
+    assert memory.velocity_bytes(64) == 256 and memory.velocity_bytes(129) == 512
+    codes = np.arange(-50, 150)
+    data = memory.pack_velocity(codes)
+    assert len(data) == memory.velocity_bytes(200)
+    assert np.array_equal(memory.unpack_velocity(data, 200), codes)
+    assert int.from_bytes(data[64:66], "little") == (codes[32] & 0xFFFF)
+    assert not any(data[400:])
+
+
+def test_image_outcome_with_velocity():
+    pixels = 200
+    power, speed = memory.image_bytes(pixels), memory.velocity_bytes(pixels)
+    assert (power, speed) == (1024, 512)
+    both = memory.image_outcome(2048, pixels, True)
+    assert both["kind"] == "both" and both["status"] == (2048 - 1536) | memory.STATUS_COMPLETE
+    only = memory.image_outcome(1280, pixels, True, drop_before=True)
+    assert only["kind"] == "power" and only["skipped"]
+    status = memory.parse_status(only["status"])
+    assert status.res_count == 256 and status.complete and status.velocity_skipped and status.drop_before
+    assert memory.image_outcome(768, pixels, True)["kind"] == "dropped"
+    assert memory.image_outcome(1024, pixels, False)["status"] == memory.STATUS_COMPLETE
+
+
+def test_block_layout():
+    rng = np.random.default_rng(27)
+    samples = rng.integers(-32768, 32768, size=(70, 5, 2))
+    blocks = memory.filtered_blocks(samples)
+    assert len(blocks) == 2 and np.all(blocks[1][6:] == 0)
+    data = memory.pack_block(blocks[0])
+    assert len(data) == memory.block_bytes(5) == 1280
+    word = int.from_bytes(data[3 * 256 + 4 * 9:3 * 256 + 4 * 9 + 4], "little")
+    assert word == (samples[9, 3, 0] & 0xFFFF) | ((samples[9, 3, 1] & 0xFFFF) << 16)
+    assert np.array_equal(memory.unpack_block(data, 5), blocks[0])
+
+
+def filtered_buffers(sizes, irq=False):
+    return [memory.Buffer(0x100000 + 0x10000 * k, size, irq) for k, size in enumerate(sizes)]
+
+
+def test_filtered_fill_never_splits_a_block():
+    program = memory.FilteredProgram(filtered_buffers([2560, 4096], irq=True))
+    result = program.job(tiles=4, frames=4)
+    assert [(p.tile, p.buffer, p.offset) for p in result["placed"]] == [(0, 0, 0), (1, 0, 1024), (2, 1, 0),
+                                                                        (3, 1, 1024)]
+    assert program.statuses == {0: 512 | memory.STATUS_COMPLETE, 1: 2048 | memory.STATUS_COMPLETE}
+    assert program.blocks_written == 4 and program.filter_done == 2 and not program.block_dropped_cause
+
+
+def test_filtered_job_starts_in_new_buffer():
+    program = memory.FilteredProgram(filtered_buffers([8192, 8192, 8192]))
+    program.job(tiles=1, frames=8)
+    program.job(tiles=1, frames=8)
+    assert [(p.job, p.buffer, p.offset) for p in program.placements] == [(0, 0, 0), (1, 1, 0)]
+    assert program.statuses[0] == 6144 | memory.STATUS_COMPLETE
+
+
+def test_filtered_small_buffer_retired_empty():
+    program = memory.FilteredProgram(filtered_buffers([1024, 4096]))
+    result = program.job(tiles=1, frames=8)
+    assert [(p.buffer, p.offset) for p in result["placed"]] == [(1, 0)]
+    assert program.statuses == {0: 1024, 1: 2048 | memory.STATUS_COMPLETE}
+
+
+def test_filtered_end_drops_rest_of_job():
+    # N = 16, four tiles, one 4 KB buffer: a wake before tile 2 still leaves tiles 2 and 3 dropped, and the
+    # next job starts in the new buffer at tile 0
+    program = memory.FilteredProgram(filtered_buffers([4096]))
+    result = program.job(tiles=4, frames=16, wakes={2: filtered_buffers([16384])[0:1]})
+    assert [p.tile for p in result["placed"]] == [0] and result["dropped"] == [1, 2, 3]
+    assert program.statuses == {0: memory.STATUS_COMPLETE}
+    assert program.blocks_dropped == 3 and program.block_dropped_cause
+    result = program.job(tiles=4, frames=16)
+    assert [(p.tile, p.buffer, p.offset) for p in result["placed"]] == [(t, 1, 4096 * t) for t in range(4)]
+    assert program.statuses[1] == memory.STATUS_COMPLETE | memory.STATUS_DROP_BEFORE
+
+
+def test_filtered_wake_before_drop_continues():
+    program = memory.FilteredProgram(filtered_buffers([4096]))
+    result = program.job(tiles=3, frames=16, wakes={1: filtered_buffers([8192])[0:1]})
+    assert [(p.tile, p.buffer) for p in result["placed"]] == [(0, 0), (1, 1), (2, 1)]
+    assert program.blocks_dropped == 0
+
+
+def test_filtered_hold_limit_cut():
+    program = memory.FilteredProgram(filtered_buffers([16384, 16384]))
+    result = program.job(tiles=3, frames=8, cut_at=1)
+    assert [p.tile for p in result["placed"]] == [0] and result["dropped"] == [1, 2]
+    assert program.statuses == {0: (16384 - 2048) | memory.STATUS_COMPLETE | memory.STATUS_DROP_BEFORE}
+    result = program.job(tiles=3, frames=8)
+    assert [p.buffer for p in result["placed"]] == [1, 1, 1]
+    assert program.statuses[1] == (16384 - 3 * 2048) | memory.STATUS_COMPLETE
+
+
+def test_filtered_abort_writes_no_status():
+    program = memory.FilteredProgram(filtered_buffers([16384]))
+    result = program.job(tiles=4, frames=8, stop_after=2)
+    assert result["aborted"] and [p.tile for p in result["placed"]] == [0, 1]
+    assert program.statuses == {} and program.blocks_written == 2
+
+
 # ingress pairing rules
 
 def ingress_run(grants, packets, timeout=100, count=4, end=None):

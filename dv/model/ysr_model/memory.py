@@ -12,6 +12,7 @@ IRQ_BIT = 28
 STATUS_COMPLETE = 1 << 24
 STATUS_DROP_BEFORE = 1 << 25
 STATUS_GAP = 1 << 26
+STATUS_VELOCITY_SKIPPED = 1 << 27
 
 
 def padded_pixels(pixels):
@@ -92,12 +93,14 @@ class Status:
     drop_before: bool
     gap: bool
     reserved: int
+    velocity_skipped: bool = False
 
 
 def parse_status(word):
+    # reserved keeps bits 31:27, so bit 27 counts as reserved wherever velocity is off
     return Status(res_count=word & 0xFFFFFF, complete=bool(word & STATUS_COMPLETE),
                   drop_before=bool(word & STATUS_DROP_BEFORE), gap=bool(word & STATUS_GAP),
-                  reserved=word >> 27)
+                  reserved=word >> 27, velocity_skipped=bool(word & STATUS_VELOCITY_SKIPPED))
 
 
 def branch_word(block_address, z):
@@ -205,3 +208,168 @@ def frame_address(buffers, frames_per_buffer, pixels, number):
 
 def in_window(address, length, base, limit):
     return base <= address and address + length <= limit
+
+
+# velocity image
+
+def velocity_bytes(pixels):
+    return TILE_BYTES * -(-pixels // (2 * TILE_PIXELS))
+
+
+def pack_velocity(codes):
+    values = np.asarray(codes, dtype=np.int64) & 0xFFFF
+    padded = np.zeros(velocity_bytes(values.shape[0]) // 2, dtype="<u2")
+    padded[:values.shape[0]] = values
+    return padded.tobytes()
+
+
+def unpack_velocity(data, pixels):
+    return np.frombuffer(bytes(data[:2 * pixels]), dtype="<i2").astype(np.int64)
+
+
+def image_outcome(req_count, pixels, velocity, drop_before=False, gap=False):
+    # what an image buffer receives: "both", "power" (velocity skipped) or "dropped", with its status word
+    power = image_bytes(pixels)
+    flags = STATUS_DROP_BEFORE * drop_before | STATUS_GAP * gap
+    if req_count < power:
+        return dict(kind="dropped", status=req_count, skipped=False)
+    if not velocity:
+        return dict(kind="power", status=(req_count - power) | STATUS_COMPLETE | flags, skipped=False)
+    needed = power + velocity_bytes(pixels)
+    if req_count >= needed:
+        return dict(kind="both", status=(req_count - needed) | STATUS_COMPLETE | flags, skipped=False)
+    return dict(kind="power", status=(req_count - power) | STATUS_COMPLETE | STATUS_VELOCITY_SKIPPED | flags,
+                skipped=True)
+
+
+# filtered ensemble blocks
+
+def block_bytes(frames):
+    return frames * TILE_BYTES
+
+
+def filtered_blocks(samples):
+    # (P, N, 2) samples to one (64, N, 2) block per tile, pixels past P zero
+    samples = np.asarray(samples, dtype=np.int64)
+    padded = np.zeros((padded_pixels(samples.shape[0]),) + samples.shape[1:], dtype=np.int64)
+    padded[:samples.shape[0]] = samples
+    return [padded[start:start + TILE_PIXELS] for start in range(0, padded.shape[0], TILE_PIXELS)]
+
+
+def pack_block(block):
+    # frames 0 to N-1 in order, each the tile's 64 pixels, in-phase in the low half
+    block = np.asarray(block, dtype=np.int64)
+    words = (block[..., 0] & 0xFFFF) | ((block[..., 1] & 0xFFFF) << 16)
+    return np.ascontiguousarray(words.T).astype("<u4").tobytes()
+
+
+def unpack_block(data, frames):
+    words = np.frombuffer(bytes(data[:block_bytes(frames)]), dtype="<u4").astype(np.int64)
+    words = words.reshape(frames, TILE_PIXELS).T
+    real = ((words & 0xFFFF) ^ 0x8000) - 0x8000
+    imag = ((words >> 16) ^ 0x8000) - 0x8000
+    return np.stack([real, imag], axis=-1)
+
+
+@dataclass
+class Placement:
+    job: int
+    tile: int
+    buffer: int
+    offset: int
+
+
+class FilteredProgram:
+    # buffer-fill placement of filtered blocks, with statuses, drops, counts and causes as host software sees
+    # them; buffers are numbered in program order, and the program ends after the last one
+    def __init__(self, buffers):
+        self.buffers = list(buffers)
+        self.restart()
+        self.blocks_written = 0
+        self.blocks_dropped = 0
+        self.filter_done = 0
+        self.block_dropped_cause = False
+
+    def restart(self):
+        self.next = 0
+        self.pending = []
+        self.drop_before = False
+        self.jobs = 0
+        self.placements = []
+        self.statuses = {}
+
+    def append(self, buffers, dropping=False):
+        # a new block and a wake; while a job drops its blocks the new buffers wait for the next job
+        if dropping:
+            self.pending.extend(buffers)
+        else:
+            self.buffers.extend(buffers)
+
+    def _retire(self, index, used):
+        buffer = self.buffers[index]
+        word = buffer.req_count - used
+        if used:
+            word |= STATUS_COMPLETE
+        if self.drop_before:
+            word |= STATUS_DROP_BEFORE
+            self.drop_before = False
+        self.statuses[index] = word
+        if buffer.irq:
+            self.filter_done += 1
+
+    def _drop(self, job, tile, dropped):
+        dropped.append(tile)
+        self.blocks_dropped += 1
+        self.block_dropped_cause = True
+        self.drop_before = True
+
+    def job(self, tiles, frames, cut_at=None, stop_after=None, wakes=None):
+        # cut_at: tile whose block the hold limit cuts; stop_after: blocks written before a kill or run clear
+        # ends the job (no status for its open buffer); wakes: {tile: buffers} appended before that block
+        number = self.jobs
+        self.jobs += 1
+        self.buffers.extend(self.pending)
+        self.pending = []
+        size = block_bytes(frames)
+        current = None
+        used = 0
+        dropping = False
+        dropped = []
+        placed = []
+        for tile in range(tiles):
+            if stop_after is not None and tile >= stop_after:
+                return dict(job=number, placed=placed, dropped=dropped, aborted=True)
+            if wakes and tile in wakes:
+                self.append(wakes[tile], dropping)
+            if dropping:
+                self._drop(number, tile, dropped)
+                continue
+            while True:
+                if current is None:
+                    if self.next >= len(self.buffers):
+                        break
+                    current, used = self.next, 0
+                    self.next += 1
+                if self.buffers[current].req_count - used >= size:
+                    break
+                self._retire(current, used)
+                current = None
+            if current is None:
+                dropping = True
+                self._drop(number, tile, dropped)
+                continue
+            placement = Placement(number, tile, current, used)
+            if tile == cut_at:
+                dropping = True
+                self._drop(number, tile, dropped)
+                continue
+            used += size
+            placed.append(placement)
+            self.placements.append(placement)
+            self.blocks_written += 1
+        if current is not None:
+            self._retire(current, used)
+        return dict(job=number, placed=placed, dropped=dropped, aborted=False)
+
+    def address(self, placement):
+        return self.buffers[placement.buffer].address + placement.offset
