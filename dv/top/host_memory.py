@@ -10,7 +10,7 @@ from pyuvm import uvm_component
 
 from ysr_model import memory
 
-TRAFFIC_CLASSES = {0: "descriptor", 1: "status", 2: "frame", 3: "tile", 4: "image"}
+TRAFFIC_CLASSES = {0: "descriptor", 1: "status", 2: "frame", 3: "tile", 4: "image", 5: "filtered"}
 MEMORY_SIZE = 1 << 24
 
 

@@ -39,11 +39,11 @@ AXI_SLVERR = 2
 
 CONTEXTS = list(range(8))
 FAULTS = ["none", "short", "overlong", "misorder", "skip", "stall"]
-REQUESTS = ["descriptor_read", "status_write", "frame_write", "tile_read", "image_write"]
-ERRORS = ["descriptor", "status", "frame", "tile", "image"]
+REQUESTS = ["descriptor_read", "status_write", "frame_write", "tile_read", "image_write", "filtered_write"]
+ERRORS = ["descriptor", "status", "frame", "tile", "image", "filtered"]
 JOB_PHASES = ["none", "gram", "solve", "power"]
 DESCRIPTORS = ["ring_buffer", "ring_branch", "ring_end", "image_buffer", "image_branch", "image_end"]
-CLASS_NAMES = {0: "descriptor", 1: "status", 2: "frame", 3: "tile", 4: "image"}
+CLASS_NAMES = {0: "descriptor", 1: "status", 2: "frame", 3: "tile", 4: "image", 5: "filtered"}
 
 
 @CoverPoint("top.firing.fault", xf=lambda grant: grant.fault or "none", bins=FAULTS)

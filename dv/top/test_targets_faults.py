@@ -9,6 +9,7 @@ import test_targets_ci
 from scene import ContextSetup
 from targets import Flood, StreamStall, TargetTest, small_acq, user_of
 from tb import cover_scenario
+from test_targets_faults_filtered import FairnessSvdFilteredShort, FilteredSlowResponses  # noqa: F401
 from ysr_model import memory
 
 STOP_ALLOWANCE = 20_000

@@ -11,6 +11,10 @@ from regmap import (DEAD_BIT, EVENT_DATA_WRITE, EVENT_DESCRIPTOR_READ, EVENT_PRO
                     EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, IRQ_IMAGE_DROPPED, IRQ_PACKET_DISCARDED,
                     IRQ_RUN_REFUSED, IRQ_STOPPED, REGMAP, RUN_BIT)
 from scene import ContextSetup, Scene, default_acq
+from test_top_filtered import (FilteredAbortPoints, FilteredEndToEnd, FilteredProgramEndsMidJob,  # noqa: F401
+                               FilteredResetInReconstruction, FilteredSingleRank, FilteredSmallBuffer,
+                               FilteredStalePrefetchWake, FilteredWindowViolation, FilteredWriteError,
+                               VelocitySkipped)
 from ysr_model import acq, memory, svd
 
 REFUSE_DEAD = REGMAP.field("REFUSE_CAUSE", "DEAD").mask

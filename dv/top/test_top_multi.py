@@ -9,6 +9,7 @@ from tb import TopTest, cover_scenario
 from regmap import EVENT_WINDOW, IRQ_FIRING_LOST, IRQ_IMAGE_DONE, IRQ_PACKET_DISCARDED
 from scene import IMAGE_DATA_OFFSET, RING_DATA_OFFSET, ContextSetup, default_acq
 from targets import TargetTest, group_cost, small_acq, steady_setup
+from test_top_multi_filtered import FilteredIsolationBacklog  # noqa: F401
 from ysr_model import acq, memory
 
 # every test here needs the multi-context scheduler, ingress matching and per-context DMA isolation
