@@ -29,11 +29,13 @@ specification (section Fixed decisions) bit for bit and is vectorized with numpy
      - exact Gram matrix in int64 with the 48-bit range check, Hermitian check, float64 power Doppler from
        ``scipy.linalg.eigh`` or ``numpy.linalg.svd`` (eigenvalues descending, ranks lo to hi-1), a variant
        with 24-bit projection coefficients, normalized RMS error in dB, FP32 helpers with subnormal flush,
-       synthetic ensembles with a set clutter-to-blood ratio
-     - Gram exact, power Doppler float64
+       synthetic ensembles with a set clutter-to-blood ratio, the filtered ensemble and its 16-bit samples,
+       the integer reconstruction for given eigenvectors, R(1) and the phase code
+     - Gram exact, power Doppler and filtered ensemble float64, R(1) and phase code exact
    * - ``memory``
      - frame and image packing with padding to 64 pixels, descriptors and status words, block programs with
-       branch words and command pointers, appending a block to a program, ring frame addresses, window test
+       branch words and command pointers, appending a block to a program, ring frame addresses, window test,
+       velocity image and filtered block packing, image buffer outcome with velocity, filtered program fill
      - exact
    * - ``ingress``
      - pairing of the packets seen on the RF stream with the grants seen on the fire port (section Channel
@@ -377,6 +379,127 @@ The replay of the synthesized netlist of the reduced top is run by ``make pnr-to
    * - FairnessSvd (targets), FairnessSvdShort (ci)
      - SVD_CYCLES shares with weights 1:2:4:8
      - 11, 12, 16
+
+Filtered ensemble and velocity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model gives the float64 chain of the chapter Filtered ensemble and velocity: the eigenvectors of the Gram
+matrix from ``numpy.linalg.eigh`` ranked in descending order, S V_b V_b^H for ranks lo to hi-1, its samples
+rounded and saturated to 16 bits at the filter shift, and R(1) and its phase from those samples. R(1) from
+given 16-bit samples and the phase code round(atan2 x 2^15 / pi) mod 2^16 are exact integer functions. The
+placement of filtered blocks in the filtered program, with its status words, drops, counts and causes, and
+the outcome of an image buffer with velocity are modelled as the host sees them. The checks and their limits
+are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - quantity
+     - limit
+   * - written filtered samples against the float64 chain at the same shift
+     - normalized RMS error at most -50 dB, on ensembles whose clutter fills the 16-bit range at 50 dB
+       clutter-to-blood ratio, with the shift chosen from the blood level
+   * - R(1)
+     - recomputed exactly from the written samples
+   * - phase against the exact R(1) of the written samples
+     - within 2 LSB, and exactly 0 where R(1) is zero
+   * - phase against the float64 chain
+     - 2^-8 pi RMS over the pixels whose filtered power is within 20 dB of the largest
+   * - power image with either enable set
+     - bit-identical to the job with both clear
+   * - cycles a job gains with either enable set
+     - at most tiles x (ceil(N/2) x max(K, 128) + 64)
+   * - filtered stream with ready held high
+     - 16 beats take at least 128 cycles
+
+The suite ``svd_filtered`` (``dv/svd/test_svd_filtered.py``) runs these checks on the SVD harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - test
+     - what it checks
+     - design review faults
+   * - FilteredSyntheticTest
+     - N = 8, 17 and 32 on 50 dB synthetic ensembles, every limit above and the stream's pace
+     - 14, 16
+   * - FilteredCornerTest
+     - K = 1, K = N, rank-one clutter below the cutoff, an all-zero ensemble (zero samples, phase 0),
+       repeated eigenvalues, a shift that saturates, blood with a known phase step per frame
+     - 16
+   * - FilteredConjugateTest
+     - one pixel, N = 2, S = (a, -ia), lo = 0, hi = 1: samples S within 1 LSB and phase -16384 within 2 LSB
+     - 16
+   * - FilteredTimingTest
+     - the same job off, with the ensemble, with velocity and with both (N = 8, K = 3 and N = 32, K = 30):
+       power image bit-identical, extra cycles within the bound, pace
+     - 14
+   * - FilteredAbortTest
+     - kill and run clear in the projection and in the reconstruction: both streams aborted with no beat in
+       or after the abort cycle, a run clear ends on a block boundary with correct blocks, the next job clean
+     -
+
+The top-level tests are in ``dv/top/test_top_filtered.py`` (run by suite ``top``),
+``dv/top/test_top_multi_filtered.py`` (suite ``top_multi``) and ``dv/top/test_targets_faults_filtered.py``
+(suite ``top_targets_faults``), with their helpers in ``dv/top/filtered.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - test
+     - what it checks
+     - design review faults
+   * - FilteredEndToEnd
+     - two jobs with both enables, blocks, statuses, power and velocity images, counters and causes
+     -
+   * - FilteredProgramEndsMidJob
+     - a buffer that holds two of four blocks: the job's last two blocks dropped, a wake after the first drop
+       serves the next job in the new buffer from tile 0, the job after that dropped whole
+     - 15
+   * - FilteredStalePrefetchWake
+     - a block appended and a wake written after the program read its end, the next job in the new block with
+       no drop
+     -
+   * - FilteredSmallBuffer
+     - a buffer smaller than one block retired empty, K = N
+     -
+   * - FilteredSingleRank
+     - K = 1 on the dominant clutter component
+     -
+   * - VelocitySkipped
+     - velocity only, a buffer that holds the power image alone: status bit 27, VELOCITIES_SKIPPED, the cause,
+       nothing written behind it
+     - 18
+   * - FilteredWriteError, FilteredWindowViolation
+     - an error response to a filtered write (event 0x03) and a filtered buffer outside the window (0x05)
+     -
+   * - FilteredAbortPoints
+     - run clear and kill in the projection and in the reconstruction, no status for incomplete buffers,
+       blocks written before a run clear correct, then a clean job
+     -
+   * - FilteredResetInReconstruction
+     - reset with filtered writes in flight, a register read in the first cycle after it, counters at reset
+       values, then a clean job
+     -
+   * - FilteredIsolationBacklog
+     - context 1 with N = 16, K = 3 and BUS_LIMITS.WRITES = 2 beside three backlogged contexts: frames, images
+       with velocity, filtered buffers and their statuses equal to its solo run, no block dropped
+     - 14
+   * - FilteredSlowResponses
+     - filtered writes answered after 600 cycles at a write limit of 1: the hold limit cuts the filtered
+       ensemble, statuses and counts follow the model, jobs last at most 320 cycles longer than at full speed,
+       the neighbour equals its solo run
+     -
+   * - FairnessSvdFilteredShort
+     - FairnessSvdShort with context 2 using both enables
+     -
+
+The model tests ``test_filtered_conjugate_one_pixel`` (fault 16), ``test_filtered_end_drops_rest_of_job``
+(fault 15), ``test_extension_load_figures`` (fault 17) and ``test_image_outcome_with_velocity`` (fault 18)
+check the same rules on the model itself.
 
 Group counters
 --------------
@@ -788,10 +911,10 @@ context with an outcome has one bin for every pair of context 0 to 7 and outcome
    * - top.firing.angle, top.firing.context
      - angles 0 to 2, contexts 0 to 7, and the cross top.firing.context_x_fault
    * - top.bus.class
-     - descriptor_read, status_write, frame_write, tile_read, image_write
+     - descriptor_read, status_write, frame_write, tile_read, image_write, filtered_write
    * - top.bus.error, top.bus.error_context
      - the traffic class of a request answered with an error response (descriptor, status, frame, tile,
-       image), its context, and the cross top.bus.context_x_error
+       image, filtered), its context, and the cross top.bus.context_x_error
    * - top.context.event, top.kill.context
      - event codes 1 to 6 and the context of every kill, crossed in top.kill.context_x_event
    * - top.kill.phase, top.clear.phase
@@ -807,6 +930,14 @@ context with an outcome has one bin for every pair of context 0 to 7 and outcome
      - within the NRMSE limit, zero ensemble, after a stale wake
    * - top.scenario
      - one bin per scenario in the test table
+   * - top.filter.enable, top.filter.selected
+     - ensemble, velocity or both, and K = 1 (one), K = N (all) or between, for every context that uses the
+       extension
+   * - top.filter.drop
+     - program_ended, hold_limit, small_buffer, velocity_skip
+   * - top.filter.abort
+     - kill and run clear in the projection and in the reconstruction of a context that uses the extension,
+       placed by its own tile reads and filtered writes
 
 The job phase is taken from the context's own tile reads and image writes. Tile reads after the last
 complete image count the job's reads. No read is phase none, fewer than N x tiles reads is the Gram phase,

@@ -439,6 +439,24 @@ def test_reconstruction_bound():
     assert svd.reconstruction_extra_cycles(4, 9, 3) == 4 * (5 * 128 + 64)
 
 
+def test_extension_load_figures():
+    # full size: Gram 3.2 M and power Doppler 6.4 M cycles per job, a steady sweep of 510,000 cycles, 25
+    # ensembles a second over five full-rate contexts, 600 MHz and the 80% load limit
+    clock, ensembles, contexts, limit = 600e6, 25, 5, 0.80
+    tiles = 20480 // 64
+    extra = svd.reconstruction_extra_cycles(tiles, 200, 200)
+    assert abs(tiles * 100 * 200 - 6.4e6) < 1 and extra - 6.4e6 == 64 * tiles
+    per_context = ensembles / contexts * extra / clock
+    assert abs(per_context - 0.053) < 0.001
+
+    def load(sweeps, users):
+        return ensembles * (3.2e6 + 6.4e6 + sweeps * 510_000) / clock + users * per_context
+
+    assert load(10, 3) <= limit < load(10, 4)
+    assert load(15, 1) <= limit < load(15, 2)
+    assert abs(load(10, 3) - 0.77) < 0.005 and abs(load(15, 1) - 0.77) < 0.005
+
+
 def test_velocity_image_layout():
     assert memory.velocity_bytes(64) == 256 and memory.velocity_bytes(129) == 512
     codes = np.arange(-50, 150)
