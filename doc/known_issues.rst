@@ -135,6 +135,18 @@ Weaknesses found by reasoning
    * - port-level firing count
      - The top-level testbench releases a complete firing at its last beat and cannot see a slot that is held
        until the beamformer's last read.
+   * - precision of the filtered ensemble
+     - The coefficients of the reconstruction keep 3 fraction bits, which leaves about 0.05 input units RMS of
+       error in every filtered sample whatever the filter shift. With exact eigenvectors the integer chain
+       reaches -45.3 dB against float64 on the model's synthetic ensembles (clutter RMS 3,000, blood 50 dB
+       below), and -51.3 dB when the clutter RMS is 6,000. The -50 dB check of ``svd_filtered`` therefore
+       uses clutter near the full 16-bit range, with 1.3 dB left for the eigensolver. The specification gives
+       neither this limit nor the signal level it needs.
+   * - tests of the filtered ensemble not yet run
+     - The tests of the suite ``svd_filtered`` and the filtered tests of ``top``, ``top_multi`` and
+       ``top_targets_faults`` were written from the specification before the RTL of the extension was
+       merged. Until they have run, their cover points top.filter.* and the filtered bins of top.bus.class,
+       top.bus.error and top.bus.context_x_error count as not hit.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in
