@@ -340,8 +340,9 @@ class FilteredAbortTest(FilteredTest):
                 self.errors.append(f"context {ctx} {action} in {where}: {len(aborted)} filtered aborts")
                 continue
             beats = len(aborted[0]["beats"])
-            if not any(i.get("ctx") == ctx for i in self.env.sink.aborted):
-                self.errors.append(f"context {ctx} {action} in {where}: no image abort")
+            started = any(c == ctx for c, _ in self.env.sink.starts)
+            if started and not any(i.get("ctx") == ctx for i in self.env.sink.aborted):
+                self.errors.append(f"context {ctx} {action} in {where}: no abort of the started image")
             if any(i["ctx"] == ctx for i in self.env.sink.images):
                 self.errors.append(f"context {ctx} {action} in {where}: a complete image was sent")
             if any(e["ctx"] == ctx for e in filtered.ensembles):
