@@ -11,7 +11,6 @@ FILTER_BLOCK_RELOCATED = 0x13000
 FILTER_DATA_RELOCATED = 0xD0000
 FILTERED_CLASS = 5
 TILE_READ_CLASS = 3
-IMAGE_CLASS = 4
 NRMSE_LIMIT_DB = -50.0
 PHASE_LSB_LIMIT = 2
 PHASE_RMS_LIMIT = np.pi / 256
@@ -281,23 +280,21 @@ class FilteredMixin:
             await ClockCycles(self.dut.clk, step)
             waited += step
 
-    def filter_phase(self, ctx, cycle):
-        # reconstruction once the job has written a filtered burst, projection once it reads its second pass
+    def filter_phase(self, ctx, cycle, since=0):
+        # from the job's own requests since it started: reconstruction once it has written a filtered burst,
+        # projection once it reads beyond its Gram pass
         setup = self.setups.get(ctx)
         if setup is None:
             return "none"
         tiles = memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
         reads = 0
         filtered = 0
-        images = 0
         for request in self.memory.requests_of(ctx):
+            if request.cycle < since:
+                continue
             if request.cycle > cycle:
                 break
-            if request.write and request.traffic_class == IMAGE_CLASS:
-                images += 1
-                if images == tiles:
-                    reads, filtered, images = 0, 0, 0
-            elif not request.write and request.traffic_class == TILE_READ_CLASS:
+            if not request.write and request.traffic_class == TILE_READ_CLASS:
                 reads += 1
             elif request.write and request.traffic_class == FILTERED_CLASS:
                 filtered += 1
@@ -307,19 +304,19 @@ class FilteredMixin:
             return "projection"
         return "other"
 
+    def note_filter_abort(self, kind, ctx, cycle, since=0):
+        phase = self.filter_phase(ctx, cycle, since)
+        if phase in ("projection", "reconstruction"):
+            if not hasattr(self, "filter_aborts"):
+                self.filter_aborts = []
+            self.filter_aborts.append(f"{kind}_{phase}")
+        return phase
+
     def sample_filter_coverage(self):
         for setup in self.filtered_setups():
             cover_filter_setup(setup)
-        for ctx, cycle in self.clears:
-            if ctx in self.setups and getattr(self.setups[ctx], "filtered", None) is not None:
-                phase = self.filter_phase(ctx, cycle)
-                if phase in ("projection", "reconstruction"):
-                    cover_filter_abort(f"clear_{phase}")
-        for ctx, _, cycle in self.kills:
-            if ctx in self.setups and getattr(self.setups[ctx], "filtered", None) is not None:
-                phase = self.filter_phase(ctx, cycle)
-                if phase in ("projection", "reconstruction"):
-                    cover_filter_abort(f"kill_{phase}")
+        for point in getattr(self, "filter_aborts", []):
+            cover_filter_abort(point)
 
     def check_phase(self):
         self.sample_filter_coverage()

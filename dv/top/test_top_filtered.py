@@ -244,6 +244,7 @@ class FilteredFault(FilteredTopTest):
         seen_at = self.memory.cycle
         state = await self.host.control(0)
         self.note_kill(0, state["event"])
+        self.note_filter_abort("kill", 0, self.kills[-1][2])
         if state["event"] != event:
             self.errors.append(f"event {state['event']:#x}, expected {event:#x}")
         await ClockCycles(self.dut.clk, 2000)
@@ -307,6 +308,7 @@ class FilteredAbortPoints(FilteredTopTest):
                 await self.wait_requests(lambda: self.filtered_writes(0, since), "the first filtered write")
             if action == "clear":
                 await self.host.stop(0)
+                phase = self.note_filter_abort("clear", 0, self.clears[-1][1], since)
             elif where == "projection":
                 ring = setup.ring[0].address
                 self.memory.error_ranges.append((ring, ring + len(setup.ring) * setup.ring[0].req_count, "read"))
@@ -320,6 +322,7 @@ class FilteredAbortPoints(FilteredTopTest):
                 await self.wait_for(dead, "context 0 dead", 50_000, step=16)
                 state = await self.host.control(0)
                 self.note_kill(0, state["event"])
+                phase = self.note_filter_abort("kill", 0, self.kills[-1][2], since)
                 expected = EVENT_DATA_READ if where == "projection" else EVENT_DATA_WRITE
                 if state["event"] != expected:
                     self.errors.append(f"kill in {where}: event {state['event']:#x}, expected {expected:#x}")
@@ -344,7 +347,7 @@ class FilteredAbortPoints(FilteredTopTest):
                 if written < 1:
                     self.errors.append(f"run clear in {where}: no block written before the job was abandoned")
                 self.check_filtered_jobs(setup, frames, program, [result], check_statuses=False)
-            self.record(f"{action} in {where}: {written} blocks written")
+            self.record(f"{action} in {where} (seen in {phase}): {written} blocks written")
             self.setups.pop(0)
 
         setup = self.filtered_setup(relocated=True)
