@@ -1,7 +1,7 @@
 Gram accumulator, power Doppler and SVD scheduler
 =================================================
 
-The SVD engine is built around one MAC array that serves two phases of a job. In the Gram phase it forms the exact Gram matrix of the ensemble, and in the projection phase it projects every pixel onto the selected eigenvectors. Between them the eigensolver (described with the Jacobi unit) works on the shared Gram/eigenvector store. The scheduler (ysr_svd_sched) chooses the jobs and sequences their phases, and ysr_svd connects the units.
+The SVD engine is built around one MAC array that serves two phases of a job. In the Gram phase it forms the exact Gram matrix of the ensemble, and in the projection phase it projects every pixel onto the selected eigenvectors and, for a context with the filtered ensemble or the velocity image, rebuilds the filtered frames from those projections. Between them the eigensolver (described with the Jacobi unit) works on the shared Gram/eigenvector store. The scheduler (ysr_svd_sched) chooses the jobs and sequences their phases, and ysr_svd connects the units.
 
 .. list-table::
    :header-rows: 1
@@ -23,13 +23,17 @@ The SVD engine is built around one MAC array that serves two phases of a job. In
    * - ysr_mac_array
      - 64 pixels x 2 operand sets of complex multiply, two 64-input adder trees, 128 accumulators
    * - ysr_pd
-     - power Doppler unit: ranking, coefficient supply, power
+     - power Doppler unit: ranking, coefficient and eigenvector supply, power, reconstruction, velocity
    * - ysr_pd_rank
      - eigenvalue ranking and the list of selected columns
    * - ysr_coef_convert
      - FP32 to 24-bit fixed point, 2^22 = 1.0, round to nearest even, saturating
    * - ysr_pd_power
      - two projection banks behind ysr_ram_1r1w, four FP32 power lanes, output tile
+   * - ysr_pd_recon
+     - coefficient store, frame pair slots, rounding with the filter shift, filtered beat queue
+   * - ysr_pd_image
+     - merge of the power and velocity beats into the image stream
    * - ysr_svd_pkg
      - settings struct, widths and fixed latencies of the unit
 
@@ -106,6 +110,39 @@ The two projection banks are held in 16 instances of ysr_ram_1r1w, one per drain
 
 The projection phase takes, per tile, ceil(K/2) passes of N cycles for K selected columns, so the full image costs about P N K / 128 cycles. The power lanes keep up while N is at least 16. For N = 8 every pass waits for the 16-cycle drain.
 
+Reconstruction
+--------------
+
+With FILTER.ENSEMBLE or FILTER.VELOCITY set, the Gram unit follows the projection passes of every tile with its reconstruction. The tile buffer is not read, so the half that held the tile is released when the last projection pass has read it, and the fetch of the next tile runs during the reconstruction. The first reconstruction pass waits until the side pipeline is empty, which puts the coefficients of the last projection pass in the store before they are read.
+
+A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected columns at one per cycle, in the order of the selection list (one column with zero entries for an empty selection). In ModeReconstruct the MAC array multiplies the coefficient row of column k by conj(V16[t][k]) in operand set 0 and by conj(V16[t + 1][k]) in set 1, and accumulates over k in the projection accumulators, with the latency of a projection pass. A pass starts only when three conditions hold: 128 cycles have passed since the first issue of the pass before (the pass timer, which also spans the tiles), the beat queue has room for the pass, and for the first pass of a tile the velocity estimate can take a whole tile. The tile ends after the issue of its last pair, which is where a run clear takes effect, and the next tile's projection can start in the following cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - latency (cycles)
+   * - column issue to coefficient row and V16 pair at the array
+     - 5 (CoefLatency, as for the projection)
+   * - column issue to coefficient store read
+     - 4
+   * - last column of a pair to accumulators complete
+     - 10
+   * - accumulators complete to first beat in the queue
+     - 4
+
+Coefficient store. At the end of every projection pass, the top 30 bits of the 48-bit sums of both operand sets are registered, and in the next cycle each part is rounded to c = sat24(floor((Y + 2^18) / 2^19)) and written. The rounding adds the bit below the kept part to a 24-bit value after the saturation test, so no long carry chain follows the accumulator. The store has two ysr_ram_1r1w banks of max_frames / 2 rows of 3,072 bits (64 pixels of 24+24 bits), the even columns of the selection list in bank 0 and the odd ones in bank 1. A projection pass writes its two columns into the two banks at the address of its pair, and a reconstruction reads both banks at column k / 2 and keeps the bank of k mod 2. The store is written only in the projection passes of a tile and read only in its reconstruction, so reads and writes never meet.
+
+V16 supply. The reconstruction needs V[t][k] and V[t + 1][k] in the same cycle. They lie in one 2x2 block at different quarters, hence in different banks, but the projection port read a single row. The port therefore has a second row input (p_rd_row_b) for the read from the copy in A, and the reconstruction reads V[t][k] from V and V[t + 1][k] from the copy through the same column lookup as the projection. The projection drives both rows with t, so its reads are unchanged. Each entry is converted by ysr_coef_convert with 16 bits, 15 fraction bits and the symmetric limit of 32767, alongside the 24-bit conversion of the projection. When N is odd, the second frame of the last pair reads the padded row N, whose result is not emitted.
+
+Rounding. At the end of a pass the 128 accumulators are copied in one cycle into eight slots of 16 pixels, each an instance of ysr_ram_1r1w of one 1,536-bit word, slot 4s + b holding pixels 16b to 16b + 15 of frame t + s. The slots are drained one per cycle (D = 8, four slots for the single frame of an odd N). Each drained slot passes through a 48-bit arithmetic shift by 17 - s, then the rounding x = sat16((Z + 1) / 2) floored, whose saturation test looks at the shifted bits above bit 15 and whose add is 16 bits wide. Pixels at or beyond P in the last tile are forced to zero. The result is one 512-bit beat per slot, in the order of the filtered stream.
+
+Stream packing. The rounded beats enter a queue of 16 beats with flip-flop storage, which a kill or a new job empties at once. A pass reserves its eight (or four) beats when it starts, so the queue never overflows and the array never waits on a pass in flight. The head of the queue goes to the filtered stream when FILTER.ENSEMBLE is set, with ``block_last`` on beat 3 of frame N - 1 and ``last`` on that beat of the last tile, and in the same cycle to the velocity estimate when FILTER.VELOCITY is set. With only the velocity image, the queue drains at one beat per cycle. Nothing is subtracted, and the power path sees the same passes and banks as without the enables, so the power image is bit-identical.
+
+Image stream. ysr_pd_image passes the power beats through unchanged while the velocity image is off. With it on, the velocity beats of ysr_pd_velocity and the power beats share the stream in groups of four. The source whose beat is shown first keeps the stream until four of its beats are taken, and a shown beat is never withdrawn except by an abort. ``last`` is set on the final beat of whichever source finishes second, and that beat ends the image.
+
+Per tile the reconstruction takes ceil(N/2) passes of max(K, 128) cycles, plus about 14 cycles of wait for the side pipeline after the projection. This is within the 64-cycle allowance of the specification while the streams are ready. The filtered stream offers at most 8 beats per 128 cycles.
+
 Scheduler
 ---------
 
@@ -122,7 +159,7 @@ Actions 2 to 4 wait until the trees have settled on the current values, which ta
 
 Bound. A context is selected only while it has the least value, so after its job its value exceeds the least value by at most the charge of one job. A lifted value is never above the least value, and retained values only fall under the subtraction. After the subtraction every value is therefore at most the largest job charge. A full-size job (N = 256, P = 32,768, 31 sweeps) takes fewer than 2^26 cycles and the largest stride is 2^16, so every value is below 2^42. Values are kept in 48 bits and the charge saturates.
 
-Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the next tile boundary of the Gram or projection phase and at once in the other phases. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
+Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the next tile boundary of the Gram or projection phase (after the tile's reconstruction) and at once in the other phases. The filter settings of the context are latched with the rest of the job at selection. The filtered ensemble is announced with the image at the start of the projection phase, and the job ends when both its image and its filtered ensemble have left. An abort pulses the abort of each stream that was announced and has not ended. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
 
 Budget
 ------
@@ -147,6 +184,9 @@ The budget below counts cycles of the engine per job. Tile fetch latency is hidd
    * - projection
      - T ceil(K/2) N
      - 6.4 M
+   * - reconstruction (either enable set)
+     - T ceil(N/2) max(K, 128)
+     - 6.4 M (K = 200)
 
 Measured results
 ----------------
@@ -205,3 +245,147 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
 The Gram and projection datapaths are also tested alone at full size (suite svd_gram): exact Gram entries for N = 4, 5 and 8 with random and extreme pixels, and exact projection accumulators against integer sums. In the same suite, stale_returns_dropped cancels a job with reads in flight and starts the next job at once. The old returns arrive during the next job, with random beat fields on the idle bus. The next job's Gram matrix must be exact, and the pending outputs per tag and per context must follow the returns counted by the testbench.
 
 The power Doppler unit is tested alone at full size as well (suite svd_pd). rank_selection ranks nine sets of eigenvalues (N from 8 to 40, with ties, zeros of both signs, subnormals and cutoffs past N) and compares the selected columns with an independent ranking. It also checks that done stays low in reset, pulses once per start, and comes only after every eigenvalue has been read. coefficient_rounding converts 2,048 V entries (ties, saturation, zeros, subnormals and infinities) and compares each with an integer model of rounding to nearest even.
+
+Velocity unit
+-------------
+
+The velocity unit (ysr_pd_velocity) takes the rounded filtered samples of the reconstruction, accumulates the lag-one autocorrelation R of every pixel over the frames of a tile, turns each R into a phase with a pipelined CORDIC (ysr_cordic) and sends the phases as velocity beats of the image stream. It takes one beat of 16 pixels per cycle without backpressure and converts one pixel per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ysr_pd_velocity
+     - previous-frame samples, product and accumulator pipeline, two accumulator banks, two output slots
+   * - ysr_cordic
+     - normalization, quadrant fold, 16 vectoring iterations, rounding to a 16-bit phase
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - port
+     - dir
+     - use
+   * - ``cancel``
+     - in
+     - one-cycle pulse that drops every tile, phase and beat in flight
+   * - ``sample_valid``, ``sample_data``, ``sample_beat``
+     - in
+     - one beat of 16 rounded samples (``iq16_t``, pixel k in bits 32k+31:32k), pixels 16b to 16b+15 of the tile, always taken
+   * - ``sample_first_frame``, ``sample_last_frame``, ``sample_last_tile``
+     - in
+     - the beat belongs to frame 0, to frame N-1, to the job's last tile
+   * - ``tile_ready``
+     - out
+     - the unit can take every beat of one more tile
+   * - ``velocity_valid``, ``velocity_ready``, ``velocity_data``, ``velocity_last``
+     - out, in, out, out
+     - 32 phases per beat, pixel k in bits 16k+15:16k, ``last`` on the fourth beat of the final group
+
+Accumulation
+~~~~~~~~~~~~
+
+The unit keeps the samples of the previous frame of the tile in registers (64 pixels of 32 bits). A beat reads the 16 stored samples of its pixels and writes its own in their place. Stage 1 forms the four 16x16 products of x[t+1] conj(x[t]) for every pixel of the beat, and stage 2 adds them into the real and imaginary parts in two slices, bits 0 to 15 with their carry and the bits above. Stage 3 adds the parts into the pixel's accumulator. Each accumulator component is held as a 16-bit low half, a 24-bit high half and a 2-bit pending carry, and the low slice of a product adds into the low half while the previous carry adds into the high half, as in the MAC array. No add in the unit is wider than 25 bits.
+
+A beat of frame 0 clears the accumulators of its pixels instead of adding, so a bank needs no clearing between tiles, and a tile of one frame gives R = 0. The sum of at most 255 products of 16-bit samples stays below 2^39, so the 40-bit accumulator is exact.
+
+Banks and tile_ready
+~~~~~~~~~~~~~~~~~~~~
+
+There are two accumulator banks, and a tile takes the next bank with its first beat (beat 0 of frame 0). When beat 3 of the tile's last frame has been added, the bank holds its complete tile and waits for the drain. The drain shifts the bank down by one pixel per cycle for 64 cycles, resolves the pending carry of the pixel that leaves and hands it to the CORDIC. The bank is free again when the drain ends.
+
+``tile_ready`` is high while the bank that the next tile would take is free. It falls only in the cycle after a first beat is taken, and rises when a drain ends or after a cancel. A sequencer that sees it high can therefore start a tile and send the first beat any number of cycles later. It must not start a second tile before the first beat of the started one has been sent and ``tile_ready`` is high again. While the other bank is free, a tile can begin in the cycle after the previous tile's last beat, and with the image stream ready a bank is free 69 cycles after its tile's last beat.
+
+CORDIC
+~~~~~~
+
+The CORDIC works at a fixed width of 25 bits. Stage 1 counts the redundant sign bits that both components of R share, and stage 2 shifts both by that count and keeps the top 21 bits with two guard bits below them. Stage 3 folds the left half plane onto the right one by negating both components, with the angle starting at pi. Sixteen vectoring iterations follow, one per stage, each adding or subtracting atan(2^-i) from a constant table in units of pi / 2^21. The last stage rounds the 22-bit angle to the 16-bit phase, so pi and -pi both come out as -32768. An R of zero is flagged at the input and gives exactly 0, because the iterations would otherwise leave the sum of the table.
+
+After 16 iterations the remaining angle is at most atan(2^-15), a third of an output step. The table entries, the truncated shifts and the final rounding add less than one more step, which keeps the phase inside the 2 LSB bound of the specification. The CORDIC has a latency of 20 cycles and takes one pixel per cycle. It carries a tag type parameter through its pipeline, and a cancel clears its valid bits.
+
+Output
+~~~~~~
+
+The phases of a tile are written into one of two output slots of 64 phases, and a slot leaves as two beats. Slot 0 and slot 1 form a group of four beats, and the slots are sent in turn, so a tile's drain waits until its slot has been sent. When the job's last tile lands in slot 0, slot 1 is marked as a zero slot with ``last`` on its second beat, which pads the image to a multiple of four beats. A cancel clears the banks, the slots and the valid bits of every stage, and ``velocity_valid`` is low in the cycle of the cancel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - latency (cycles)
+   * - beat to accumulator
+     - 4
+   * - last beat of a tile to its first velocity beat, slot free and stream ready
+     - 90
+   * - last beat of a tile to its bank free, stream ready
+     - 69
+   * - CORDIC input to phase
+     - 20
+
+Per tile the unit needs 64 cycles of drain, while the reconstruction of a tile takes at least 128 cycles, so the unit never holds the sequencer while the image stream is ready. Against a stalled image stream the two banks and two slots hold four tiles before ``tile_ready`` stays low.
+
+Velocity tests
+~~~~~~~~~~~~~~
+
+The unit is tested alone at full size (suite svd_velocity), and the CORDIC alone (suite svd_cordic), each by ``dv/run.py`` with the suite's name. Both suites pass on Verilator and on the team simulator (``make test-team-sim``). The testbench model computes R exactly from the samples and checks every phase within 2 LSB (modulo 2^16) of round(atan2(Im R, Re R) 2^15 / pi), and R = 0 for exactly 0. Padding beats must be zero, and ``last`` must fall on the final beat only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - stimulus and check
+   * - random_jobs
+     - jobs of 1 to 5 tiles for N = 1, 2, 7, 8, 32 and 256 with full-scale, small, extreme, rotating and zero samples, random beat gaps, random ready and first beats up to 20 cycles after ``tile_ready``
+   * - extreme_samples
+     - samples of -32768, -32767, 0 and 32767, with the largest R of N = 256 on the real axis and at pi
+   * - special_phases
+     - R exactly zero by cancellation, R on each axis, at pi and just inside +pi and -pi, R of magnitude 1 in every quadrant, all-zero tiles and N = 1
+   * - phase_steps
+     - x[t] = 30000 exp(i t theta) for 64 values of theta, with v within 2 LSB of theta 2^15 / pi
+   * - backpressure
+     - six tiles of N = 1 against a stalled stream: four tiles taken, ``tile_ready`` low, then all beats correct
+   * - tile_ready_behaviour
+     - high after reset, low from the cycle after the second of two back-to-back tiles until a drain ends, held while a sequencer waits up to 40 cycles before its first beat, and the two latencies of the table above
+   * - odd_tile_count
+     - jobs of 1 and 3 tiles, with two zero beats and ``last`` on the fourth beat of the final group
+   * - cancel_mid_tile, cancel_mid_output
+     - a cancel while a tile arrives, and with beats waiting for ready and tiles in the CORDIC; no beat of the old job after the cancel, ``tile_ready`` high in the next cycle, and the next job exact
+   * - reset_mid_traffic
+     - a reset during a job, no beat after it, and the next job exact
+   * - phase_accuracy (svd_cordic)
+     - 292 corner values (every power of two near each axis and quadrant boundary, the 40-bit limits) and 60,000 random R of every magnitude, at a constant latency
+   * - cancel_flushes (svd_cordic)
+     - cancels at four points of a random stream: the results in flight are dropped and every later input comes out
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - figure
+     - measured
+     - target
+     - measured by
+   * - largest phase error against atan2 of the exact R, unit tests
+     - 1 LSB
+     - 2 LSB
+     - svd_velocity, svd_cordic
+   * - phase error of the 60,116 non-zero CORDIC inputs (-1, 0, +1 LSB)
+     - 3,568, 52,170, 4,378
+     - within 2 LSB
+     - svd_cordic, phase_accuracy
+   * - phase steps x[t] = A exp(i t theta), distance from theta 2^15 / pi
+     - at most 1 LSB
+     - 2 LSB
+     - svd_velocity, phase_steps
+   * - ysr_pd_velocity alone at the slow corner, 600 MHz
+     - 17 ps slack, 102,018 cells, 20,473 registers, area 14,505 um^2
+     - slack at least 0
+     - ``make synth TOP=ysr_pd_velocity LIST=rtl/svd.f``
+
+The latest path of the synthesized unit is the 16x16 product of stage 1. The slack is the synthesis estimate of the layout, and the unit has not been placed and routed.
