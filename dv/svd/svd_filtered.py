@@ -1,12 +1,11 @@
 import numpy as np
 from pyuvm import uvm_component
 
-from svd_env import CONTEXTS, ContextSetup, ImageSink, SvdEnv
+from svd_env import ContextSetup, ImageSink, SvdEnv
 from ysr_model import memory
 from ysr_model import svd as svd_model
 
 DATA_BITS = 512
-FILTER_SHIFT_BITS = 5
 PHASE_LSB_LIMIT = 2
 PHASE_RMS_LIMIT = np.pi / 256
 POWER_RANGE_DB = 20.0
@@ -14,17 +13,9 @@ PACE_BEATS = 16
 PACE_CYCLES = 128
 
 
-def filter_cfg_value(ensemble, velocity, shift):
-    mask = (1 << FILTER_SHIFT_BITS) - 1
-    return (int(ensemble) << (FILTER_SHIFT_BITS + 1)) | (int(velocity) << FILTER_SHIFT_BITS) | (shift & mask)
-
-
 class FilteredSetup(ContextSetup):
     def __init__(self, ctx, ensemble=True, velocity=True, shift=0, **fields):
-        super().__init__(ctx, **fields)
-        self.ensemble = ensemble
-        self.velocity = velocity
-        self.shift = shift
+        super().__init__(ctx, ensemble=ensemble, velocity=velocity, shift=shift, **fields)
 
     @property
     def selected(self):
@@ -169,20 +160,12 @@ def clip_samples(values):
 class FilteredEnv(SvdEnv):
     def build_phase(self):
         super().build_phase()
+        # sinks of their own replace the environment's image and filtered sinks, which drive the same ready
         self.sink = VelocityImageSink("velocity_sink", self, self.dut, self.rng)
-        self.filtered = FilteredSink("filtered", self, self.dut, self.rng)
+        self.filtered = FilteredSink("filtered_checker", self, self.dut, self.rng)
         self.models = [self.control, self.port, self.source, self.sink, self.filtered, self.gram, self.jobs]
 
-    def configure(self, setup):
-        super().configure(setup)
-        self.dut.filter_cfg[setup.ctx].value = filter_cfg_value(getattr(setup, "ensemble", False),
-                                                                getattr(setup, "velocity", False),
-                                                                getattr(setup, "shift", 0))
-
     async def reset(self):
-        self.dut.filt_ready.value = 0
-        for ctx in range(CONTEXTS):
-            self.dut.filter_cfg[ctx].value = 0
         await super().reset()
         assert int(self.dut.filt_valid.value) == 0, "filtered stream valid after reset"
 
