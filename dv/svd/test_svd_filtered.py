@@ -97,7 +97,7 @@ class FilteredTest(SvdTest):
     def finish(self):
         self.errors.extend(self.env.filtered.errors)
         for error in self.errors[:20]:
-            cocotb.log.error(error)
+            record(type(self).__name__, f"failure: {error}")
         assert not self.errors, f"{len(self.errors)} check failures, first: {self.errors[0]}"
 
     async def start(self, setup, frames, **options):
