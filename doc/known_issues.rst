@@ -164,10 +164,10 @@ Weaknesses found by reasoning
        uses clutter near the full 16-bit range, with 1.3 dB left for the eigensolver. The specification gives
        neither this limit nor the signal level it needs.
    * - tests of the filtered ensemble not yet run
-     - The tests of the suite ``svd_filtered`` and the filtered tests of ``top``, ``top_multi`` and
-       ``top_targets_faults`` were written from the specification before the RTL of the extension was
-       merged. Until they have run, their cover points top.filter.* and the filtered bins of top.bus.class,
-       top.bus.error and top.bus.context_x_error count as not hit.
+     - The filtered tests of ``top``, ``top_multi`` and ``top_targets_faults`` were written from the
+       specification before the DMA engine and the top level carried the filtered stream, and have not run.
+       Until they have, their cover points top.filter.* and the filtered bins of top.bus.class, top.bus.error
+       and top.bus.context_x_error count as not hit.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in
