@@ -556,6 +556,8 @@ def test_filtered_abort_writes_no_status():
     result = program.job(tiles=4, frames=8, stop_after=2)
     assert result["aborted"] and [p.tile for p in result["placed"]] == [0, 1]
     assert program.statuses == {} and program.blocks_written == 2
+    result = program.job(tiles=2, frames=8)
+    assert [(p.buffer, p.offset) for p in result["placed"]] == [(0, 0), (0, 2048)]
 
 
 # ingress pairing rules

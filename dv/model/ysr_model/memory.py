@@ -338,6 +338,9 @@ class FilteredProgram:
         placed = []
         for tile in range(tiles):
             if stop_after is not None and tile >= stop_after:
+                # the buffer being filled keeps no status and the next job writes it from its start
+                if current is not None:
+                    self.next = current
                 return dict(job=number, placed=placed, dropped=dropped, aborted=True)
             if wakes and tile in wakes:
                 self.append(wakes[tile], dropping)
