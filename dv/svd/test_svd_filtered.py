@@ -29,6 +29,18 @@ def loud_synthetic(rng_numpy, setup):
     return list(svd_model.synthetic_ensemble(setup.pixels, setup.frames, rng_numpy, full_scale=LOUD_SCALE))
 
 
+def separated(rng_numpy, setup, amplitudes=(9000, 3000, 1000, 300, 100, 40, 20, 10)):
+    # one component per Doppler bin k/N with a distinct amplitude, so that every rank stands apart
+    time = np.arange(setup.frames)
+    total = np.zeros((setup.pixels, setup.frames), dtype=np.complex128)
+    for k, amplitude in enumerate(amplitudes[:setup.frames]):
+        spatial = rng_numpy.standard_normal(setup.pixels) + 1j * rng_numpy.standard_normal(setup.pixels)
+        total += amplitude * spatial[:, None] * np.exp(2j * np.pi * k * time / setup.frames)[None, :]
+    total += 0.5 * (rng_numpy.standard_normal(total.shape) + 1j * rng_numpy.standard_normal(total.shape))
+    return [np.stack([np.round(total[:, t].real), np.round(total[:, t].imag)], axis=-1).astype(np.int64)
+            for t in range(setup.frames)]
+
+
 def phase_step_frames(rng_numpy, setup, step):
     # static rank-one clutter, blood on half the pixels turning by a known phase per frame
     clutter = 9000.0 * (rng_numpy.standard_normal(setup.pixels) + 1j * rng_numpy.standard_normal(setup.pixels))
@@ -171,8 +183,10 @@ class FilteredCornerTest(FilteredTest):
         loud = FilteredSetup(5, lo=2, hi=8, **common)
         loud_frames = loud_synthetic(rng, loud)
         loud.shift = min(15, level_shift(loud_frames, loud) + 4)
+        # a step of 3/8 of a turn keeps the blood orthogonal to the static clutter over eight frames, so the
+        # filter leaves its phase alone
         turning = FilteredSetup(6, lo=1, hi=8, **common)
-        step = 0.3 * np.pi
+        step = 0.75 * np.pi
         turning_frames, blood = phase_step_frames(rng, turning, step)
         turning.shift = level_shift(turning_frames, turning)
 
@@ -184,7 +198,8 @@ class FilteredCornerTest(FilteredTest):
                                  "corner jobs")
         lines = []
         for setup, _ in cases:
-            figures = self.check_jobs(setup.ctx)
+            # the saturating case is held to its own rule below
+            figures = self.check_jobs(setup.ctx, limit_db=None if setup is loud else NRMSE_LIMIT_DB)
             lines.append(f"context {setup.ctx} (lo {setup.lo}, hi {setup.hi}, shift {setup.shift}): "
                          f"{describe(figures)}")
 
@@ -195,12 +210,25 @@ class FilteredCornerTest(FilteredTest):
             if image is not None and np.any(image["codes"]):
                 self.errors.append("all-zero ensemble gave a nonzero phase")
 
-        # the saturating shift must saturate
+        # parts well beyond the range are written at its limits, parts well inside it meet the target
         written = FilteredChecks(self.env, loud).samples(self.pairs(loud.ctx)[0][2])
-        saturated = int(np.sum((np.abs(written) == 32767) | (written == -32768)))
-        if saturated == 0:
-            self.errors.append(f"shift {loud.shift} did not saturate any sample")
-        lines.append(f"{saturated} saturated sample parts at shift {loud.shift}")
+        reference = svd_model.filtered_reference(np.stack(loud_frames), loud.lo, loud.hi) * 2.0 ** loud.shift
+        parts = np.stack([reference.real, reference.imag], axis=-1)
+        margin = 256
+        beyond = np.abs(parts) > 32768 + margin
+        inside = np.all(np.abs(parts) < 32767 - margin, axis=-1)
+        limits = np.where(parts > 0, 32767, -32768)
+        wrong = int(np.sum(written[beyond] != limits[beyond]))
+        if not beyond.any():
+            self.errors.append(f"shift {loud.shift} took no sample beyond the range")
+        elif wrong:
+            self.errors.append(f"{wrong} of {int(beyond.sum())} parts beyond the range not written at its limit")
+        error = svd_model.nrmse_db(svd_model.complex_samples(written[inside]).view(np.float64),
+                                   reference[inside].view(np.float64))
+        if error > NRMSE_LIMIT_DB:
+            self.errors.append(f"shift {loud.shift}: samples inside the range at NRMSE {error:.1f} dB")
+        lines.append(f"shift {loud.shift}: {int(beyond.sum())} parts beyond the range at its limits, "
+                     f"{int(inside.sum())} samples inside it at {error:.1f} dB")
 
         # the phase step comes back on the blood pixels
         image = self.pairs(turning.ctx)[0][1]
@@ -209,7 +237,7 @@ class FilteredCornerTest(FilteredTest):
         error = svd_model.code_distance(codes, known)
         rms = float(np.sqrt(np.mean(error.astype(np.float64) ** 2)))
         lines.append(f"phase step {int(known)} LSB per frame, blood pixels RMS {rms:.1f} LSB from it")
-        if rms > 128:
+        if rms > 64:
             self.errors.append(f"phase step: RMS {rms:.1f} LSB from {int(known)} on the blood pixels")
         record("svd_filtered_corners", "; ".join(lines))
         self.finish()
@@ -258,10 +286,10 @@ class FilteredTimingTest(FilteredTest):
         self.env.sink.ready_rate = 1.0
         self.env.filtered.ready_rate = 1.0
         lines = []
-        for shape in (dict(frames=8, hop=8, lo=5, hi=8, cols=16, rows=16, ring=16),
-                      dict(frames=32, hop=32, lo=2, hi=32, cols=8, rows=8, ring=64)):
+        for shape, generator in ((dict(frames=8, hop=8, lo=5, hi=8, cols=16, rows=16, ring=16), separated),
+                                 (dict(frames=32, hop=32, lo=2, hi=32, cols=8, rows=8, ring=64), loud_synthetic)):
             probe = FilteredSetup(0, sweeps=15, **shape)
-            frames = loud_synthetic(self.np_rng, probe)
+            frames = generator(self.np_rng, probe)
             shift = level_shift(frames, probe)
             served = {}
             powers = {}
