@@ -161,8 +161,14 @@ Weaknesses found by reasoning
        error in every filtered sample whatever the filter shift. With exact eigenvectors the integer chain
        reaches -45.3 dB against float64 on the model's synthetic ensembles (clutter RMS 3,000, blood 50 dB
        below), and -51.3 dB when the clutter RMS is 6,000. The -50 dB check of ``svd_filtered`` therefore
-       uses clutter near the full 16-bit range, with 1.3 dB left for the eigensolver. The specification gives
-       neither this limit nor the signal level it needs.
+       uses clutter near the full 16-bit range, where the design reaches -50.6 to -51.2 dB. The specification
+       gives neither this limit nor the signal level it needs.
+   * - phase limit on small grids
+     - The same error floor weighs most on the weakest pixels within 20 dB of the largest. With exact
+       eigenvectors the integer chain misses 2^-8 pi RMS against the float64 chain in some draws of small
+       ensembles (20 draws each: up to 2.4 x 2^-8 pi at 64 pixels and N = 8, 2.0 at 64 pixels and N = 32,
+       below 0.4 at 256 pixels), so the phase limit of the tests can fail on a 64-pixel grid from the
+       formats alone.
    * - tests of the filtered ensemble not yet run
      - The filtered tests of ``top``, ``top_multi`` and ``top_targets_faults`` were written from the
        specification before the DMA engine and the top level carried the filtered stream, and have not run.
