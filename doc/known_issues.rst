@@ -13,18 +13,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``svd_filtered`` FilteredConjugateTest
-     - One pixel, N = 2, S = (4096, -4096i), lo = 0, hi = 1, shift 0: the samples written are (5792, 0) and
-       (0, -5792) where the chapter Filtered ensemble and velocity gives S within 1 LSB. The phase is right
-       (-16384).
-   * - ``svd_filtered`` FilteredSyntheticTest, FilteredCornerTest, FilteredTimingTest, FilteredAbortTest
-     - The written filtered samples miss the float64 chain by +9.5 to +17.1 dB instead of -50 dB, also with
-       K = N, where they must equal S at the shift (N = 4, lo = 0, hi = 4, shift 0, pixel 0 of S
-       2877-2677i, 427-550i, -2994-2708i, -1855+914i is written as 1852-10863i, 4835-1088i, -4900-1377i,
-       -3396+6379i). With K = 1 every written frame of a pixel is one value times 1, 1, i or -i, as if every
-       16-bit eigenvector entry had magnitude 1. The phase follows the written samples within 1 LSB, so it
-       misses the float64 chain by the same cause, and the blood phase step of FilteredCornerTest comes back
-       156 LSB RMS from 9830. Power images, the stream pace and the job time meet their checks.
    * - ``svd_filtered`` FilteredAbortTest
      - A run clear in the projection or the reconstruction of a tile ends its block after 24 of its 32 beats
        (N = 8) and then pulses the abort. The block of the tile in use is expected whole, because the job is
