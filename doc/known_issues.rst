@@ -37,36 +37,37 @@ Targets not met
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
        exchange of the odd-even ordering travels with its data.
    * - full-size synthesis of the whole design
-     - ``make synth`` on ``ysr_top`` estimates -123 ps at 600 MHz (4,262,751 cells, 667,169 registers, 2,561
-       macros, 1,503,723.6 square micrometres). The latest path runs in the Gram multiply array, from the pixel
-       operand into a low partial product, a path that meets the clock with 5 ps to spare when ysr_gram is
-       synthesized alone. The first run missed by the same 123 ps on the delay generator, whose register was
-       then copied per lane group. The estimate of the wire load over the whole block is the difference in
-       both runs.
+     - ``make synth`` on ``ysr_top`` estimates -42 ps at 600 MHz (4,286,729 cells, 675,935 registers, 2,561
+       macros, 1,509,331.0 square micrometres). The latest path runs in the eigensolver, from the row select of
+       a rotation copy's RAM wrapper into the low partial product of a block unit's multiplier, a path that
+       meets the clock when ysr_jacobi is synthesized alone. The earlier runs missed by 123 ps on the delay
+       generator's pipeline register and on the Gram multiply array, and by 80 ps on the delay generator's
+       gain, and each was mended by copying or splitting the register or product. The estimate of the wire
+       load over the whole block is the difference in every run.
    * - beamforming datapath timing
-     - Synthesis estimates -14 ps at 600 MHz on the low rotation product (``wc_s5`` to ``low_qc_s6``, a 20 by
-       9 bit product) after the phasor and rotation splits (``make synth TOP=ysr_bf_datapath
-       LIST=rtl/bf_datapath.f``). The reduced 16-lane layout meets the clock with 97.6 ps to spare
-       (``make -f tools/pnr.mk pnr-unit-ysr_bf_datapath``), so the miss depends on the wire load estimated
-       over the full-size block.
-   * - layout of ysr_compound
-     - With signal routing held to metal 2 to metal 4 the router leaves no violation, but hold misses by 61.3 ps
-       at the fast corner on the frame outputs (``storage[2][75]`` of the output FIFO's head to ``frame[75]``)
-       and by 8.4 ps at the slow corner (``ctl_s2[2]`` to ``ctl_s3[2]``), and hold repair stopped at its buffer
-       limit (``make -f tools/pnr.mk pnr-unit-ysr_compound``). With metal 2 to metal 7, the earlier runs left
-       1,583 router violations at the metal-4 pins of the FIFO's fakeregfile_128x64 macros, where a via from
-       metal 5 overhangs the pin towards the macro's power strap, and 1,842 with a wider halo and lower density.
+     - Synthesis estimates -64 ps at 600 MHz on the interpolation of stage 5 (``frac_s4`` to ``interp_q_s5``)
+       after the low rotation product was split at bit 15 of v (``make synth TOP=ysr_bf_datapath
+       LIST=rtl/bf_datapath.f``). Before that split the unit missed by 14 ps, and three other splits gave
+       -95 ps, -94 ps and -86 ps, each on a different lane stage (timing chapter, section Changes for timing).
+       The product of v and the phasor's high byte is still 20 by 8 bits in one stage. The reduced 16-lane
+       layout met the clock with 97.6 ps to spare before the split (``make -f tools/pnr.mk
+       pnr-unit-ysr_bf_datapath``), so the miss depends on the wire load estimated over the full-size block.
    * - layout of the other units and of the top
-     - Nine units pass at the layout build, each run with its own target (``make -f tools/pnr.mk
+     - Ten units pass at the layout build, each run with its own target (``make -f tools/pnr.mk
        pnr-unit-UNIT``). ysr_gram and ysr_jacobi did not complete (rows below and the timing chapter), ysr_svd
        and ``ysr_top`` are not laid out whole, and ``make pnr`` as a whole has not been run.
    * - layout of ysr_gram and ysr_jacobi
      - Neither reached a routed result in its one run (``make -f tools/pnr.mk pnr-unit-UNIT``). ysr_gram
        missed setup by 342 ps on a port path and by 297 ps on the adder tree's root after clock tree synthesis,
-       and was stopped after global routing for lack of memory. ysr_jacobi needed a core utilization of 27% to
-       place its 27,727 port bits, routed with no violation, and ran out of memory after routing, with setup
-       missing by 968 ps and hold by 149 ps at global routing. Both misses and their next RTL changes are
-       given in the timing chapter, section Layouts that did not complete.
+       and was stopped after global routing for lack of memory. The port path, from ``tiles`` into the pending
+       counts of the tile fetch, now starts at registers, and the unit now takes a layout build with a 16-pixel
+       tile. The root's high half has since been split once more. The root's sum still enters the 48-bit add
+       of the Gram read-modify-write in one stage, which the layout may also build as a carry chain. ysr_jacobi
+       needed a core utilization of 27% to place its 27,727 port bits, routed with no violation, and ran out of
+       memory after routing, with setup missing by 968 ps and hold by 149 ps at global routing. Both misses and
+       the RTL changes made since are given in the timing chapter, section Layouts that did not complete. With
+       4 lanes its synthesis step meets the clock in 343,798 cells (``make -f tools/pnr.mk
+       pnr-synth-ysr_jacobi``), but it keeps 27,726 port bits on a smaller die.
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The
@@ -111,6 +112,16 @@ Weaknesses found by reasoning
      - A context whose descriptor reads or write responses are slower than the hold limit loses its own frames
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
+   * - timing margin of the DMA engine
+     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` meets the clock with 5 ps to spare and the synthesis step of
+       the layout build with 2 ps. While the engine's paths were shortened, small edits moved the estimate by
+       up to 120 ps and the latest path between modules, so many paths lie close to the period and the
+       margin may not hold in a layout, which has not been run for this version.
+   * - write turns within a context
+     - The status words and the frame, image and filtered bursts of one context take turns on the write
+       channel. Before the filtered stream the lowest source of a context went first, so the issue order, and
+       with it the cycle of a status word or burst, can differ from earlier runs where one context had two
+       write requests ready at once. The unit suite checks the outcomes, not that order.
    * - host reads of the tables
      - A host read of the angle or window table waits while the delay generator uses the table port. The wait
        is bounded by the gap between parameter loads, about 80 cycles.
@@ -130,12 +141,38 @@ Weaknesses found by reasoning
      - GROUPS_DONE is compared with the granted groups in most top-level tests, exactly without a kill and
        within two after one. ``top`` BrokenGroupsBetweenFrames places broken groups right behind frames, but
        the ports do not show whether a frame's last beat and a ring release ever met in one cycle, and the
-       kill allowance can hide a lost count in KillDuringImageWrite. No unit-level or formal check covers the
-       count.
+       kill allowance can hide a lost count in KillDuringImageWrite and KillDuringSolve. No unit-level or
+       formal check covers the count.
+   * - kill in the Jacobi sweeps
+     - The ports do not show the eigensolver's sweeps. ``top_targets_faults`` KillDuringSolve arms its error
+       once a solo run with sweep limit 1 would have left the eigensolver, and shows by JACOBI_RESULT that the
+       kill came before the end of the sweeps. The span is measured on the same frames, so it rests on the
+       Gram tail and the conversion taking the same cycles in both runs, for which the specification gives no
+       figure.
+   * - job phase of a run clear after a kill
+     - The cover points take the job phase from the context's requests, so the run clear of a dead context
+       is classed by the requests of its aborted job. The clear of context 5 in KillDuringSolve therefore
+       counts as a clear in the solve phase, and the clears of the other kill tests count the same way.
+   * - store ports of the eigensolver
+     - ysr_jacobi has 27,726 port bits at every lane count, because its A and V store ports carry all 64
+       banks with full-size addresses and 96-bit words for V as well as A. At the layout build pin placement
+       needs a lower core utilization or pins on every track. Laying out ysr_eigensolver with its store, or
+       narrowing the V words and the addresses, would remove most of these ports.
+   * - filtered block at a run clear
+     - A run clear takes effect with the issue of the tile's last column, so the beats of its last frame pair
+       and any beat still queued are cut with the stream, and the block of that tile is incomplete. The DMA
+       writes no status for it. ``svd`` FilteredAbortTest shows no whole block for a clear in the first tile.
+   * - reconstruction datapath at 600 MHz
+     - The 3,072-bit select between the two coefficient store banks and the 48-bit variable shift of the
+       sample rounding each take one stage. No synthesis of the changed SVD engine has been run yet.
+   * - coefficient store activity
+     - The coefficient rounding registers and the store are written at the end of every projection pass, also
+       with both filter enables clear, which costs power but no cycles.
    * - formal proofs
      - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
        descriptor path first reaches the port at step 19 and has no proof. The stream hold limit, the tile tag
-       filter and the full-rate discard of a dead context's frames and images have no proof. The compound bank
+       filter, the placement of filtered blocks in their buffers and the full-rate discard of a dead context's
+       frames, images and filtered blocks have no proof. The compound bank
        proof assumes the delay generator's firing-start parity rule, which is proved only in simulation.
    * - timeout boundary in the ingress proofs
      - The ingress proofs show that no grant is taken and no late beat is written once FIRE_TIMEOUT is
@@ -174,6 +211,11 @@ Weaknesses found by reasoning
    * - coverage of arms that end in return
      - Verilator counts no hit for an arm that leaves a function by ``return``, so ten such arms count as
        missed in ``make coverage``.
+   * - 16-pixel layout build of the Gram accumulator
+     - ``YsrLayoutGramCfg`` serves the layout alone. A tile of 16 pixels is a quarter of the 256-byte burst that
+       the DMA engine returns, and the tile fetch then writes the first beat of each return as the row. The
+       testbench of ``svd_gram`` is written for 64-pixel tiles and takes no configuration, so this build is
+       only elaborated and synthesized, not simulated.
    * - top-level cover points
      - The bins that ``make test`` does not reach are listed with their reasons in
        ``dv/coverage_exclusions.txt``. Among them are faults of the contexts without a fault plan and an

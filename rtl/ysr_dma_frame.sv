@@ -37,7 +37,6 @@ module ysr_dma_frame
     input  logic          [TableAddrW-1:0] table_read_addr,
     output frame_entry_t                   table_read_entry,
     output logic                           event_valid,
-    input  logic                           event_ready,
     output frame_event_t                   frame_event,
     output logic                           release_valid,
     output ring_release_t                  ring_release,
@@ -116,33 +115,35 @@ module ysr_dma_frame
       .DataDepth(8),
       .Contexts(Contexts)
   ) u_burst (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .open        (burst_open),
-      .open_ctx    (current),
-      .open_page   (burst_page),
-      .beat_valid  (burst_beat_valid),
-      .beat_ready  (burst_beat_ready),
-      .beat_data   (frame_beat.data),
-      .beat_last   (frame_beat.last),
-      .abort       (burst_abort),
-      .cut         (cut),
-      .close_valid (close_valid),
-      .close_ctx   (close_ctx),
-      .close_bursts(close_bursts),
-      .wr_valid    (wr_valid),
-      .wr_ready    (wr_ready),
-      .wr_req      (wr_req),
-      .data_valid  (data_valid),
-      .data        (data),
-      .data_pop    (data_pop),
-      .skip_valid  (skip_valid),
-      .skip_ctx    (skip_ctx),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .open            (burst_open),
+      .open_ctx        (current),
+      .open_page       (burst_page),
+      .open_second_page('0),
+      .beat_valid      (burst_beat_valid),
+      .beat_ready      (burst_beat_ready),
+      .beat_data       (frame_beat.data),
+      .beat_last       (frame_beat.last),
+      .beat_second     (1'b0),
+      .abort           (burst_abort),
+      .cut             (cut),
+      .close_valid     (close_valid),
+      .close_ctx       (close_ctx),
+      .close_bursts    (close_bursts),
+      .wr_valid        (wr_valid),
+      .wr_ready        (wr_ready),
+      .wr_req          (wr_req),
+      .data_valid      (data_valid),
+      .data            (data),
+      .data_pop        (data_pop),
+      .skip_valid      (skip_valid),
+      .skip_ctx        (skip_ctx),
       /* verilator lint_off PINCONNECTEMPTY */
-      .active      (),
+      .active          (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .drained     (burst_drained),
-      .holding     (burst_holding)
+      .drained         (burst_drained),
+      .holding         (burst_holding)
   );
 
   // frame start decision
@@ -293,7 +294,7 @@ module ysr_dma_frame
   frame_record_t record_in;
   logic done_cut;
 
-  assign outputs_free = (!event_valid || event_ready) && (!status_valid || status_ready);
+  assign outputs_free = !status_valid || status_ready;
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
@@ -367,9 +368,7 @@ module ysr_dma_frame
       status_valid <= 1'b0;
       status <= '0;
     end else begin
-      if (event_ready) begin
-        event_valid <= 1'b0;
-      end
+      event_valid <= 1'b0;
       if (status_ready) begin
         status_valid <= 1'b0;
       end
@@ -384,7 +383,9 @@ module ysr_dma_frame
             desc: done.desc,
             word: status_word('0, 1'b1, done.drop_before, 1'b0),
             irq: done.irq,
-            image: 1'b0
+            image: 1'b0,
+            filtered: 1'b0,
+            skipped: 1'b0
         };
       end
     end
@@ -446,6 +447,18 @@ module ysr_dma_frame
   logic [RingCountW-1:0] release_add[Contexts];
   logic [CtxIndexW-1:0] release_index;
   logic release_any;
+  logic [Contexts-1:0] cut_done;
+
+  // a completed cut frame is counted a cycle later, because the completion arbiter leaves no time for the sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_done <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        cut_done[c] <= complete_valid && done_cut && (complete_index == CtxIndexW'(c));
+      end
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
@@ -456,7 +469,7 @@ module ysr_dma_frame
       if ((cur == CtxIndexW'(c)) && (decide_drop || decide_dead || decide_error)) begin
         release_add[c] = release_add[c] + 1'b1;
       end
-      if (complete_valid && done_cut && (complete_index == CtxIndexW'(c))) begin
+      if (cut_done[c]) begin
         release_add[c] = release_add[c] + 1'b1;
       end
     end
@@ -494,7 +507,7 @@ module ysr_dma_frame
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      busy[c] = (record_count[c] != '0) || (release_pending[c] != '0) || burst_holding[c] ||
+      busy[c] = (record_count[c] != '0) || (release_pending[c] != '0) || cut_done[c] || burst_holding[c] ||
           ((intake != IntakeIdle) && (cur == CtxIndexW'(c)));
     end
   end

@@ -15,13 +15,13 @@ The SVD engine is built around one MAC array that serves two phases of a job. In
    * - ysr_min_tree
      - pipelined least-value search over the contexts
    * - ysr_gram
-     - tile sequencing for both phases, Gram read-modify-write, coefficient requests
+     - tile sequencing for both phases and the reconstruction, Gram read-modify-write, coefficient requests
    * - ysr_tile_fetch
      - tile requests, return assembly, outstanding reads per tag
    * - ysr_tile_buffer
      - two halves of 256 rows x 2,048 bits behind ysr_ram_sp
    * - ysr_mac_array
-     - 64 pixels x 2 operand sets of complex multiply, two 64-input adder trees, 128 accumulators
+     - 64 pixels x 2 operand sets of complex multiply in three modes, two 64-input adder trees, 128 accumulators
    * - ysr_pd
      - power Doppler unit: ranking, coefficient and eigenvector supply, power, reconstruction, velocity
    * - ysr_pd_rank
@@ -42,24 +42,44 @@ Tile fetch and buffer
 
 A tile is read as one request per frame (256 bytes, four beats). The fetcher fills one half of the tile buffer while the compute side reads the other. It may start the requests of tile t+1 as soon as the half that held tile t-1 has been released by the compute side, so the fetch of the next tile overlaps the use of the current one. Returns of the running job's tag are assembled in a three-beat staging register and written as one 2,048-bit row on the fourth beat, because the SRAM macros have no write mask. A half is marked full one cycle after its last row is written, so the compute side never reads a row in the cycle it is written. Returns of any other tag are counted and dropped, and flushed returns are counted and not written.
 
-Outstanding requests are counted per tag (16 counters) and mapped to contexts through a tag-to-context table written at issue. This gives the per-context read counts that hold a context busy after its job was aborted, and it lets the scheduler refuse to reuse a tag that still has reads in flight.
+Outstanding requests are counted per tag (16 counters) and mapped to contexts through a tag-to-context table written at issue. This gives the per-context read counts that hold a context busy after its job was aborted, and it lets the scheduler refuse to reuse a tag that still has reads in flight. Issues and returns are registered before they reach the counters, so that no port drives a counter through logic. A tag is shown as pending from the cycle after its first issue, as without the register, and stays pending one cycle longer after its last return. The fetcher takes the tile count of the job at start, and the count must not change while the job runs.
 
 MAC array
 ---------
 
-Every cell multiplies a 16+16-bit pixel by a 24+24-bit operand. In Gram mode the imaginary part of the held row is negated as it is loaded, so conj(h) x and x c are the same complex product and stages 1 to 3 work alike in both modes. Each real 16x24 product is split into a 16x16 product of the low operand bits and a 16x8 product of the high bits in stage 1. Stage 2 adds the real and imaginary parts in three slices: bits 0 to 15 of the low products with their carry, the bits above them, and the high products. Stage 3 joins the slices into the complex result. The operand registers and the multiplier stages load only when their stage holds data.
+Every cell multiplies a 16+16-bit operand by a 24+24-bit operand. In Gram and projection mode the 16-bit operand is the pixel. Each operand set has its own copy of the 16-bit operand register, kept apart in synthesis, because a single register in front of the products of both sets misses the clock in the full design. A conjugated operand is negated as it is loaded, so stages 1 to 3 form the same complex product in every mode. Each real 16x24 product is split in stage 1 into a 16x16 product of the low 15 operand bits (unsigned) and a 16x9 product of the signed high 9 bits. Stage 2 adds the real and imaginary parts in three slices: bits 0 to 14 of the low products with their carry, the bits above them, and the high products. Stage 3 joins the slices into the complex result, and its 26-bit add selects between two sums of its upper half by the carry of its lower half. The operand registers and the multiplier stages load only when their stage holds data.
 
-No stage of the array adds more than 25 bits, because longer adds miss the clock in the layout build. The adder tree therefore adds the low 19 bits of every level first and the high 20 bits one stage later with the registered carry, and the root's low half waits one stage for its high half. Each accumulator is held as a low and a high half of 24 bits with a pending carry. A frame adds into the low half and adds the previous carry into the high half, and the accumulator output adds the pending carry into the high half. The first frame of a pass drops the carry of the pass before.
+No stage of the array adds more than 25 bits in one carry chain, because longer adds miss the clock in the layout build. The adder tree therefore adds the low 19 bits of every level first and the high 20 bits one stage later with the registered carry. At the root the high half is split once more, into 10 bits that are added with the carry of the low half and 10 bits that are added one stage later, and the lower parts wait for the upper one. Each accumulator is held as a low and a high half of 24 bits with a pending carry. A frame adds into the low half and adds the previous carry into the high half, and the accumulator output adds the pending carry into the high half. The first frame of a pass drops the carry of the pass before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - 16-bit operand of set s
+     - 24-bit operand of set s, pixel p
+     - result
+   * - Gram (ModeGram)
+     - tile row j, pixel p
+     - conj(held[s][p]), held rows i and i+1
+     - tree sum over p of x conj(h)
+   * - projection (ModeProject)
+     - tile row t, pixel p
+     - coef[s], columns a and b
+     - acc[s][p], sum over the pass of x c
+   * - reconstruction (ModeReconstruct)
+     - conj(vector[s])
+     - coef_row[p]
+     - acc[s][p], sum over the pass of y conj(v)
 
 .. list-table::
    :header-rows: 1
 
    * - stage
      - Gram mode
-     - projection mode
+     - projection and reconstruction modes
    * - 0
-     - tile row j, held rows i and i+1
-     - tile row t, coefficients of columns a and b
+     - operands
+     - same
    * - 1
      - partial products
      - same
@@ -68,15 +88,39 @@ No stage of the array adds more than 25 bits, because longer adds miss the clock
      - same
    * - 3
      - conj(h) x (33 bits used)
-     - x c (41 bits)
-   * - 4 to 10
-     - two 64-input adder trees, one level per stage, the high halves one stage behind
-     - accumulation over t (48 bits, written at stage 4)
+     - x c or y conj(v) (41 bits)
+   * - 4 to 11
+     - two 64-input adder trees, one level per stage, the high halves one stage behind, the root's upper part
+       two stages behind
+     - accumulation over the pass (48 bits, written at stage 4)
+
+Reconstruction mode
+~~~~~~~~~~~~~~~~~~~
+
+Reconstruction mode forms, per pixel p and operand set s, the sum over a pass of coef_row[p] conj(vector[s]). The coefficient row (y_k[p] of one selected column k) is the same for both sets and takes the 24-bit side. The V entries take the 16-bit side, V[t, k] in set 0 and V[t+1, k] in set 1, and each is broadcast to the 64 pixels. The imaginary part of the V entry is negated as it is loaded into the 16-bit operand register, so neither component may be -32768, and an assertion checks this at the input. This is the mode in which the two sets have different 16-bit operands.
+
+The products go into the projection accumulators, with in_first starting a new sum, and reach them at the same stage as in projection mode. Gram and projection results are the same as before the mode was added. ysr_gram selects the mode for the entries of the reconstruction passes only (section Reconstruction).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - use
+   * - coef_row[64]
+     - 24+24 bits each
+     - coefficient of each pixel, 24-bit operand of both sets
+   * - vector[2]
+     - 16+16 bits each
+     - V entry of each set, conjugated into the 16-bit operand
+   * - acc[2][64]
+     - 48+48 bits each
+     - sum over the pass, valid five cycles after the last frame enters (MacAccLatency)
 
 Gram phase
 ----------
 
-For every tile and every even i, rows i and i+1 are read into the held registers (two cycles), then rows j = i to N-1 are streamed, one per cycle. The two tree sums are the contributions of the tile to entries (i, j) and (i+1, j). The store read is issued ten cycles after the tile buffer read, its data arrives with the tree sums two cycles later, and the sum is written back one cycle after that. The first tile writes without reading. Entry (i+1, i) lies below the diagonal and is masked, as is row i+1 when N is odd. Consecutive entries of a stream differ, and a tile takes at least 16 cycles, so no read can meet a write of the same entry still in flight. The accumulation is exact: with 16-bit pixels a tile contributes less than 2^38 and a frame of 32,768 pixels less than 2^47.
+For every tile and every even i, rows i and i+1 are read into the held registers (two cycles), then rows j = i to N-1 are streamed, one per cycle. The two tree sums are the contributions of the tile to entries (i, j) and (i+1, j). The store read is issued eleven cycles after the tile buffer read, its data arrives with the tree sums two cycles later, and the sum is written back one cycle after that. The first tile writes without reading. Entry (i+1, i) lies below the diagonal and is masked, as is row i+1 when N is odd. Consecutive entries of a stream differ, and a tile takes at least 16 cycles, so no read can meet a write of the same entry still in flight. The accumulation is exact: with 16-bit pixels a tile contributes less than 2^38 and a frame of 32,768 pixels less than 2^47.
 
 A tile takes N(N+2)/4 + N cycles for even N, about N^2/4, which is the N(N+1)/2 entries over 128 complex MACs per cycle, times 2 for the two operand sets.
 
@@ -102,7 +146,7 @@ The two projection banks are held in 16 instances of ysr_ram_1r1w, one per drain
    * - coefficient request to coefficient
      - 5 (CoefLatency)
    * - tile row read to tree sums
-     - 12
+     - 13
    * - tile row read to accumulators complete
      - 6
    * - bank drain start to power written
@@ -115,7 +159,7 @@ Reconstruction
 
 With FILTER.ENSEMBLE or FILTER.VELOCITY set, the Gram unit follows the projection passes of every tile with its reconstruction. The tile buffer is not read, so the half that held the tile is released when the last projection pass has read it, and the fetch of the next tile runs during the reconstruction. The first reconstruction pass waits until the side pipeline is empty, which puts the coefficients of the last projection pass in the store before they are read.
 
-A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected columns at one per cycle, in the order of the selection list (one column with zero entries for an empty selection). In ModeReconstruct the MAC array multiplies the coefficient row of column k by conj(V16[t][k]) in operand set 0 and by conj(V16[t + 1][k]) in set 1, and accumulates over k in the projection accumulators, with the latency of a projection pass. A pass starts only when three conditions hold: 128 cycles have passed since the first issue of the pass before (the pass timer, which also spans the tiles), the beat queue has room for the pass, and for the first pass of a tile the velocity estimate can take a whole tile. The tile ends after the issue of its last pair, which is where a run clear takes effect, and the next tile's projection can start in the following cycle.
+A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected columns at one per cycle, in the order of the selection list (one column with zero entries for an empty selection). In ModeReconstruct the MAC array multiplies the coefficient row of column k by conj(V16[t][k]) in operand set 0 and by conj(V16[t + 1][k]) in set 1, and accumulates over k in the projection accumulators, with the latency of a projection pass. A pass starts only when three conditions hold: 128 cycles have passed since the first issue of the pass before (the pass timer, which also spans the tiles), the beat queue has room for the pass, and for the first pass of a tile the velocity estimate can take a whole tile. The tile ends with the issue of the last column of its last pair, and the next tile's projection can start in the following cycle. A run clear takes effect there, so the beats of the tile's last pair, and any beat still queued, are cut with the stream and the tile's block stays incomplete.
 
 .. list-table::
    :header-rows: 1
@@ -133,15 +177,15 @@ A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected
 
 Coefficient store. At the end of every projection pass, the top 30 bits of the 48-bit sums of both operand sets are registered, and in the next cycle each part is rounded to c = sat24(floor((Y + 2^18) / 2^19)) and written. The rounding adds the bit below the kept part to a 24-bit value after the saturation test, so no long carry chain follows the accumulator. The store has two ysr_ram_1r1w banks of max_frames / 2 rows of 3,072 bits (64 pixels of 24+24 bits), the even columns of the selection list in bank 0 and the odd ones in bank 1. A projection pass writes its two columns into the two banks at the address of its pair, and a reconstruction reads both banks at column k / 2 and keeps the bank of k mod 2. The store is written only in the projection passes of a tile and read only in its reconstruction, so reads and writes never meet.
 
-V16 supply. The reconstruction needs V[t][k] and V[t + 1][k] in the same cycle. They lie in one 2x2 block at different quarters, hence in different banks, but the projection port read a single row. The port therefore has a second row input (p_rd_row_b) for the read from the copy in A, and the reconstruction reads V[t][k] from V and V[t + 1][k] from the copy through the same column lookup as the projection. The projection drives both rows with t, so its reads are unchanged. Each entry is converted by ysr_coef_convert with 16 bits, 15 fraction bits and the symmetric limit of 32767, alongside the 24-bit conversion of the projection. When N is odd, the second frame of the last pair reads the padded row N, whose result is not emitted.
+V16 supply. The reconstruction needs V[t][k] and V[t + 1][k] in the same cycle. They lie in one 2x2 block at different quarters, hence in different banks. The projection port of the store has a second row input (p_rd_row_b) for its read from the copy in A, so the reconstruction reads V[t][k] from V and V[t + 1][k] from the copy in one cycle, through the same column lookup as the projection. The projection drives both rows with t, so its reads are unchanged. Each entry is converted by ysr_coef_convert with 16 bits, 15 fraction bits and the symmetric limit of 32767, alongside the 24-bit conversion of the projection. When N is odd, the second frame of the last pair reads the padded row N, whose result is not emitted.
 
-Rounding. At the end of a pass the 128 accumulators are copied in one cycle into eight slots of 16 pixels, each an instance of ysr_ram_1r1w of one 1,536-bit word, slot 4s + b holding pixels 16b to 16b + 15 of frame t + s. The slots are drained one per cycle (D = 8, four slots for the single frame of an odd N). Each drained slot passes through a 48-bit arithmetic shift by 17 - s, then the rounding x = sat16((Z + 1) / 2) floored, whose saturation test looks at the shifted bits above bit 15 and whose add is 16 bits wide. Pixels at or beyond P in the last tile are forced to zero. The result is one 512-bit beat per slot, in the order of the filtered stream.
+Rounding. At the end of a pass the 128 accumulators are copied in one cycle into eight slots of 16 pixels, each an instance of ysr_ram_1r1w of one 1,536-bit word, slot 4s + b holding pixels 16b to 16b + 15 of frame t + s. The slots are drained one per cycle (D = 8, four slots for the single frame of an odd N). Each drained slot passes through a 48-bit arithmetic shift by 17 - s (s being FILTER.SHIFT), then the rounding x = sat16((Z + 1) / 2) floored, whose saturation test looks at the shifted bits above bit 15 and whose add is 16 bits wide. Pixels at or beyond P in the last tile are forced to zero. The result is one 512-bit beat per slot, in the order of the filtered stream.
 
 Stream packing. The rounded beats enter a queue of 16 beats with flip-flop storage, which a kill or a new job empties at once. A pass reserves its eight (or four) beats when it starts, so the queue never overflows and the array never waits on a pass in flight. The head of the queue goes to the filtered stream when FILTER.ENSEMBLE is set, with ``block_last`` on beat 3 of frame N - 1 and ``last`` on that beat of the last tile, and in the same cycle to the velocity estimate when FILTER.VELOCITY is set. With only the velocity image, the queue drains at one beat per cycle. Nothing is subtracted, and the power path sees the same passes and banks as without the enables, so the power image is bit-identical.
 
 Image stream. ysr_pd_image passes the power beats through unchanged while the velocity image is off. With it on, the velocity beats of ysr_pd_velocity and the power beats share the stream in groups of four. The source whose beat is shown first keeps the stream until four of its beats are taken, and a shown beat is never withdrawn except by an abort. ``last`` is set on the final beat of whichever source finishes second, and that beat ends the image.
 
-Per tile the reconstruction takes ceil(N/2) passes of max(K, 128) cycles, plus about 14 cycles of wait for the side pipeline after the projection. This is within the 64-cycle allowance of the specification while the streams are ready. The filtered stream offers at most 8 beats per 128 cycles.
+Per tile the reconstruction takes ceil(N/2) passes of max(K, 128) cycles, plus the wait for the side pipeline after the projection, about 14 cycles. The last pass ends with the issue of its last column, so while the streams are ready a tile ends before the sum of its passes (see the measured results). The filtered stream offers at most 8 beats per 128 cycles.
 
 Scheduler
 ---------
@@ -214,11 +258,11 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - 0
      - svd, CornerTest
    * - SVD cycles served, weights 1:2:4:8, 330 jobs (N = 8, H = 4, 8x8 grid, sweep limit 2)
-     - 0.0668, 0.1330, 0.2669, 0.5333
+     - 0.0667, 0.1332, 0.2670, 0.5331
      - 1/15, 2/15, 4/15, 8/15 within 5%
      - svd_fairness, FairnessTest
    * - share of a weight-1 context that runs dry after each job, against weight 8
-     - 0.1108
+     - 0.1150
      - 1/9 within 25%
      - svd_fairness, IntermittentTest
    * - jobs of two weight-1 contexts in the 20 jobs after one restarts
@@ -238,11 +282,39 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - exact, at most -50 dB
      - svd, StaleReturnsTest
    * - run clear and kill in the projection phase
-     - image aborted after 4 and 1 beats, no beat after the abort, frames released
+     - image aborted after 4 and 2 beats, no beat after the abort, frames released
      - as specified
      - svd, ProjectionAbortTest
+   * - filtered ensemble, N = 7, K = 6, P = 100 (two tiles), shift 6, against an integer model of the reconstruction
+     - all 700 samples equal, pixels past P zero
+     - exact
+     - svd, FilteredEnsembleTest
+   * - same ensemble against float64 S V_b V_b^H
+     - NRMSE -66.0 dB
+     - none given (shows the meaning of the samples)
+     - svd, FilteredEnsembleTest
+   * - power image of the same ensemble with the filtered ensemble, and with it and the velocity image
+     - bit-identical to the image with both off
+     - bit-identical
+     - svd, FilteredEnsembleTest
+   * - velocity phases against round(atan2(Im R, Re R) 2^15 / pi) of the rounded samples
+     - within 1 LSB, four velocity beats in one group
+     - within 2 LSB
+     - svd, FilteredEnsembleTest
+   * - run clear and kill while the filtered ensemble streams (two tiles, both enables), then a filtered job of
+       another context
+     - image and filtered stream aborted, no beat after the aborts, frames released, the next job's blocks
+       complete and its NRMSE -102.8 dB
+     - as specified
+     - svd, FilteredAbortTest
+   * - tile reconstruction from the last projection issue to the tile end, beyond ceil(N/2) max(K, 128)
+     - -42 cycles (no pass waited on the streams)
+     - at most 64
+     - svd, FilteredEnsembleTest
 
 The Gram and projection datapaths are also tested alone at full size (suite svd_gram): exact Gram entries for N = 4, 5 and 8 with random and extreme pixels, and exact projection accumulators against integer sums. In the same suite, stale_returns_dropped cancels a job with reads in flight and starts the next job at once. The old returns arrive during the next job, with random beat fields on the idle bus. The next job's Gram matrix must be exact, and the pending outputs per tag and per context must follow the returns counted by the testbench.
+
+The MAC array is also tested alone (suite svd_mac), against an integer model of every Gram sum and of every accumulator in every cycle. reconstruct_exact streams reconstruction passes of one to nine frames with idle cycles between them and first flags in mid-stream, with full-scale coefficients and V components of +-32767 among random values. reconstruct_full_scale sums passes of 20 to 30 frames with every operand at an extreme. modes_mixed interleaves Gram frames with projection and reconstruction passes, and gram_and_projection_exact runs the two earlier modes alone with extreme pixels, held rows and coefficients. Each Gram sum must come 12 cycles after its frame.
 
 The power Doppler unit is tested alone at full size as well (suite svd_pd). rank_selection ranks nine sets of eigenvalues (N from 8 to 40, with ties, zeros of both signs, subnormals and cutoffs past N) and compares the selected columns with an independent ranking. It also checks that done stays low in reset, pulses once per start, and comes only after every eigenvalue has been read. coefficient_rounding converts 2,048 V entries (ties, saturation, zeros, subnormals and infinities) and compares each with an integer model of rounding to nearest even.
 
@@ -311,7 +383,7 @@ After 16 iterations the remaining angle is at most atan(2^-15), a third of an ou
 Output
 ~~~~~~
 
-The phases of a tile are written into one of two output slots of 64 phases, and a slot leaves as two beats. Slot 0 and slot 1 form a group of four beats, and the slots are sent in turn, so a tile's drain waits until its slot has been sent. When the job's last tile lands in slot 0, slot 1 is marked as a zero slot with ``last`` on its second beat, which pads the image to a multiple of four beats. A cancel clears the banks, the slots and the valid bits of every stage, and ``velocity_valid`` is low in the cycle of the cancel.
+The phases of a tile are written into one of two output slots of 64 phases, and a slot leaves as two beats. Slot 0 and slot 1 form a group of four beats, and the slots are sent in turn, so a tile's drain waits until the earlier contents of its slot have been sent. When the job's last tile lands in slot 0, slot 1 is marked as a zero slot with ``last`` on its second beat, which pads the image to a multiple of four beats. A cancel clears the banks, the slots and the valid bits of every stage, and ``velocity_valid`` is low in the cycle of the cancel.
 
 .. list-table::
    :header-rows: 1
@@ -349,19 +421,19 @@ The unit is tested alone at full size (suite svd_velocity), and the CORDIC alone
    * - phase_steps
      - x[t] = 30000 exp(i t theta) for 64 values of theta, with v within 2 LSB of theta 2^15 / pi
    * - backpressure
-     - six tiles of N = 1 against a stalled stream: four tiles taken, ``tile_ready`` low, then all beats correct
+     - six tiles of N = 1 against a stalled stream. Four tiles are taken and ``tile_ready`` stays low, then every beat must be correct once the stream moves.
    * - tile_ready_behaviour
      - high after reset, low from the cycle after the second of two back-to-back tiles until a drain ends, held while a sequencer waits up to 40 cycles before its first beat, and the two latencies of the table above
    * - odd_tile_count
      - jobs of 1 and 3 tiles, with two zero beats and ``last`` on the fourth beat of the final group
    * - cancel_mid_tile, cancel_mid_output
-     - a cancel while a tile arrives, and with beats waiting for ready and tiles in the CORDIC; no beat of the old job after the cancel, ``tile_ready`` high in the next cycle, and the next job exact
+     - a cancel while a tile arrives (some with a beat in the cycle of the cancel), and with beats waiting for ready and tiles in the CORDIC. No beat of the old job may follow the cancel, ``tile_ready`` must be high in the next cycle, and the next job must be exact.
    * - reset_mid_traffic
      - a reset during a job, no beat after it, and the next job exact
    * - phase_accuracy (svd_cordic)
      - 292 corner values (every power of two near each axis and quadrant boundary, the 40-bit limits) and 60,000 random R of every magnitude, at a constant latency
    * - cancel_flushes (svd_cordic)
-     - cancels at four points of a random stream: the results in flight are dropped and every later input comes out
+     - cancels at four points of a random stream. The results in flight must be dropped and every later input must come out.
 
 .. list-table::
    :header-rows: 1

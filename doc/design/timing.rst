@@ -11,7 +11,8 @@ Results
 -------
 
 The target for every unit is a worst slack of 0 ps or more at 600 MHz. Area is in square micrometres and
-includes the SRAM macros. Cells count standard cells and macros.
+includes the SRAM macros. Cells count standard cells and macros. Every unit of the table was synthesized once
+on the RTL of this release.
 
 .. list-table::
    :header-rows: 1
@@ -23,19 +24,19 @@ includes the SRAM macros. Cells count standard cells and macros.
      - worst slack (ps)
      - measured by
    * - ysr_bf_datapath
-     - 837,740
-     - 107,317.9
-     - -14
+     - 866,520
+     - 110,842.7
+     - -64
      - ``make synth TOP=ysr_bf_datapath LIST=rtl/bf_datapath.f``
    * - ysr_compound
-     - 10,080
-     - 218,482.5
-     - +8
+     - 10,093
+     - 218,070.3
+     - +12
      - ``make synth TOP=ysr_compound LIST=rtl/compound.f``
    * - ysr_fire_sched
-     - 12,178
-     - 1,718.6
-     - +6
+     - 12,350
+     - 1,727.9
+     - +1
      - ``make synth TOP=ysr_fire_sched LIST=rtl/fire_sched.f``
    * - ysr_rf_ingress
      - 5,173
@@ -48,29 +49,29 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +24
      - ``make synth TOP=ysr_rf_store LIST=rtl/rf_ingress.f``
    * - ysr_delay_gen
-     - 1,087,714
-     - 140,719.6
-     - +29
+     - 1,088,213
+     - 141,095.0
+     - +45
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 99,593
-     - 23,871.6
-     - +16
+     - 136,809
+     - 29,691.9
+     - +5
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
-     - 62,980
-     - 10,288.2
-     - +4
+     - 62,635
+     - 10,194.3
+     - +1
      - ``make synth TOP=ysr_regs LIST=rtl/regs.f``
    * - ysr_gram
-     - 711,439
-     - 138,384.1
-     - +5
+     - 749,042
+     - 141,847.0
+     - +1
      - ``make synth TOP=ysr_gram LIST=rtl/svd.f``
    * - ysr_svd_sched
-     - 12,240
-     - 1,581.3
-     - +3
+     - 12,220
+     - 1,583.5
+     - +7
      - ``make synth TOP=ysr_svd_sched LIST=rtl/svd.f``
    * - ysr_pd
      - 165,163
@@ -78,17 +79,17 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +2
      - ``make synth TOP=ysr_pd LIST=rtl/svd.f``
    * - ysr_jacobi
-     - 961,939
-     - 121,933.1
-     - +6
+     - 898,296
+     - 117,001.5
+     - +37
      - ``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``
 
-ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_128x64 macros
+ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_64x64 macros
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
 fakeregfile_128x64 macros. ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and
-140,074 registers, and its latest path runs into the low partial product of a multiplier in the second rank
-of a block unit. ysr_gram, ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its file
-list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a power
+144,474 registers, and its latest path runs from the macro read of the row rotation copy into the low partial
+product of a multiplier in the first rank of a block unit. ysr_gram, ysr_svd_sched and ysr_pd are parts of
+the SVD engine and are built from its file list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a power
 lane's square. The synthesis of ysr_delay_gen takes about 2 minutes and that of ysr_bf_datapath about 2
 minutes, with four threads.
 
@@ -100,20 +101,24 @@ Full-size synthesis
 -------------------
 
 ``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. The whole design
-has 4,262,751 cells, of which 667,169 are registers and 2,561 are macros (64 fakeram7_2048x39, 896
-fakeram7_256x32 and 1,601 fakeregfile_128x64), in 1,503,723.6 square micrometres, of which the macros take
-963,433. The estimate misses the clock by 123 ps. The latest path runs in the multiply array of the Gram
-accumulator, from the pixel operand ``s0_xr`` into the low partial product ``s1_low`` of a 16 by 24 bit
-product, which meets the clock with 5 ps to spare when ysr_gram is synthesized alone. The run takes about 6
-minutes with four threads and 12 GB of memory.
+has 4,286,729 cells, of which 675,935 are registers and 2,561 are macros (64 fakeram7_2048x39, 896
+fakeram7_256x32 and 1,601 fakeregfile_128x64), in 1,509,331.0 square micrometres, of which the macros take
+963,433. The estimate misses the clock by 42 ps. The latest path runs in the eigensolver, from the registered
+row select of a rotation copy's RAM wrapper (``u_apply.u_row_copy``, ``read_row``) into the low partial product
+``s1_low_high`` of a multiplier of block unit 0 (``g_units[0]``). ysr_jacobi alone meets the clock (results
+table). The run took 18.5 minutes with four threads and 12.0 GB of memory on a shared machine, against about 6
+minutes when the machine is idle. These figures predate the mapping of one-read, one-write RAMs of up to 64
+words to fakeregfile_64x64 (section Layout results), which moves the nine macros of the compound output FIFO to
+that macro.
 
-This is the second run of the whole design. The first one also missed by 123 ps, on the delay generator's
-common pipeline register ``stage[18]`` into the delay register of lane 44. That register now has one copy per
-group of 16 lanes, kept apart in synthesis (ysr_delay_gen alone then meets the clock with 29 ps to spare), and the eigensolver's copy and write selects and the Gram
-accumulator's adds were changed as described below, so the latest path has moved into the Gram multiply
-array. In both runs the difference from the units synthesized alone comes from the wire load that synthesis
-estimates over the whole block, and a layout of the full design, which has not been run, is needed to judge
-it.
+This is the fourth run of the whole design. The first missed by 123 ps on the delay generator's common pipeline
+register ``stage[18]`` into the delay register of lane 44, and the second by 123 ps in the Gram multiply array,
+from the pixel operand ``s0_xr`` into the low partial product ``s1_low``. After the changes to the multiply
+array and the beamforming lane described below, the third missed by 80 ps, from the delay generator's gain
+register into a lane's window index product (4,304,724 cells). The gain now has one copy per group of 16 lanes,
+and the latest path has moved into the eigensolver, whose RTL is outside these changes. In every run the
+difference from the units synthesized alone comes from the wire load that synthesis estimates over the whole
+block, and a layout of the full design, which has not been run, is needed to judge it.
 
 Paths that miss
 ---------------
@@ -126,14 +131,53 @@ Paths that miss
      - latest path
      - logic on the path and remedy
    * - ysr_bf_datapath
-     - g_lane[70].u_lane.wc_s5 to low_qc_s6
-     - the low part of a rotation product, the 20 bits of v times the unsigned low byte of the phasor. Synthesis
-       sizes every lane stage to just fit the period, so each one has only a few picoseconds to spare before
-       the wire load of the whole block is counted, and every split tried so far moved the latest path from
-       one product stage to another (below). A further split of this 20 by 9 bit product is next.
+     - g_lane[107].u_lane.frac_s4 to interp_q_s5
+     - the interpolation of stage 5, which the rotation splits did not change. Synthesis sizes every lane stage
+       to just fit the period, so each one has only a few picoseconds to spare before the wire load of the
+       whole block is counted, and every split tried so far moved the latest path from one stage to another
+       (below). The unit missed by 14 ps before the low rotation product was split, and the size of the miss
+       after each split did not follow the size of the unit.
+   * - ysr_top
+     - u_svd.u_eigen.u_jacobi.u_apply.u_row_copy read_row to g_units[0]...u_mul.s1_low_high
+     - the registered row select of a rotation copy's RAM wrapper in front of the low partial product of a
+       block unit's multiplier, -42 ps in the full-size synthesis of the whole design. The path meets the clock
+       when ysr_jacobi is synthesized alone, and its remedy lies in the eigensolver's apply unit.
 
 Changes for timing
 ------------------
+
+The low rotation product of the beamforming lane (20 by 9 bits) is now split at bit 15 of v, into a 16 by 9
+bit product of the low 15 bits and a 5 by 9 bit product of the high bits, and stage 8 adds three parts in
+place of two. The lane stays bit-exact at 16 cycles. The unit then has 866,520 cells and 117,740 registers
+and misses by 64 ps, on the interpolation of stage 5 (``frac_s4`` to ``interp_q_s5``). Three other splits were
+synthesized the same way. Splitting v at bit 15 for both rotation products, with the phasor whole, made the
+low product 16 by 16 bits and gave -95 ps on that product (``ws_s5`` to ``low_qs_s6``, 831,895 cells). Splitting
+the low 15 bits of v once more at the phasor's low byte, so that every rotation product is at most 16 by 16
+bits, gave -94 ps on the phasor partial product of stage 4 (``sin_s3`` to ``sin_middle_s4``, 874,251 cells),
+a stage that the change did not touch. Adding the 5 by 9 bit product into the product of the high byte, which
+leaves two parts as before, gave -86 ps on the phasor partial product of stage 4 (``sin_s3`` to ``sin_top_s4``)
+with 820,192 cells, fewer than before the split, so the miss does not follow the size of the unit. The split
+into three parts is kept. The product of v and the phasor's high byte stays 20 by 8 bits.
+
+In the multiply array of the Gram accumulator, each operand set now has its own copy of the 16-bit operand
+register, kept apart in synthesis in the way of the delay generator's transmit delay, and each 16 by 24 bit
+product is split into a 16 by 16 bit product of the unsigned low 15 bits and a 16 by 9 bit product of the
+signed high 9 bits. The first run of ``make synth TOP=ysr_gram LIST=rtl/svd.f`` with this split missed by 23
+ps on the 26-bit join of stage 3 (``s2_high_im`` to ``s3_im``), one bit wider than before. The join now
+selects between two sums of its upper half by the carry of its lower half, and the unit meets the clock with 1
+ps to spare, on a 16 by 16 bit partial product of stage 1 (``s0_ar`` to ``s1_low``). The adder tree's root,
+whose 20-bit high half was built as a carry chain in the layout run, now adds the lower 10 bits of that half
+with the carry of the low half and the upper 10 bits one stage later. The tree sums therefore arrive 13 cycles
+after the tile row read (MacSumLatency is 12), and the Gram read-modify-write taps follow. The projection
+latency is unchanged. The synthesis step of the layout flow (``make -f tools/pnr.mk pnr-synth-ysr_gram``)
+now meets the clock with 23 ps to spare at 751,664 cells, on a partial product of stage 1 (``s0_ar`` to
+``s1_low``). The layout of ysr_gram has not been run again, so the root is not yet checked after clock tree
+synthesis.
+
+The third full-size run of the whole design missed by 80 ps from the delay generator's gain register
+(``u_recip.gain``) into the window index product of lane 42 (``index_high``). The reciprocal now registers one
+copy of the gain per group of 16 lanes, kept apart in synthesis, and ``make synth TOP=ysr_delay_gen
+LIST=rtl/delay_gen.f`` meets the clock with 45 ps to spare, on a gain copy into a lane's ``index_low``.
 
 The weighted phasor of the beamforming lane, which missed by 138 ps, is now formed in stage 4 as three partial
 products, the weight times each 5-bit part of the table magnitude, and summed in stage 5, which before only
@@ -177,6 +221,55 @@ full rate. A frame that is dropped or refused is taken from the cycle after the 
 than before. The unit now meets the clock with 1 ps to spare, and its latest path runs from the record
 pointers to frames_written.
 
+With the filtered stream, the velocity image and the write turns, ``make synth TOP=ysr_dma LIST=rtl/dma.f``
+missed by 105 ps, from the run port through the 24-way descriptor fetch arbiter into the re-read state of a
+program. Each later run moved the latest path to another part of the engine, with estimates between -21 ps
+and -142 ps, so the paths were taken one at a time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - latest path
+     - change
+   * - run port to the re-read state of a program
+     - the fetch requests see run one cycle late, and the grant is checked against the port, so no fetch
+       starts once run has fallen
+   * - record head to the response count
+     - the responses left after the head record are formed before the completion grant, which only selects
+       the sum, and the check that the head record is answered is registered. It is ignored for a cycle after
+       a completion or a close of the context.
+   * - grid ports to the pixel count
+     - the grid is registered at the port
+   * - abort port to the filtered record queue
+     - the filtered record and its context are chosen before the abort is seen, which only withholds the push
+   * - record head to the ring release count
+     - a completed cut frame is added to the ring release a cycle later
+   * - frame request to the status data queue
+     - a status word enters the data queue a cycle after its issue, with the held word counted as queued
+   * - image request to a frame record's response count
+     - a discarded burst is counted a cycle after it passes the write select
+   * - filtered head to the record queue
+     - the intake's record and the job end's record are both formed, and the push selects one
+   * - program load arbiter to the slot state
+     - the block end and the branch of every slot are decoded ahead of the load grant
+   * - filtered request to the window stage
+     - the end address is formed behind the window stage register
+   * - image intake to image_ready
+     - a dropped or undersized image, and a dropped filtered block, are taken from the cycle after the
+       decision, as dropped frames already were
+   * - filtered intake to the packer page
+     - the packers' page registers follow the open ports while no object is open
+   * - filtered request to the outstanding count
+     - the write select chooses the source of every context beside the context arbiter, which then selects
+       one choice
+
+The unit now meets the clock with 5 ps to spare, and its latest path runs from the dead state of a context
+to frame_ready. The synthesis step of the layout build (``make -f tools/pnr.mk pnr-synth-ysr_dma``) meets the
+clock with 2 ps to spare at 88,834 cells, with its latest path from the image intake's context into the
+velocity page of the image packer. A completion now follows its last write response one cycle later than before, and so do the
+ring release of a cut frame, the write data of a status word and the count of a discarded burst.
+
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
 one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with
 the sixteen start value units of the next section, the loader met the clock, and the latest path ran from the
@@ -209,6 +302,17 @@ clock with 6 ps to spare in 6.6% less area. The layout build (``make -f tools/pn
 meets with 14 ps to spare in 884,169 cells, and its latest path runs into the sum of the partial products of a multiplier in the parameter unit. The same step on the RTL
 before these changes met with 21 ps to spare in 970,399 cells, so the miss of 37 ps from ``item_data`` that
 was recorded for an earlier build did not recur.
+
+For the layout, the eigensolver's copy of V into A now registers the word read from V before it is written
+into A, which moves the write one cycle later inside the drain that follows the copy. The choice of store for
+a read and the copy flag are held in one register per bank in the issue stage, and the choice of store for
+the returned words in one register per bank one cycle later, all kept apart in synthesis. The entries of a
+read meet in an OR in front of each bank, like the writes. The FP32 multiplier now adds its two outer
+partial products, which do not overlap, as one operand, so stage 2 adds three operands instead of four.
+Without that change the unit missed the clock by 1 ps at full size, on this sum in a lane's multiplier. At 16
+lanes no schedule changed, the jacobi suite gives the same results and cycles as before bit for bit, and
+``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f`` meets the clock with 37 ps to spare in 898,296 cells. That
+run took 6 minutes 31 seconds at a peak of 3.0 GB with three threads.
 
 The Gram accumulator missed the clock by 199 ps in the synthesis step of the layout flow, on one level of the
 adder tree in ysr_mac_array (``tree_im`` level 3 to level 4). Without the smallest cell sizes, synthesis builds
@@ -276,7 +380,8 @@ SRAM macros that the RAM wrappers map to. The design is far above the 40,000 cel
 whole, and ``ysr_top`` cannot be reduced below that, because a tile stays at 64 pixels (one 256-byte burst)
 and the Gram multiply array and the projection bank of the power Doppler unit scale with the tile alone. The
 units are therefore laid out one at a time, each from the reduced build ``ysr_pkg::YsrLayoutCfg``, which the
-flow selects through the ``Cfg`` parameter of the unit's top.
+flow selects through the ``Cfg`` parameter of the unit's top. ysr_gram takes ``ysr_pkg::YsrLayoutGramCfg``,
+which differs only in its tile of 16 pixels.
 
 .. list-table:: reduced build for layout
    :header-rows: 1
@@ -303,8 +408,11 @@ flow selects through the ``Cfg`` parameter of the unit's top.
    * - ring_frames
      - 512
      - 32
-   * - num_samples, rot_lanes, tile_pixels, rf_slots, column_interleave, out_fifo_depth
-     - 384, 16, 64, 3, 8, 64
+   * - rot_lanes
+     - 16
+     - 4
+   * - num_samples, tile_pixels, rf_slots, column_interleave, out_fifo_depth
+     - 384, 64, 3, 8, 64
      - unchanged
 
 The sample count stays at full size so that the RF banks of ysr_rf_store map to SRAM macros, as they do in the
@@ -343,13 +451,13 @@ cannot parse.
 Layout results
 ~~~~~~~~~~~~~~
 
-Nine of the ten units laid out pass every condition, and ysr_compound misses hold. Every figure comes from the
-final RTL, with each unit run alone by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, one unit after
-another. ``make pnr`` as a whole, which also lays out ysr_gram and ysr_jacobi, has not been run. Cells are
-standard cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area is the
-standard-cell area and the die area in square micrometres. Slack is in picoseconds after extraction of the
-routed layout. The run time is that of the layout flow from floorplan to final report, on three cores of a
-shared machine.
+The ten units laid out pass every condition. Each unit was run alone by ``make -f tools/pnr.mk pnr-unit-UNIT
+LAYOUT_CORES=3``, one unit after another, except ysr_compound, whose figures come from a later run of ``make -f
+tools/pnr.mk pnr-unit-ysr_compound`` on four cores, after its output FIFO moved to the 64-word register file
+macro. ``make pnr`` as a whole, which also lays out ysr_gram and ysr_jacobi, has not been run. Cells are standard
+cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area is the standard-cell
+area and the die area in square micrometres. Slack is in picoseconds after extraction of the routed layout. The
+run time is that of the layout flow from floorplan to final report, on three cores of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -466,20 +574,20 @@ shared machine.
      - 296,004
      - 8.9
    * - ysr_compound
-     - 35,664
+     - 23,877
      - 25
-     - 2,661 / 22,533
-     - +106.4
-     - -61.3
-     - +291.3
-     - -8.4
+     - 2,051 / 21,575
+     - +322.3
+     - +2.6
+     - +457.6
+     - +45.1
      - 0
-     - 19,697
-     - 3.5
+     - 15,090
+     - 2.2
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
-(ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched) to 12 minutes (ysr_pd), and the ten units took 39 minutes in
-all. The routed netlist of each unit was checked as follows.
+(ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched) to 12 minutes (ysr_pd). ysr_compound took about 3 minutes. The
+routed netlist of each unit was checked as follows.
 
 .. list-table:: checks of the routed netlists
    :header-rows: 1
@@ -538,31 +646,41 @@ with the flow's default the run stops at pin placement. ``pnr/config.mk`` theref
 unit on every track (``PLACE_PINS_ARGS``). Its hold slack at BC is the smallest of the units that pass, 1.8 ps
 in a power lane's squarer (``s1_exp`` to ``s2_exp``).
 
-ysr_compound does not pass, because hold misses at both corners. At BC the frame outputs miss by up to 61.3 ps
-(``u_pack.u_fifo.u_head.storage[2][75]`` to ``frame[75]``, and the other frame bits alike), and at WC
-``ctl_s2[2]`` to ``ctl_s3[2]`` misses by 8.4 ps. Hold repair after global routing found 727 endpoints that
-missed and stopped at its buffer limit after 4,239 buffers. The router leaves no violation, because
-``pnr/config.mk`` keeps the signal routing of this unit on M2 to M4 and its clock nets on M3 and M4.
+The output FIFO of ysr_compound is placed as nine fakeregfile_64x64 macros, because the RAM wrapper takes
+the 64-word register file macro for a one-read, one-write RAM of up to 64 words. It was placed as nine
+fakeregfile_128x64 macros before, and their pins could not be routed cleanly. With the platform's layers (M2
+to M7) the router left 1,583 violations, 1,578 of them within 0.2 um of the pin edge of eight of the nine
+macros. Most were M4 spacing, end-of-line and corner violations against the macro's power straps (1,032) or
+its other shapes (469). Each signal pin of the macro is a 0.024 um square of M4 at its edge, and the M4 power
+straps begin 0.024 um further in. A wire that enters the pin on M4 from outside the macro is clean, but a via
+dropped from M5 onto the pin has an M4 pad 0.046 um wide, which overhangs the pin towards the strap, and the
+router drops such vias where a net arrives over the macro. A 10 um halo with 30% core utilization and a
+placement density of 0.5 left 1,842 violations. Of the flow settings tried on a test design of one such macro
+outside the repository (via-in-pin layers of M4 or M5, off-track routing, the platform's power grid for
+blocks, a macro grid with M5 obstructions or with an M5 strap of its own near the pin edge, and a top routing
+layer of M4), only the last removed the violations and left the macro connected to the power grid.
 
-With the platform's layers (M2 to M7), run by the same target before the cap, the router leaves 1,583
-violations on ysr_compound, and the extraction refuses a layout with shorts, so no timing is reported. 1,578
-of them lie within 0.2 um of the pin edge of eight of the nine fakeregfile_128x64 macros of the output FIFO.
-Most are M4 spacing, end-of-line and corner violations against the macro's power straps (1,032) or its other
-shapes (469). The cause lies in the macro's abstract. Each signal pin is a 0.024 um square of M4 at the edge
-of the macro, and the M4 power straps begin 0.024 um further in. A wire that enters the pin on M4 from outside
-the macro is clean. A via dropped from M5 onto the pin has an M4 pad 0.046 um wide, which overhangs the pin
-towards the strap. The router drops such vias where a net arrives over the macro rather than from the pin
-side. A test design of one such macro behind a few registers, laid out by the same flow outside the
-repository, showed the same violations when its pin edge faced the core edge 2 um away and none when it faced
-open core. Of the flow settings tried on it, which were via-in-pin layers of M4 or M5, off-track routing, the
-platform's power grid for blocks, a macro grid with M5 obstructions or with an M5 strap of its own near the
-pin edge, and a top routing layer of M4, only the last removed the violations and left the macro connected to
-the power grid. The two earlier attempts were the platform defaults and a 10 um halo with 30% core utilization
-and a placement density of 0.5, which left 1,842 violations.
+With signal routing held to M2 to M4 the router left no violation, but hold missed at both corners, by 61.3 ps
+at BC on the frame outputs (``u_pack.u_fifo.u_head.storage[2][75]`` to ``frame[75]``) and by 8.4 ps at WC
+(``ctl_s2[2]`` to ``ctl_s3[2]``). The clock nets were then routed and estimated on M3 and M4 alone. Hold
+repair after global routing found 727 endpoints that missed and stopped at its buffer limit after 4,239
+buffers. This run was repeated on the RTL before the change, with the same figures.
 
-The cap on the routing layers costs hold, because the clock nets are then routed and estimated on M3 and M4
-alone. With all layers, hold repair after global routing found 13 endpoints that missed. The cap is set for
-ysr_compound alone. At full size ysr_jacobi holds 20 fakeregfile_128x64 macros and is likely to meet the same
+The pins of fakeregfile_64x64 have the same shape, but its power straps begin 0.072 um inside the pin, and
+the router leaves no violation on the platform's layers. The cap on the routing layers is therefore gone.
+Hold repair after global routing finds 307 endpoints that miss, and the routed unit meets hold with 2.6 ps
+to spare at BC, into the write data of an accumulator bank (``sum_s3[31]``). The 64-word macro also takes
+less area than the 128-word one, of which the FIFO used half the words.
+
+Two other ways were weighed. A FIFO built from registers, nine slices of 64 entries of at most 64 bits behind
+the RAM wrapper, was laid out by the same target and passed, with hold met by 8.8 ps at BC. It took 21,770
+square micrometres of standard cells and a die of 56,535 at the layout build, against 2,051 and 21,575 with
+the macros, and at full size the synthesis of the unit (``make synth TOP=ysr_compound LIST=rtl/compound.f``)
+then estimated a miss of 160 ps on the accumulate of stage 3 (``scaled_s2`` to ``sum_s3``), against 12 ps to
+spare with the macros. A registered frame output was not tried, because the failing paths started at the
+head registers of the FIFO already and the slow-corner miss lay between two pipeline registers.
+
+ysr_jacobi holds 20 fakeregfile_128x64 macros at full size, 256 words deep, and is likely to meet the same
 violations, but at the layout build its rotation copies stay in registers.
 
 Reset from an unknown state
@@ -572,7 +690,7 @@ Each routed netlist is simulated with the platform's cell models and without tim
 with ``rst_n`` low for 10 clock cycles and every other input at 0, and then two cycles out of reset. Every
 output must then be known, except the data outputs listed in ``pnr/reset_data_outputs.txt``, each of which is
 qualified by a valid signal that is known. The SRAM macros are simulated by the behavioural models in
-``pnr/macro_models.sv``. Every unit of the table passes, ysr_compound included.
+``pnr/macro_models.sv``. Every unit of the table passes.
 
 ysr_rf_store has no valid output of its own. Its read data (``rd_even``, ``rd_odd``) come from macros that hold
 X until written, and the beamforming lanes take them only under the valid bit of their ``lane_ctl``, so both
@@ -585,10 +703,10 @@ Layouts that did not complete
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ysr_gram and ysr_jacobi were each run once with the final RTL (``make -f tools/pnr.mk pnr-unit-UNIT
-LAYOUT_CORES=3``) and did not reach a routed result. Both keep their full multiply arrays and store ports at the
-layout build, because the tile stays at 64 pixels and the eigensolver's lanes and banks do not scale with the
-configuration. The figures below are the flow's own estimates at the step where each run stopped, not sign-off
-figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
+LAYOUT_CORES=3``) and did not reach a routed result. Both kept their full multiply arrays and store ports at
+the layout build, because the tile stays at 64 pixels and the eigensolver's lanes and banks did not then scale
+with the configuration. The figures below are the flow's own estimates at the step where each run stopped,
+not sign-off figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
 
 .. list-table::
    :header-rows: 1
@@ -614,21 +732,53 @@ figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
        between registers (``u_access.item_data_next_is_v`` to ``data[2965]``). Hold missed by 149 ps at the
        fast corner on the combinational copy from ``v_rsp`` to ``a_req``, with 65,514 hold buffers added.
 
-The read-side selects of the eigensolver's store (``item_data_next_is_v``, ``read_to_v``, ``read_live``) are
-single flags of very large fan-out, as the copy flag was before it was held per bank, and the copy from
-``v_rsp`` to ``a_req`` has no register. Both are the next RTL changes for this unit's layout.
+The eigensolver has since been changed for its next layout run, which has not been made. The copy from
+``v_rsp`` to ``a_req`` is registered, so no path runs from one store port to another. The read-side selects
+(``item_data_next_is_v``, ``read_to_v`` and ``read_live`` of that run) are now held in one register per bank,
+and the words of A and V are selected per bank before the crossbar to the block units. The number of
+rotation lanes follows ``rot_lanes``, which is 4 at the layout build (Jacobi eigensolver and SVD store).
+The synthesis step of the layout flow (``make -f tools/pnr.mk pnr-synth-ysr_jacobi``) then meets the clock
+with 42 ps to spare in 343,798 cells, of which 65,153 are registers, in 49,220.5 square micrometres, against
+884,169 cells and 134,364 registers with 16 lanes. It took 3 minutes 21 seconds at a peak of 2.4 GB with
+three threads, and its latest path runs through the sum of the partial products of a multiplier in the
+parameter unit.
+
+The lane count does not change the store ports, which are set by the 64 banks of A and V, so the unit still
+has 27,726 port bits (one fewer than before, for the removed ``abandon`` input). Its die at the default
+utilization is smaller than before, so pin placement is expected to fail again unless the core utilization
+is lowered, as in the earlier run, or the pins are placed on every track.
+
+In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
+and returns are registered before they reach the pending count of their tag, so no port reaches
+``pending_q`` through logic. A tag still shows as pending from the cycle after its first issue, and it shows
+as idle one cycle later than before after its last return (design chapter on the SVD engine, section Tile
+fetch and buffer). The suites ``svd_gram``, ``svd`` and ``svd_pd`` pass with this change.
+
+ysr_gram is now laid out from ``ysr_pkg::YsrLayoutGramCfg``, the layout build with a tile of 16 pixels, which
+cuts the multiply array and the tile rows to a quarter. ``tools/pnr.mk`` gives a unit its own configuration
+through ``LAYOUT_UNIT_CFGS``, and every other unit keeps ``YsrLayoutCfg``. The synthesis step
+(``make -f tools/pnr.mk pnr-synth-ysr_gram``) gives 184,142 cells, of which 25,411 are registers and 32 are
+fakeram7_256x32 macros, in 37,560.2 square micrometres, against 742,166 cells at 64 pixels. It meets the clock
+with 1 ps to spare by its estimate, and the latest path runs in the multiply array from ``s2_high_im`` into
+``s3_im``. The layout of this build has not been run.
 
 Netlist of the reduced top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make pnr-top`` takes ``ysr_top`` at the layout build through synthesis, a reset check, a record of the
 end-to-end test and its replay on the netlist. It ran in 11 minutes 44 seconds at a peak of 14.5 GB on the RTL of
-this release, and every step passed. The netlist is not placed.
+this release, and every step passed. The netlist is not placed. The figures of this section were taken while
+the layout build still had 16 rotation lanes, and ``make pnr-top`` has not been run with 4. On the RTL with 4
+lanes, EndToEnd at the layout build passes (``dv/run.py top_layout_record --slow``, 341 s).
 
 The synthesis step of the layout flow gives 2,494,188 cells, of which 449,631 are registers, and 249 macros
 (240 fakeram7_256x32 and 9 fakeregfile_128x64), in 448,418.0 square micrometres. It estimates that the netlist
 misses the clock by 89 ps, on the low half of a projection accumulator in ysr_mac_array (``s3_re`` to
 ``acc_low_re``), a path that meets with 7 ps to spare when ysr_gram is synthesized alone.
+
+These figures come from the RTL before the changes described above to the compound output FIFO, the RAM
+wrapper and the tile fetch, and ``make pnr-top`` has not been run since. Its nine fakeregfile_128x64 macros
+are the compound output FIFO, which now takes fakeregfile_64x64.
 
 The netlist is simulated with the platform's cell models without timing and the behavioural models of the SRAM
 macros, with every net starting at X. From reset it leaves every control output known, and the 11 outputs that
