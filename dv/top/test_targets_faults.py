@@ -1,6 +1,7 @@
 import random
 
 import pyuvm
+from cocotb.regression import Test, TestGenerator
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from regmap import (DEAD_BIT, EVENT_DATA_READ, EVENT_DATA_WRITE, EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE,
@@ -9,7 +10,7 @@ import test_targets_ci
 from scene import ContextSetup
 from targets import Flood, StreamStall, TargetTest, small_acq, user_of
 from tb import cover_scenario
-from test_targets_faults_filtered import FairnessSvdFilteredShort, FilteredSlowResponses  # noqa: F401
+import test_targets_faults_filtered
 from ysr_model import memory
 
 STOP_ALLOWANCE = 20_000
@@ -520,3 +521,6 @@ class SlowNeighbourTiming(test_targets_ci.BeamformerBusyShort):
             self.errors.append(f"context {self.slow} had {writes} writes outstanding with BUS_LIMITS.WRITES 1")
         super().check_phase()
 
+
+# the filtered tests run in this suite; the test decorator leaves each test in the module that defines it
+globals().update({name: test for name, test in vars(test_targets_faults_filtered).items() if isinstance(test, (Test, TestGenerator))})

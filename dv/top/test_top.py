@@ -3,6 +3,7 @@ import random
 import cocotb
 import numpy as np
 import pyuvm
+from cocotb.regression import Test, TestGenerator
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiStreamFrame
 
@@ -11,10 +12,7 @@ from regmap import (DEAD_BIT, EVENT_DATA_WRITE, EVENT_DESCRIPTOR_READ, EVENT_PRO
                     EVENT_WINDOW, IRQ_DEAD, IRQ_IMAGE_DONE, IRQ_IMAGE_DROPPED, IRQ_PACKET_DISCARDED,
                     IRQ_RUN_REFUSED, IRQ_STOPPED, REGMAP, RUN_BIT)
 from scene import ContextSetup, Scene, default_acq
-from test_top_filtered import (FilteredAbortPoints, FilteredEndToEnd, FilteredProgramEndsMidJob,  # noqa: F401
-                               FilteredResetInReconstruction, FilteredSingleRank, FilteredSmallBuffer,
-                               FilteredStalePrefetchWake, FilteredWindowViolation, FilteredWriteError,
-                               VelocitySkipped)
+import test_top_filtered
 from ysr_model import acq, memory, svd
 
 REFUSE_DEAD = REGMAP.field("REFUSE_CAUSE", "DEAD").mask
@@ -915,3 +913,7 @@ class ImageProgramEnded(SingleContextTest):
             seen = await self.host.read_context(0, name)
             if seen != expected:
                 self.errors.append(f"{name} reads {seen:#x} once inactive, expected {expected:#x}")
+
+
+# the filtered tests run in this suite; the test decorator leaves each test in the module that defines it
+globals().update({name: test for name, test in vars(test_top_filtered).items() if isinstance(test, (Test, TestGenerator))})

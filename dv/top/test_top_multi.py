@@ -2,6 +2,7 @@ import random
 
 import numpy as np
 import pyuvm
+from cocotb.regression import Test, TestGenerator
 from cocotb.triggers import ClockCycles
 from cocotbext.axi import AxiStreamFrame
 
@@ -9,7 +10,7 @@ from tb import TopTest, cover_scenario
 from regmap import EVENT_WINDOW, IRQ_FIRING_LOST, IRQ_IMAGE_DONE, IRQ_PACKET_DISCARDED
 from scene import IMAGE_DATA_OFFSET, RING_DATA_OFFSET, ContextSetup, default_acq
 from targets import TargetTest, group_cost, small_acq, steady_setup
-from test_top_multi_filtered import FilteredIsolationBacklog  # noqa: F401
+import test_top_multi_filtered
 from ysr_model import acq, memory
 
 # every test here needs the multi-context scheduler, ingress matching and per-context DMA isolation
@@ -435,3 +436,7 @@ class InterruptsPerContext(MultiContextTest):
         irq = int(self.dut.irq.value)
         if status != expected or irq != bool(expected):
             self.errors.append(f"IRQ_STATUS {status:#x} and irq {irq} {when}, expected {expected:#x}")
+
+
+# the filtered tests run in this suite; the test decorator leaves each test in the module that defines it
+globals().update({name: test for name, test in vars(test_top_multi_filtered).items() if isinstance(test, (Test, TestGenerator))})
