@@ -13,6 +13,10 @@ Failing tests
 
    * - test
      - reason
+   * - ``top`` FilteredWriteError
+     - An error response to the second block of filtered buffer 0 (N = 8, 16x16 grid, one job) kills the
+       context, but after run clear ACTIVE has not fallen within 100,000 cycles. The cause has not been
+       analysed.
    * - ``svd_filtered`` FilteredAbortTest
      - A run clear in the projection or the reconstruction of a tile ends its block after 24 of its 32 beats
        (N = 8) and then pulses the abort. The block of the tile in use is expected whole, because the job is
@@ -195,10 +199,11 @@ Weaknesses found by reasoning
        below 0.4 at 256 pixels), so the phase limit of the tests can fail on a 64-pixel grid from the
        formats alone.
    * - tests of the filtered ensemble not yet run
-     - The filtered tests of ``top``, ``top_multi`` and ``top_targets_faults`` were written from the
-       specification before the DMA engine and the top level carried the filtered stream, and have not run.
-       Until they have, their cover points top.filter.* and the filtered bins of top.bus.class, top.bus.error
-       and top.bus.context_x_error count as not hit.
+     - Of the filtered tests of the top-level suites, FilteredEndToEnd, VelocitySkipped,
+       FilteredProgramEndsMidJob and FilteredSmallBuffer pass and FilteredWriteError fails. The others of
+       ``top``, FilteredIsolationBacklog of ``top_multi`` and the two of ``top_targets_faults`` have not run,
+       so some top.filter.* bins and the filtered bins of top.bus.error and top.bus.context_x_error count as
+       not hit.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in

@@ -1202,9 +1202,10 @@ Status
 
 The model tests pass (``python -m pytest dv/model/test_model.py``, 55 tests). Of the suite ``svd_filtered``,
 FilteredSyntheticTest, FilteredCornerTest, FilteredConjugateTest and FilteredTimingTest pass and
-FilteredAbortTest fails on its run clear cases (listed in the known issues). The filtered tests of the
-top-level suites have not run, because the top level did not yet carry the filtered stream. ``make test`` runs every suite
-that is not marked slow, from random initial register values on the seeds of each suite, and FilteredAbortTest is listed
+FilteredAbortTest fails on its run clear cases. Of the top-level filtered tests, FilteredEndToEnd,
+VelocitySkipped, FilteredProgramEndsMidJob and FilteredSmallBuffer pass, FilteredWriteError fails, and the
+rest have not run (all listed in the known issues). ``make test`` runs every suite
+that is not marked slow, from random initial register values on the seeds of each suite, and FilteredAbortTest and FilteredWriteError are listed
 as a known failure. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
 design and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
 this release. No other seed was run. The cover points that no test reaches
