@@ -7,7 +7,20 @@ test name, and ``dv/run.py`` reports them as known failures without failing the 
 Failing tests
 -------------
 
-No test fails at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - test
+     - reason
+   * - ``top`` FilteredWriteError
+     - An error response to the second block of filtered buffer 0 (N = 8, 16x16 grid, one job) kills the
+       context, but after run clear ACTIVE has not fallen within 100,000 cycles. The cause has not been
+       analysed.
+   * - ``svd_filtered`` FilteredAbortTest
+     - A run clear in the projection or the reconstruction of a tile ends its block after 24 of its 32 beats
+       (N = 8) and then pulses the abort. The block of the tile in use is expected whole, because the job is
+       abandoned after that tile's reconstruction.
 
 Targets not met
 ---------------
@@ -167,6 +180,25 @@ Weaknesses found by reasoning
    * - port-level firing count
      - The top-level testbench releases a complete firing at its last beat and cannot see a slot that is held
        until the beamformer's last read.
+   * - precision of the filtered ensemble
+     - The coefficients of the reconstruction keep 3 fraction bits, which leaves about 0.05 input units RMS of
+       error in every filtered sample whatever the filter shift. With exact eigenvectors the integer chain
+       reaches -45.3 dB against float64 on the model's synthetic ensembles (clutter RMS 3,000, blood 50 dB
+       below), and -51.3 dB when the clutter RMS is 6,000. The -50 dB check of ``svd_filtered`` therefore
+       uses clutter near the full 16-bit range, where the design reaches -50.6 to -51.2 dB. The specification
+       gives neither this limit nor the signal level it needs.
+   * - phase limit on small grids
+     - The same error floor weighs most on the weakest pixels within 20 dB of the largest. With exact
+       eigenvectors the integer chain misses 2^-8 pi RMS against the float64 chain in some draws of small
+       ensembles (20 draws each: up to 2.4 x 2^-8 pi at 64 pixels and N = 8, 2.0 at 64 pixels and N = 32,
+       below 0.4 at 256 pixels), so the phase limit of the tests can fail on a 64-pixel grid from the
+       formats alone.
+   * - tests of the filtered ensemble not yet run
+     - Of the filtered tests of the top-level suites, FilteredEndToEnd, VelocitySkipped,
+       FilteredProgramEndsMidJob and FilteredSmallBuffer pass and FilteredWriteError fails. The others of
+       ``top``, FilteredIsolationBacklog of ``top_multi`` and the two of ``top_targets_faults`` have not run,
+       so some top.filter.* bins and the filtered bins of top.bus.error and top.bus.context_x_error count as
+       not hit.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in
