@@ -128,3 +128,60 @@ not by ``make test``.
      - Each frame table entry keeps a gap-before bit, and an image's status has the gap flag when any frame
        of its ensemble after the first has that bit.
      - dma test_gap_flag
+
+Filtered ensemble and velocity
+------------------------------
+
+The plan's section on the filtered ensemble and the velocity image was reviewed in the same way before its
+design work, by one reviewer who had no part in it and read the requirements, the whole plan and the
+specification of the DMA and SVD interfaces as built. The rows continue the numbering above. Tests of
+``dv/model/test_model.py`` are model tests run with pytest, outside ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 18
+     - The reconstruction outran its own write limit. With N = 200, K = 16 and 8 accumulators to drain, a
+       frame pair every 16 cycles is a 256-byte burst every 8 cycles, while 8 writes of 100 cycles allow one
+       every 12.5. The filtered stream waits at its own limit, the hold limit drops the rest of the ensemble
+       in a run with no fault, and where the drop falls depends on other contexts' traffic.
+     - high
+     - A frame pair takes max(K, D, 128) cycles, so the filtered stream offers at most one beat in 16 cycles,
+       the pace of the frame stream for which the write limits are sized.
+     - svd_filtered FilteredSyntheticTest, FilteredTimingTest; dma test_filtered_pace_low_limit; top_multi
+       FilteredIsolationBacklog
+   * - 19
+     - A block dropped at an ended filtered program, then a wake, resumed inside the same job. With N = 16,
+       4 tiles and one 4 KB buffer, a wake before tile 2 puts tile 2 in the new buffer and a wake after it
+       puts tile 3 there, and the host sees the same status and counts in both runs.
+     - medium
+     - A dropped block drops every later block of the same job, and a wake takes effect from the next job,
+       which starts in a new buffer at tile 0.
+     - dma test_filtered_end_and_wake; top FilteredProgramEndsMidJob; model test_filtered_end_drops_rest_of_job
+   * - 20
+     - The reconstruction had no conjugate. One pixel, N = 2, S = (1, -i) and a column (1, i) / sqrt(2) with
+       lo = 0 and hi = 1 give x = (1, i) instead of (1, -i), an error of +3 dB and R(1) of the wrong sign.
+     - medium
+     - x[p, t] is the sum over the selected columns k of c_k[p] conj(V[t, k]), with the conjugate that
+       follows the projection's convention.
+     - svd_filtered FilteredConjugateTest; svd_mac; model test_filtered_conjugate_one_pixel
+   * - 21
+     - The load with the extension used 9 sweeps, while the first release's budget uses 10 and 15. Each
+       full-rate context with the reconstruction adds 5.3%, so three contexts at 15 sweeps give 88%.
+     - low
+     - The specification states how many full-rate contexts can use the extension within 80% at 10 and 15
+       sweeps (chapter Filtered ensemble and velocity, section Job timing).
+     - model test_extension_load_figures
+   * - 22
+     - Turning on the velocity image dropped the power image of a buffer sized for the power image alone,
+       against the rule that the extension never changes the power image.
+     - low
+     - A buffer that holds the power image but not the velocity image gets the power image and its status,
+       with status bit 27 set and the skip counted in VELOCITIES_SKIPPED.
+     - dma test_velocity_image; top VelocitySkipped; model test_image_outcome_with_velocity
