@@ -31,6 +31,7 @@ block holds the context table that both read.
                   |                 +-----------+                    v
                   +-----------------|  ysr_svd  |<--tiles--->  ysr_dma  <---> m_axi
                     ring release    +-----------+---images--->
+                                                 ---filtered->
 
 Shared types, the configuration struct ``ysr_cfg_t`` and the fixed latencies that units agree on are in
 ``ysr_pkg``. Memories sit behind ``ysr_ram_sp`` and ``ysr_ram_1r1w``, which map arrays above 4,096 bits to the
@@ -86,6 +87,9 @@ Memories at full size
    * - compound output FIFO
      - 64 x 517, one read and one write port
      - 33 K
+   * - coefficient store (filtered ensemble)
+     - 2 banks x 128 x 3,072 (64 pixels of 24+24 bits), one read and one write port each
+     - 0.8 M
    * - window table
      - 8 x 64 x 16, one read and one write port
      - 8 K
@@ -108,5 +112,7 @@ Budgets
      - 200 x 201 / 2 x 20,480 / 128 = 3.2 M cycles
    * - power Doppler (K = N = 200)
      - 20,480 x 200 x 200 / 128 = 6.4 M cycles
+   * - reconstruction (K = N = 200), filtered ensemble or velocity on
+     - ceil(N/2) x max(K, 8, 128) x 320 tiles = 6.4 M cycles per job, 4.1 M at K = 1
    * - context switch
      - at most 64 cycles per compound group
