@@ -8,6 +8,11 @@ from test_dma import (COLS, FRAME_BEATS, FRAME_BYTES, HOLD_LIMIT, ROWS, TILE_BEA
                       check_status_after_data, kill_case, layout, setup)
 
 
+# a block head waits for the intake's decision, and a held block is let go a few register stages after its
+# 256th counted cycle, so four cycles are allowed for either
+HOLD_SLACK = 4
+
+
 def filtered_area(ctx):
     return layout(ctx)["base"] + 0x60000
 
@@ -275,6 +280,115 @@ async def test_filtered_hold_limit(dut):
     assert env.read_word(block + 12) == status_word(TILES * size, False, True)
     Scoreboard("scoreboard", None, env).check_frames(fast, ring, sent)
     assert max(beside) <= max(solo) + 2 * TILE_BEATS, (solo, beside)
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_hold_fetch(dut):
+    """A filtered block that waits for its program's next descriptor block, fetched at a read latency far above
+    the hold limit, is dropped at the limit with the rest of its job. The stream is then taken at full rate,
+    another context's frames and image keep their pace, and the next job starts in the fetched buffer."""
+    env = await setup(dut, seed=71, ready=1.0, write_pause=0.0)
+    slow, fast = 6, 3
+    area, block_a = filtered_area(slow), filtered_blocks(slow)
+    block_b = block_a + 0x100
+    frames = 4
+    size = frames * TILE_BYTES
+    fetch_latency = (1500, 1600)
+    env.write_block(block_a, [(TILES * size, area, 0), (TILES * size, area + 0x1000, 0)], branch=(block_b, 1))
+    env.write_block(block_b, [(TILES * size, area + 0x2000, 1)])
+    env.reader.slow_ranges.append((block_b, block_b + 64, fetch_latency))
+    env.configure(slow, filter_cmdptr=block_a | 2, cols=COLS, rows=ROWS)
+    lay = layout(fast)
+    image_block = lay["blocks"] + 0x800
+    env.write_block(lay["blocks"], [(8 * FRAME_BYTES, lay["ring"], 0)])
+    env.write_block(image_block, [(FRAME_BYTES, lay["images"] + 0x1000 * i, 1) for i in range(2)])
+    env.configure(fast, ring_cmdptr=lay["blocks"] | 1, image_cmdptr=image_block | 2, cols=COLS, rows=ROWS,
+                  ring_frames=16)
+    for ctx in (slow, fast):
+        await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block_a | 2))
+    ring = RingModel(Program(env.read_word, lay["blocks"] | 1), TILES, 16)
+    images = ImageModel(Program(env.read_word, image_block | 2), TILES)
+    await env.settle()
+
+    # pace of the other context alone
+    sent, shown = [], []
+    solo = []
+    for _ in range(2):
+        beats = env.random_beats(FRAME_BEATS)
+        ring.frame()
+        sent.append(beats)
+        solo.append(await env.send_frame_timed(fast, beats))
+    beats = env.random_beats(FRAME_BEATS)
+    shown.append((images.image(False), beats))
+    await env.image_start(fast)
+    solo.append(await env.send_timed("image", fast, beats))
+
+    # two jobs fill block A, and retiring its first buffer starts the slow fetch of block B
+    written = []
+    for _ in range(2):
+        await send_job(env, slow, frames, TILES, model, written=written)
+    assert [address for address, _ in written] == [area + size * tile for tile in range(TILES)] + \
+        [area + 0x1000 + size * tile for tile in range(TILES)], [hex(address) for address, _ in written]
+    fetches = [t for t in env.transfers_of(slow, False, DESCRIPTOR) if t.address == block_b]
+    assert len(fetches) == 1, [hex(t.address) for t in env.transfers_of(slow, False, DESCRIPTOR)]
+    while env.pulses["blocks_written"][slow] < 2 * TILES:
+        await RisingEdge(dut.clk)
+        assert env.cycle - fetches[0].cycle < fetch_latency[0] // 2, "job of block A outlasted the fetch"
+
+    # the third job meets the fetch in flight, with the other context's streams beside it
+    beside = []
+
+    async def streams_beside():
+        for _ in range(3):
+            beats = env.random_beats(FRAME_BEATS)
+            ring.frame()
+            sent.append(beats)
+            beside.append(await env.send_frame_timed(fast, beats))
+        beats = env.random_beats(FRAME_BEATS)
+        shown.append((images.image(False), beats))
+        await env.image_start(fast)
+        beside.append(await env.send_timed("image", fast, beats))
+
+    task = cocotb.start_soon(streams_beside())
+    start = env.cycle
+    held = await send_job(env, slow, frames, TILES)
+    span = env.cycle - start
+    in_flight = env.cycle - fetches[0].cycle
+    await task
+    dut._log.info(f"blocks held {held} cycles, job took {span} cycles, fetch {in_flight} cycles old at its end, "
+                  f"other context held {beside} beside and {solo} alone")
+    assert in_flight < fetch_latency[0], "the fetch of block B returned before the job ended"
+    assert HOLD_LIMIT <= held[0] <= HOLD_LIMIT + HOLD_SLACK, held
+    assert max(held[1:]) <= HOLD_SLACK, held
+    assert span <= HOLD_LIMIT + TILES * (TILE_BEATS * frames + HOLD_SLACK) + 2, span
+    assert max(beside) <= max(solo) + 2 * TILE_BEATS, (solo, beside)
+    assert env.pulses["blocks_dropped"][slow] == TILES, env.pulses["blocks_dropped"][slow]
+    assert not [t for t in env.transfers_of(slow, True, FILTERED) if t.address >= area + 0x2000]
+    model.start(frames)
+    assert model.block(held_out=True) is None
+    for _ in range(1, TILES):
+        assert model.block() is None
+    model.end()
+
+    # the fetch returns, and the next job starts in block B's buffer
+    await env.settle(limit=60000)
+    before = len(written)
+    await send_job(env, slow, frames, TILES, model, written=written)
+    await env.settle()
+    assert [address for address, _ in written[before:]] == [area + 0x2000 + size * tile for tile in range(TILES)]
+    assert model.drops == TILES, model.drops
+    check_filtered(env, slow, model, written)
+    assert env.read_word(block_b + 12) == status_word(0, True, True), hex(env.read_word(block_b + 12))
+    Scoreboard("scoreboard", None, env).check_frames(fast, ring, sent)
+    for address, beats in shown:
+        assert env.ram.read(address, FRAME_BYTES) == beats_to_bytes(beats)
+    for desc, word in images.statuses.items():
+        assert env.read_word(desc + 12) == word
+    assert env.pulses["images_written"][fast] == 2 and env.pulses["images_dropped"][fast] == 0
     assert not env.kills
     check_status_after_data(env)
     env.check_clean()
