@@ -361,8 +361,8 @@ async def test_filtered_hold_fetch(dut):
     await task
     dut._log.info(f"blocks held {held} cycles, job took {span} cycles, fetch {in_flight} cycles old at its end, "
                   f"other context held {beside} beside and {solo} alone")
-    assert in_flight < fetch_latency[0], "the fetch of block B returned before the job ended"
     assert HOLD_LIMIT <= held[0] <= HOLD_LIMIT + HOLD_SLACK, held
+    assert in_flight < fetch_latency[0], "the fetch of block B returned before the job ended"
     assert max(held[1:]) <= HOLD_SLACK, held
     assert span <= HOLD_LIMIT + TILES * (TILE_BEATS * frames + HOLD_SLACK) + 2, span
     assert max(beside) <= max(solo) + 2 * TILE_BEATS, (solo, beside)
