@@ -395,6 +395,89 @@ async def test_filtered_hold_fetch(dut):
 
 
 @cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_hold_record_room(dut):
+    """Write responses far slower than the hold limit leave a context with three blocks due, well below its write
+    limit. The first block of the next job waits for record room, is dropped at the limit with the rest of its
+    job, another context's frames keep their pace, and the job after that starts in a new buffer."""
+    env = Environment(dut, 72, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    slow, fast = 5, 2
+    area, block = filtered_area(slow), filtered_blocks(slow)
+    frames = 1
+    size = frames * TILE_BYTES
+    response_latency = (600, 700)
+    env.write_block(block, [(4 * size, area, 0), (4 * size, area + 0x1000, 1)])
+    env.configure(slow, filter_cmdptr=block | 2, cols=COLS, rows=ROWS, write_limit=8)
+    lay = layout(fast)
+    env.write_block(lay["blocks"], [(8 * FRAME_BYTES, lay["ring"], 0)])
+    env.configure(fast, ring_cmdptr=lay["blocks"] | 1, cols=COLS, rows=ROWS, ring_frames=16)
+    for ctx in (slow, fast):
+        await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block | 2))
+    ring = RingModel(Program(env.read_word, lay["blocks"] | 1), TILES, 16)
+    await env.settle()
+    env.writer.slow_ranges.append((area, area + 0x1000, response_latency))
+
+    sent, solo, beside = [], [], []
+    for _ in range(2):
+        beats = env.random_beats(FRAME_BEATS)
+        ring.frame()
+        sent.append(beats)
+        solo.append(await env.send_frame_timed(fast, beats))
+
+    # first job, three blocks whose responses stay due
+    written = []
+    first = await send_job(env, slow, frames, TILES, model, written=written)
+    assert [address for address, _ in written] == [area + size * tile for tile in range(TILES)]
+    assert max(first) <= HOLD_SLACK, first
+
+    async def frames_beside():
+        for _ in range(3):
+            beats = env.random_beats(FRAME_BEATS)
+            ring.frame()
+            sent.append(beats)
+            beside.append(await env.send_frame_timed(fast, beats))
+
+    # second job waits for record room
+    task = cocotb.start_soon(frames_beside())
+    start = env.cycle
+    held = await send_job(env, slow, frames, TILES)
+    span = env.cycle - start
+    due = env.pulses["blocks_written"][slow]
+    await task
+    dut._log.info(f"blocks held {held} cycles, job took {span} cycles with {due} blocks answered, other context "
+                  f"held {beside} beside and {solo} alone, at most {env.most_writes[slow]} writes outstanding")
+    assert HOLD_LIMIT <= held[0] <= HOLD_LIMIT + HOLD_SLACK, held
+    assert max(held[1:]) <= HOLD_SLACK, held
+    assert due == 0, "the first job's blocks were answered before the second job ended"
+    assert env.most_writes[slow] < 8
+    assert span <= HOLD_LIMIT + TILES * (TILE_BEATS * frames + HOLD_SLACK) + 2, span
+    assert max(beside) <= max(solo) + 2 * TILE_BEATS, (solo, beside)
+    assert env.pulses["blocks_dropped"][slow] == TILES, env.pulses["blocks_dropped"][slow]
+    model.start(frames)
+    assert model.block(held_out=True) is None
+    for _ in range(1, TILES):
+        assert model.block() is None
+    model.end()
+
+    # third job in the next buffer once the responses are in
+    await env.settle(limit=60000)
+    before = len(written)
+    await send_job(env, slow, frames, TILES, model, written=written)
+    await env.settle()
+    assert [address for address, _ in written[before:]] == [area + 0x1000 + size * tile for tile in range(TILES)]
+    assert model.drops == TILES, model.drops
+    check_filtered(env, slow, model, written)
+    assert env.read_word(block + 12) == status_word(size, True, False), hex(env.read_word(block + 12))
+    assert env.read_word(block + 28) == status_word(size, True, True), hex(env.read_word(block + 28))
+    Scoreboard("scoreboard", None, env).check_frames(fast, ring, sent)
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
 async def test_filtered_pace_low_limit(dut):
     """Small blocks (N = 32) at one beat in 16 cycles, a write limit of 2 and ordinary write latency: nothing
     is dropped and no block holds the stream."""
