@@ -5,6 +5,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -169,10 +170,16 @@ def run_one(row, python, wall, build_jobs):
     if row["test"]:
         command += ["--testcase", row["test"]]
     environment = dict(os.environ, YSR_RTL_ROOT=str(work))
+    # the runner and its simulators share a process group, so a time-out stops the simulators as well
+    runner = subprocess.Popen(command, env=environment, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              start_new_session=True)
     try:
-        result = subprocess.run(command, env=environment, capture_output=True, text=True, timeout=wall)
+        output, _ = runner.communicate(timeout=wall)
     except subprocess.TimeoutExpired:
+        os.killpg(runner.pid, signal.SIGKILL)
+        runner.communicate()
         return row, "wall-clock time-out (not a kill)"
+    result = subprocess.CompletedProcess(command, runner.returncode, output, "")
     (work / "run.log").write_text(result.stdout + result.stderr)
     if result.returncode == 3:
         return row, "does not build"
