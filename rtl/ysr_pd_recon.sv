@@ -352,9 +352,12 @@ module ysr_pd_recon
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (push) begin
-      fifo_q[write_ptr_q] <= rounded_q;
+  // one register per entry, so synthesis keeps the queue in flops rather than a memory
+  for (genvar e = 0; e < FifoDepth; e++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (push && (write_ptr_q == FifoPtrW'(e))) begin
+        fifo_q[e] <= rounded_q;
+      end
     end
   end
 
