@@ -238,6 +238,7 @@ module ysr_pd
 
   // lag-one velocity
   logic                velocity_valid;
+  logic                velocity_pending;
   logic                velocity_ready;
   logic [AxiDataW-1:0] velocity_data;
   logic                velocity_last;
@@ -258,6 +259,7 @@ module ysr_pd
       .sample_last_tile(sample_last_tile),
       .tile_ready(velocity_tile_ready),
       .velocity_valid(velocity_valid),
+      .velocity_pending(velocity_pending),
       .velocity_ready(velocity_ready),
       .velocity_data(velocity_data),
       .velocity_last(velocity_last)
@@ -267,6 +269,7 @@ module ysr_pd
 
   // power accumulation and image stream
   logic        power_valid;
+  logic        power_pending;
   logic        power_ready;
   image_beat_t power_beat;
 
@@ -286,6 +289,7 @@ module ysr_pd
       .proj_acc(proj_acc),
       .proj_bank_free(proj_bank_free),
       .image_valid(power_valid),
+      .image_pending(power_pending),
       .image_ready(power_ready),
       .image_beat(power_beat)
   );
@@ -301,9 +305,11 @@ module ysr_pd
       .job_ctx(job_ctx),
       .velocity_on(filter.velocity),
       .power_valid(power_valid),
+      .power_pending(power_pending),
       .power_ready(power_ready),
       .power_beat(power_beat),
       .velocity_valid(velocity_valid),
+      .velocity_pending(velocity_pending),
       .velocity_ready(velocity_ready),
       .velocity_data(velocity_data),
       .velocity_last(velocity_last),

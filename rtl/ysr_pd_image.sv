@@ -13,11 +13,13 @@ module ysr_pd_image
 
     // power beats, four per tile
     input  logic        power_valid,
+    input  logic        power_pending,
     output logic        power_ready,
     input  image_beat_t power_beat,
 
     // velocity beats, four per two tiles
     input  logic                velocity_valid,
+    input  logic                velocity_pending,
     output logic                velocity_ready,
     input  logic [AxiDataW-1:0] velocity_data,
     input  logic                velocity_last,
@@ -45,14 +47,15 @@ module ysr_pd_image
   always_comb begin
     if (locked_q) begin
       owner = owner_q;
-    end else if (!power_valid && velocity_valid) begin
+    end else if (!power_pending && velocity_pending) begin
       owner = FromVelocity;
     end else begin
       owner = FromPower;
     end
   end
 
-  assign image_valid = (owner == FromPower) ? power_valid : (velocity_valid && !cancel);
+  // cancel gates the valid last and never the owner, to keep the cancel input off the beat select
+  assign image_valid = ((owner == FromPower) ? power_pending : velocity_pending) && !cancel;
   assign power_ready = image_ready && (owner == FromPower);
   assign velocity_ready = image_ready && (owner == FromVelocity) && !cancel;
   assign accept = image_valid && image_ready;
@@ -110,6 +113,13 @@ module ysr_pd_image
 `ifndef SYNTHESIS
   velocity_only_when_on :
   assert property (@(posedge clk) disable iff (!rst_n) velocity_valid |-> velocity_on);
+
+  power_pending_gated :
+  assert property (@(posedge clk) disable iff (!rst_n) power_valid == (power_pending && !cancel));
+
+  velocity_pending_gated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      velocity_valid == (velocity_pending && !cancel));
 
   group_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) !locked_q |-> count_q == '0);

@@ -29,6 +29,7 @@ module ysr_pd_power
 
     // image stream
     output logic        image_valid,
+    output logic        image_pending,
     input  logic        image_ready,
     output image_beat_t image_beat
 );
@@ -191,7 +192,8 @@ module ysr_pd_power
   end
 
   // no beat leaves in the cycle that aborts the image, so every beat precedes the abort
-  assign image_valid = out_busy_q && !cancel;
+  assign image_valid   = out_busy_q && !cancel;
+  assign image_pending = out_busy_q;
   always_comb begin
     image_beat.ctx      = job_ctx;
     image_beat.velocity = 1'b0;

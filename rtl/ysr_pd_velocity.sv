@@ -21,6 +21,7 @@ module ysr_pd_velocity
 
     // velocity image beats
     output logic                velocity_valid,
+    output logic                velocity_pending,
     input  logic                velocity_ready,
     output logic [AxiDataW-1:0] velocity_data,
     output logic                velocity_last
@@ -268,6 +269,7 @@ module ysr_pd_velocity
   assign send = velocity_valid && velocity_ready;
 
   assign velocity_valid = slot_full_q[send_slot_q] && !cancel;
+  assign velocity_pending = slot_full_q[send_slot_q];
   assign velocity_last = send_slot_q && (send_beat_q == 1'(OutBeats - 1)) && group_last_q;
   always_comb begin
     for (int k = 0; k < OutPixels; k++) begin

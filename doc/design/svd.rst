@@ -183,7 +183,7 @@ Rounding. At the end of a pass the 128 accumulators are copied in one cycle into
 
 Stream packing. The rounded beats enter a queue of 16 beats with flip-flop storage, which a kill or a new job empties at once. A pass reserves its eight (or four) beats when it starts, so the queue never overflows and the array never waits on a pass in flight. The head of the queue goes to the filtered stream when FILTER.ENSEMBLE is set, with ``block_last`` on beat 3 of frame N - 1 and ``last`` on that beat of the last tile, and in the same cycle to the velocity estimate when FILTER.VELOCITY is set. With only the velocity image, the queue drains at one beat per cycle. Nothing is subtracted, and the power path sees the same passes and banks as without the enables, so the power image is bit-identical.
 
-Image stream. ysr_pd_image passes the power beats through unchanged while the velocity image is off. With it on, the velocity beats of ysr_pd_velocity and the power beats share the stream in groups of four. The source whose beat is shown first keeps the stream until four of its beats are taken, and a shown beat is never withdrawn except by an abort. ``last`` is set on the final beat of whichever source finishes second, and that beat ends the image.
+Image stream. ysr_pd_image passes the power beats through unchanged while the velocity image is off. With it on, the velocity beats of ysr_pd_velocity and the power beats share the stream in groups of four. The source whose beat is shown first keeps the stream until four of its beats are taken, and a shown beat is never withdrawn except by an abort. ``last`` is set on the final beat of whichever source finishes second, and that beat ends the image. The owner is chosen from the ungated valids of the two sources, and a kill clears ``image_valid`` only at the output, so the kill input does not reach the owner or the beat select.
 
 Per tile the reconstruction takes ceil(N/2) passes of max(K, 128) cycles, plus the wait for the side pipeline after the projection, about 14 cycles. The last pass ends with the issue of its last column, so while the streams are ready a tile ends before the sum of its passes (see the measured results). The filtered stream offers at most 8 beats per 128 cycles.
 
