@@ -153,9 +153,6 @@ Weaknesses found by reasoning
      - A run clear takes effect with the issue of the tile's last column, so the beats of its last frame pair
        and any beat still queued are cut with the stream, and the block of that tile is incomplete. The DMA
        writes no status for it. ``svd`` FilteredAbortTest shows no whole block for a clear in the first tile.
-   * - reconstruction datapath at 600 MHz
-     - The 3,072-bit select between the two coefficient store banks and the 48-bit variable shift of the
-       sample rounding each take one stage. No synthesis of the changed SVD engine has been run yet.
    * - coefficient store activity
      - The coefficient rounding registers and the store are written at the end of every projection pass, also
        with both filter enables clear, which costs power but no cycles.

@@ -12,7 +12,8 @@ Results
 
 The target for every unit is a worst slack of 0 ps or more at 600 MHz. Area is in square micrometres and
 includes the SRAM macros. Cells count standard cells and macros. Every unit of the table was synthesized once
-on the RTL of this release.
+on the RTL of this release. ysr_gram, ysr_svd_sched and ysr_pd were synthesized again, one at a time with
+three threads (``SYNTH_THREADS=3``), after the reconstruction and the velocity unit were added.
 
 .. list-table::
    :header-rows: 1
@@ -64,19 +65,19 @@ on the RTL of this release.
      - +1
      - ``make synth TOP=ysr_regs LIST=rtl/regs.f``
    * - ysr_gram
-     - 749,042
-     - 141,847.0
-     - +1
+     - 769,715
+     - 142,950.0
+     - +2
      - ``make synth TOP=ysr_gram LIST=rtl/svd.f``
    * - ysr_svd_sched
-     - 12,220
-     - 1,583.5
-     - +7
+     - 12,462
+     - 1,609.3
+     - +2
      - ``make synth TOP=ysr_svd_sched LIST=rtl/svd.f``
    * - ysr_pd
-     - 165,163
-     - 25,279.7
-     - +2
+     - 416,369
+     - 87,814.7
+     - +3
      - ``make synth TOP=ysr_pd LIST=rtl/svd.f``
    * - ysr_jacobi
      - 898,296
@@ -86,12 +87,15 @@ on the RTL of this release.
 
 ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_64x64 macros
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
-fakeregfile_128x64 macros. ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and
-144,474 registers, and its latest path runs from the macro read of the row rotation copy into the low partial
-product of a multiplier in the first rank of a block unit. ysr_gram, ysr_svd_sched and ysr_pd are parts of
-the SVD engine and are built from its file list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a power
-lane's square. The synthesis of ysr_delay_gen takes about 2 minutes and that of ysr_bf_datapath about 2
-minutes, with four threads.
+fakeregfile_128x64 macros, and ysr_pd 96 fakeregfile_128x64 macros (the two banks of the coefficient store).
+ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and 144,474 registers, and its latest
+path runs from the macro read of the row rotation copy into the low partial product of a multiplier in the
+first rank of a block unit. ysr_gram, ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from
+its file list. The latest path of ysr_pd runs in the velocity unit, from ``s0_before`` into ``s1_bd``, that of
+ysr_gram from a product register of the multiply array (``s3_re``) into the low half of a projection
+accumulator (``acc_low_re``), and that of ysr_svd_sched from the frame event input into a context's owed count
+(``owed_q``). The synthesis of ysr_delay_gen takes about 2 minutes and that of ysr_bf_datapath about 2
+minutes, with four threads, and that of ysr_gram about 3 minutes and of ysr_pd about 2.5 minutes with three.
 
 ysr_svd, which contains the eigensolver, the Gram accumulator and the power Doppler unit, is not in the table.
 It has not been synthesized alone since the rotation tables and the projection banks moved behind the RAM
@@ -209,6 +213,16 @@ The projection banks of the power Doppler unit (24,576 bits) were a register arr
 synthesis builds from registers, so ysr_pd did not synthesize. They are now 16 instances of ysr_ram_1r1w of 1,536
 bits, one per drain slot, which the wrapper builds from registers (design chapter on the SVD engine). The
 registered read adds one cycle to the power lanes.
+
+With the reconstruction and the velocity unit in place, ``make synth TOP=ysr_pd LIST=rtl/svd.f`` first
+stopped on the beat queue of the reconstruction (16 beats of 517 bits), which synthesis took for a memory above
+the 4,096 bits that it builds from registers. The queue now has one register per entry, as the design chapter
+describes it. The next run missed by 53 ps, from the ``cancel`` input through the owner choice of the image
+stream into ``image_valid``, a path from port to port. The power and velocity sources now also give their
+valids before the cancel gating, the owner is chosen from those, and ``cancel`` clears ``image_valid`` only at
+the output. The unit then met the clock with 3 ps to spare. The 3,072-bit select between the coefficient store
+banks and the 48-bit shift of the sample rounding each fit in their one stage, so the reconstruction latency is
+unchanged. ysr_gram and ysr_svd_sched met the clock at the first run, with 2 ps to spare each.
 
 The output FIFO of the compound accumulator (64 beats of 517 bits) was built from registers and exceeded the
 4,096 bits that synthesis builds from registers, so the unit did not synthesize. It now keeps its entries in a
