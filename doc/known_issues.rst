@@ -13,10 +13,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top`` FilteredWriteError
-     - An error response to the second block of filtered buffer 0 (N = 8, 16x16 grid, one job) kills the
-       context, but after run clear ACTIVE has not fallen within 100,000 cycles. The cause has not been
-       analysed.
    * - ``svd_filtered`` FilteredAbortTest
      - A run clear in the projection or the reconstruction of a tile ends its block after 24 of its 32 beats
        (N = 8) and then pulses the abort. The block of the tile in use is expected whole, because the job is
@@ -195,7 +191,7 @@ Weaknesses found by reasoning
        formats alone.
    * - tests of the filtered ensemble not yet run
      - Of the filtered tests of the top-level suites, FilteredEndToEnd, VelocitySkipped,
-       FilteredProgramEndsMidJob and FilteredSmallBuffer pass and FilteredWriteError fails. The others of
+       FilteredProgramEndsMidJob, FilteredSmallBuffer and FilteredWriteError pass. The others of
        ``top``, FilteredIsolationBacklog of ``top_multi`` and the two of ``top_targets_faults`` have not run,
        so some top.filter.* bins and the filtered bins of top.bus.error and top.bus.context_x_error count as
        not hit.

@@ -74,7 +74,10 @@ class FilteredTopTest(FilteredMixin, TopTest):
         return figures
 
     async def recover(self, setup, dead=False):
+        # release the board at the stop, because a grant presented before it stays up until it is taken
         await self.host.stop(setup.ctx)
+        self.board.hold = False
+        self.board.stop_after.clear()
 
         async def inactive():
             return not (await self.host.control(setup.ctx))["active"]
@@ -84,7 +87,6 @@ class FilteredTopTest(FilteredMixin, TopTest):
             await self.host.write_context(setup.ctx, "CONTROL_CLEAR", DEAD_BIT)
         self.memory.error_ranges.clear()
         self.board.reset_state(clear_history=True)
-        self.board.stop_after.clear()
 
     def record(self, text):
         self.logger.info(text)
