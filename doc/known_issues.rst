@@ -13,6 +13,10 @@ Failing tests
 
    * - test
      - reason
+   * - ``top`` FilteredAbortPoints
+     - All four rounds (run clear and kill in the projection and in the reconstruction) reach their end, but
+       the frame check finds no granted complete group for any frame of context 0, and both run clear rounds
+       report no block written before the job was abandoned. The cause has not been analysed.
    * - ``svd_filtered`` FilteredAbortTest
      - A run clear in the projection or the reconstruction of a tile ends its block after 24 of its 32 beats
        (N = 8) and then pulses the abort. The block of the tile in use is expected whole, because the job is
@@ -191,7 +195,8 @@ Weaknesses found by reasoning
        formats alone.
    * - tests of the filtered ensemble not yet run
      - Of the filtered tests of the top-level suites, FilteredEndToEnd, VelocitySkipped,
-       FilteredProgramEndsMidJob, FilteredSmallBuffer and FilteredWriteError pass. The others of
+       FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and FilteredWindowViolation pass
+       and FilteredAbortPoints fails. The others of
        ``top``, FilteredIsolationBacklog of ``top_multi`` and the two of ``top_targets_faults`` have not run,
        so some top.filter.* bins and the filtered bins of top.bus.error and top.bus.context_x_error count as
        not hit.

@@ -521,7 +521,8 @@ Every group whose angle 0 was granted closes once, whether it wrote a frame or w
 taken by the board adds COLS x ROWS to PIXEL_FIRINGS. The tests compare GROUPS_DONE and PIXEL_FIRINGS with
 these counts taken from the fire port once every group of the context has closed. That point is reached
 when the board holds the next grant after the last group it was asked for, or when ACTIVE has fallen after
-run clear. A kill can leave up to two admitted groups that were never presented (the group being granted and
+run clear. The board is released at run clear, because a grant presented before it stays up until the board
+takes it and keeps ACTIVE set. A kill can leave up to two admitted groups that were never presented (the group being granted and
 the one admitted behind it), and they close on empty tokens, so after a kill GROUPS_DONE may exceed the count
 of granted groups by up to two. The counters are checked in these tests.
 
@@ -1203,10 +1204,11 @@ Status
 The model tests pass (``python -m pytest dv/model/test_model.py``, 55 tests). Of the suite ``svd_filtered``,
 FilteredSyntheticTest, FilteredCornerTest, FilteredConjugateTest and FilteredTimingTest pass and
 FilteredAbortTest fails on its run clear cases. Of the top-level filtered tests, FilteredEndToEnd,
-VelocitySkipped, FilteredProgramEndsMidJob and FilteredSmallBuffer pass, FilteredWriteError fails, and the
-rest have not run (all listed in the known issues). ``make test`` runs every suite
-that is not marked slow, from random initial register values on the seeds of each suite, and FilteredAbortTest and FilteredWriteError are listed
-as a known failure. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
+VelocitySkipped, FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and
+FilteredWindowViolation pass, FilteredAbortPoints fails, and the rest have not run (all listed in the known
+issues). ``make test`` runs every suite
+that is not marked slow, from random initial register values on the seeds of each suite, and FilteredAbortTest and FilteredAbortPoints are listed
+as known failures. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
 design and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
 this release. No other seed was run. The cover points that no test reaches
 are listed with their reasons in ``dv/coverage_exclusions.txt``.
