@@ -48,7 +48,7 @@ model:
 	$(MAKE) -C model
 
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --wall 1800
 
 regs:
 	$(PYTHON) scripts/gen_regs.py
