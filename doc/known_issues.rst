@@ -222,4 +222,8 @@ Weaknesses found by reasoning
 Planted faults
 --------------
 
-The 30 planted faults of ``dv/mutants.tsv`` are all in ``dv/mutants_enabled.txt`` and run by ``make mutants``.
+The 35 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, five later draws over the
+filtered stream, the reconstruction and the velocity unit, and replacements for rows whose lines were removed)
+are all of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``. Rows 9, 15 and 25 are proved
+equivalent and rows 21 and 30 are waived with their reasons. The reasoning of row 30 predates the
+reconstruction path and has not been checked again against it.
