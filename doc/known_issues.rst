@@ -40,17 +40,6 @@ Targets not met
    * - skipped rotation pairs
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
        exchange of the odd-even ordering travels with its data.
-   * - full-size synthesis of the whole design
-     - ``make synth`` on ``ysr_top`` estimates -42 ps at 600 MHz (4,286,729 cells, 675,935 registers, 2,561
-       macros, 1,509,331.0 square micrometres). The latest path runs in the eigensolver, from the row select of
-       a rotation copy's RAM wrapper into the low partial product of a block unit's multiplier, a path that
-       meets the clock when ysr_jacobi is synthesized alone. The earlier runs missed by 123 ps on the delay
-       generator's pipeline register and on the Gram multiply array, and by 80 ps on the delay generator's
-       gain, and each was mended by copying or splitting the register or product. The estimate of the wire
-       load over the whole block is the difference in every run. The eigensolver's rotation copies have
-       since had their read selects split per copy, and ysr_bf_datapath meets the clock alone, but the whole
-       design has not been synthesized again, because ysr_top no longer elaborates against ysr_dma (the port
-       ``frame_event_ready`` is gone).
    * - layout of the other units and of the top
      - Ten units pass at the layout build, each run with its own target (``make -f tools/pnr.mk
        pnr-unit-UNIT``). ysr_gram and ysr_jacobi did not complete (rows below and the timing chapter), ysr_svd

@@ -105,47 +105,31 @@ wrapper; the whole design is (section Full-size synthesis below).
 Full-size synthesis
 -------------------
 
-``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. The whole design
-has 4,286,729 cells, of which 675,935 are registers and 2,561 are macros (64 fakeram7_2048x39, 896
-fakeram7_256x32 and 1,601 fakeregfile_128x64), in 1,509,331.0 square micrometres, of which the macros take
-963,433. The estimate misses the clock by 42 ps. The latest path runs in the eigensolver, from the registered
-row select of a rotation copy's RAM wrapper (``u_apply.u_row_copy``, ``read_row``) into the low partial product
-``s1_low_high`` of a multiplier of block unit 0 (``g_units[0]``). ysr_jacobi alone meets the clock (results
-table). The run took 18.5 minutes with four threads and 12.0 GB of memory on a shared machine, against about 6
-minutes when the machine is idle. These figures predate the mapping of one-read, one-write RAMs of up to 64
-words to fakeregfile_64x64 (section Layout results), which moves the nine macros of the compound output FIFO to
-that macro.
+``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the RTL with the
+filtered ensemble and the velocity image, the whole design has 4,757,640 cells, of which 795,544 are registers
+and 2,657 are macros (64 fakeram7_2048x39, 896 fakeram7_256x32, 1,688 fakeregfile_128x64 and 9
+fakeregfile_64x64), in 1,597,827.4 square micrometres. The estimate meets the clock with 18 ps to spare. The
+latest path runs in the delay generator, from the common pipeline register ``stage[17]`` into the magnitude
+register of lane 42. The run took about 12 minutes with four threads on a shared machine.
 
-This is the fourth run of the whole design. The first missed by 123 ps on the delay generator's common pipeline
+This is the fifth run of the whole design. The first missed by 123 ps on the delay generator's common pipeline
 register ``stage[18]`` into the delay register of lane 44, and the second by 123 ps in the Gram multiply array,
 from the pixel operand ``s0_xr`` into the low partial product ``s1_low``. After the changes to the multiply
 array and the beamforming lane described below, the third missed by 80 ps, from the delay generator's gain
-register into a lane's window index product (4,304,724 cells). The gain now has one copy per group of 16 lanes,
-and the latest path has moved into the eigensolver, whose RTL is outside these changes. In every run the
-difference from the units synthesized alone comes from the wire load that synthesis estimates over the whole
-block, and a layout of the full design, which has not been run, is needed to judge it.
-
-The figures above predate the ten-stage beamforming lane and the split rotation copies of the eigensolver
-(section Changes for timing). A fifth run of ``make synth`` on the RTL with these changes stopped at
-elaboration, because ysr_top still connects the port ``frame_event_ready`` of ysr_dma, which ysr_dma no longer
-has. The whole design has therefore not been synthesized with them.
+register into a lane's window index product (4,304,724 cells), and the gain was given one copy per group of 16
+lanes. The fourth missed by 42 ps (4,286,729 cells), from the row select of a rotation copy of the eigensolver
+into a block unit's multiplier, and the rotation copies were then split by step parity with one registered
+select per copy (section Changes for timing). In every run the difference from the units synthesized alone
+comes from the wire load that synthesis estimates over the whole block, and a layout of the full design, which
+has not been run, is needed to judge it.
 
 Paths that miss
 ---------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 34 50
-
-   * - unit
-     - latest path
-     - logic on the path and remedy
-   * - ysr_top
-     - u_svd.u_eigen.u_jacobi.u_apply.u_row_copy read_row to g_units[0]...u_mul.s1_low_high
-     - the registered row select of a rotation copy's RAM wrapper in front of the low partial product of a
-       block unit's multiplier, -42 ps in the full-size synthesis of the whole design. The path meets the clock
-       when ysr_jacobi is synthesized alone. The selects of the rotation copies are now registered per copy
-       and field (below), and the whole design has not been synthesized since.
+No unit and not the whole design misses the clock in its latest full-size synthesis (results table and section
+Full-size synthesis). The margins are small, from 1 to 45 ps, and the estimate moved by tens of picoseconds
+between runs of the same unit, so the layouts of the reduced build (section Layout results) remain the better
+judge of a path.
 
 Changes for timing
 ------------------
