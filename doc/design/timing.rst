@@ -348,12 +348,14 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The ten units laid out pass every condition. Each unit was run alone by ``make -f tools/pnr.mk pnr-unit-UNIT
-LAYOUT_CORES=3``, one unit after another, except ysr_compound, whose figures come from a later run of ``make -f
-tools/pnr.mk pnr-unit-ysr_compound`` on four cores, after its output FIFO moved to the 64-word register file
-macro. ``make pnr`` as a whole, which also lays out ysr_gram and ysr_jacobi, has not been run. Cells are standard
+LAYOUT_CORES=3``, one unit after another, except ysr_compound and ysr_dma. The figures of ysr_compound come
+from a later run of ``make -f tools/pnr.mk pnr-unit-ysr_compound`` on four cores, after its output FIFO moved
+to the 64-word register file macro, and those of ysr_dma from a run of ``make -f tools/pnr.mk
+pnr-unit-ysr_dma LAYOUT_CORES=4`` after the DMA engine gained its filtered program and stream. ``make pnr`` as a whole, which also lays out ysr_gram and ysr_jacobi, has not been run. Cells are standard
 cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area is the standard-cell
 area and the die area in square micrometres. Slack is in picoseconds after extraction of the routed layout. The
-run time is that of the layout flow from floorplan to final report, on three cores of a shared machine.
+run time is that of the layout flow from floorplan to final report, on three or four cores of a shared
+machine.
 
 .. list-table::
    :header-rows: 1
@@ -426,16 +428,16 @@ run time is that of the layout flow from floorplan to final report, on three cor
      - 135,838
      - 4.1
    * - ysr_dma
-     - 118,047
+     - 163,339
      - 0
-     - 11,981 / 22,927
-     - +66.2
-     - +12.7
-     - +306.4
-     - +24.9
+     - 16,383 / 30,654
+     - +38.1
+     - +10.8
+     - +275.7
+     - +38.0
      - 0
-     - 81,918
-     - 2.8
+     - 116,209
+     - 3.9
    * - ysr_delay_gen
      - 276,387
      - 0
@@ -482,8 +484,8 @@ run time is that of the layout flow from floorplan to final report, on three cor
      - 2.2
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
-(ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched) to 12 minutes (ysr_pd). ysr_compound took about 3 minutes. The
-routed netlist of each unit was checked as follows.
+(ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched) to 12 minutes (ysr_pd). ysr_compound took about 3 minutes and
+ysr_dma 5 minutes. The routed netlist of each unit was checked as follows.
 
 .. list-table:: checks of the routed netlists
    :header-rows: 1
@@ -533,6 +535,11 @@ datapath estimates a miss of 40 ps, on the low rotation product of a lane (``int
 lane 11). After routing, the same stage of lane 12 (``interp_i_s5`` to ``low_ic_s6``) meets the clock with
 97.6 ps to spare at 16 lanes. The adder tree over 128 lanes and the wires of the full-size block are not
 covered by this build.
+
+ysr_dma grew from 118,047 to 163,339 cells with the filtered program and stream. Synthesis gives 88,108 cells,
+23,986 of them registers, and the flow adds 16,206 hold buffers. Its latest path at WC runs from the
+``grid_cols`` port through the product of a context's columns and rows into its pixel count (``pixels[1][17]``),
+which is also the path that synthesis estimates to meet the clock with 0 ps to spare.
 
 ysr_rf_store holds 96 fakeram7_256x32 macros, an even and an odd bank for each of the 16 channels in each of
 the 3 slots. They take 33,708 of the 77,858 square micrometres of its die.
