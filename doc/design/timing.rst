@@ -11,7 +11,8 @@ Results
 -------
 
 The target for every unit is a worst slack of 0 ps or more at 600 MHz. Area is in square micrometres and
-includes the SRAM macros. Cells count standard cells and macros.
+includes the SRAM macros. Cells count standard cells and macros. Every unit of the table was synthesized once
+on the RTL of this release.
 
 .. list-table::
    :header-rows: 1
@@ -23,9 +24,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - worst slack (ps)
      - measured by
    * - ysr_bf_datapath
-     - 837,740
-     - 107,317.9
-     - -14
+     - 866,520
+     - 110,842.7
+     - -64
      - ``make synth TOP=ysr_bf_datapath LIST=rtl/bf_datapath.f``
    * - ysr_compound
      - 10,093
@@ -33,9 +34,9 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +12
      - ``make synth TOP=ysr_compound LIST=rtl/compound.f``
    * - ysr_fire_sched
-     - 12,178
-     - 1,718.6
-     - +6
+     - 12,350
+     - 1,727.9
+     - +1
      - ``make synth TOP=ysr_fire_sched LIST=rtl/fire_sched.f``
    * - ysr_rf_ingress
      - 5,173
@@ -48,29 +49,29 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +24
      - ``make synth TOP=ysr_rf_store LIST=rtl/rf_ingress.f``
    * - ysr_delay_gen
-     - 1,087,714
-     - 140,719.6
-     - +29
+     - 1,088,213
+     - 141,095.0
+     - +45
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 99,593
-     - 23,871.6
-     - +16
+     - 136,809
+     - 29,691.9
+     - +5
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
-     - 62,980
-     - 10,288.2
-     - +4
+     - 62,635
+     - 10,194.3
+     - +1
      - ``make synth TOP=ysr_regs LIST=rtl/regs.f``
    * - ysr_gram
-     - 711,439
-     - 138,384.1
-     - +5
+     - 749,042
+     - 141,847.0
+     - +1
      - ``make synth TOP=ysr_gram LIST=rtl/svd.f``
    * - ysr_svd_sched
-     - 12,240
-     - 1,581.3
-     - +3
+     - 12,220
+     - 1,583.5
+     - +7
      - ``make synth TOP=ysr_svd_sched LIST=rtl/svd.f``
    * - ysr_pd
      - 165,163
@@ -78,17 +79,17 @@ includes the SRAM macros. Cells count standard cells and macros.
      - +2
      - ``make synth TOP=ysr_pd LIST=rtl/svd.f``
    * - ysr_jacobi
-     - 961,939
-     - 121,933.1
-     - +6
+     - 898,296
+     - 117,001.5
+     - +37
      - ``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``
 
 ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_64x64 macros
 (the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
 fakeregfile_128x64 macros. ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and
-140,074 registers, and its latest path runs into the low partial product of a multiplier in the second rank
-of a block unit. ysr_gram, ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its file
-list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a power
+144,474 registers, and its latest path runs from the macro read of the row rotation copy into the low partial
+product of a multiplier in the first rank of a block unit. ysr_gram, ysr_svd_sched and ysr_pd are parts of
+the SVD engine and are built from its file list. ysr_pd holds no macro, and its latest path runs from a scaled projection into the first stage of a power
 lane's square. The synthesis of ysr_delay_gen takes about 2 minutes and that of ysr_bf_datapath about 2
 minutes, with four threads.
 
@@ -100,23 +101,24 @@ Full-size synthesis
 -------------------
 
 ``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. The whole design
-has 4,262,751 cells, of which 667,169 are registers and 2,561 are macros (64 fakeram7_2048x39, 896
-fakeram7_256x32 and 1,601 fakeregfile_128x64), in 1,503,723.6 square micrometres, of which the macros take
-963,433. The estimate misses the clock by 123 ps. The latest path runs in the multiply array of the Gram
-accumulator, from the pixel operand ``s0_xr`` into the low partial product ``s1_low`` of a 16 by 24 bit
-product, which meets the clock with 5 ps to spare when ysr_gram is synthesized alone. The run takes about 6
-minutes with four threads and 12 GB of memory. These figures predate the mapping of one-read, one-write RAMs of
-up to 64 words to fakeregfile_64x64 (section Layout results), which moves the nine macros of the compound
-output FIFO to that macro, and the whole design has not been synthesized again since. ysr_dma, synthesized
-alone after the change, keeps its 32 fakeregfile_128x64 macros and its figures in the table above.
+has 4,286,729 cells, of which 675,935 are registers and 2,561 are macros (64 fakeram7_2048x39, 896
+fakeram7_256x32 and 1,601 fakeregfile_128x64), in 1,509,331.0 square micrometres, of which the macros take
+963,433. The estimate misses the clock by 42 ps. The latest path runs in the eigensolver, from the registered
+row select of a rotation copy's RAM wrapper (``u_apply.u_row_copy``, ``read_row``) into the low partial product
+``s1_low_high`` of a multiplier of block unit 0 (``g_units[0]``). ysr_jacobi alone meets the clock (results
+table). The run took 18.5 minutes with four threads and 12.0 GB of memory on a shared machine, against about 6
+minutes when the machine is idle. These figures predate the mapping of one-read, one-write RAMs of up to 64
+words to fakeregfile_64x64 (section Layout results), which moves the nine macros of the compound output FIFO to
+that macro.
 
-This is the second run of the whole design. The first one also missed by 123 ps, on the delay generator's
-common pipeline register ``stage[18]`` into the delay register of lane 44. That register now has one copy per
-group of 16 lanes, kept apart in synthesis (ysr_delay_gen alone then meets the clock with 29 ps to spare), and the eigensolver's copy and write selects and the Gram
-accumulator's adds were changed as described below, so the latest path has moved into the Gram multiply
-array. In both runs the difference from the units synthesized alone comes from the wire load that synthesis
-estimates over the whole block, and a layout of the full design, which has not been run, is needed to judge
-it.
+This is the fourth run of the whole design. The first missed by 123 ps on the delay generator's common pipeline
+register ``stage[18]`` into the delay register of lane 44, and the second by 123 ps in the Gram multiply array,
+from the pixel operand ``s0_xr`` into the low partial product ``s1_low``. After the changes to the multiply
+array and the beamforming lane described below, the third missed by 80 ps, from the delay generator's gain
+register into a lane's window index product (4,304,724 cells). The gain now has one copy per group of 16 lanes,
+and the latest path has moved into the eigensolver, whose RTL is outside these changes. In every run the
+difference from the units synthesized alone comes from the wire load that synthesis estimates over the whole
+block, and a layout of the full design, which has not been run, is needed to judge it.
 
 Paths that miss
 ---------------
@@ -129,14 +131,53 @@ Paths that miss
      - latest path
      - logic on the path and remedy
    * - ysr_bf_datapath
-     - g_lane[70].u_lane.wc_s5 to low_qc_s6
-     - the low part of a rotation product, the 20 bits of v times the unsigned low byte of the phasor. Synthesis
-       sizes every lane stage to just fit the period, so each one has only a few picoseconds to spare before
-       the wire load of the whole block is counted, and every split tried so far moved the latest path from
-       one product stage to another (below). A further split of this 20 by 9 bit product is next.
+     - g_lane[107].u_lane.frac_s4 to interp_q_s5
+     - the interpolation of stage 5, which the rotation splits did not change. Synthesis sizes every lane stage
+       to just fit the period, so each one has only a few picoseconds to spare before the wire load of the
+       whole block is counted, and every split tried so far moved the latest path from one stage to another
+       (below). The unit missed by 14 ps before the low rotation product was split, and the size of the miss
+       after each split did not follow the size of the unit.
+   * - ysr_top
+     - u_svd.u_eigen.u_jacobi.u_apply.u_row_copy read_row to g_units[0]...u_mul.s1_low_high
+     - the registered row select of a rotation copy's RAM wrapper in front of the low partial product of a
+       block unit's multiplier, -42 ps in the full-size synthesis of the whole design. The path meets the clock
+       when ysr_jacobi is synthesized alone, and its remedy lies in the eigensolver's apply unit.
 
 Changes for timing
 ------------------
+
+The low rotation product of the beamforming lane (20 by 9 bits) is now split at bit 15 of v, into a 16 by 9
+bit product of the low 15 bits and a 5 by 9 bit product of the high bits, and stage 8 adds three parts in
+place of two. The lane stays bit-exact at 16 cycles. The unit then has 866,520 cells and 117,740 registers
+and misses by 64 ps, on the interpolation of stage 5 (``frac_s4`` to ``interp_q_s5``). Three other splits were
+synthesized the same way. Splitting v at bit 15 for both rotation products, with the phasor whole, made the
+low product 16 by 16 bits and gave -95 ps on that product (``ws_s5`` to ``low_qs_s6``, 831,895 cells). Splitting
+the low 15 bits of v once more at the phasor's low byte, so that every rotation product is at most 16 by 16
+bits, gave -94 ps on the phasor partial product of stage 4 (``sin_s3`` to ``sin_middle_s4``, 874,251 cells),
+a stage that the change did not touch. Adding the 5 by 9 bit product into the product of the high byte, which
+leaves two parts as before, gave -86 ps on the phasor partial product of stage 4 (``sin_s3`` to ``sin_top_s4``)
+with 820,192 cells, fewer than before the split, so the miss does not follow the size of the unit. The split
+into three parts is kept. The product of v and the phasor's high byte stays 20 by 8 bits.
+
+In the multiply array of the Gram accumulator, each operand set now has its own copy of the 16-bit operand
+register, kept apart in synthesis in the way of the delay generator's transmit delay, and each 16 by 24 bit
+product is split into a 16 by 16 bit product of the unsigned low 15 bits and a 16 by 9 bit product of the
+signed high 9 bits. The first run of ``make synth TOP=ysr_gram LIST=rtl/svd.f`` with this split missed by 23
+ps on the 26-bit join of stage 3 (``s2_high_im`` to ``s3_im``), one bit wider than before. The join now
+selects between two sums of its upper half by the carry of its lower half, and the unit meets the clock with 1
+ps to spare, on a 16 by 16 bit partial product of stage 1 (``s0_ar`` to ``s1_low``). The adder tree's root,
+whose 20-bit high half was built as a carry chain in the layout run, now adds the lower 10 bits of that half
+with the carry of the low half and the upper 10 bits one stage later. The tree sums therefore arrive 13 cycles
+after the tile row read (MacSumLatency is 12), and the Gram read-modify-write taps follow. The projection
+latency is unchanged. The synthesis step of the layout flow (``make -f tools/pnr.mk pnr-synth-ysr_gram``)
+now meets the clock with 23 ps to spare at 751,664 cells, on a partial product of stage 1 (``s0_ar`` to
+``s1_low``). The layout of ysr_gram has not been run again, so the root is not yet checked after clock tree
+synthesis.
+
+The third full-size run of the whole design missed by 80 ps from the delay generator's gain register
+(``u_recip.gain``) into the window index product of lane 42 (``index_high``). The reciprocal now registers one
+copy of the gain per group of 16 lanes, kept apart in synthesis, and ``make synth TOP=ysr_delay_gen
+LIST=rtl/delay_gen.f`` meets the clock with 45 ps to spare, on a gain copy into a lane's ``index_low``.
 
 The weighted phasor of the beamforming lane, which missed by 138 ps, is now formed in stage 4 as three partial
 products, the weight times each 5-bit part of the table magnitude, and summed in stage 5, which before only
@@ -180,6 +221,55 @@ full rate. A frame that is dropped or refused is taken from the cycle after the 
 than before. The unit now meets the clock with 1 ps to spare, and its latest path runs from the record
 pointers to frames_written.
 
+With the filtered stream, the velocity image and the write turns, ``make synth TOP=ysr_dma LIST=rtl/dma.f``
+missed by 105 ps, from the run port through the 24-way descriptor fetch arbiter into the re-read state of a
+program. Each later run moved the latest path to another part of the engine, with estimates between -21 ps
+and -142 ps, so the paths were taken one at a time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - latest path
+     - change
+   * - run port to the re-read state of a program
+     - the fetch requests see run one cycle late, and the grant is checked against the port, so no fetch
+       starts once run has fallen
+   * - record head to the response count
+     - the responses left after the head record are formed before the completion grant, which only selects
+       the sum, and the check that the head record is answered is registered. It is ignored for a cycle after
+       a completion or a close of the context.
+   * - grid ports to the pixel count
+     - the grid is registered at the port
+   * - abort port to the filtered record queue
+     - the filtered record and its context are chosen before the abort is seen, which only withholds the push
+   * - record head to the ring release count
+     - a completed cut frame is added to the ring release a cycle later
+   * - frame request to the status data queue
+     - a status word enters the data queue a cycle after its issue, with the held word counted as queued
+   * - image request to a frame record's response count
+     - a discarded burst is counted a cycle after it passes the write select
+   * - filtered head to the record queue
+     - the intake's record and the job end's record are both formed, and the push selects one
+   * - program load arbiter to the slot state
+     - the block end and the branch of every slot are decoded ahead of the load grant
+   * - filtered request to the window stage
+     - the end address is formed behind the window stage register
+   * - image intake to image_ready
+     - a dropped or undersized image, and a dropped filtered block, are taken from the cycle after the
+       decision, as dropped frames already were
+   * - filtered intake to the packer page
+     - the packers' page registers follow the open ports while no object is open
+   * - filtered request to the outstanding count
+     - the write select chooses the source of every context beside the context arbiter, which then selects
+       one choice
+
+The unit now meets the clock with 5 ps to spare, and its latest path runs from the dead state of a context
+to frame_ready. The synthesis step of the layout build (``make -f tools/pnr.mk pnr-synth-ysr_dma``) meets the
+clock with 2 ps to spare at 88,834 cells, with its latest path from the image intake's context into the
+velocity page of the image packer. A completion now follows its last write response one cycle later than before, and so do the
+ring release of a cut frame, the write data of a status word and the count of a discarded burst.
+
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
 one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with
 the sixteen start value units of the next section, the loader met the clock, and the latest path ran from the
@@ -212,6 +302,17 @@ clock with 6 ps to spare in 6.6% less area. The layout build (``make -f tools/pn
 meets with 14 ps to spare in 884,169 cells, and its latest path runs into the sum of the partial products of a multiplier in the parameter unit. The same step on the RTL
 before these changes met with 21 ps to spare in 970,399 cells, so the miss of 37 ps from ``item_data`` that
 was recorded for an earlier build did not recur.
+
+For the layout, the eigensolver's copy of V into A now registers the word read from V before it is written
+into A, which moves the write one cycle later inside the drain that follows the copy. The choice of store for
+a read and the copy flag are held in one register per bank in the issue stage, and the choice of store for
+the returned words in one register per bank one cycle later, all kept apart in synthesis. The entries of a
+read meet in an OR in front of each bank, like the writes. The FP32 multiplier now adds its two outer
+partial products, which do not overlap, as one operand, so stage 2 adds three operands instead of four.
+Without that change the unit missed the clock by 1 ps at full size, on this sum in a lane's multiplier. At 16
+lanes no schedule changed, the jacobi suite gives the same results and cycles as before bit for bit, and
+``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f`` meets the clock with 37 ps to spare in 898,296 cells. That
+run took 6 minutes 31 seconds at a peak of 3.0 GB with three threads.
 
 The Gram accumulator missed the clock by 199 ps in the synthesis step of the layout flow, on one level of the
 adder tree in ysr_mac_array (``tree_im`` level 3 to level 4). Without the smallest cell sizes, synthesis builds
@@ -307,8 +408,11 @@ which differs only in its tile of 16 pixels.
    * - ring_frames
      - 512
      - 32
-   * - num_samples, rot_lanes, tile_pixels, rf_slots, column_interleave, out_fifo_depth
-     - 384, 16, 64, 3, 8, 64
+   * - rot_lanes
+     - 16
+     - 4
+   * - num_samples, tile_pixels, rf_slots, column_interleave, out_fifo_depth
+     - 384, 64, 3, 8, 64
      - unchanged
 
 The sample count stays at full size so that the RF banks of ysr_rf_store map to SRAM macros, as they do in the
@@ -606,10 +710,10 @@ Layouts that did not complete
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ysr_gram and ysr_jacobi were each run once with the final RTL (``make -f tools/pnr.mk pnr-unit-UNIT
-LAYOUT_CORES=3``) and did not reach a routed result. Both keep their full multiply arrays and store ports at the
-layout build, because the tile stays at 64 pixels and the eigensolver's lanes and banks do not scale with the
-configuration. The figures below are the flow's own estimates at the step where each run stopped, not sign-off
-figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
+LAYOUT_CORES=3``) and did not reach a routed result. Both kept their full multiply arrays and store ports at
+the layout build, because the tile stays at 64 pixels and the eigensolver's lanes and banks did not then scale
+with the configuration. The figures below are the flow's own estimates at the step where each run stopped,
+not sign-off figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
 
 .. list-table::
    :header-rows: 1
@@ -635,9 +739,21 @@ figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
        between registers (``u_access.item_data_next_is_v`` to ``data[2965]``). Hold missed by 149 ps at the
        fast corner on the combinational copy from ``v_rsp`` to ``a_req``, with 65,514 hold buffers added.
 
-The read-side selects of the eigensolver's store (``item_data_next_is_v``, ``read_to_v``, ``read_live``) are
-single flags of very large fan-out, as the copy flag was before it was held per bank, and the copy from
-``v_rsp`` to ``a_req`` has no register. Both are the next RTL changes for this unit's layout.
+The eigensolver has since been changed for its next layout run, which has not been made. The copy from
+``v_rsp`` to ``a_req`` is registered, so no path runs from one store port to another. The read-side selects
+(``item_data_next_is_v``, ``read_to_v`` and ``read_live`` of that run) are now held in one register per bank,
+and the words of A and V are selected per bank before the crossbar to the block units. The number of
+rotation lanes follows ``rot_lanes``, which is 4 at the layout build (Jacobi eigensolver and SVD store).
+The synthesis step of the layout flow (``make -f tools/pnr.mk pnr-synth-ysr_jacobi``) then meets the clock
+with 42 ps to spare in 343,798 cells, of which 65,153 are registers, in 49,220.5 square micrometres, against
+884,169 cells and 134,364 registers with 16 lanes. It took 3 minutes 21 seconds at a peak of 2.4 GB with
+three threads, and its latest path runs through the sum of the partial products of a multiplier in the
+parameter unit.
+
+The lane count does not change the store ports, which are set by the 64 banks of A and V, so the unit still
+has 27,726 port bits (one fewer than before, for the removed ``abandon`` input). Its die at the default
+utilization is smaller than before, so pin placement is expected to fail again unless the core utilization
+is lowered, as in the earlier run, or the pins are placed on every track.
 
 In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
 and returns are registered before they reach the pending count of their tag, so no port reaches
@@ -658,7 +774,9 @@ Netlist of the reduced top
 
 ``make pnr-top`` takes ``ysr_top`` at the layout build through synthesis, a reset check, a record of the
 end-to-end test and its replay on the netlist. It ran in 11 minutes 44 seconds at a peak of 14.5 GB on the RTL of
-this release, and every step passed. The netlist is not placed.
+this release, and every step passed. The netlist is not placed. The figures of this section were taken while
+the layout build still had 16 rotation lanes, and ``make pnr-top`` has not been run with 4. On the RTL with 4
+lanes, EndToEnd at the layout build passes (``dv/run.py top_layout_record --slow``, 341 s).
 
 The synthesis step of the layout flow gives 2,494,188 cells, of which 449,631 are registers, and 249 macros
 (240 fakeram7_256x32 and 9 fakeregfile_128x64), in 448,418.0 square micrometres. It estimates that the netlist
