@@ -36,6 +36,13 @@ ifeq ($(LAYOUT_TOP),ysr_pd)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# ysr_jacobi has 27,726 port bits, set by its 64 store banks rather than its lanes. At the default utilization
+# its die edge holds far fewer places at every second track, so its pins go on every track of a die at 30%.
+ifeq ($(LAYOUT_TOP),ysr_jacobi)
+export CORE_UTILIZATION = 30
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # hold is repaired 10 ps past zero to cover the step from estimated to extracted wires
 export HOLD_SLACK_MARGIN ?= 10
 
