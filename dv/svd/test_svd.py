@@ -12,6 +12,7 @@ import pyuvm  # noqa: E402
 from svd_base import (NRMSE_LIMIT_DB, SHARE_TOLERANCE, SvdTest, rank_one, record, repeated,  # noqa: E402,F401
                       synthetic, zeros)
 from svd_env import ContextSetup  # noqa: E402
+from ysr_model import svd as svd_model  # noqa: E402
 
 
 @pyuvm.test()
@@ -246,3 +247,230 @@ class StaleReturnsTest(SvdTest):
                                  20_000, "victim release")
         record("svd_stale_returns", f"{seen['during_gram']} stale beats during the other context's Gram phase "
                f"dropped, its Gram exact, NRMSE {worst:.1f} dB, victim frames released")
+
+
+def fixed_entries(words, fraction_bits, low, high):
+    # FP32 words to fixed point, rounded to nearest even and saturated, subnormals as zero
+    values = np.array(words, dtype=np.uint32).view(np.float32).astype(np.float64)
+    values[np.abs(values) < np.finfo(np.float32).tiny] = 0.0
+    return np.clip(np.round(values * 2.0 ** fraction_bits), low, high).astype(np.int64)
+
+
+def filtered_reference(frames, job, setup):
+    # integer model of the reconstruction from the eigenvector words the job read
+    size = setup.frames
+    pixels = setup.tiles * 64
+    real = np.zeros((pixels, size), dtype=object)
+    imag = np.zeros((pixels, size), dtype=object)
+    for t in range(size):
+        real[:setup.pixels, t] = [int(v) for v in frames[t][:, 0]]
+        imag[:setup.pixels, t] = [int(v) for v in frames[t][:, 1]]
+    out_re = np.zeros((pixels, size), dtype=object)
+    out_im = np.zeros((pixels, size), dtype=object)
+    for col in job["columns"]:
+        words = [job["vectors"][(t, col)] for t in range(size)]
+        v24_re = fixed_entries([w & 0xFFFFFFFF for w in words], 22, -(1 << 23), (1 << 23) - 1)
+        v24_im = fixed_entries([w >> 32 for w in words], 22, -(1 << 23), (1 << 23) - 1)
+        v16_re = fixed_entries([w & 0xFFFFFFFF for w in words], 15, -32767, 32767)
+        v16_im = fixed_entries([w >> 32 for w in words], 15, -32767, 32767)
+        y_re = real @ np.array([int(v) for v in v24_re], dtype=object) - \
+            imag @ np.array([int(v) for v in v24_im], dtype=object)
+        y_im = real @ np.array([int(v) for v in v24_im], dtype=object) + \
+            imag @ np.array([int(v) for v in v24_re], dtype=object)
+        c_re = [min(max((int(y) + (1 << 18)) >> 19, -(1 << 23)), (1 << 23) - 1) for y in y_re]
+        c_im = [min(max((int(y) + (1 << 18)) >> 19, -(1 << 23)), (1 << 23) - 1) for y in y_im]
+        for t in range(size):
+            # c * conj(v)
+            out_re[:, t] += np.array([cr * int(v16_re[t]) + ci * int(v16_im[t]) for cr, ci in zip(c_re, c_im)],
+                                     dtype=object)
+            out_im[:, t] += np.array([ci * int(v16_re[t]) - cr * int(v16_im[t]) for cr, ci in zip(c_re, c_im)],
+                                     dtype=object)
+    shift = setup.shift
+
+    def rounded(value):
+        return min(max((int(value) + (1 << (17 - shift))) >> (18 - shift), -32768), 32767)
+
+    result = np.zeros((pixels, size, 2), dtype=np.int64)
+    for p in range(setup.pixels):
+        for t in range(size):
+            result[p, t] = (rounded(out_re[p, t]), rounded(out_im[p, t]))
+    return result
+
+
+def unpack_blocks(blocks, setup):
+    pixels = setup.tiles * 64
+    result = np.zeros((pixels, setup.frames, 2), dtype=np.int64)
+    assert len(blocks) == setup.tiles, f"{len(blocks)} blocks for {setup.tiles} tiles"
+    for tile, block in enumerate(blocks):
+        assert len(block) == 4 * setup.frames
+        for index, beat in enumerate(block):
+            frame, group = divmod(index, 4)
+            for k in range(16):
+                word = (beat >> (32 * k)) & 0xFFFFFFFF
+                re = word & 0xFFFF
+                im = word >> 16
+                result[64 * tile + 16 * group + k, frame] = (re - (re >> 15 << 16), im - (im >> 15 << 16))
+    return result
+
+
+def shared(generator):
+    # the same frames for every context that asks
+    cache = []
+
+    def generate(ctx):
+        if not cache:
+            cache.extend(generator(ctx))
+        return [frame.copy() for frame in cache]
+    return generate
+
+
+RECON_PASS = 128
+RECON_SPARE = 64
+
+
+def velocity_reference(samples, pixels):
+    # lag-one phase of the rounded samples, pi at 2^15
+    x = samples[:, :, 0].astype(np.int64) + 1j * samples[:, :, 1].astype(np.int64)
+    lag = np.sum(x[:, 1:] * np.conj(x[:, :-1]), axis=1)
+    phase = np.round(np.angle(lag) * 32768.0 / np.pi).astype(np.int64)
+    phase[lag == 0] = 0
+    phase[pixels:] = 0
+    return (phase + 32768) % 65536 - 32768
+
+
+@pyuvm.test()
+class FilteredEnsembleTest(SvdTest):
+    """Filtered ensemble bit-exact against an integer model, power image unchanged by the enable."""
+
+    async def scenario(self):
+        base = dict(frames=7, hop=7, lo=1, hi=7, cols=10, rows=10, ring=16, sweeps=15)
+        setups = {2: ContextSetup(2, ensemble=True, shift=6, **base), 3: ContextSetup(3, **base),
+                  4: ContextSetup(4, ensemble=True, velocity=True, shift=6, **base)}
+        generator = shared(rank_one(self.np_rng, setups[2]))
+        timing = dict(projection=[], starts=[], ends=[])
+        gram = self.dut.u_svd.u_gram
+        sched = self.dut.u_svd.u_sched
+
+        def watch(cycle):
+            if int(sched.job_ctx.value) != 2:
+                return
+            if int(gram.coef_req_valid.value):
+                timing["projection"].append(cycle)
+            if int(gram.recon_req_valid.value) and int(gram.recon_req_first.value):
+                timing["starts"].append(cycle)
+            if int(gram.tile_done.value) and int(sched.phase_q.value) == 5:
+                timing["ends"].append(cycle)
+        self.env.watchers.append(watch)
+        for setup in setups.values():
+            await self.start_context(setup, generator, limit=setup.frames)
+        await self.env.run_until(lambda: len(self.env.sink.images) >= 3 and len(self.env.filtered.jobs) >= 2,
+                                 400_000, "filtered ensemble")
+        images = {image["ctx"]: image for image in self.env.sink.images}
+        for ctx in (2, 4):
+            assert np.array_equal(images[ctx]["power"].view(np.uint32), images[3]["power"].view(np.uint32)), \
+                f"power image of context {ctx} changed by the filter enables"
+        jobs = {job["ctx"]: job for job in self.env.filtered.jobs}
+        assert jobs[2]["frames"] == 7 and not self.env.filtered.aborted
+        assert jobs[4]["blocks"] == jobs[2]["blocks"], "filtered ensemble differs with the velocity image on"
+        job = jobs[2]
+        setup = setups[2]
+        frames = self.env.ensemble(2, 0, setup.frames)
+        vectors = [entry for entry in self.env.vectors.jobs if entry["ctx"] == 2][0]
+        expected = filtered_reference(frames, vectors, setup)
+        measured = unpack_blocks(job["blocks"], setup)
+        mismatches = np.argwhere(np.any(measured != expected, axis=-1))
+        assert len(mismatches) == 0, (f"{len(mismatches)} filtered samples differ, first at pixel, frame "
+                                      f"{mismatches[0].tolist()}: {measured[tuple(mismatches[0])]} against "
+                                      f"{expected[tuple(mismatches[0])]}")
+        hi = min(setup.hi, setup.frames)
+        _, basis = svd_model.eigen_decomposition(frames, "svd")
+        matrix = svd_model.to_complex(frames)
+        blood = matrix @ basis[:, setup.lo:hi] @ basis[:, setup.lo:hi].conj().T * 2.0 ** setup.shift
+        sampled = measured[:setup.pixels, :, 0] + 1j * measured[:setup.pixels, :, 1]
+        error = 20.0 * np.log10(np.linalg.norm(sampled - blood) / np.linalg.norm(blood))
+        self.check_velocity(images[4], measured, setup)
+        excess = self.check_timing(timing, setup, len(vectors["columns"]))
+        record("svd_filtered_exact", f"{setup.pixels * setup.frames} samples equal to the integer model, "
+               f"NRMSE {error:.1f} dB against float64 S V_b V_b^H")
+        record("svd_recon_timing", f"tile reconstruction at most {excess:+d} cycles against ceil(N/2) max(K, 128) "
+               f"(target <= +{RECON_SPARE})")
+
+    def check_velocity(self, image, samples, setup):
+        kinds = image["kinds"]
+        runs = []
+        for kind in kinds:
+            if runs and runs[-1][0] == kind:
+                runs[-1][1] += 1
+            else:
+                runs.append([kind, 1])
+        assert all(count % 4 == 0 for _, count in runs), f"power and velocity beats mixed inside a group: {runs}"
+        assert image["with_velocity"] == 1
+        groups = (setup.tiles + 1) // 2
+        assert len(image["velocity_beats"]) == 4 * groups, f"{len(image['velocity_beats'])} velocity beats"
+        phases = []
+        for beat in image["velocity_beats"]:
+            phases.extend((beat >> (16 * k)) & 0xFFFF for k in range(32))
+        measured = np.array(phases, dtype=np.int64)
+        measured = (measured + 32768) % 65536 - 32768
+        expected = np.zeros(len(measured), dtype=np.int64)
+        expected[:setup.tiles * 64] = velocity_reference(samples, setup.pixels)
+        distance = np.abs((measured - expected + 32768) % 65536 - 32768)
+        assert np.all(distance[:setup.pixels] <= 2), f"phase off by {distance.max()} LSB"
+        assert np.all(measured[setup.pixels:] == 0), "padding pixels carry a phase"
+        record("svd_velocity", f"{setup.pixels} phases within {distance[:setup.pixels].max()} LSB of the lag-one "
+               f"reference, {len(image['velocity_beats'])} velocity beats in groups of four")
+
+    def check_timing(self, timing, setup, columns):
+        # a tile's reconstruction counts from its last projection issue to its end
+        passes = (setup.frames + 1) // 2
+        length = max(columns, 8, RECON_PASS)
+        assert len(timing["ends"]) == setup.tiles and len(timing["starts"]) == passes * setup.tiles
+        excess = None
+        for tile, end in enumerate(timing["ends"]):
+            starts = timing["starts"][passes * tile:passes * (tile + 1)]
+            begin = max(cycle for cycle in timing["projection"] if cycle < starts[0])
+            assert all(later - earlier >= length for earlier, later in zip(starts, starts[1:])), \
+                f"passes of tile {tile} closer than {length} cycles: {starts}"
+            value = end - begin - passes * length
+            excess = value if excess is None else max(excess, value)
+        assert excess <= RECON_SPARE, f"a tile's reconstruction exceeds its passes by {excess} cycles"
+        return excess
+
+
+@pyuvm.test()
+class FilteredAbortTest(SvdTest):
+    """Run clear and kill while the filtered ensemble streams, then a complete filtered job of another context."""
+
+    async def scenario(self):
+        base = dict(frames=8, hop=8, lo=1, hi=8, cols=16, rows=8, ring=16, sweeps=15, shift=6)
+        setups = {5: ContextSetup(5, ensemble=True, velocity=True, **base),
+                  6: ContextSetup(6, ensemble=True, velocity=True, **base),
+                  7: ContextSetup(7, ensemble=True, **base)}
+        for setup in setups.values():
+            await self.start_context(setup, synthetic(self.np_rng, setup), limit=setup.frames)
+        stopped = {}
+        filtered = self.env.filtered
+
+        def watch(cycle):
+            for ctx, action in ((5, self.env.control.clear_run), (6, self.env.control.kill)):
+                job = filtered.open.get(ctx)
+                if ctx not in stopped and job is not None and job["beats"]:
+                    stopped[ctx] = cycle
+                    action(ctx)
+        self.env.watchers.append(watch)
+        await self.env.run_until(lambda: any(job["ctx"] == 7 for job in filtered.jobs)
+                                 and {5, 6} <= {job["ctx"] for job in filtered.aborted}
+                                 and self.env.source.released.get(5, 0) == self.env.source.written[5],
+                                 400_000, "filtered aborts")
+        aborted = {job["ctx"]: job for job in filtered.aborted}
+        images = {image["ctx"] for image in self.env.sink.aborted}
+        assert {5, 6} <= images, "image not aborted with the filtered ensemble"
+        assert not any(job["ctx"] in (5, 6) for job in filtered.jobs), "a stopped job completed its ensemble"
+        job = [job for job in filtered.jobs if job["ctx"] == 7][0]
+        assert len(job["blocks"]) == setups[7].tiles and job["frames"] == 8
+        image = [image for image in self.env.sink.images if image["ctx"] == 7][0]
+        error, _, _ = self.env.image_error(image, setups[7])
+        assert error <= NRMSE_LIMIT_DB
+        record("svd_filtered_abort", f"run clear after {len(aborted[5]['blocks'])} whole blocks, kill after "
+               f"{len(aborted[6]['blocks'])}, both streams aborted, frames released, next filtered job complete, "
+               f"NRMSE {error:.1f} dB")
