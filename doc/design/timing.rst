@@ -732,14 +732,71 @@ projection read by ``p_rd_valid``, both of which are known after reset. These fi
 list after the first run of each unit failed on them, and the check was then run again on the same routed
 netlists (``make -f tools/pnr.mk pnr-reset-UNIT``).
 
-Layouts that did not complete
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Layouts that miss
+~~~~~~~~~~~~~~~~~
 
-ysr_gram and ysr_jacobi were each run once with the final RTL (``make -f tools/pnr.mk pnr-unit-UNIT
-LAYOUT_CORES=3``) and did not reach a routed result. Both kept their full multiply arrays and store ports at
-the layout build, because the tile stays at 64 pixels and the eigensolver's lanes and banks did not then scale
-with the configuration. The figures below are the flow's own estimates at the step where each run stopped,
-not sign-off figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
+ysr_jacobi was laid out a third time, on the RTL with 4 rotation lanes, by ``make -f tools/pnr.mk
+pnr-unit-ysr_jacobi LAYOUT_CORES=4``. It is routed with no violation, the equivalence check proves it equal to
+its RTL and it leaves reset with every output known, but setup misses at WC and hold at BC. The table gives
+the figures in the units of the layout results table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - ysr_jacobi, 4 lanes
+   * - cells after synthesis, registers
+     - 343,798, 65,153 (estimate meets the clock with 42 ps to spare)
+   * - cells after repair, hold buffers among them
+     - 755,836, 92,052
+   * - area (cells / die)
+     - 68,279 / 167,324
+   * - nets routed, open, DRC
+     - 541,786, 0, 0
+   * - setup WC
+     - -152.3, from ``u_access.read_from_v[24]`` to ``u_access.data[418]``
+   * - recovery of ``rst_n`` at WC
+     - -81.3, into ``u_access.copy_write[42]``
+   * - hold BC
+     - -3.5, from ``u_access.copy_word[4][25]`` to the output ``a_req[409]``
+   * - setup BC, hold WC
+     - +332.0, +17.7
+   * - layout flow, whole target
+     - 25.9 minutes at a peak of 6.4 GB, 32.7 minutes
+
+The store ports keep 27,726 bits at 4 lanes, because they are set by the 64 banks of A and V. With every second
+track the die edge at the default utilization holds far fewer places, so ``pnr/config.mk`` gives this unit a
+core utilization of 30% and places its pins on every track. The die is then 409 micrometres on a side, with
+33,968 places.
+
+The setup miss comes from the shape of the read crossbar. Bit j of every bank feeds the same 64-to-1 mux of a
+slot's read word, so pin placement puts bit j of all 128 read words together (bit 34 lies within 25
+micrometres of the north edge), and the 96 bits of one bank end up on all four edges. The select between A
+and V of a bank (``read_from_v``) drives a mux at every one of those bits, and on the latest path it passes 21
+inverters and buffers, 1.01 ns, before the five levels of the crossbar. The recovery miss is on the same
+per-bank flags, which are spread over the die with their loads and take ``rst_n`` with a 500 ps input delay.
+The next RTL changes for this unit are:
+
+- each bank's selected word (``read_word``) registered between the select and the crossbar, so that
+  ``read_from_v`` has a cycle for the wire and the select alone (the select ends 0.37 ns before the required
+  time on the latest path). This adds one cycle to the store read latency. Without the extra cycle,
+  ``read_from_v`` can be held in one register per group of bit positions of each bank (four groups of 24
+  bits, for example), each kept apart in synthesis. This helps only as far as the placement keeps the bits
+  of a group together, which it does not promise.
+- the per-bank flags (``read_from_v``, ``copy_read_done``, ``copy_write``) reset from a copy of ``rst_n``
+  registered in the unit, so that their recovery path starts at a register.
+
+The hold miss at BC is on an output fed from a register through one mux. Hold repair at clock tree synthesis
+stopped at its buffer limit (84,990 buffers), and the virtual clock of the ports takes one latency for both
+corners, which the flow reports as reading port paths worse than they are. A layout setting that raises the
+buffer limit was not tried, because this run was the unit's last attempt at this release.
+
+The two earlier runs kept the full multiply arrays and store ports at the layout build, because the tile
+stayed at 64 pixels and the eigensolver's lanes and banks did not then scale with the configuration. Neither
+reached a routed result (``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``). The figures below are the
+flow's own estimates at the step where each run stopped, not sign-off figures. ysr_svd, which contains both
+units, and ``ysr_top`` are not laid out.
 
 .. list-table::
    :header-rows: 1
@@ -747,7 +804,7 @@ not sign-off figures. ysr_svd, which contains both, and ``ysr_top`` are not laid
 
    * - unit
      - result
-   * - ysr_gram
+   * - ysr_gram, 64 pixels
      - The synthesis step meets the clock with 7 ps to spare (742,166 cells, 98,798 registers). After clock tree
        synthesis the layout holds 1,007,974 instances, 157,469 of them hold buffers, in 173,028 square
        micrometres. Setup misses by 342 ps at the slow corner, from the ``tiles`` port into ``pending_q`` of
@@ -755,7 +812,7 @@ not sign-off figures. ysr_svd, which contains both, and ``ysr_top`` are not laid
        ysr_mac_array, which the flow builds as a chain of full adders. Hold misses by 164 ps at the fast
        corner on port paths. The run was stopped after global routing (1,104,174 nets, overflow on 280
        edges), because the machine ran short of memory.
-   * - ysr_jacobi
+   * - ysr_jacobi, 16 lanes
      - The synthesis step meets the clock with 14 ps to spare (884,169 cells, 134,364 registers). The unit has
        no macro at the layout build, because its rotation copies of 1,536 bits stay in registers. Pin
        placement fails at the default utilization (27,727 port bits against 22,004 places), so a second run
@@ -765,21 +822,12 @@ not sign-off figures. ysr_svd, which contains both, and ``ysr_top`` are not laid
        between registers (``u_access.item_data_next_is_v`` to ``data[2965]``). Hold missed by 149 ps at the
        fast corner on the combinational copy from ``v_rsp`` to ``a_req``, with 65,514 hold buffers added.
 
-The eigensolver has since been changed for its next layout run, which has not been made. The copy from
-``v_rsp`` to ``a_req`` is registered, so no path runs from one store port to another. The read-side selects
-(``item_data_next_is_v``, ``read_to_v`` and ``read_live`` of that run) are now held in one register per bank,
-and the words of A and V are selected per bank before the crossbar to the block units. The number of
-rotation lanes follows ``rot_lanes``, which is 4 at the layout build (Jacobi eigensolver and SVD store).
-The synthesis step of the layout flow (``make -f tools/pnr.mk pnr-synth-ysr_jacobi``) then meets the clock
-with 42 ps to spare in 343,798 cells, of which 65,153 are registers, in 49,220.5 square micrometres, against
-884,169 cells and 134,364 registers with 16 lanes. It took 3 minutes 21 seconds at a peak of 2.4 GB with
-three threads, and its latest path runs through the sum of the partial products of a multiplier in the
-parameter unit.
-
-The lane count does not change the store ports, which are set by the 64 banks of A and V, so the unit still
-has 27,726 port bits (one fewer than before, for the removed ``abandon`` input). Its die at the default
-utilization is smaller than before, so pin placement is expected to fail again unless the core utilization
-is lowered, as in the earlier run, or the pins are placed on every track.
+Between the second and third runs of ysr_jacobi, the copy from ``v_rsp`` to ``a_req`` was registered, so no
+path runs from one store port to another. The read-side selects (``item_data_next_is_v``, ``read_to_v`` and
+``read_live`` of the second run) are held in one register per bank, and the words of A and V are selected per
+bank before the crossbar to the block units. The number of rotation lanes follows ``rot_lanes``, which is 4 at
+the layout build (Jacobi eigensolver and SVD store). The synthesis step of the layout flow then met the clock
+with 42 ps to spare in 343,798 cells, against 884,169 cells and 134,364 registers with 16 lanes.
 
 In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
 and returns are registered before they reach the pending count of their tag, so no port reaches
