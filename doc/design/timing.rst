@@ -197,8 +197,8 @@ with the carry of the low half and the upper 10 bits one stage later. The tree s
 after the tile row read (MacSumLatency is 12), and the Gram read-modify-write taps follow. The projection
 latency is unchanged. The synthesis step of the layout flow (``make -f tools/pnr.mk pnr-synth-ysr_gram``)
 now meets the clock with 23 ps to spare at 751,664 cells, on a partial product of stage 1 (``s0_ar`` to
-``s1_low``). The layout of ysr_gram has not been run again, so the root is not yet checked after clock tree
-synthesis.
+``s1_low``). The layout of ysr_gram has not been run again at 64 pixels, so the root is not yet checked after
+clock tree synthesis at that size. The 16-pixel build is routed and meets timing (section Layout results).
 
 The third full-size run of the whole design missed by 80 ps from the delay generator's gain register
 (``u_recip.gain``) into the window index product of lane 42 (``index_high``). The reciprocal now registers one
@@ -477,11 +477,17 @@ cannot parse.
 Layout results
 ~~~~~~~~~~~~~~
 
-The ten units laid out pass every condition. Each unit was run alone by ``make -f tools/pnr.mk pnr-unit-UNIT
-LAYOUT_CORES=3``, one unit after another, except ysr_compound and ysr_dma. The figures of ysr_compound come
-from a later run of ``make -f tools/pnr.mk pnr-unit-ysr_compound`` on four cores, after its output FIFO moved
-to the 64-word register file macro, and those of ysr_dma from a run of ``make -f tools/pnr.mk
-pnr-unit-ysr_dma LAYOUT_CORES=4`` after the DMA engine gained its filtered program and stream. ``make pnr`` as a whole, which also lays out ysr_gram and ysr_jacobi, has not been run. Cells are standard
+Eleven of the twelve units pass every condition of routing and timing, and ysr_jacobi misses (section
+Layouts that miss). Each unit was run alone by its own target, one unit after another. ysr_rf_ingress,
+ysr_fire_sched, ysr_regs, ysr_bf_datapath, ysr_delay_gen and ysr_rf_store were run by ``make -f tools/pnr.mk
+pnr-unit-UNIT LAYOUT_CORES=3``, and ysr_compound by ``make -f tools/pnr.mk pnr-unit-ysr_compound`` on four
+cores after its output FIFO moved to the 64-word register file macro. ysr_dma, ysr_gram, ysr_svd_sched and
+ysr_pd were run by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=4`` on the RTL with the filtered program
+and stream of the DMA engine, and the last three also with the split multiply array and the reconstruction of
+the SVD engine. The RTL of ysr_bf_datapath, ysr_delay_gen and ysr_dma has changed since their runs (the
+split low rotation product of the beamforming lane, one gain copy per group of delay lanes and the pipelined
+late paths of the DMA engine), and these units have not been laid out again. ``make pnr`` as a whole has not
+been run. Cells are standard
 cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area is the standard-cell
 area and the die area in square micrometres. Slack is in picoseconds after extraction of the routed layout. The
 run time is that of the layout flow from floorplan to final report, on three or four cores of a shared
@@ -525,16 +531,16 @@ machine.
      - 4,878
      - 0.5
    * - ysr_svd_sched
-     - 7,533
+     - 7,551
      - 0
-     - 689 / 1,531
-     - +151.3
-     - +16.4
-     - +524.7
-     - +20.9
+     - 698 / 1,567
+     - +162.4
+     - +13.0
+     - +534.0
+     - +12.3
      - 0
-     - 5,459
-     - 0.5
+     - 5,512
+     - 0.9
    * - ysr_regs
      - 35,553
      - 0
@@ -612,10 +618,21 @@ machine.
      - 0
      - 15,090
      - 2.2
+   * - ysr_gram
+     - 354,698
+     - 32
+     - 33,801 / 88,512
+     - +31.8
+     - +7.8
+     - +249.1
+     - +42.0
+     - 0
+     - 275,200
+     - 11.5
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
-(ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched) to 12 minutes (ysr_pd). ysr_compound took about 3 minutes and
-ysr_dma 5 minutes. The routed netlist of each unit was checked as follows.
+(ysr_rf_ingress, ysr_fire_sched) to 15 minutes (ysr_gram). ysr_svd_sched took 1.2 minutes, ysr_compound about
+3 minutes and ysr_dma 5 minutes. The routed netlist of each unit was checked as follows.
 
 .. list-table:: checks of the routed netlists
    :header-rows: 1
@@ -632,7 +649,8 @@ ysr_dma 5 minutes. The routed netlist of each unit was checked as follows.
      - pass
    * - ysr_svd_sched
      - equal
-     - pass
+     - pass, with ``job_filter``, ``job_tail``, ``image_start_velocity`` and ``filt_start_frames`` listed as
+       data (the run failed on all four)
    * - ysr_regs
      - equal
      - pass
@@ -655,6 +673,10 @@ ysr_dma 5 minutes. The routed netlist of each unit was checked as follows.
    * - ysr_compound
      - equal
      - pass
+   * - ysr_gram
+     - equal
+     - pass, with ``g_wr_data`` and ``proj_acc`` listed as data (the first run of the 16-pixel build failed on
+       both)
 
 The equivalence check proves the routed netlist of every unit equal to its RTL (registers free to be merged or
 moved, and an x of the RTL, from a read past the end of an array, taken as any value).
@@ -723,7 +745,7 @@ Each routed netlist is simulated with the platform's cell models and without tim
 with ``rst_n`` low for 10 clock cycles and every other input at 0, and then two cycles out of reset. Every
 output must then be known, except the data outputs listed in ``pnr/reset_data_outputs.txt``, each of which is
 qualified by a valid signal that is known. The SRAM macros are simulated by the behavioural models in
-``pnr/macro_models.sv``. Every unit of the table passes.
+``pnr/macro_models.sv``. Every unit of the table passes, and so does ysr_jacobi.
 
 ysr_rf_store has no valid output of its own. Its read data (``rd_even``, ``rd_odd``) come from macros that hold
 X until written, and the beamforming lanes take them only under the valid bit of their ``lane_ctl``, so both
@@ -731,6 +753,19 @@ ports are listed as data. The image beat of ysr_pd is qualified by ``image_valid
 projection read by ``p_rd_valid``, both of which are known after reset. These five ports were added to the
 list after the first run of each unit failed on them, and the check was then run again on the same routed
 netlists (``make -f tools/pnr.mk pnr-reset-UNIT``).
+
+The Gram write data of ysr_gram (``g_wr_data``) is qualified by ``g_wr_valid``, and its projection
+accumulators (``proj_acc``) are written to the power bank of ysr_pd only under ``proj_valid``. Both were
+listed after the first run of the 16-pixel build failed on them, and the run in the table passes.
+
+ysr_svd_sched failed on four outputs that came with the reconstruction. ``image_start_velocity`` and
+``filt_start_frames`` are qualified by ``image_start_valid`` and ``filt_start_valid``, and ``job_tail`` is
+compared only with the pixels of a job's last tile. ``job_filter``, the filter settings of the selected job,
+has no reset like the other job fields, but it is read outside a start. ysr_gram takes it at ``gram_start``,
+and ysr_pd reads it beside the valid of a reconstruction beat or an image beat, and in ``recon_tile_ready``
+beside the velocity unit's ``tile_ready``, which is 1 after reset. The four ports were listed and the check
+was run again on the same routed netlist (``make -f tools/pnr.mk pnr-reset-ysr_svd_sched``), which then
+passes.
 
 Layouts that miss
 ~~~~~~~~~~~~~~~~~
@@ -841,7 +876,18 @@ through ``LAYOUT_UNIT_CFGS``, and every other unit keeps ``YsrLayoutCfg``. The s
 (``make -f tools/pnr.mk pnr-synth-ysr_gram``) gives 184,142 cells, of which 25,411 are registers and 32 are
 fakeram7_256x32 macros, in 37,560.2 square micrometres, against 742,166 cells at 64 pixels. It meets the clock
 with 1 ps to spare by its estimate, and the latest path runs in the multiply array from ``s2_high_im`` into
-``s3_im``. The layout of this build has not been run.
+``s3_im``.
+
+The layout of the 16-pixel build was run twice by ``make -f tools/pnr.mk pnr-unit-ysr_gram LAYOUT_CORES=4``.
+The first run, on the RTL before the split multiply array and the reconstruction, was routed with no
+violation, met setup with 10.9 ps to spare at WC (``acc_high_im`` of a projection accumulator) and hold with
+5.8 ps at BC, and was equal to its RTL, but failed the reset check on two data outputs (section Reset from an
+unknown state). The second run, on the RTL with both changes, passes and gives the figures of the layout
+results table. Its synthesis step gives 193,345 cells, of which 26,168 are registers, in 38,539.4 square
+micrometres, and meets the clock with 11 ps to spare by its estimate. The flow adds 28,840 hold buffers. The
+latest path at WC runs from the high half of a projection accumulator (``acc_high_re``) to the output
+``proj_acc``, and hold at BC is tightest into the write data of a tile buffer macro. The layout flow took 11.5
+minutes at a peak of 3.7 GB, and the whole target 15 minutes.
 
 Netlist of the reduced top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
