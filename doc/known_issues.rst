@@ -40,20 +40,27 @@ Targets not met
        ``frame_event_ready`` is gone).
    * - layout of the other units and of the top
      - Ten units pass at the layout build, each run with its own target (``make -f tools/pnr.mk
-       pnr-unit-UNIT``). ysr_gram and ysr_jacobi did not complete (rows below and the timing chapter), ysr_svd
-       and ``ysr_top`` are not laid out whole, and ``make pnr`` as a whole has not been run.
-   * - layout of ysr_gram and ysr_jacobi
-     - Neither reached a routed result in its one run (``make -f tools/pnr.mk pnr-unit-UNIT``). ysr_gram
-       missed setup by 342 ps on a port path and by 297 ps on the adder tree's root after clock tree synthesis,
-       and was stopped after global routing for lack of memory. The port path, from ``tiles`` into the pending
-       counts of the tile fetch, now starts at registers, and the unit now takes a layout build with a 16-pixel
-       tile. The root's high half has since been split once more. The root's sum still enters the 48-bit add
-       of the Gram read-modify-write in one stage, which the layout may also build as a carry chain. ysr_jacobi
-       needed a core utilization of 27% to place its 27,727 port bits, routed with no violation, and ran out of
-       memory after routing, with setup missing by 968 ps and hold by 149 ps at global routing. Both misses and
-       the RTL changes made since are given in the timing chapter, section Layouts that did not complete. With
-       4 lanes its synthesis step meets the clock in 343,798 cells (``make -f tools/pnr.mk
-       pnr-synth-ysr_jacobi``), but it keeps 27,726 port bits on a smaller die.
+       pnr-unit-UNIT``), ysr_gram among them with its 16-pixel build. At 64 pixels ysr_gram has not been laid
+       out since its adder tree's root was split, and the root's sum still enters the 48-bit add of the Gram
+       read-modify-write in one stage. ysr_bf_datapath and ysr_delay_gen were last laid out before their
+       latest RTL changes. ysr_svd and ``ysr_top`` are not laid out whole, and
+       ``make pnr`` as a whole has not been run.
+   * - layout of ysr_jacobi
+     - At 4 lanes the unit is routed with no violation and is equal to its RTL, but setup misses by 152.3 ps
+       at WC, from the per-bank select between A and V (``read_from_v``) through the read crossbar, the
+       recovery of ``rst_n`` into the same per-bank flags by 81.3 ps, and hold by 3.5 ps at BC on an output
+       of ``a_req`` (``make -f tools/pnr.mk pnr-unit-ysr_jacobi``). The bits of one bank lie along all four
+       edges of the die, so each per-bank flag crosses it. The RTL changes that would close these paths are
+       given in the timing chapter, section Layouts that miss. Its 27,726 port bits need a core utilization of
+       30% with pins on every track.
+   * - synthesis of ysr_pd with the reconstruction
+     - The filtered beat queue of ysr_pd_recon (``fifo_q``, 8,272 bits) is a register array above the 4,096
+       bits that synthesis builds from registers, so the synthesis step of ``make -f tools/pnr.mk
+       pnr-unit-ysr_pd`` stops and the unit is not laid out. Its last layout predates the reconstruction.
+   * - reset of the reconstruction settings
+     - ``job_filter`` of ysr_svd_sched has no reset. ysr_pd forms ``recon_tile_ready`` from its velocity flag
+       in every cycle, and after reset it is known only because the velocity unit's ``tile_ready`` is 1. The
+       reset check lists ``job_filter`` as a job field.
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The

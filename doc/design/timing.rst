@@ -477,21 +477,20 @@ cannot parse.
 Layout results
 ~~~~~~~~~~~~~~
 
-Eleven of the twelve units pass every condition of routing and timing, and ysr_jacobi misses (section
-Layouts that miss). Each unit was run alone by its own target, one unit after another. ysr_rf_ingress,
-ysr_fire_sched, ysr_regs, ysr_bf_datapath, ysr_delay_gen and ysr_rf_store were run by ``make -f tools/pnr.mk
-pnr-unit-UNIT LAYOUT_CORES=3``, and ysr_compound by ``make -f tools/pnr.mk pnr-unit-ysr_compound`` on four
-cores after its output FIFO moved to the 64-word register file macro. ysr_dma, ysr_gram, ysr_svd_sched and
-ysr_pd were run by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=4`` on the RTL with the filtered program
-and stream of the DMA engine, and the last three also with the split multiply array and the reconstruction of
-the SVD engine. The RTL of ysr_bf_datapath, ysr_delay_gen and ysr_dma has changed since their runs (the
-split low rotation product of the beamforming lane, one gain copy per group of delay lanes and the pipelined
-late paths of the DMA engine), and these units have not been laid out again. ``make pnr`` as a whole has not
-been run. Cells are standard
-cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area is the standard-cell
-area and the die area in square micrometres. Slack is in picoseconds after extraction of the routed layout. The
-run time is that of the layout flow from floorplan to final report, on three or four cores of a shared
-machine.
+The table gives the last routed run of each unit that met every condition of routing and timing. Each unit was run
+alone by its own target, one unit after another. ysr_rf_ingress, ysr_fire_sched, ysr_regs, ysr_bf_datapath,
+ysr_delay_gen, ysr_rf_store and ysr_pd were run by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, and
+ysr_compound by ``make -f tools/pnr.mk pnr-unit-ysr_compound`` on four cores after its output FIFO moved to the
+64-word register file macro. ysr_dma, ysr_gram and ysr_svd_sched were run by ``make -f tools/pnr.mk pnr-unit-UNIT
+LAYOUT_CORES=4`` on the RTL with the filtered program and stream of the DMA engine, and the last two also with the
+split multiply array and the reconstruction of the SVD engine. ysr_jacobi is routed but misses timing, and ysr_pd
+with the reconstruction stops in synthesis (section Layouts that miss). The RTL of ysr_bf_datapath and
+ysr_delay_gen has changed since their runs (the split low rotation product of the beamforming lane and one gain
+copy per group of delay lanes), and neither has been laid out again. ``make pnr`` as a whole has not been run.
+Cells are standard cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area is
+the standard-cell area and the die area in square micrometres. Slack is in picoseconds after extraction of the
+routed layout. The run time is that of the layout flow from floorplan to final report, on three or four cores of a
+shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -826,6 +825,14 @@ The hold miss at BC is on an output fed from a register through one mux. Hold re
 stopped at its buffer limit (84,990 buffers), and the virtual clock of the ports takes one latency for both
 corners, which the flow reports as reading port paths worse than they are. A layout setting that raises the
 buffer limit was not tried, because this run was the unit's last attempt at this release.
+
+ysr_pd was run on the RTL with the reconstruction (``make -f tools/pnr.mk pnr-unit-ysr_pd LAYOUT_CORES=4``),
+and its synthesis step stopped at once, because the filtered beat queue of ysr_pd_recon (``fifo_q``, 16 entries
+of 517 bits, 8,272 bits) is a register array above the 4,096 bits that synthesis builds from registers. The
+layout and the checks after it did not run. The queue is the same at full size. The fix belongs in the RTL:
+the queue can be kept behind ysr_ram_1r1w, as the compound output FIFO is, with a head register in front of
+its registered read, or split into arrays of at most 4,096 bits. The row of ysr_pd in the results table comes
+from its run before the reconstruction.
 
 The two earlier runs kept the full multiply arrays and store ports at the layout build, because the tile
 stayed at 64 pixels and the eigensolver's lanes and banks did not then scale with the configuration. Neither
