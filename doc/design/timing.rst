@@ -826,11 +826,12 @@ stopped at its buffer limit (84,990 buffers), and the virtual clock of the ports
 corners, which the flow reports as reading port paths worse than they are. A layout setting that raises the
 buffer limit was not tried, because this run was the unit's last attempt at this release.
 
-ysr_pd was run on the RTL with the reconstruction (``make -f tools/pnr.mk pnr-unit-ysr_pd LAYOUT_CORES=4``),
-and its synthesis step stopped at once, because the filtered beat queue of ysr_pd_recon (``fifo_q``, 16 entries
-of 517 bits, 8,272 bits) is a register array above the 4,096 bits that synthesis builds from registers. The
-layout and the checks after it did not run. The queue is the same at full size. The fix belongs in the RTL:
-the queue can be kept behind ysr_ram_1r1w, as the compound output FIFO is, with a head register in front of
+ysr_pd was run on the RTL with the reconstruction (``make -f tools/pnr.mk pnr-unit-ysr_pd LAYOUT_CORES=4``), and
+its synthesis step stopped at once, because the filtered beat queue of ysr_pd_recon (``fifo_q``, 16 entries of
+517 bits, 8,272 bits) is a register array above the 4,096 bits that synthesis builds from registers. The layout
+and the checks after it did not run. The queue does not depend on the configuration, so the full-size synthesis
+(``make synth TOP=ysr_pd LIST=rtl/svd.f``, not run here) can be expected to stop alike. The fix belongs in the
+RTL: the queue can be kept behind ysr_ram_1r1w, as the compound output FIFO is, with a head register in front of
 its registered read, or split into arrays of at most 4,096 bits. The row of ysr_pd in the results table comes
 from its run before the reconstruction.
 
