@@ -477,20 +477,20 @@ cannot parse.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives the last routed run of each unit that met every condition of routing and timing. Each unit was run
-alone by its own target, one unit after another. ysr_rf_ingress, ysr_fire_sched, ysr_regs, ysr_bf_datapath,
+The table gives the last routed run of each unit that met every condition of routing and timing. Each unit was
+run alone by its own target, one unit after another. ysr_rf_ingress, ysr_fire_sched, ysr_regs, ysr_bf_datapath,
 ysr_delay_gen, ysr_rf_store and ysr_pd were run by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, and
 ysr_compound by ``make -f tools/pnr.mk pnr-unit-ysr_compound`` on four cores after its output FIFO moved to the
 64-word register file macro. ysr_dma, ysr_gram and ysr_svd_sched were run by ``make -f tools/pnr.mk pnr-unit-UNIT
-LAYOUT_CORES=4`` on the RTL with the filtered program and stream of the DMA engine, and the last two also with the
-split multiply array and the reconstruction of the SVD engine. ysr_jacobi is routed but misses timing, and ysr_pd
-with the reconstruction stops in synthesis (section Layouts that miss). The RTL of ysr_bf_datapath and
+LAYOUT_CORES=4`` on the RTL with the filtered program and stream and the pipelined late paths of the DMA engine,
+the split multiply array and the reconstruction of the SVD engine. ysr_jacobi is routed but misses timing, and
+ysr_pd with the reconstruction stops in synthesis (section Layouts that miss). The RTL of ysr_bf_datapath and
 ysr_delay_gen has changed since their runs (the split low rotation product of the beamforming lane and one gain
 copy per group of delay lanes), and neither has been laid out again. ``make pnr`` as a whole has not been run.
-Cells are standard cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area is
-the standard-cell area and the die area in square micrometres. Slack is in picoseconds after extraction of the
-routed layout. The run time is that of the layout flow from floorplan to final report, on three or four cores of a
-shared machine.
+Cells are standard cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area
+is the standard-cell area and the die area in square micrometres. Slack is in picoseconds after extraction of the
+routed layout. The run time is that of the layout flow from floorplan to final report, on three or four cores of
+a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -563,16 +563,16 @@ shared machine.
      - 135,838
      - 4.1
    * - ysr_dma
-     - 163,339
+     - 167,043
      - 0
-     - 16,383 / 30,654
-     - +38.1
-     - +10.8
-     - +275.7
-     - +38.0
+     - 16,614 / 31,034
+     - +99.5
+     - +10.9
+     - +297.8
+     - +27.9
      - 0
-     - 116,209
-     - 3.9
+     - 117,322
+     - 3.5
    * - ysr_delay_gen
      - 276,387
      - 0
@@ -630,8 +630,8 @@ shared machine.
      - 11.5
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
-(ysr_rf_ingress, ysr_fire_sched) to 15 minutes (ysr_gram). ysr_svd_sched took 1.2 minutes, ysr_compound about
-3 minutes and ysr_dma 5 minutes. The routed netlist of each unit was checked as follows.
+(ysr_rf_ingress, ysr_fire_sched) to 15 minutes (ysr_gram). ysr_svd_sched took 1.2 minutes, ysr_compound about 3
+minutes and ysr_dma 4.4 minutes. The routed netlist of each unit was checked as follows.
 
 .. list-table:: checks of the routed netlists
    :header-rows: 1
@@ -687,10 +687,12 @@ lane 11). After routing, the same stage of lane 12 (``interp_i_s5`` to ``low_ic_
 97.6 ps to spare at 16 lanes. The adder tree over 128 lanes and the wires of the full-size block are not
 covered by this build.
 
-ysr_dma grew from 118,047 to 163,339 cells with the filtered program and stream. Synthesis gives 88,108 cells,
-23,986 of them registers, and the flow adds 16,206 hold buffers. Its latest path at WC runs from the
+ysr_dma was laid out twice with the filtered program and stream, and both runs pass. The first, before the
+pipelining of its late paths, gave 163,339 cells and met setup with 38.1 ps to spare at WC, from the
 ``grid_cols`` port through the product of a context's columns and rows into its pixel count (``pixels[1][17]``),
-which is also the path that synthesis estimates to meet the clock with 0 ps to spare.
+and hold with 10.8 ps at BC. The second, whose figures the table gives, has 88,834 cells after synthesis, 24,356
+of them registers, and the flow adds 16,224 hold buffers. Its latest path at WC runs from ``rst_n`` to the output
+``frame_ready``. The unit grew from 118,047 cells before the filtered stream.
 
 ysr_rf_store holds 96 fakeram7_256x32 macros, an even and an odd bank for each of the 16 channels in each of
 the 3 slots. They take 33,708 of the 77,858 square micrometres of its die.
