@@ -699,8 +699,8 @@ the 3 slots. They take 33,708 of the 77,858 square micrometres of its die.
 
 ysr_pd has 13,163 ports, more than the 10,464 places that every second track leaves along its die edge, and
 with the flow's default the run stops at pin placement. ``pnr/config.mk`` therefore places the pins of this
-unit on every track (``PLACE_PINS_ARGS``). Its hold slack at BC is the smallest of the units that pass, 1.8 ps
-in a power lane's squarer (``s1_exp`` to ``s2_exp``).
+unit on every track (``PLACE_PINS_ARGS``). In its run before the reconstruction, its hold slack at BC was the
+smallest of the table, 1.8 ps in a power lane's squarer (``s1_exp`` to ``s2_exp``).
 
 The output FIFO of ysr_compound is placed as nine fakeregfile_64x64 macros, because the RAM wrapper takes
 the 64-word register file macro for a one-read, one-write RAM of up to 64 words. It was placed as nine
