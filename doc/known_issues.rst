@@ -222,7 +222,7 @@ Weaknesses found by reasoning
      - ``YsrLayoutGramCfg`` serves the layout alone. A tile of 16 pixels is a quarter of the 256-byte burst that
        the DMA engine returns, and the tile fetch then writes the first beat of each return as the row. The
        testbench of ``svd_gram`` is written for 64-pixel tiles and takes no configuration, so this build is
-       only elaborated and synthesized, not simulated.
+       only elaborated, synthesized and laid out, not simulated.
    * - top-level cover points
      - The bins that ``make test`` does not reach are listed with their reasons in
        ``dv/coverage_exclusions.txt``. Among them are faults of the contexts without a fault plan and an
