@@ -478,19 +478,18 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The table gives the last routed run of each unit that met every condition of routing and timing. Each unit was
-run alone by its own target, one unit after another. ysr_rf_ingress, ysr_fire_sched, ysr_regs, ysr_bf_datapath,
-ysr_delay_gen, ysr_rf_store and ysr_pd were run by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, and
-ysr_compound by ``make -f tools/pnr.mk pnr-unit-ysr_compound`` on four cores after its output FIFO moved to the
-64-word register file macro. ysr_dma, ysr_gram and ysr_svd_sched were run by ``make -f tools/pnr.mk pnr-unit-UNIT
-LAYOUT_CORES=4`` on the RTL with the filtered program and stream and the pipelined late paths of the DMA engine,
-the split multiply array and the reconstruction of the SVD engine. ysr_jacobi is routed but misses timing, and
-ysr_pd with the reconstruction stops in synthesis (section Layouts that miss). The RTL of ysr_bf_datapath and
-ysr_delay_gen has changed since their runs (the split low rotation product of the beamforming lane and one gain
-copy per group of delay lanes), and neither has been laid out again. ``make pnr`` as a whole has not been run.
-Cells are standard cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area
-is the standard-cell area and the die area in square micrometres. Slack is in picoseconds after extraction of the
-routed layout. The run time is that of the layout flow from floorplan to final report, on three or four cores of
-a shared machine.
+run alone by its own target, one unit after another. ysr_fire_sched, ysr_delay_gen, ysr_rf_store and ysr_pd were
+run by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, and ysr_compound by ``make -f tools/pnr.mk
+pnr-unit-ysr_compound`` on four cores after its output FIFO moved to the 64-word register file macro. ysr_dma,
+ysr_gram and ysr_svd_sched were run by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=4`` on the RTL with the
+filtered program and stream and the pipelined late paths of the DMA engine, the split multiply array and the
+reconstruction of the SVD engine. ysr_rf_ingress, ysr_regs and ysr_bf_datapath come from the run of ``make pnr``
+described below. ysr_jacobi is routed but misses timing, and ysr_pd with the reconstruction stops in synthesis
+(section Layouts that miss). The RTL of ysr_delay_gen has changed since its run (one gain copy per group of delay
+lanes), and it has not been laid out again. Cells are standard cells after repair (port and hold buffers
+included, fillers, taps and decaps left out). Area is the standard-cell area and the die area in square
+micrometres. Slack is in picoseconds after extraction of the routed layout. The run time is that of the layout
+flow from floorplan to final report, on three or four cores of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -508,16 +507,16 @@ a shared machine.
      - nets routed
      - minutes
    * - ysr_rf_ingress
-     - 9,850
+     - 9,806
      - 0
-     - 929 / 1,671
-     - +174.3
-     - +9.3
-     - +601.3
-     - +30.2
+     - 930 / 1,671
+     - +141.7
+     - +15.6
+     - +585.8
+     - +28.6
      - 0
-     - 7,332
-     - 0.5
+     - 7,381
+     - 0.8
    * - ysr_fire_sched
      - 6,858
      - 0
@@ -541,27 +540,27 @@ a shared machine.
      - 5,512
      - 0.9
    * - ysr_regs
-     - 35,553
+     - 38,145
      - 0
-     - 3,472 / 7,213
-     - +127.9
-     - +13.9
-     - +472.9
-     - +34.4
+     - 3,718 / 7,676
+     - +163.0
+     - +14.0
+     - +437.1
+     - +34.2
      - 0
-     - 23,487
-     - 1.4
+     - 25,239
+     - 1.2
    * - ysr_bf_datapath
-     - 179,560
+     - 200,081
      - 0
-     - 17,439 / 34,400
-     - +97.6
-     - +9.0
-     - +868.8
-     - +39.4
+     - 19,523 / 38,746
+     - +127.2
+     - +8.2
+     - +888.8
+     - +38.5
      - 0
-     - 135,838
-     - 4.1
+     - 151,006
+     - 3.1
    * - ysr_dma
      - 167,043
      - 0
@@ -629,6 +628,14 @@ a shared machine.
      - 275,200
      - 11.5
 
+``make pnr`` was run once on the RTL of this release, and was stopped after 22 minutes for lack of time, during
+the eighth unit, ysr_delay_gen. The seven units before it (ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched,
+ysr_compound, ysr_regs, ysr_bf_datapath and ysr_dma) each passed routing, timing, the equivalence check and the
+reset check. ysr_fire_sched, ysr_svd_sched, ysr_compound and ysr_dma repeated the figures of their own targets.
+ysr_rf_store, ysr_pd, ysr_gram and ysr_jacobi were not reached. ysr_gram and ysr_jacobi alone take 15 and 33
+minutes, so the whole command takes more than an hour, and it fails on ysr_pd and ysr_jacobi as long as they
+fail their own targets.
+
 A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
 (ysr_rf_ingress, ysr_fire_sched) to 15 minutes (ysr_gram). ysr_svd_sched took 1.2 minutes, ysr_compound about 3
 minutes and ysr_dma 4.4 minutes. The routed netlist of each unit was checked as follows.
@@ -683,8 +690,9 @@ moved, and an x of the RTL, from a read past the end of an array, taken as any v
 ysr_bf_datapath, ysr_dma, ysr_delay_gen and ysr_pd stay above 40,000 cells at the layout build. They are laid
 out all the same, because their lanes and contexts are repeated logic. The synthesis step of the beamforming
 datapath estimates a miss of 40 ps, on the low rotation product of a lane (``interp_q_s5`` to ``low_qs_s6`` of
-lane 11). After routing, the same stage of lane 12 (``interp_i_s5`` to ``low_ic_s6``) meets the clock with
-97.6 ps to spare at 16 lanes. The adder tree over 128 lanes and the wires of the full-size block are not
+lane 11). After routing, the same stage of lane 12 (``interp_i_s5`` to ``low_ic_s6``) met the clock with
+97.6 ps to spare at 16 lanes. With the low rotation product split at bit 15 of v, the layout in ``make pnr``
+meets it with 127.2 ps to spare, and its latest path runs from ``value_s6`` to ``top_s7`` of lane 8. The adder tree over 128 lanes and the wires of the full-size block are not
 covered by this build.
 
 ysr_dma was laid out twice with the filtered program and stream, and both runs pass. The first, before the
