@@ -478,18 +478,17 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The table gives the last routed run of each unit that met every condition of routing and timing. Each unit was
-run alone by its own target, one unit after another. ysr_fire_sched, ysr_delay_gen, ysr_rf_store and ysr_pd were
-run by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, and ysr_compound by ``make -f tools/pnr.mk
+run alone by its own target, one unit after another. ysr_fire_sched, ysr_rf_store and ysr_pd were run by ``make
+-f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, and ysr_compound by ``make -f tools/pnr.mk
 pnr-unit-ysr_compound`` on four cores after its output FIFO moved to the 64-word register file macro. ysr_dma,
 ysr_gram and ysr_svd_sched were run by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=4`` on the RTL with the
 filtered program and stream and the pipelined late paths of the DMA engine, the split multiply array and the
-reconstruction of the SVD engine. ysr_rf_ingress, ysr_regs and ysr_bf_datapath come from the run of ``make pnr``
-described below. ysr_jacobi is routed but misses timing, and ysr_pd with the reconstruction stops in synthesis
-(section Layouts that miss). The RTL of ysr_delay_gen has changed since its run (one gain copy per group of delay
-lanes), and it has not been laid out again. Cells are standard cells after repair (port and hold buffers
-included, fillers, taps and decaps left out). Area is the standard-cell area and the die area in square
-micrometres. Slack is in picoseconds after extraction of the routed layout. The run time is that of the layout
-flow from floorplan to final report, on three or four cores of a shared machine.
+reconstruction of the SVD engine. ysr_rf_ingress, ysr_regs, ysr_bf_datapath and ysr_delay_gen come from the run
+of ``make pnr`` described below. ysr_jacobi is routed but misses timing, and ysr_pd with the reconstruction stops
+in synthesis (section Layouts that miss). Cells are standard cells after repair (port and hold buffers included,
+fillers, taps and decaps left out). Area is the standard-cell area and the die area in square micrometres. Slack
+is in picoseconds after extraction of the routed layout. The run time is that of the layout flow from floorplan
+to final report, on three or four cores of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -573,16 +572,16 @@ flow from floorplan to final report, on three or four cores of a shared machine.
      - 117,322
      - 3.5
    * - ysr_delay_gen
-     - 276,387
+     - 274,190
      - 0
-     - 26,759 / 53,319
-     - +107.2
-     - +8.4
-     - +735.0
-     - +27.7
+     - 26,832 / 53,795
+     - +132.6
+     - +8.6
+     - +776.9
+     - +28.5
      - 0
-     - 193,862
-     - 7.9
+     - 193,629
+     - 5.3
    * - ysr_rf_store
      - 34,343
      - 96
@@ -628,13 +627,14 @@ flow from floorplan to final report, on three or four cores of a shared machine.
      - 275,200
      - 11.5
 
-``make pnr`` was run once on the RTL of this release, and was stopped after 22 minutes for lack of time, during
-the eighth unit, ysr_delay_gen. The seven units before it (ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched,
-ysr_compound, ysr_regs, ysr_bf_datapath and ysr_dma) each passed routing, timing, the equivalence check and the
-reset check. ysr_fire_sched, ysr_svd_sched, ysr_compound and ysr_dma repeated the figures of their own targets.
-ysr_rf_store, ysr_pd, ysr_gram and ysr_jacobi were not reached. ysr_gram and ysr_jacobi alone take 15 and 33
-minutes, so the whole command takes more than an hour, and it fails on ysr_pd and ysr_jacobi as long as they
-fail their own targets.
+``make pnr`` was run once on the RTL of this release, and was stopped after 23.5 minutes for lack of time, in the
+synthesis of ysr_gram, the eleventh unit. The nine units before ysr_pd (ysr_rf_ingress, ysr_fire_sched,
+ysr_svd_sched, ysr_compound, ysr_regs, ysr_bf_datapath, ysr_dma, ysr_delay_gen and ysr_rf_store) each passed
+routing, timing, the equivalence check and the reset check, and ysr_fire_sched, ysr_svd_sched, ysr_compound,
+ysr_dma and ysr_rf_store repeated the figures of their own targets. ysr_pd stopped in synthesis as in its own
+target, and ysr_jacobi was not reached. ysr_gram and ysr_jacobi alone take 15 and 33 minutes, so the whole
+command takes about an hour and a quarter, and it fails on ysr_pd and ysr_jacobi as long as they fail their own
+targets.
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
 (ysr_rf_ingress, ysr_fire_sched) to 15 minutes (ysr_gram). ysr_svd_sched took 1.2 minutes, ysr_compound about 3
