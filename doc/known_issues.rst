@@ -52,9 +52,9 @@ Targets not met
        design has not been synthesized again, because ysr_top no longer elaborates against ysr_dma (the port
        ``frame_event_ready`` is gone).
    * - layout of the other units and of the top
-     - Ten units pass at the layout build, each run with its own target (``make -f tools/pnr.mk pnr-unit-UNIT``) or by
-       ``make pnr``, ysr_gram among them with its 16-pixel build. At 64 pixels ysr_gram has not been laid out
-       since its adder tree's root was split, and the root's sum still enters the 48-bit add of the Gram
+     - Ten units pass at the layout build, each run with its own target (``make -f tools/pnr.mk pnr-unit-UNIT``)
+       or by ``make pnr``, ysr_gram among them with its 16-pixel build. At 64 pixels ysr_gram has not been laid
+       out since its adder tree's root was split, and the root's sum still enters the 48-bit add of the Gram
        read-modify-write in one stage. ysr_svd and ``ysr_top`` are not laid out whole. ``make pnr`` was stopped
        for lack of time in the synthesis of ysr_gram, after nine units had passed and ysr_pd had failed, and has
        not been run to its end.
