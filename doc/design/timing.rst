@@ -687,13 +687,13 @@ minutes and ysr_dma 4.4 minutes. The routed netlist of each unit was checked as 
 The equivalence check proves the routed netlist of every unit equal to its RTL (registers free to be merged or
 moved, and an x of the RTL, from a read past the end of an array, taken as any value).
 
-ysr_bf_datapath, ysr_dma, ysr_delay_gen and ysr_pd stay above 40,000 cells at the layout build. They are laid
-out all the same, because their lanes and contexts are repeated logic. The synthesis step of the beamforming
-datapath estimates a miss of 40 ps, on the low rotation product of a lane (``interp_q_s5`` to ``low_qs_s6`` of
-lane 11). After routing, the same stage of lane 12 (``interp_i_s5`` to ``low_ic_s6``) met the clock with
-97.6 ps to spare at 16 lanes. With the low rotation product split at bit 15 of v, the layout in ``make pnr``
-meets it with 127.2 ps to spare, and its latest path runs from ``value_s6`` to ``top_s7`` of lane 8. The adder tree over 128 lanes and the wires of the full-size block are not
-covered by this build.
+ysr_bf_datapath, ysr_dma, ysr_delay_gen and ysr_pd stay above 40,000 cells at the layout build. They are laid out
+all the same, because their lanes and contexts are repeated logic. The synthesis step of the beamforming datapath
+estimates a miss of 40 ps, on the low rotation product of a lane (``interp_q_s5`` to ``low_qs_s6`` of lane 11).
+After routing, the same stage of lane 12 (``interp_i_s5`` to ``low_ic_s6``) met the clock with 97.6 ps to spare
+at 16 lanes. With the low rotation product split at bit 15 of v, the layout in ``make pnr`` meets it with 127.2
+ps to spare, and its latest path runs from ``value_s6`` to ``top_s7`` of lane 8. The adder tree over 128 lanes
+and the wires of the full-size block are not covered by this build.
 
 ysr_dma was laid out twice with the filtered program and stream, and both runs pass. The first, before the
 pipelining of its late paths, gave 163,339 cells and met setup with 38.1 ps to spare at WC, from the
