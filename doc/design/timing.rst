@@ -185,8 +185,8 @@ with the carry of the low half and the upper 10 bits one stage later. The tree s
 after the tile row read (MacSumLatency is 12), and the Gram read-modify-write taps follow. The projection
 latency is unchanged. The synthesis step of the layout flow (``make -f tools/pnr.mk pnr-synth-ysr_gram``)
 now meets the clock with 23 ps to spare at 751,664 cells, on a partial product of stage 1 (``s0_ar`` to
-``s1_low``). The layout of ysr_gram has not been run again, so the root is not yet checked after clock tree
-synthesis.
+``s1_low``). The layout of ysr_gram has not been run again at 64 pixels, so the root is not yet checked after
+clock tree synthesis at that size. The 16-pixel build is routed and meets timing (section Layout results).
 
 The third full-size run of the whole design missed by 80 ps from the delay generator's gain register
 (``u_recip.gain``) into the window index product of lane 42 (``index_high``). The reciprocal now registers one
@@ -475,13 +475,18 @@ cannot parse.
 Layout results
 ~~~~~~~~~~~~~~
 
-The ten units laid out pass every condition. Each unit was run alone by ``make -f tools/pnr.mk pnr-unit-UNIT
-LAYOUT_CORES=3``, one unit after another, except ysr_compound, whose figures come from a later run of ``make -f
-tools/pnr.mk pnr-unit-ysr_compound`` on four cores, after its output FIFO moved to the 64-word register file
-macro. ``make pnr`` as a whole, which also lays out ysr_gram and ysr_jacobi, has not been run. Cells are standard
-cells after repair (port and hold buffers included, fillers, taps and decaps left out). Area is the standard-cell
-area and the die area in square micrometres. Slack is in picoseconds after extraction of the routed layout. The
-run time is that of the layout flow from floorplan to final report, on three cores of a shared machine.
+The table gives the last routed run of each unit that met every condition of routing and timing. Each unit was
+run alone by its own target, one unit after another. ysr_fire_sched, ysr_rf_store and ysr_pd were run by ``make
+-f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, and ysr_compound by ``make -f tools/pnr.mk
+pnr-unit-ysr_compound`` on four cores after its output FIFO moved to the 64-word register file macro. ysr_dma,
+ysr_gram and ysr_svd_sched were run by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=4`` on the RTL with the
+filtered program and stream and the pipelined late paths of the DMA engine, the split multiply array and the
+reconstruction of the SVD engine. ysr_rf_ingress, ysr_regs, ysr_bf_datapath and ysr_delay_gen come from the run
+of ``make pnr`` described below. ysr_jacobi is routed but misses timing, and ysr_pd with the reconstruction stops
+in synthesis (section Layouts that miss). Cells are standard cells after repair (port and hold buffers included,
+fillers, taps and decaps left out). Area is the standard-cell area and the die area in square micrometres. Slack
+is in picoseconds after extraction of the routed layout. The run time is that of the layout flow from floorplan
+to final report, on three or four cores of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -499,16 +504,16 @@ run time is that of the layout flow from floorplan to final report, on three cor
      - nets routed
      - minutes
    * - ysr_rf_ingress
-     - 9,850
+     - 9,806
      - 0
-     - 929 / 1,671
-     - +174.3
-     - +9.3
-     - +601.3
-     - +30.2
+     - 930 / 1,671
+     - +141.7
+     - +15.6
+     - +585.8
+     - +28.6
      - 0
-     - 7,332
-     - 0.5
+     - 7,381
+     - 0.8
    * - ysr_fire_sched
      - 6,858
      - 0
@@ -521,60 +526,60 @@ run time is that of the layout flow from floorplan to final report, on three cor
      - 4,878
      - 0.5
    * - ysr_svd_sched
-     - 7,533
+     - 7,551
      - 0
-     - 689 / 1,531
-     - +151.3
-     - +16.4
-     - +524.7
-     - +20.9
+     - 698 / 1,567
+     - +162.4
+     - +13.0
+     - +534.0
+     - +12.3
      - 0
-     - 5,459
-     - 0.5
+     - 5,512
+     - 0.9
    * - ysr_regs
-     - 35,553
+     - 38,145
      - 0
-     - 3,472 / 7,213
-     - +127.9
-     - +13.9
-     - +472.9
-     - +34.4
+     - 3,718 / 7,676
+     - +163.0
+     - +14.0
+     - +437.1
+     - +34.2
      - 0
-     - 23,487
-     - 1.4
+     - 25,239
+     - 1.2
    * - ysr_bf_datapath
-     - 179,560
+     - 200,081
      - 0
-     - 17,439 / 34,400
-     - +97.6
-     - +9.0
-     - +868.8
-     - +39.4
+     - 19,523 / 38,746
+     - +127.2
+     - +8.2
+     - +888.8
+     - +38.5
      - 0
-     - 135,838
-     - 4.1
+     - 151,006
+     - 3.1
    * - ysr_dma
-     - 118,047
+     - 167,043
      - 0
-     - 11,981 / 22,927
-     - +66.2
-     - +12.7
-     - +306.4
-     - +24.9
+     - 16,614 / 31,034
+     - +99.5
+     - +10.9
+     - +297.8
+     - +27.9
      - 0
-     - 81,918
-     - 2.8
+     - 117,322
+     - 3.5
    * - ysr_delay_gen
-     - 276,387
+     - 274,190
      - 0
-     - 26,759 / 53,319
-     - +107.2
-     - +8.4
-     - +735.0
-     - +27.7
+     - 26,832 / 53,795
+     - +132.6
+     - +8.6
+     - +776.9
+     - +28.5
      - 0
-     - 193,862
-     - 7.9
+     - 193,629
+     - 5.3
    * - ysr_rf_store
      - 34,343
      - 96
@@ -608,10 +613,30 @@ run time is that of the layout flow from floorplan to final report, on three cor
      - 0
      - 15,090
      - 2.2
+   * - ysr_gram
+     - 354,698
+     - 32
+     - 33,801 / 88,512
+     - +31.8
+     - +7.8
+     - +249.1
+     - +42.0
+     - 0
+     - 275,200
+     - 11.5
+
+``make pnr`` was run once on the RTL of this release, and was stopped after 23.5 minutes for lack of time, in the
+synthesis of ysr_gram, the eleventh unit. The nine units before ysr_pd (ysr_rf_ingress, ysr_fire_sched,
+ysr_svd_sched, ysr_compound, ysr_regs, ysr_bf_datapath, ysr_dma, ysr_delay_gen and ysr_rf_store) each passed
+routing, timing, the equivalence check and the reset check, and ysr_fire_sched, ysr_svd_sched, ysr_compound,
+ysr_dma and ysr_rf_store repeated the figures of their own targets. ysr_pd stopped in synthesis as in its own
+target, and ysr_jacobi was not reached. ysr_gram and ysr_jacobi alone take 15 and 33 minutes, so the whole
+command takes about an hour and a quarter, and it fails on ysr_pd and ysr_jacobi as long as they fail their own
+targets.
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
-(ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched) to 12 minutes (ysr_pd). ysr_compound took about 3 minutes. The
-routed netlist of each unit was checked as follows.
+(ysr_rf_ingress, ysr_fire_sched) to 15 minutes (ysr_gram). ysr_svd_sched took 1.2 minutes, ysr_compound about 3
+minutes and ysr_dma 4.4 minutes. The routed netlist of each unit was checked as follows.
 
 .. list-table:: checks of the routed netlists
    :header-rows: 1
@@ -628,7 +653,8 @@ routed netlist of each unit was checked as follows.
      - pass
    * - ysr_svd_sched
      - equal
-     - pass
+     - pass, with ``job_filter``, ``job_tail``, ``image_start_velocity`` and ``filt_start_frames`` listed as
+       data (the run failed on all four)
    * - ysr_regs
      - equal
      - pass
@@ -651,24 +677,36 @@ routed netlist of each unit was checked as follows.
    * - ysr_compound
      - equal
      - pass
+   * - ysr_gram
+     - equal
+     - pass, with ``g_wr_data`` and ``proj_acc`` listed as data (the first run of the 16-pixel build failed on
+       both)
 
 The equivalence check proves the routed netlist of every unit equal to its RTL (registers free to be merged or
 moved, and an x of the RTL, from a read past the end of an array, taken as any value).
 
-ysr_bf_datapath, ysr_dma, ysr_delay_gen and ysr_pd stay above 40,000 cells at the layout build. They are laid
-out all the same, because their lanes and contexts are repeated logic. The synthesis step of the beamforming
-datapath estimates a miss of 40 ps, on the low rotation product of a lane (``interp_q_s5`` to ``low_qs_s6`` of
-lane 11). After routing, the same stage of lane 12 (``interp_i_s5`` to ``low_ic_s6``) meets the clock with
-97.6 ps to spare at 16 lanes. The adder tree over 128 lanes and the wires of the full-size block are not
-covered by this build.
+ysr_bf_datapath, ysr_dma, ysr_delay_gen and ysr_pd stay above 40,000 cells at the layout build. They are laid out
+all the same, because their lanes and contexts are repeated logic. The synthesis step of the beamforming datapath
+estimates a miss of 40 ps, on the low rotation product of a lane (``interp_q_s5`` to ``low_qs_s6`` of lane 11).
+After routing, the same stage of lane 12 (``interp_i_s5`` to ``low_ic_s6``) met the clock with 97.6 ps to spare
+at 16 lanes. With the low rotation product split at bit 15 of v, the layout in ``make pnr`` meets it with 127.2
+ps to spare, and its latest path runs from ``value_s6`` to ``top_s7`` of lane 8. The adder tree over 128 lanes
+and the wires of the full-size block are not covered by this build.
+
+ysr_dma was laid out twice with the filtered program and stream, and both runs pass. The first, before the
+pipelining of its late paths, gave 163,339 cells and met setup with 38.1 ps to spare at WC, from the
+``grid_cols`` port through the product of a context's columns and rows into its pixel count (``pixels[1][17]``),
+and hold with 10.8 ps at BC. The second, whose figures the table gives, has 88,834 cells after synthesis, 24,356
+of them registers, and the flow adds 16,224 hold buffers. Its latest path at WC runs from ``rst_n`` to the output
+``frame_ready``. The unit grew from 118,047 cells before the filtered stream.
 
 ysr_rf_store holds 96 fakeram7_256x32 macros, an even and an odd bank for each of the 16 channels in each of
 the 3 slots. They take 33,708 of the 77,858 square micrometres of its die.
 
 ysr_pd has 13,163 ports, more than the 10,464 places that every second track leaves along its die edge, and
 with the flow's default the run stops at pin placement. ``pnr/config.mk`` therefore places the pins of this
-unit on every track (``PLACE_PINS_ARGS``). Its hold slack at BC is the smallest of the units that pass, 1.8 ps
-in a power lane's squarer (``s1_exp`` to ``s2_exp``).
+unit on every track (``PLACE_PINS_ARGS``). In its run before the reconstruction, its hold slack at BC was the
+smallest of the table, 1.8 ps in a power lane's squarer (``s1_exp`` to ``s2_exp``).
 
 The output FIFO of ysr_compound is placed as nine fakeregfile_64x64 macros, because the RAM wrapper takes
 the 64-word register file macro for a one-read, one-write RAM of up to 64 words. It was placed as nine
@@ -714,7 +752,7 @@ Each routed netlist is simulated with the platform's cell models and without tim
 with ``rst_n`` low for 10 clock cycles and every other input at 0, and then two cycles out of reset. Every
 output must then be known, except the data outputs listed in ``pnr/reset_data_outputs.txt``, each of which is
 qualified by a valid signal that is known. The SRAM macros are simulated by the behavioural models in
-``pnr/macro_models.sv``. Every unit of the table passes.
+``pnr/macro_models.sv``. Every unit of the table passes, and so does ysr_jacobi.
 
 ysr_rf_store has no valid output of its own. Its read data (``rd_even``, ``rd_odd``) come from macros that hold
 X until written, and the beamforming lanes take them only under the valid bit of their ``lane_ctl``, so both
@@ -723,14 +761,93 @@ projection read by ``p_rd_valid``, both of which are known after reset. These fi
 list after the first run of each unit failed on them, and the check was then run again on the same routed
 netlists (``make -f tools/pnr.mk pnr-reset-UNIT``).
 
-Layouts that did not complete
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The Gram write data of ysr_gram (``g_wr_data``) is qualified by ``g_wr_valid``, and its projection
+accumulators (``proj_acc``) are written to the power bank of ysr_pd only under ``proj_valid``. Both were
+listed after the first run of the 16-pixel build failed on them, and the run in the table passes.
 
-ysr_gram and ysr_jacobi were each run once with the final RTL (``make -f tools/pnr.mk pnr-unit-UNIT
-LAYOUT_CORES=3``) and did not reach a routed result. Both kept their full multiply arrays and store ports at
-the layout build, because the tile stays at 64 pixels and the eigensolver's lanes and banks did not then scale
-with the configuration. The figures below are the flow's own estimates at the step where each run stopped,
-not sign-off figures. ysr_svd, which contains both, and ``ysr_top`` are not laid out.
+ysr_svd_sched failed on four outputs that came with the reconstruction. ``image_start_velocity`` and
+``filt_start_frames`` are qualified by ``image_start_valid`` and ``filt_start_valid``, and ``job_tail`` is
+compared only with the pixels of a job's last tile. ``job_filter``, the filter settings of the selected job,
+has no reset like the other job fields, but it is read outside a start. ysr_gram takes it at ``gram_start``,
+and ysr_pd reads it beside the valid of a reconstruction beat or an image beat, and in ``recon_tile_ready``
+beside the velocity unit's ``tile_ready``, which is 1 after reset. The four ports were listed and the check
+was run again on the same routed netlist (``make -f tools/pnr.mk pnr-reset-ysr_svd_sched``), which then
+passes.
+
+Layouts that miss
+~~~~~~~~~~~~~~~~~
+
+ysr_jacobi was laid out a third time, on the RTL with 4 rotation lanes, by ``make -f tools/pnr.mk
+pnr-unit-ysr_jacobi LAYOUT_CORES=4``. It is routed with no violation, the equivalence check proves it equal to
+its RTL and it leaves reset with every output known, but setup misses at WC and hold at BC. The table gives
+the figures in the units of the layout results table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - ysr_jacobi, 4 lanes
+   * - cells after synthesis, registers
+     - 343,798, 65,153 (estimate meets the clock with 42 ps to spare)
+   * - cells after repair, hold buffers among them
+     - 755,836, 92,052
+   * - area (cells / die)
+     - 68,279 / 167,324
+   * - nets routed, open, DRC
+     - 541,786, 0, 0
+   * - setup WC
+     - -152.3, from ``u_access.read_from_v[24]`` to ``u_access.data[418]``
+   * - recovery of ``rst_n`` at WC
+     - -81.3, into ``u_access.copy_write[42]``
+   * - hold BC
+     - -3.5, from ``u_access.copy_word[4][25]`` to the output ``a_req[409]``
+   * - setup BC, hold WC
+     - +332.0, +17.7
+   * - layout flow, whole target
+     - 25.9 minutes at a peak of 6.4 GB, 32.7 minutes
+
+The store ports keep 27,726 bits at 4 lanes, because they are set by the 64 banks of A and V. With every second
+track the die edge at the default utilization holds far fewer places, so ``pnr/config.mk`` gives this unit a
+core utilization of 30% and places its pins on every track. The die is then 409 micrometres on a side, with
+33,968 places.
+
+The setup miss comes from the shape of the read crossbar. Bit j of every bank feeds the same 64-to-1 mux of a
+slot's read word, so pin placement puts bit j of all 128 read words together (bit 34 lies within 25
+micrometres of the north edge), and the 96 bits of one bank end up on all four edges. The select between A
+and V of a bank (``read_from_v``) drives a mux at every one of those bits, and on the latest path it passes 21
+inverters and buffers, 1.01 ns, before the five levels of the crossbar. The recovery miss is on the same
+per-bank flags, which are spread over the die with their loads and take ``rst_n`` with a 500 ps input delay.
+The next RTL changes for this unit are:
+
+- each bank's selected word (``read_word``) registered between the select and the crossbar, so that
+  ``read_from_v`` has a cycle for the wire and the select alone (the select ends 0.37 ns before the required
+  time on the latest path). This adds one cycle to the store read latency. Without the extra cycle,
+  ``read_from_v`` can be held in one register per group of bit positions of each bank (four groups of 24
+  bits, for example), each kept apart in synthesis. This helps only as far as the placement keeps the bits
+  of a group together, which it does not promise.
+- the per-bank flags (``read_from_v``, ``copy_read_done``, ``copy_write``) reset from a copy of ``rst_n``
+  registered in the unit, so that their recovery path starts at a register.
+
+The hold miss at BC is on an output fed from a register through one mux. Hold repair at clock tree synthesis
+stopped at its buffer limit (84,990 buffers), and the virtual clock of the ports takes one latency for both
+corners, which the flow reports as reading port paths worse than they are. A layout setting that raises the
+buffer limit was not tried, because this run was the unit's last attempt at this release.
+
+ysr_pd was run on the RTL with the reconstruction (``make -f tools/pnr.mk pnr-unit-ysr_pd LAYOUT_CORES=4``), and
+its synthesis step stopped at once, because the filtered beat queue of ysr_pd_recon (``fifo_q``, 16 entries of
+517 bits, 8,272 bits) is a register array above the 4,096 bits that synthesis builds from registers. The layout
+and the checks after it did not run. The queue does not depend on the configuration, so the full-size synthesis
+(``make synth TOP=ysr_pd LIST=rtl/svd.f``, not run here) can be expected to stop alike. The fix belongs in the
+RTL: the queue can be kept behind ysr_ram_1r1w, as the compound output FIFO is, with a head register in front of
+its registered read, or split into arrays of at most 4,096 bits. The row of ysr_pd in the results table comes
+from its run before the reconstruction.
+
+The two earlier runs kept the full multiply arrays and store ports at the layout build, because the tile
+stayed at 64 pixels and the eigensolver's lanes and banks did not then scale with the configuration. Neither
+reached a routed result (``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``). The figures below are the
+flow's own estimates at the step where each run stopped, not sign-off figures. ysr_svd, which contains both
+units, and ``ysr_top`` are not laid out.
 
 .. list-table::
    :header-rows: 1
@@ -738,7 +855,7 @@ not sign-off figures. ysr_svd, which contains both, and ``ysr_top`` are not laid
 
    * - unit
      - result
-   * - ysr_gram
+   * - ysr_gram, 64 pixels
      - The synthesis step meets the clock with 7 ps to spare (742,166 cells, 98,798 registers). After clock tree
        synthesis the layout holds 1,007,974 instances, 157,469 of them hold buffers, in 173,028 square
        micrometres. Setup misses by 342 ps at the slow corner, from the ``tiles`` port into ``pending_q`` of
@@ -746,7 +863,7 @@ not sign-off figures. ysr_svd, which contains both, and ``ysr_top`` are not laid
        ysr_mac_array, which the flow builds as a chain of full adders. Hold misses by 164 ps at the fast
        corner on port paths. The run was stopped after global routing (1,104,174 nets, overflow on 280
        edges), because the machine ran short of memory.
-   * - ysr_jacobi
+   * - ysr_jacobi, 16 lanes
      - The synthesis step meets the clock with 14 ps to spare (884,169 cells, 134,364 registers). The unit has
        no macro at the layout build, because its rotation copies of 1,536 bits stay in registers. Pin
        placement fails at the default utilization (27,727 port bits against 22,004 places), so a second run
@@ -756,21 +873,12 @@ not sign-off figures. ysr_svd, which contains both, and ``ysr_top`` are not laid
        between registers (``u_access.item_data_next_is_v`` to ``data[2965]``). Hold missed by 149 ps at the
        fast corner on the combinational copy from ``v_rsp`` to ``a_req``, with 65,514 hold buffers added.
 
-The eigensolver has since been changed for its next layout run, which has not been made. The copy from
-``v_rsp`` to ``a_req`` is registered, so no path runs from one store port to another. The read-side selects
-(``item_data_next_is_v``, ``read_to_v`` and ``read_live`` of that run) are now held in one register per bank,
-and the words of A and V are selected per bank before the crossbar to the block units. The number of
-rotation lanes follows ``rot_lanes``, which is 4 at the layout build (Jacobi eigensolver and SVD store).
-The synthesis step of the layout flow (``make -f tools/pnr.mk pnr-synth-ysr_jacobi``) then meets the clock
-with 42 ps to spare in 343,798 cells, of which 65,153 are registers, in 49,220.5 square micrometres, against
-884,169 cells and 134,364 registers with 16 lanes. It took 3 minutes 21 seconds at a peak of 2.4 GB with
-three threads, and its latest path runs through the sum of the partial products of a multiplier in the
-parameter unit.
-
-The lane count does not change the store ports, which are set by the 64 banks of A and V, so the unit still
-has 27,726 port bits (one fewer than before, for the removed ``abandon`` input). Its die at the default
-utilization is smaller than before, so pin placement is expected to fail again unless the core utilization
-is lowered, as in the earlier run, or the pins are placed on every track.
+Between the second and third runs of ysr_jacobi, the copy from ``v_rsp`` to ``a_req`` was registered, so no
+path runs from one store port to another. The read-side selects (``item_data_next_is_v``, ``read_to_v`` and
+``read_live`` of the second run) are held in one register per bank, and the words of A and V are selected per
+bank before the crossbar to the block units. The number of rotation lanes follows ``rot_lanes``, which is 4 at
+the layout build (Jacobi eigensolver and SVD store). The synthesis step of the layout flow then met the clock
+with 42 ps to spare in 343,798 cells, against 884,169 cells and 134,364 registers with 16 lanes.
 
 In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
 and returns are registered before they reach the pending count of their tag, so no port reaches
@@ -784,7 +892,18 @@ through ``LAYOUT_UNIT_CFGS``, and every other unit keeps ``YsrLayoutCfg``. The s
 (``make -f tools/pnr.mk pnr-synth-ysr_gram``) gives 184,142 cells, of which 25,411 are registers and 32 are
 fakeram7_256x32 macros, in 37,560.2 square micrometres, against 742,166 cells at 64 pixels. It meets the clock
 with 1 ps to spare by its estimate, and the latest path runs in the multiply array from ``s2_high_im`` into
-``s3_im``. The layout of this build has not been run.
+``s3_im``.
+
+The layout of the 16-pixel build was run twice by ``make -f tools/pnr.mk pnr-unit-ysr_gram LAYOUT_CORES=4``.
+The first run, on the RTL before the split multiply array and the reconstruction, was routed with no
+violation, met setup with 10.9 ps to spare at WC (``acc_high_im`` of a projection accumulator) and hold with
+5.8 ps at BC, and was equal to its RTL, but failed the reset check on two data outputs (section Reset from an
+unknown state). The second run, on the RTL with both changes, passes and gives the figures of the layout
+results table. Its synthesis step gives 193,345 cells, of which 26,168 are registers, in 38,539.4 square
+micrometres, and meets the clock with 11 ps to spare by its estimate. The flow adds 28,840 hold buffers. The
+latest path at WC runs from the high half of a projection accumulator (``acc_high_re``) to the output
+``proj_acc``, and hold at BC is tightest into the write data of a tile buffer macro. The layout flow took 11.5
+minutes at a peak of 3.7 GB, and the whole target 15 minutes.
 
 Netlist of the reduced top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
