@@ -381,6 +381,15 @@ module ysr_svd_sched
 
   assign jacobi_start_valid = (phase_q == PhaseJacobi) && !jacobi_launched_q;
 
+  // the filter settings steer the stream starts and the tile handshake, so they are reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_filter <= '0;
+    end else if (do_select) begin
+      job_filter <= filter_cfg[select_index];
+    end
+  end
+
   // job settings, captured at selection
   always_ff @(posedge clk) begin
     if (do_select) begin
@@ -391,7 +400,6 @@ module ysr_svd_sched
       job_threshold <= svd_cfg[select_index].threshold;
       job_tolerance <= svd_cfg[select_index].tolerance;
       job_sweeps <= svd_cfg[select_index].sweeps;
-      job_filter <= filter_cfg[select_index];
       job_ring_frames <= ring_frames[select_index];
       job_ring_base <= base_q[select_index];
       job_first_frame_q <= first_frame_q[select_index];
