@@ -55,14 +55,12 @@ Targets not met
        edges of the die, so each per-bank flag crosses it. The RTL changes that would close these paths are
        given in the timing chapter, section Layouts that miss. Its 27,726 port bits need a core utilization of
        30% with pins on every track.
-   * - synthesis of ysr_pd with the reconstruction
-     - The filtered beat queue of ysr_pd_recon (``fifo_q``, 8,272 bits) is a register array above the 4,096
-       bits that synthesis builds from registers, so the synthesis step of ``make -f tools/pnr.mk
-       pnr-unit-ysr_pd`` stops and the unit is not laid out. Its last layout predates the reconstruction.
-   * - reset of the reconstruction settings
-     - ``job_filter`` of ysr_svd_sched has no reset. ysr_pd forms ``recon_tile_ready`` from its velocity flag
-       in every cycle, and after reset it is known only because the velocity unit's ``tile_ready`` is 1. The
-       reset check lists ``job_filter`` as a job field.
+   * - layout of ysr_pd with the reconstruction
+     - The unit has not been laid out on the RTL with the reconstruction. Its first layout attempt on that RTL
+       stopped in synthesis, because the filtered beat queue of ysr_pd_recon was then a register array above
+       4,096 bits. The queue now has one register per entry, and the full-size synthesis of ysr_pd meets the
+       clock with 3 ps to spare (``make synth TOP=ysr_pd LIST=rtl/svd.f``), but the layout has not been run
+       again.
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The

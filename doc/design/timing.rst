@@ -768,7 +768,8 @@ listed after the first run of the 16-pixel build failed on them, and the run in 
 ysr_svd_sched failed on four outputs that came with the reconstruction. ``image_start_velocity`` and
 ``filt_start_frames`` are qualified by ``image_start_valid`` and ``filt_start_valid``, and ``job_tail`` is
 compared only with the pixels of a job's last tile. ``job_filter``, the filter settings of the selected job,
-has no reset like the other job fields, but it is read outside a start. ysr_gram takes it at ``gram_start``,
+had no reset then, like the other job fields, and it is read outside a start. It is now reset, and the reset
+check has not been run on a netlist with that change. ysr_gram takes it at ``gram_start``,
 and ysr_pd reads it beside the valid of a reconstruction beat or an image beat, and in ``recon_tile_ready``
 beside the velocity unit's ``tile_ready``, which is 1 after reset. The four ports were listed and the check
 was run again on the same routed netlist (``make -f tools/pnr.mk pnr-reset-ysr_svd_sched``), which then
@@ -836,12 +837,10 @@ buffer limit was not tried, because this run was the unit's last attempt at this
 
 ysr_pd was run on the RTL with the reconstruction (``make -f tools/pnr.mk pnr-unit-ysr_pd LAYOUT_CORES=4``), and
 its synthesis step stopped at once, because the filtered beat queue of ysr_pd_recon (``fifo_q``, 16 entries of
-517 bits, 8,272 bits) is a register array above the 4,096 bits that synthesis builds from registers. The layout
-and the checks after it did not run. The queue does not depend on the configuration, so the full-size synthesis
-(``make synth TOP=ysr_pd LIST=rtl/svd.f``, not run here) can be expected to stop alike. The fix belongs in the
-RTL: the queue can be kept behind ysr_ram_1r1w, as the compound output FIFO is, with a head register in front of
-its registered read, or split into arrays of at most 4,096 bits. The row of ysr_pd in the results table comes
-from its run before the reconstruction.
+517 bits, 8,272 bits) was then a register array above the 4,096 bits that synthesis builds from registers. The
+queue has since been given one register per entry, and the full-size synthesis of ysr_pd meets the clock
+(results table), but the layout has not been run again. The layout row of ysr_pd comes from its run before the
+reconstruction.
 
 The two earlier runs kept the full multiply arrays and store ports at the layout build, because the tile
 stayed at 64 pixels and the eigensolver's lanes and banks did not then scale with the configuration. Neither
