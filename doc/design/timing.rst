@@ -60,9 +60,9 @@ three threads (``SYNTH_THREADS=3``), after the reconstruction and the velocity u
      - +5
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
-     - 62,635
-     - 10,194.3
-     - +1
+     - 67,879
+     - 10,937.7
+     - +5
      - ``make synth TOP=ysr_regs LIST=rtl/regs.f``
    * - ysr_gram
      - 769,715
