@@ -21,6 +21,14 @@ Failing tests
      - A run clear in the projection or the reconstruction of a tile ends its block after 24 of its 32 beats
        (N = 8) and then pulses the abort. The block of the tile in use is expected whole, because the job is
        abandoned after that tile's reconstruction.
+   * - ``top_multi`` FilteredIsolationBacklog
+     - In its solo run, with no fault, context 1 drops filtered blocks (BLOCKS_DROPPED 2 and 3 in its two
+       jobs) and its filtered buffer statuses carry drop-before, so its filtered ensembles fail the -50 dB
+       limit against float64, the velocity phases disagree with the samples in memory, and the run beside
+       backlogged contexts differs from the solo run. This is the failing case of row 18 of the design review
+       (a fault-free run that reaches the stream hold limit), seen at the top level although the DMA unit
+       test with a write limit of 2 at the frame pace (``dma`` test_filtered_pace_low_limit) drops nothing.
+       The cause has not been analysed. The other contexts' frames and images match their solo runs.
 
 Targets not met
 ---------------
@@ -187,10 +195,9 @@ Weaknesses found by reasoning
    * - tests of the filtered ensemble not yet run
      - Of the filtered tests of the top-level suites, FilteredEndToEnd, VelocitySkipped,
        FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and FilteredWindowViolation pass
-       and FilteredAbortPoints fails. The others of
-       ``top``, FilteredIsolationBacklog of ``top_multi`` and the two of ``top_targets_faults`` have not run,
-       so some top.filter.* bins and the filtered bins of top.bus.error and top.bus.context_x_error count as
-       not hit.
+       and FilteredAbortPoints fails. Of the others, FilteredStalePrefetchWake, FilteredSingleRank and
+       FilteredResetInReconstruction of ``top`` pass, FilteredIsolationBacklog of ``top_multi`` fails, and
+       the two of ``top_targets_faults`` had not finished a run on the merged RTL when this list was written.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in
