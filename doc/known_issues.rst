@@ -192,12 +192,15 @@ Weaknesses found by reasoning
        ensembles (20 draws each: up to 2.4 x 2^-8 pi at 64 pixels and N = 8, 2.0 at 64 pixels and N = 32,
        below 0.4 at 256 pixels), so the phase limit of the tests can fail on a 64-pixel grid from the
        formats alone.
-   * - tests of the filtered ensemble not yet run
+   * - top-level tests of the filtered ensemble
      - Of the filtered tests of the top-level suites, FilteredEndToEnd, VelocitySkipped,
        FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and FilteredWindowViolation pass
        and FilteredAbortPoints fails. Of the others, FilteredStalePrefetchWake, FilteredSingleRank and
        FilteredResetInReconstruction of ``top`` pass, FilteredIsolationBacklog of ``top_multi`` fails, and
-       the two of ``top_targets_faults`` had not finished a run on the merged RTL when this list was written.
+       FilteredSlowResponses and FairnessSvdFilteredShort of ``top_targets_faults`` pass. The short fairness
+       run with one context using the extension gives a worst deviation of -5.80% from the share, inside the
+       allowance of the short run but not the 5% of the requirements, and the full-length run (slow suite
+       ``top_targets``) has not been made with the extension.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in
