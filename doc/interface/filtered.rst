@@ -55,7 +55,7 @@ For every pixel the lag-one autocorrelation of the rounded samples is accumulate
 
 Its phase is given as a signed 16-bit value v[p] with pi at 2^15. v[p] lies within 2 LSB of
 round(atan2(Im R, Re R) * 2^15 / pi), taken modulo 2^16, so pi and -pi both map near -32768. R = 0 gives
-exactly v = 0, and so does N = 1. The conversion of the phase to axial velocity (speed of sound, firing rate,
+exactly v = 0. The conversion of the phase to axial velocity (speed of sound, firing rate,
 carrier) is left to the host.
 
 Image buffer with velocity
