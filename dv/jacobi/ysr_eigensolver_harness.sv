@@ -30,6 +30,7 @@ module ysr_eigensolver_harness #(
     // projection port
     input  logic                                             p_rd_valid,
     input  logic                 [      ysr_pkg::FrameW-1:0] p_rd_row,
+    input  logic                 [      ysr_pkg::FrameW-1:0] p_rd_row_b,
     input  logic                 [      ysr_pkg::FrameW-1:0] p_rd_col_a,
     input  logic                 [      ysr_pkg::FrameW-1:0] p_rd_col_b,
     output ysr_pkg::cfp32_t                                  p_rd_a,
@@ -84,6 +85,7 @@ module ysr_eigensolver_harness #(
       .g_wr_data        (g_wr_data),
       .p_rd_valid       (p_rd_valid),
       .p_rd_row         (p_rd_row),
+      .p_rd_row_b       (p_rd_row_b),
       .p_rd_col_a       (p_rd_col_a),
       .p_rd_col_b       (p_rd_col_b),
       .p_rd_a           (p_rd_a),
