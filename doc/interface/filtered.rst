@@ -15,15 +15,17 @@ K = hi - lo. The filtered ensemble is the projection of the ensemble onto the bl
 S_f = S V_b V_b^H. It is formed from the projections that the power image already uses, and the clutter is
 never subtracted from the total.
 
-For every pixel p of a tile and every selected column k, the projection y_k[p] = sum over t of S[p, t] V24[t, k]
-(V24 being the 24-bit eigenvector entries of the projection) is kept as a coefficient of 24+24 bits with 3
-fraction bits:
+The context's filter shift s = FILTER.SHIFT, a two's complement value from -16 to 15, is a gain of 2^s on
+the filtered ensemble. It is applied where each projection is kept for the reconstruction, so that the
+weak blood components keep their fraction bits. For every pixel p of a tile and every selected column k, the
+projection y_k[p] = sum over t of S[p, t] V24[t, k] (V24 being the 24-bit eigenvector entries of the
+projection) is kept as a coefficient of 24+24 bits with 3 + s fraction bits:
 
 .. code-block:: text
 
-   c_k[p] = sat24(floor((Y + 2^18) / 2^19))      Y = the 48-bit projection sum, whose LSB is 2^-22
+   c_k[p] = sat24(floor((Y + 2^(18 - s)) / 2^(19 - s)))      Y = the 48-bit projection sum, whose LSB is 2^-22
 
-The reconstruction then forms, for every frame t of the ensemble,
+sat24 limits each part to -2^23 to 2^23 - 1. The reconstruction then forms, for every frame t of the ensemble,
 
 .. code-block:: text
 
@@ -31,14 +33,12 @@ The reconstruction then forms, for every frame t of the ensemble,
 
 exactly, where V16[t, k] is the eigenvector entry rounded to nearest even to 16-bit fixed point with 15
 fraction bits and saturated to -32767 to 32767 (a subnormal entry converts to zero). X is an integer whose
-LSB is 2^-18 of an input sample unit. It never exceeds 48 bits, because |c| and |V16| are bounded.
-
-Each component of X is rounded with the context's filter shift s = FILTER.SHIFT, a two's complement value from
--16 to 15, where a positive s is a gain of 2^s:
+LSB is 2^-(18 + s) of an input sample unit. It never exceeds 48 bits, because |c| and |V16| are bounded.
+Each component of X is rounded by a fixed 18 bits:
 
 .. code-block:: text
 
-   x[p, t] = sat16(floor((X + 2^(17 - s)) / 2^(18 - s)))      sat16 limits to -32768 to 32767
+   x[p, t] = sat16(floor((X + 2^17) / 2^18))      sat16 limits to -32768 to 32767
 
 The rounded samples x are the filtered ensemble. They are what is written and what the velocity estimate
 reads. The blood signal lies some 50 dB below the clutter that set the input scale, so a shift of 6 to 10
