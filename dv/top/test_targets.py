@@ -1,9 +1,11 @@
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from targets import (BUSY_TARGET, SHARE_TOLERANCE, START_LIMIT, TargetTest, group_cost, shares,
+from filtered import FilteredMixin, loop_filtered, with_filter
+from targets import (BUSY_TARGET, SHARE_TOLERANCE, START_LIMIT, TargetTest, group_cost, looped, shares,
                      small_acq, snapshot, steady_setup)
 from tb import cover_scenario
+from ysr_model import memory
 
 ACQ_WEIGHTS = {0: 1, 1: 2, 2: 4, 3: 8}
 QUICK_START = 8
@@ -131,10 +133,18 @@ class FairnessSvd(TargetTest):
     sample_cycles = 4096
     engine_floor = 0.95
     share_limit = SHARE_TOLERANCE
+    run_cycles = 900_000
+    window_cycles = 800_000
+
+    async def window_closed(self, jobs):
+        return sum(jobs.values()) >= self.window_jobs and min(jobs.values()) >= 1
+
+    async def check_window(self, seen):
+        pass
 
     async def scenario(self):
         cover_scenario("target_fairness")
-        self.cycle_limit = 900_000
+        self.cycle_limit = self.run_cycles
         self.board.max_start_delay = QUICK_START
         self.board.rng.seed(self.seed)
         cfg = small_acq(8, 8, 1, samples=48)
@@ -155,9 +165,10 @@ class FairnessSvd(TargetTest):
         await self.clear_counters()
 
         async def measured():
-            return await jobs_done(self.window_jobs)
+            return await self.window_closed({ctx: await self.host.read_context(ctx, "JOBS_DONE") for ctx in setups})
 
-        await self.wait_for(measured, f"{self.window_jobs} measured jobs", 800_000, step=self.sample_cycles)
+        await self.wait_for(measured, f"{self.window_jobs} measured jobs", self.window_cycles,
+                            step=self.sample_cycles)
         seen = await snapshot(self.host, setups)
 
         served = {ctx: values["SVD_CYCLES"] for ctx, values in seen.contexts.items()}
@@ -175,3 +186,64 @@ class FairnessSvd(TargetTest):
             self.errors.append(f"SVD engine busy {100 * engine:.1f}% of the window, below "
                                f"{100 * self.engine_floor:.0f}%, so it was not the bottleneck")
         self.check_clean(seen)
+        await self.check_window(seen)
+
+
+@pyuvm.test()
+class FairnessSvdFiltered(FilteredMixin, FairnessSvd):
+    # context 0 writes its filtered ensemble and velocity. Of the four it has the smallest share, so its longer
+    # jobs put it furthest off that share when the window cuts one of them.
+    filtered_ctx = 0
+    filtered_jobs = round(1 / SHARE_TOLERANCE)
+    run_cycles = 1_500_000
+    window_cycles = 1_300_000
+
+    def build_phase(self):
+        super().build_phase()
+        self.common_window = None
+
+    async def start_all(self, setups):
+        setups = list(setups)
+        for setup in setups:
+            if setup.ctx == self.filtered_ctx:
+                with_filter(setup, shift=4, buffers=8, buffer_blocks=1, block=4)
+                looped(setup)
+                loop_filtered(setup)
+        await self.start_all_filtered(setups)
+
+    async def window_closed(self, jobs):
+        # The window runs on until the filtered context has 20 jobs of its own, so that one job is at most 5%
+        # of its share. Its longer jobs leave it about 14 of the 300 jobs of FairnessSvd, whose figure there is
+        # recorded as well.
+        if not await super().window_closed(jobs):
+            return False
+        if self.common_window is None:
+            self.common_window = await snapshot(self.host, jobs)
+        return jobs[self.filtered_ctx] >= self.filtered_jobs
+
+    async def check_window(self, seen):
+        early = self.common_window
+        served = {ctx: values["SVD_CYCLES"] for ctx, values in early.contexts.items()}
+        jobs = {ctx: values["JOBS_DONE"] for ctx, values in early.contexts.items()}
+        deviations = ", ".join(f"{100 * deviation:+.2f}%" for _, _, deviation in shares(served, ACQ_WEIGHTS).values())
+        self.record(f"at {sum(jobs.values())} jobs (JOBS_DONE {jobs}, {early.cycles} cycles), not checked: "
+                    f"deviations {deviations}")
+
+        per_job = {ctx: values["SVD_CYCLES"] / values["JOBS_DONE"] for ctx, values in seen.contexts.items()}
+        self.record("SVD cycles per job " + ", ".join(f"{ctx}: {cycles:.0f}" for ctx, cycles in per_job.items()))
+
+        # read after the window, when the last job's block may still wait for its write responses
+        ctx = self.filtered_ctx
+        setup = self.setups[ctx]
+        tiles = memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
+        done = seen.contexts[ctx]["JOBS_DONE"]
+        counts = {name: await self.host.read_context(ctx, name)
+                  for name in ("BLOCKS_WRITTEN", "BLOCKS_DROPPED", "VELOCITIES_SKIPPED", "IMAGES_DROPPED")}
+        self.record(f"context {ctx}: " + ", ".join(f"{name} {value}" for name, value in counts.items())
+                    + f" for {done} jobs of {tiles} tiles")
+        if counts["BLOCKS_WRITTEN"] < (done - 1) * tiles:
+            self.errors.append(f"context {ctx} BLOCKS_WRITTEN {counts['BLOCKS_WRITTEN']} for {done} jobs of "
+                               f"{tiles} tiles")
+        for name in ("BLOCKS_DROPPED", "VELOCITIES_SKIPPED", "IMAGES_DROPPED"):
+            if counts[name]:
+                self.errors.append(f"context {ctx} {name} = {counts[name]} with its filtered program looped")
