@@ -198,9 +198,12 @@ Weaknesses found by reasoning
        and FilteredAbortPoints fails. Of the others, FilteredStalePrefetchWake, FilteredSingleRank and
        FilteredResetInReconstruction of ``top`` pass, FilteredIsolationBacklog of ``top_multi`` fails, and
        FilteredSlowResponses and FairnessSvdFilteredShort of ``top_targets_faults`` pass. The short fairness
-       run with one context using the extension gives a worst deviation of -5.80% from the share, inside the
-       allowance of the short run but not the 5% of the requirements, and the full-length run (slow suite
-       ``top_targets``) has not been made with the extension.
+       run, with context 2 using the extension, gives a worst deviation of -5.80% from the share, inside the
+       allowance of the short run. The full-length run FairnessSvdFiltered of the slow suite ``top_targets``
+       passes with context 0, the weight-1 context, using the extension. Its worst deviation is +2.01% over
+       393 jobs, within the 5% of the requirements. Its window is closed at 20 jobs of context 0 rather than
+       at 300 jobs in all (section Performance and fairness of the test plan). No full-length test runs the
+       extension on the contexts of weight 2, 4 or 8.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in

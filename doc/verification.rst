@@ -456,7 +456,8 @@ The suite ``svd_filtered`` (``dv/svd/test_svd_filtered.py``) runs these checks o
 
 The top-level tests are in ``dv/top/test_top_filtered.py`` (run by suite ``top``),
 ``dv/top/test_top_multi_filtered.py`` (suite ``top_multi``) and ``dv/top/test_targets_faults_filtered.py``
-(suite ``top_targets_faults``), with their helpers in ``dv/top/filtered.py``.
+(suite ``top_targets_faults``), with their helpers in ``dv/top/filtered.py``. The full fairness run with the
+extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``top_targets``).
 
 .. list-table::
    :header-rows: 1
@@ -508,6 +509,10 @@ The top-level tests are in ``dv/top/test_top_filtered.py`` (run by suite ``top``
      -
    * - FairnessSvdFilteredShort
      - FairnessSvdShort with context 2 using both enables
+     -
+   * - FairnessSvdFiltered
+     - FairnessSvd with context 0 (weight 1) using both enables: SVD_CYCLES shares within 5%, every job of
+       the window wrote its blocks, and no block, velocity image or image was dropped
      -
 
 The model tests ``test_filtered_conjugate_one_pixel`` (fault 16), ``test_filtered_end_drops_rest_of_job``
@@ -577,6 +582,10 @@ quick board of the other runs starts within 8 cycles of the grant when the strea
      - as FairnessBeamformer with 1 angle, QUANTUM 64, N = 8, H = 4, RING_FRAMES 32 and JACOBI_TOLERANCE 0,
        so every job runs exactly one sweep
      - 300 jobs after 24
+   * - FairnessSvdFiltered
+     - as FairnessSvd, with context 0 using FILTER.ENSEMBLE and FILTER.VELOCITY at FILTER.SHIFT 4, a looped
+       filtered program of eight one-block buffers and image buffers with room for the velocity image
+     - 300 jobs after 24, and at least 20 jobs of context 0
    * - BeamformerBusyShort
      - as BeamformerBusy with RING_FRAMES 12
      - 30,000 cycles, opened as for BeamformerBusy
@@ -616,6 +625,9 @@ need many scheduling rounds are shortened there, and their full runs are in the 
    * - SVD time shares within 5%, weights 1:2:4:8
      - FairnessSvdShort (top_targets_ci)
      - FairnessSvd
+   * - SVD time shares within 5% with one context using the filtered ensemble and velocity
+     - FairnessSvdFilteredShort (top_targets_faults)
+     - FairnessSvdFiltered
    * - no group wait beyond the register bound
      - BeamformerBusyShort, FairnessBeamformerShort (top_targets_ci), SlowNeighbourTiming
        (top_targets_faults)
@@ -630,11 +642,15 @@ need many scheduling rounds are shortened there, and their full runs are in the 
 A window that opens and closes at arbitrary points can count one scheduling unit (a group or an SVD job) more
 or less for each context at its edges. The design review sized the full fairness windows, 600 groups and 300
 jobs, so that this error on the 1/15 share of weight 1 is the 5% target, and the error falls as the inverse of
-the window. A short window of n units is therefore allowed 5% times the full window over n: 10% for 300
-groups and 15% for 100 jobs. A 30,000-cycle busy window can also cut one gap between groups at an edge, and
-that gap is limited by the 64-cycle switch allowance, so BeamformerBusyShort requires at least
-90% - 64 / 30,000 (89.8%). The GROUP_WAIT_MAX bound and the switch limit do not depend on the window and are
-asserted unchanged. These allowances follow from the requirements' figures and the window lengths alone.
+the window. A short window of n units is therefore allowed 5% times the full window over n: 10% for 300 groups
+and 15% for 100 jobs. A context that uses the filtered extension has longer jobs, so it completes fewer of
+them in the same number of jobs (about 14 instead of 20 for weight 1 at N = 8). FairnessSvdFiltered therefore
+keeps its window open until context 0 has completed 20 jobs, which keeps one job within 5% of its share. The
+deviations at the 300th job are recorded as well but not checked. A 30,000-cycle busy window can also cut one
+gap between groups at an edge, and that gap is limited by the 64-cycle switch allowance, so
+BeamformerBusyShort requires at least 90% - 64 / 30,000 (89.8%). The GROUP_WAIT_MAX bound and the switch limit
+do not depend on the window and are asserted unchanged. These allowances follow from the requirements' figures
+and the window lengths alone.
 
 The ring and image programs of these runs branch from their last block back to the first, so that no
 program ends in a long run. A program holds at least RING_FRAMES frames, so no frame is overwritten while it
@@ -687,9 +703,11 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below were measured with the simulation build (32 lanes), random initial register values and
-testbench seed 41, by ``python dv/run.py top_targets`` (full runs, 291 s of simulation for the suite),
-``python dv/run.py top_targets_ci`` (154 s), ``python dv/run.py top_targets_faults`` and
-``python dv/run.py top_isolation_backlog``, all on the RTL of this release.
+testbench seed 41, by ``python dv/run.py top_targets`` (full runs, 291 s of simulation for the suite before
+FairnessSvdFiltered, which takes 331 s), ``python dv/run.py top_targets_ci`` (154 s),
+``python dv/run.py top_targets_faults`` and ``python dv/run.py top_isolation_backlog``. FairnessSvd,
+FairnessSvdFiltered and SlowNeighbourBacklog were run on the present RTL. The other figures of the slow suites
+are from the RTL of release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -719,12 +737,19 @@ testbench seed 41, by ``python dv/run.py top_targets`` (full runs, 291 s of simu
        -0.20%, GROUP_WAIT_MAX 4,609, 4,304, 3,692 and 2,464 cycles against the same bounds
      - pass (±10%, bounds)
    * - FairnessSvd (top_targets)
-     - SVD_CYCLES 23,440, 47,908, 94,932 and 188,891 over 303 jobs (357,932 cycles), deviations -1.01%,
-       +1.17%, +0.23% and -0.28%, SVD_BUSY 99.2%, BF_BUSY 21.7%
+     - SVD_CYCLES 23,460, 47,957, 95,013 and 189,146 over 303 jobs (20, 41, 81 and 161, 357,932 cycles),
+       deviations -1.03%, +1.15%, +0.20% and -0.26%, SVD_BUSY 99.3%, BF_BUSY 21.7%
+     - pass (±5%)
+   * - FairnessSvdFiltered (top_targets)
+     - SVD_CYCLES 31,970, 63,342, 125,511 and 249,256 over 393 jobs (20, 54, 107 and 212, 473,240 cycles),
+       deviations +2.01%, +1.06%, +0.12% and -0.58%, SVD_BUSY 99.3%, BF_BUSY 21.2%. Context 0 took 1,598
+       SVD cycles per job against 1,173 to 1,176 for the others, and wrote 20 blocks with none dropped, no
+       velocity image skipped and no image dropped. At the 301st job (15, 41, 82 and 163 jobs, 362,044
+       cycles) the deviations were -0.87%, +0.30%, +0.30% and -0.12%.
      - pass (±5%)
    * - FairnessSvdShort (top_targets_ci)
-     - SVD_CYCLES 8,204, 16,264, 31,644 and 62,383 over 101 jobs (119,436 cycles), deviations +3.85%,
-       +2.94%, +0.14% and -1.29%, SVD_BUSY 99.1%
+     - SVD_CYCLES 8,211, 16,286, 31,671 and 62,462 over 101 jobs (119,436 cycles), deviations +3.82%,
+       +2.96%, +0.11% and -1.28%, SVD_BUSY 99.2%
      - pass (±15%)
    * - SlowNeighbourTiming (top_targets_faults)
      - 98.9% busy, GROUP_WAIT_MAX 6,145 to 6,153 cycles in contexts 0 to 6 against 8,288, 2 descriptor reads
