@@ -60,8 +60,13 @@ module ysr_pd_recon
   localparam int unsigned FifoPtrW = $clog2(FifoDepth);
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
   localparam int unsigned CoefReadTap = CoefLatency - 1;
-  localparam int unsigned ScaledW = ProjAccW - 18;
-  localparam int unsigned ShiftW = 6;
+  localparam int unsigned CoarseW = 32;
+  localparam int unsigned CoarseBase = 3;
+  localparam int unsigned CoarseStep = 8;
+  localparam int unsigned FineW = $clog2(CoarseStep);
+  localparam int unsigned ShiftStepW = FineW + 2;
+  localparam int unsigned ShiftStepBias = 15;
+  localparam int unsigned ScaledW = ProjAccW - 17;
 
   typedef struct packed {
     logic [AxiDataW-1:0] data;
@@ -79,56 +84,131 @@ module ysr_pd_recon
     logic last_tile;
   } tag_t;
 
-  // c = sat24(floor((Y + 2^18) / 2^19)) from the part above bit 17
-  function automatic logic [CoefW-1:0] coef_of(logic [ScaledW-1:0] scaled);
+  // the coarse shift keeps 32 bits, a flag that the bits above them are copies of bit 31, and the sign
+  typedef struct packed {
+    logic negative;
+    logic high_fits;
+    logic [CoarseW-1:0] value;
+  } coarse_t;
+
+  typedef struct packed {
+    logic negative;
+    logic fits;
+    logic [CoefW-1:0] half;
+    logic round;
+  } fine_t;
+
+  // Y >>> (3 + 8 step), the rest of the shift to 18 - s is left to the fine step
+  function automatic coarse_t coarse_of(logic [ProjAccW-1:0] sum, logic [1:0] step);
+    logic [ProjAccW-1:0] shifted;
+    coarse_t result;
+    unique case (step)
+      2'd0: shifted = $signed(sum) >>> CoarseBase;
+      2'd1: shifted = $signed(sum) >>> (CoarseBase + CoarseStep);
+      2'd2: shifted = $signed(sum) >>> (CoarseBase + 2 * CoarseStep);
+      default: shifted = $signed(sum) >>> (CoarseBase + 3 * CoarseStep);
+    endcase
+    result.negative = sum[ProjAccW-1];
+    result.high_fits = (shifted[ProjAccW-1:CoarseW-1] == '0) || (shifted[ProjAccW-1:CoarseW-1] == '1);
+    result.value = shifted[CoarseW-1:0];
+    return result;
+  endfunction
+
+  // Z = Y >>> (18 - s), split into floor(Z / 2), its rounding bit and the saturation test
+  function automatic fine_t fine_of(coarse_t coarse, logic [FineW-1:0] step);
+    logic [CoarseW-1:0] shifted;
+    fine_t result;
+    shifted = $signed(coarse.value) >>> step;
+    result.negative = coarse.negative;
+    result.fits = coarse.high_fits &&
+        ((shifted[CoarseW-1:CoefW] == '0) || (shifted[CoarseW-1:CoefW] == '1));
+    result.half = shifted[CoefW:1];
+    result.round = shifted[0];
+    return result;
+  endfunction
+
+  // c = sat24(floor((Z + 1) / 2))
+  function automatic logic [CoefW-1:0] coef_of(fine_t fine);
+    if (!fine.fits) begin
+      return fine.negative ? {1'b1, {(CoefW - 1) {1'b0}}} : {1'b0, {(CoefW - 1) {1'b1}}};
+    end else if (fine.round && (fine.half == {1'b0, {(CoefW - 1) {1'b1}}})) begin
+      return {1'b0, {(CoefW - 1) {1'b1}}};
+    end
+    return fine.half + CoefW'(fine.round);
+  endfunction
+
+  // x = sat16(floor((Z + 1) / 2)) with Z = floor(X / 2^17)
+  function automatic logic [SampleDataW-1:0] sample_of(logic [ScaledW-1:0] scaled);
     logic [ScaledW-2:0] half;
     logic fits;
     half = scaled[ScaledW-1:1];
-    fits = (half[ScaledW-2:CoefW-1] == '0) || (half[ScaledW-2:CoefW-1] == '1);
+    fits = (half[ScaledW-2:SampleDataW-1] == '0) || (half[ScaledW-2:SampleDataW-1] == '1);
     if (!fits) begin
-      return half[ScaledW-2] ? {1'b1, {(CoefW - 1) {1'b0}}} : {1'b0, {(CoefW - 1) {1'b1}}};
-    end else if (scaled[0] && (half[CoefW-1:0] == {1'b0, {(CoefW - 1) {1'b1}}})) begin
-      return {1'b0, {(CoefW - 1) {1'b1}}};
-    end
-    return half[CoefW-1:0] + CoefW'(scaled[0]);
-  endfunction
-
-  // x = sat16((Z + 1) / 2) with Z = X / 2^(17 - s), both floored
-  function automatic logic [SampleDataW-1:0] sample_of(logic [ProjAccW-1:0] scaled);
-    logic [ProjAccW-2:0] half;
-    logic fits;
-    half = scaled[ProjAccW-1:1];
-    fits = (half[ProjAccW-2:SampleDataW-1] == '0) || (half[ProjAccW-2:SampleDataW-1] == '1);
-    if (!fits) begin
-      return half[ProjAccW-2] ? {1'b1, {(SampleDataW - 1) {1'b0}}} : {1'b0, {(SampleDataW - 1) {1'b1}}};
+      return half[ScaledW-2] ? {1'b1, {(SampleDataW - 1) {1'b0}}} : {1'b0, {(SampleDataW - 1) {1'b1}}};
     end else if (scaled[0] && (half[SampleDataW-1:0] == {1'b0, {(SampleDataW - 1) {1'b1}}})) begin
       return {1'b0, {(SampleDataW - 1) {1'b1}}};
     end
     return half[SampleDataW-1:0] + SampleDataW'(scaled[0]);
   endfunction
 
-  // coefficient rounding, one stage after the pass hands over
-  logic                scale_valid_q;
-  logic [RowAddrW-1:0] scale_pair_q;
-  logic [ ScaledW-1:0] scale_re_q    [2] [Pixels];
-  logic [ ScaledW-1:0] scale_im_q    [2] [Pixels];
-  logic [CoefRowW-1:0] store_wdata   [2];
+  // filter shift as coarse and fine steps, 15 - s = 8 coarse + fine
+  logic [1:0] coarse_step_q;
+  logic [FineW-1:0] fine_step_q;
+  logic [ShiftStepW-1:0] shift_steps;
+
+  assign shift_steps = ShiftStepW'(ShiftStepBias - 32'(filter.shift));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_valid_q <= 1'b0;
+      coarse_step_q <= '0;
+      fine_step_q <= '0;
     end else begin
-      scale_valid_q <= proj_valid && !cancel;
+      coarse_step_q <= shift_steps[ShiftStepW-1:FineW];
+      fine_step_q <= shift_steps[FineW-1:0];
+    end
+  end
+
+  // coefficient conversion: coarse shift as the pass hands over, then the fine shift and the saturation
+  // test, then the rounding on the way into the store
+  logic                coarse_valid_q;
+  logic                fine_valid_q;
+  logic [RowAddrW-1:0] coarse_pair_q;
+  logic [RowAddrW-1:0] fine_pair_q;
+  coarse_t             coarse_re_q    [2] [Pixels];
+  coarse_t             coarse_im_q    [2] [Pixels];
+  fine_t               fine_re_q      [2] [Pixels];
+  fine_t               fine_im_q      [2] [Pixels];
+  logic [CoefRowW-1:0] store_wdata    [2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coarse_valid_q <= 1'b0;
+      fine_valid_q <= 1'b0;
+    end else begin
+      coarse_valid_q <= proj_valid && !cancel;
+      fine_valid_q <= coarse_valid_q && !cancel;
     end
   end
 
   always_ff @(posedge clk) begin
     if (proj_valid) begin
-      scale_pair_q <= RowAddrW'(proj_pair);
+      coarse_pair_q <= RowAddrW'(proj_pair);
       for (int s = 0; s < 2; s++) begin
         for (int p = 0; p < Pixels; p++) begin
-          scale_re_q[s][p] <= proj_acc[s][p].re[ProjAccW-1:18];
-          scale_im_q[s][p] <= proj_acc[s][p].im[ProjAccW-1:18];
+          coarse_re_q[s][p] <= coarse_of(proj_acc[s][p].re, coarse_step_q);
+          coarse_im_q[s][p] <= coarse_of(proj_acc[s][p].im, coarse_step_q);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (coarse_valid_q) begin
+      fine_pair_q <= coarse_pair_q;
+      for (int s = 0; s < 2; s++) begin
+        for (int p = 0; p < Pixels; p++) begin
+          fine_re_q[s][p] <= fine_of(coarse_re_q[s][p], fine_step_q);
+          fine_im_q[s][p] <= fine_of(coarse_im_q[s][p], fine_step_q);
         end
       end
     end
@@ -137,7 +217,7 @@ module ysr_pd_recon
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       for (int p = 0; p < Pixels; p++) begin
-        store_wdata[s][2*CoefW*p+:2*CoefW] = {coef_of(scale_im_q[s][p]), coef_of(scale_re_q[s][p])};
+        store_wdata[s][2*CoefW*p+:2*CoefW] = {coef_of(fine_im_q[s][p]), coef_of(fine_re_q[s][p])};
       end
     end
   end
@@ -174,8 +254,8 @@ module ysr_pd_recon
         .re   (read_valid[CoefReadTap]),
         .raddr(RowAddrW'(read_column[CoefReadTap] >> 1)),
         .rdata(store_rdata[bank]),
-        .we   (scale_valid_q),
-        .waddr(scale_pair_q),
+        .we   (fine_valid_q),
+        .waddr(fine_pair_q),
         .wdata(store_wdata[bank])
     );
   end
@@ -269,14 +349,11 @@ module ysr_pd_recon
     end
   end
 
-  // rounding with the filter shift, pixels past P set to zero
-  logic   [         ShiftW-1:0] shift;
-  logic   [       ProjAccW-1:0] scaled_re_q[ReconBeatPixels];
-  logic   [       ProjAccW-1:0] scaled_im_q[ReconBeatPixels];
+  // rounding by 18 bits, pixels past P set to zero
+  logic   [        ScaledW-1:0] scaled_re_q[ReconBeatPixels];
+  logic   [        ScaledW-1:0] scaled_im_q[ReconBeatPixels];
   logic   [ReconBeatPixels-1:0] keep_q;
   entry_t                       rounded_q;
-
-  assign shift = ShiftW'(17 - 32'(filter.shift));
 
   always_ff @(posedge clk) begin
     if (tag[1].valid) begin
@@ -285,8 +362,8 @@ module ysr_pd_recon
         logic [TailW-1:0] pixel;
         value = slot_rdata[tag[1].slot][AccW*k+:AccW];
         pixel = TailW'(ReconBeatPixels * 32'(tag[1].slot[1:0]) + k);
-        scaled_re_q[k] <= value.re >>> shift;
-        scaled_im_q[k] <= value.im >>> shift;
+        scaled_re_q[k] <= value.re[ProjAccW-1:ProjAccW-ScaledW];
+        scaled_im_q[k] <= value.im[ProjAccW-1:ProjAccW-ScaledW];
         keep_q[k] <= !(tag[1].last_tile && (tail_pixels != '0) && (pixel >= tail_pixels));
       end
     end

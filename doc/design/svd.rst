@@ -31,7 +31,7 @@ The SVD engine is built around one MAC array that serves two phases of a job. In
    * - ysr_pd_power
      - two projection banks behind ysr_ram_1r1w, four FP32 power lanes, output tile
    * - ysr_pd_recon
-     - coefficient store, frame pair slots, rounding with the filter shift, filtered beat queue
+     - coefficient conversion with the filter shift and store, frame pair slots, rounding, filtered beat queue
    * - ysr_pd_image
      - merge of the power and velocity beats into the image stream
    * - ysr_svd_pkg
@@ -175,11 +175,11 @@ A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected
    * - accumulators complete to first beat in the queue
      - 4
 
-Coefficient store. At the end of every projection pass, the top 30 bits of the 48-bit sums of both operand sets are registered, and in the next cycle each part is rounded to c = sat24(floor((Y + 2^18) / 2^19)) and written. The rounding adds the bit below the kept part to a 24-bit value after the saturation test, so no long carry chain follows the accumulator. The store has two ysr_ram_1r1w banks of max_frames / 2 rows of 3,072 bits (64 pixels of 24+24 bits), the even columns of the selection list in bank 0 and the odd ones in bank 1. A projection pass writes its two columns into the two banks at the address of its pair, and a reconstruction reads both banks at column k / 2 and keeps the bank of k mod 2. The store is written only in the projection passes of a tile and read only in its reconstruction, so reads and writes never meet.
+Coefficient store. At the end of every projection pass, each part of the 48-bit sums of both operand sets is converted to c = sat24(floor((Y + 2^(18 - s)) / 2^(19 - s))) in three steps, s being FILTER.SHIFT. The shift m = 18 - s (3 to 34 bits) is split as m = 3 + 8a + b with a from 0 to 3 and b from 0 to 7, both taken from 15 - s. The first stage registers Y shifted right by 3 + 8a, as 32 bits, the sign of Y and a flag that the shifted bits above bit 31 are copies of it. The second stage shifts by b, which gives Z = floor(Y / 2^m), and registers floor(Z / 2), the bit below it and the saturation test. In the next cycle the store is written with c = sat24(floor((Z + 1) / 2)), whose add is 24 bits wide. The write comes two cycles after the pass's accumulators are complete, and the first reconstruction read of the tile comes seven cycles after the write at the earliest, because the reconstruction waits for the side pipeline to empty. The store has two ysr_ram_1r1w banks of max_frames / 2 rows of 3,072 bits (64 pixels of 24+24 bits), the even columns of the selection list in bank 0 and the odd ones in bank 1. A projection pass writes its two columns into the two banks at the address of its pair, and a reconstruction reads both banks at column k / 2 and keeps the bank of k mod 2. The store is written only in the projection passes of a tile and read only in its reconstruction, so reads and writes never meet.
 
 V16 supply. The reconstruction needs V[t][k] and V[t + 1][k] in the same cycle. They lie in one 2x2 block at different quarters, hence in different banks. The projection port of the store has a second row input (p_rd_row_b) for its read from the copy in A, so the reconstruction reads V[t][k] from V and V[t + 1][k] from the copy in one cycle, through the same column lookup as the projection. The projection drives both rows with t, so its reads are unchanged. Each entry is converted by ysr_coef_convert with 16 bits, 15 fraction bits and the symmetric limit of 32767, alongside the 24-bit conversion of the projection. When N is odd, the second frame of the last pair reads the padded row N, whose result is not emitted.
 
-Rounding. At the end of a pass the 128 accumulators are copied in one cycle into eight slots of 16 pixels, each an instance of ysr_ram_1r1w of one 1,536-bit word, slot 4s + b holding pixels 16b to 16b + 15 of frame t + s. The slots are drained one per cycle (D = 8, four slots for the single frame of an odd N). Each drained slot passes through a 48-bit arithmetic shift by 17 - s (s being FILTER.SHIFT), then the rounding x = sat16((Z + 1) / 2) floored, whose saturation test looks at the shifted bits above bit 15 and whose add is 16 bits wide. Pixels at or beyond P in the last tile are forced to zero. The result is one 512-bit beat per slot, in the order of the filtered stream.
+Rounding. At the end of a pass the 128 accumulators are copied in one cycle into eight slots of 16 pixels, each an instance of ysr_ram_1r1w of one 1,536-bit word, slot 4s + b holding pixels 16b to 16b + 15 of frame t + s. The slots are drained one per cycle (D = 8, four slots for the single frame of an odd N). Each drained slot keeps bits 47 to 17 of every sum, Z = floor(X / 2^17), and rounds it to x = sat16(floor((Z + 1) / 2)), whose saturation test looks at the bits of Z above bit 16 and whose add is 16 bits wide. The filter shift is already in the coefficients, so this rounding is the same for every context. Pixels at or beyond P in the last tile are forced to zero. The result is one 512-bit beat per slot, in the order of the filtered stream.
 
 Stream packing. The rounded beats enter a queue of 16 beats with flip-flop storage, which a kill or a new job empties at once. A pass reserves its eight (or four) beats when it starts, so the queue never overflows and the array never waits on a pass in flight. The head of the queue goes to the filtered stream when FILTER.ENSEMBLE is set, with ``block_last`` on beat 3 of frame N - 1 and ``last`` on that beat of the last tile, and in the same cycle to the velocity estimate when FILTER.VELOCITY is set. With only the velocity image, the queue drains at one beat per cycle. Nothing is subtracted, and the power path sees the same passes and banks as without the enables, so the power image is bit-identical.
 
