@@ -52,6 +52,8 @@ module ysr_pd
     output iq16_t              vector          [     2],
     output logic               recon_pass_ready,
     output logic               recon_tile_ready,
+    input  logic               recon_hold,
+    output logic               recon_idle,
 
     // projections in, image out
     input  logic                     proj_valid,
@@ -221,6 +223,7 @@ module ysr_pd
       .recon_req_column(recon_req_column),
       .coef_row(coef_row),
       .pass_ready(recon_pass_ready),
+      .idle(recon_idle),
       .recon_valid(recon_valid),
       .recon_row(recon_row),
       .recon_last_tile(recon_last_tile),
@@ -265,7 +268,7 @@ module ysr_pd
       .velocity_last(velocity_last)
   );
 
-  assign recon_tile_ready = !filter.velocity || velocity_tile_ready;
+  assign recon_tile_ready = (!filter.velocity || velocity_tile_ready) && !recon_hold;
 
   // power accumulation and image stream
   logic        power_valid;
@@ -320,6 +323,10 @@ module ysr_pd
   );
 
 `ifndef SYNTHESIS
+  no_tile_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recon_hold |-> !(recon_req_valid && recon_req_first && (recon_req_row == '0)));
+
   pairs_cover_selection :
   assert property (@(posedge clk) disable iff (!rst_n)
       rank_done |=> 2 * 32'(pairs) >= 32'(selected));

@@ -29,6 +29,7 @@ module ysr_pd_recon
     input  logic  [FrameW-1:0] recon_req_column,
     output coef_t              coef_row        [Pixels],
     output logic               pass_ready,
+    output logic               idle,
 
     // accumulated frame pairs
     input logic              recon_valid,
@@ -401,6 +402,7 @@ module ysr_pd_recon
   assign pass_beats = (FrameCountW'(recon_req_row) + 1'b1 == frames) ? FifoCountW'(ReconSlots / 2) :
       FifoCountW'(ReconSlots);
   assign pass_ready = (reserved_q <= FifoCountW'(FifoDepth - ReconSlots));
+  assign idle = (reserved_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -95,6 +95,8 @@ module ysr_svd
   logic        [                  Fp32W-1:0] jacobi_offdiag;
   logic                                      rank_start;
   logic                                      rank_done;
+  logic                                      recon_hold;
+  logic                                      recon_idle;
   logic                                      image_done;
   logic                                      filt_done;
   logic        [               Contexts-1:0] reads_pending;
@@ -145,6 +147,8 @@ module ysr_svd
       .jacobi_offdiag(jacobi_offdiag),
       .rank_start(rank_start),
       .rank_done(rank_done),
+      .recon_hold(recon_hold),
+      .recon_idle(recon_idle),
       .image_done(image_done),
       .filt_done(filt_done),
       .reads_pending(reads_pending),
@@ -372,6 +376,8 @@ module ysr_svd
       .vector(vector),
       .recon_pass_ready(recon_pass_ready),
       .recon_tile_ready(recon_tile_ready),
+      .recon_hold(recon_hold),
+      .recon_idle(recon_idle),
       .proj_valid(proj_valid),
       .proj_first_pass(proj_first_pass),
       .proj_last_pass(proj_last_pass),

@@ -56,6 +56,8 @@ module ysr_svd_sched
     input  logic       [   Fp32W-1:0] jacobi_offdiag,
     output logic                      rank_start,
     input  logic                      rank_done,
+    output logic                      recon_hold,
+    input  logic                      recon_idle,
     input  logic                      image_done,
     input  logic                      filt_done,
     input  logic       [Contexts-1:0] reads_pending,
@@ -257,20 +259,38 @@ module ysr_svd_sched
   logic abandon_now;
   logic abort_now;
   logic stopping_job;
+  logic recon_on;
+  logic tile_ended_q;
 
   assign kill_hit = kill_valid && job_active && (kill_ctx == job_ctx) && !job_aborted_q && (phase_q != PhaseEnd);
   assign stopping_job = job_active && stopping_q[job_ctx] && !job_aborted_q && (phase_q != PhaseEnd);
+  assign recon_on = job_filter.ensemble || job_filter.velocity;
   always_comb begin
     abandon_now = 1'b0;
     if (stopping_job) begin
       unique case (phase_q)
         PhaseLaunch, PhaseJacobi, PhaseRank: abandon_now = 1'b1;
-        PhaseGram, PhaseProject: abandon_now = gram_tile_done;
+        PhaseGram: abandon_now = gram_tile_done;
+        PhaseProject: abandon_now = recon_on ? (tile_ended_q && recon_idle) : gram_tile_done;
         default: abandon_now = 1'b0;
       endcase
     end
   end
   assign abort_now = kill_hit || abandon_now;
+
+  // A run clear lets the tile in use finish its reconstruction, and the abort waits until every beat of it
+  // has left. Meanwhile the next tile may run its projection but must not start a reconstruction pass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_ended_q <= 1'b0;
+    end else if (phase_q != PhaseProject) begin
+      tile_ended_q <= 1'b0;
+    end else if (stopping_job && recon_on && gram_tile_done) begin
+      tile_ended_q <= 1'b1;
+    end
+  end
+
+  assign recon_hold = tile_ended_q;
 
   // phase sequencing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -303,9 +323,9 @@ module ysr_svd_sched
 
       if (abort_now) begin
         unit_abort <= 1'b1;
-        image_abort_valid <= image_open_q;
+        image_abort_valid <= image_open_q && !image_done;
         image_open_q <= 1'b0;
-        filt_abort_valid <= filt_open_q;
+        filt_abort_valid <= filt_open_q && !filt_done;
         filt_open_q <= 1'b0;
         job_aborted_q <= 1'b1;
         jacobi_launched_q <= 1'b0;
@@ -629,6 +649,11 @@ module ysr_svd_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       job_active && !job_aborted_q |-> held_q[job_ctx] >= RingCountW'(job_frames))
   else $error("ysr_svd_sched: frames of the running ensemble were released");
+
+  run_clear_waits_for_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stopping_job && recon_on && gram_tile_done && (phase_q == PhaseProject) |=> !recon_idle)
+  else $error("ysr_svd_sched: a tile ended with no reconstruction beat left to wait for");
 
   kill_aborts_job :
   assert property (@(posedge clk) disable iff (!rst_n)

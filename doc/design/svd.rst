@@ -159,7 +159,9 @@ Reconstruction
 
 With FILTER.ENSEMBLE or FILTER.VELOCITY set, the Gram unit follows the projection passes of every tile with its reconstruction. The tile buffer is not read, so the half that held the tile is released when the last projection pass has read it, and the fetch of the next tile runs during the reconstruction. The first reconstruction pass waits until the side pipeline is empty, which puts the coefficients of the last projection pass in the store before they are read.
 
-A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected columns at one per cycle, in the order of the selection list (one column with zero entries for an empty selection). In ModeReconstruct the MAC array multiplies the coefficient row of column k by conj(V16[t][k]) in operand set 0 and by conj(V16[t + 1][k]) in set 1, and accumulates over k in the projection accumulators, with the latency of a projection pass. A pass starts only when three conditions hold: 128 cycles have passed since the first issue of the pass before (the pass timer, which also spans the tiles), the beat queue has room for the pass, and for the first pass of a tile the velocity estimate can take a whole tile. The tile ends with the issue of the last column of its last pair, and the next tile's projection can start in the following cycle. A run clear takes effect there, so the beats of the tile's last pair, and any beat still queued, are cut with the stream and the tile's block stays incomplete.
+A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected columns at one per cycle, in the order of the selection list (one column with zero entries for an empty selection). In ModeReconstruct the MAC array multiplies the coefficient row of column k by conj(V16[t][k]) in operand set 0 and by conj(V16[t + 1][k]) in set 1, and accumulates over k in the projection accumulators, with the latency of a projection pass. A pass starts only when three conditions hold: 128 cycles have passed since the first issue of the pass before (the pass timer, which also spans the tiles), the beat queue has room for the pass, and for the first pass of a tile the velocity estimate can take a whole tile. The tile ends with the issue of the last column of its last pair, and the next tile's projection can start in the following cycle.
+
+A run clear lets the tile in use finish its block. When that tile ends, the scheduler raises ``recon_hold``, which keeps the next tile from starting its first reconstruction pass, and waits for ``recon_idle``, which is high when no beat is reserved in the beat queue. Every pass reserves its beats when it starts, so the beats of the last frame pair and any beat still queued have left by then, and the abort follows. The next tile's projection may run in the meantime, and the abort drops it.
 
 .. list-table::
    :header-rows: 1
@@ -203,7 +205,7 @@ Actions 2 to 4 wait until the trees have settled on the current values, which ta
 
 Bound. A context is selected only while it has the least value, so after its job its value exceeds the least value by at most the charge of one job. A lifted value is never above the least value, and retained values only fall under the subtraction. After the subtraction every value is therefore at most the largest job charge. A full-size job (N = 256, P = 32,768, 31 sweeps) takes fewer than 2^26 cycles and the largest stride is 2^16, so every value is below 2^42. Values are kept in 48 bits and the charge saturates.
 
-Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the next tile boundary of the Gram or projection phase (after the tile's reconstruction) and at once in the other phases. The filter settings of the context are latched with the rest of the job at selection. The filtered ensemble is announced with the image at the start of the projection phase, and the job ends when both its image and its filtered ensemble have left. An abort pulses the abort of each stream that was announced and has not ended. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
+Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the end of the tile in use in the Gram and projection phases, and at once in the other phases. With either filter enable set, a tile of the projection phase ends when the last beat of its reconstruction has left (section Reconstruction). The filter settings of the context are latched with the rest of the job at selection. The filtered ensemble is announced with the image at the start of the projection phase, and the job ends when both its image and its filtered ensemble have left. An abort pulses the abort of each stream that was announced and has not ended. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
 
 Budget
 ------
