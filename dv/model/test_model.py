@@ -1,3 +1,4 @@
+import functools
 import math
 import sys
 import time
@@ -416,9 +417,65 @@ def test_filter_shift_saturates():
     assert small[0].tolist() == [[0, 0], [0, 0]]
 
 
+def old_chain(frames, vectors, shift):
+    # the reconstruction with 3 fraction bits in every coefficient and the filter shift taken from X
+    c_re, c_im = svd.filtered_coefficients(frames, vectors, 0)
+    v16_re, v16_im = svd.vector_fixed(vectors, 15, -32767, 32767)
+    x_re = c_re @ v16_re.T + c_im @ v16_im.T
+    x_im = c_im @ v16_re.T - c_re @ v16_im.T
+    drop = 18 - shift
+    parts = [svd.saturate((x + (1 << (drop - 1))) >> drop, 16) for x in (x_re, x_im)]
+    return np.stack(parts, axis=-1)
+
+
+def test_filtered_coefficient_hand_case():
+    # S = (3, 1), V = (0.6, 0.8): V24 = (2516582, 3355443), V16 = (19661, 26214), Y = 10905189
+    frames = np.array([[[3, 0]], [[1, 0]]], dtype=np.int64)
+    vectors = np.array([[0.6], [0.8]])
+    c_re, c_im = svd.filtered_coefficients(frames, vectors, 8)
+    assert (int(c_re[0, 0]), int(c_im[0, 0])) == ((10905189 + 1024) >> 11, 0) == (5325, 0)
+    x0 = (5325 * 19661 + (1 << 17)) >> 18
+    x1 = (5325 * 26214 + (1 << 17)) >> 18
+    assert (x0, x1) == (399, 532)
+    assert svd.filtered_samples_fixed(frames, vectors, 8).tolist() == [[[399, 0], [532, 0]]]
+    # with 3 fraction bits the coefficient is 21 (2.625 for 2.6), and frame 0 comes out as 403
+    assert old_chain(frames, vectors, 8).tolist() == [[[403, 0], [538, 0]]]
+    assert svd.to_samples(svd.to_complex(frames) @ vectors @ vectors.T, 8).tolist() == [[[399, 0], [532, 0]]]
+
+
+def test_filtered_coefficient_saturates():
+    # V = (2^-7, sqrt(1 - 2^-14)): V24 = (32768, 4194176), V16 = (256, 32767); S = (0, 64) gives Y = 268427264,
+    # which fits 24 bits with 17 fraction bits but not with 18
+    vectors = np.array([[2.0 ** -7], [np.sqrt(1.0 - 2.0 ** -14)]])
+    for sign in (1, -1):
+        frames = np.array([[[0, 0]], [[64 * sign, 0]]], dtype=np.int64)
+        c_re, _ = svd.filtered_coefficients(frames, vectors, 14)
+        assert int(c_re[0, 0]) == sign * 8388352
+        assert svd.filtered_samples_fixed(frames, vectors, 14)[0, 0].tolist() == [8192 * sign, 0]
+        # at s = 15 the coefficient stops at the 24-bit limit, so frame 0 gets half of the 16384 it should
+        c_re, _ = svd.filtered_coefficients(frames, vectors, 15)
+        assert int(c_re[0, 0]) == (8388607 if sign > 0 else -8388608)
+        limit = 32767 if sign > 0 else -32768
+        assert svd.filtered_samples_fixed(frames, vectors, 15)[0].tolist() == [[8192 * sign, 0], [limit, 0]]
+        exact = svd.to_samples(svd.to_complex(frames) @ vectors @ vectors.T, 15)
+        assert abs(int(exact[0, 0, 0]) - 16384 * sign) <= 1 and int(exact[0, 1, 0]) == limit
+        assert np.all(svd.filtered_samples_fixed(frames, vectors, -16) == 0)
+
+
+def test_filtered_shift_zero_keeps_old_chain():
+    rng = np.random.default_rng(26)
+    changed = 0
+    for frames_count, full_scale in ((8, 12000.0), (17, 24000.0), (32, 3000.0)):
+        frames = svd.synthetic_ensemble(128, frames_count, rng, full_scale=full_scale)
+        vectors = svd.ranked_vectors(frames, 2, frames_count)
+        assert np.array_equal(svd.filtered_samples_fixed(frames, vectors, 0), old_chain(frames, vectors, 0))
+        changed += int(np.sum(svd.filtered_samples_fixed(frames, vectors, 7) != old_chain(frames, vectors, 7)))
+    assert changed > 0
+
+
 def test_fixed_chain_within_target():
     # the integer chain on float64 eigenvectors keeps a 50 dB ensemble within -50 dB of the float64 one when the
-    # clutter fills the sample range; the coefficients' 3 fraction bits leave about 0.05 units of error
+    # clutter fills the sample range
     rng = np.random.default_rng(25)
     for frames_count in (8, 17, 32):
         frames = svd.synthetic_ensemble(256, frames_count, rng, full_scale=24000.0)
@@ -432,6 +489,52 @@ def test_fixed_chain_within_target():
         codes = svd.velocity_codes(fixed)
         exact = svd.phase_code(*svd.lag_one(fixed))
         assert np.all(svd.code_distance(codes, exact) == 0)
+
+
+@functools.lru_cache(maxsize=None)
+def fixed_chain_figures(pixels, frames_count, draws=20):
+    # worst NRMSE and worst phase RMS of the integer chain over the draws, clutter 3,000 RMS, blood 50 dB below
+    rng = np.random.default_rng(1000 * pixels + frames_count)
+    worst_error, worst_phase, shifts = -np.inf, 0.0, set()
+    for _ in range(draws):
+        frames = svd.synthetic_ensemble(pixels, frames_count, rng, full_scale=12000.0)
+        lo, hi = 2, frames_count
+        shift = svd.blood_level_shift(frames, lo, hi)
+        shifts.add(shift)
+        vectors = svd.ranked_vectors(frames, lo, hi)
+        fixed = svd.filtered_samples_fixed(frames, vectors, shift)
+        reference = svd.filtered_reference(frames, lo, hi) * 2.0 ** shift
+        error = svd.nrmse_db(svd.complex_samples(fixed).view(np.float64), reference.view(np.float64))
+        worst_error = max(worst_error, error)
+
+        power = svd.filtered_power(reference)
+        strong = power >= power.max() * 10 ** (-20.0 / 10)
+        float_samples = svd.filtered_samples_reference(frames, lo, hi, shift)
+        lag = svd.lag_one_reference(svd.complex_samples(float_samples))
+        phase = svd.phase_error_radians(svd.velocity_codes(fixed)[strong], lag[strong])
+        worst_phase = max(worst_phase, float(np.sqrt(np.mean(phase ** 2))))
+    return worst_error, worst_phase, sorted(shifts)
+
+
+ORDINARY_GRIDS = [(64, 8), (64, 32), (256, 8), (256, 32)]
+
+
+@pytest.mark.parametrize("pixels, frames_count", ORDINARY_GRIDS)
+def test_fixed_chain_nrmse_at_ordinary_level(pixels, frames_count):
+    error, phase, shifts = fixed_chain_figures(pixels, frames_count)
+    print(f"P = {pixels}, N = {frames_count}, shifts {shifts}: NRMSE worst {error:.1f} dB")
+    assert error <= -50.0, error
+
+
+# one draw of the 64-pixel, N = 32 grids has a pixel whose R(1) is small beside its power, and the rounding of
+# the 16-bit samples alone moves its phase by several 2^-8 pi
+@pytest.mark.parametrize("pixels, frames_count", [
+    pytest.param(*grid, marks=pytest.mark.xfail(strict=True, reason="phase limit on small grids"))
+    if grid == (64, 32) else grid for grid in ORDINARY_GRIDS])
+def test_fixed_chain_phase_at_ordinary_level(pixels, frames_count):
+    error, phase, shifts = fixed_chain_figures(pixels, frames_count)
+    print(f"P = {pixels}, N = {frames_count}, shifts {shifts}: phase RMS worst {phase / np.pi * 256:.3f} x 2^-8 pi")
+    assert phase <= np.pi / 256, phase / np.pi * 256
 
 
 def test_reconstruction_bound():

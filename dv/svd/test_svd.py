@@ -267,6 +267,12 @@ def filtered_reference(frames, job, setup):
         imag[:setup.pixels, t] = [int(v) for v in frames[t][:, 1]]
     out_re = np.zeros((pixels, size), dtype=object)
     out_im = np.zeros((pixels, size), dtype=object)
+    shift = setup.shift
+
+    def kept(value):
+        # the filter shift is taken where the projection becomes a coefficient
+        return min(max((int(value) + (1 << (18 - shift))) >> (19 - shift), -(1 << 23)), (1 << 23) - 1)
+
     for col in job["columns"]:
         words = [job["vectors"][(t, col)] for t in range(size)]
         v24_re = fixed_entries([w & 0xFFFFFFFF for w in words], 22, -(1 << 23), (1 << 23) - 1)
@@ -277,18 +283,17 @@ def filtered_reference(frames, job, setup):
             imag @ np.array([int(v) for v in v24_im], dtype=object)
         y_im = real @ np.array([int(v) for v in v24_im], dtype=object) + \
             imag @ np.array([int(v) for v in v24_re], dtype=object)
-        c_re = [min(max((int(y) + (1 << 18)) >> 19, -(1 << 23)), (1 << 23) - 1) for y in y_re]
-        c_im = [min(max((int(y) + (1 << 18)) >> 19, -(1 << 23)), (1 << 23) - 1) for y in y_im]
+        c_re = [kept(y) for y in y_re]
+        c_im = [kept(y) for y in y_im]
         for t in range(size):
             # c * conj(v)
             out_re[:, t] += np.array([cr * int(v16_re[t]) + ci * int(v16_im[t]) for cr, ci in zip(c_re, c_im)],
                                      dtype=object)
             out_im[:, t] += np.array([ci * int(v16_re[t]) - cr * int(v16_im[t]) for cr, ci in zip(c_re, c_im)],
                                      dtype=object)
-    shift = setup.shift
 
     def rounded(value):
-        return min(max((int(value) + (1 << (17 - shift))) >> (18 - shift), -32768), 32767)
+        return min(max((int(value) + (1 << 17)) >> 18, -32768), 32767)
 
     result = np.zeros((pixels, size, 2), dtype=np.int64)
     for p in range(setup.pixels):

@@ -221,20 +221,27 @@ def floor_shift(values, shift):
     return np.right_shift(values, shift)
 
 
-def filtered_samples_fixed(frames, vectors, shift):
-    # the integer reconstruction for given eigenvector columns V_b (N, K): 24-bit projection, coefficients with
-    # 3 fraction bits, 16-bit conjugate vectors, then rounding at the filter shift
+def filtered_coefficients(frames, vectors, shift):
+    # c_k[p] as (P, K) real and imaginary parts: the 24-bit projection sum Y, kept with 3 + s fraction bits
     real, imag = ensemble_matrix(frames)
     v24_re, v24_im = vector_fixed(vectors, COEF_FRACTION_BITS, -(1 << (COEF_BITS - 1)), (1 << (COEF_BITS - 1)) - 1)
     y_re = real @ v24_re - imag @ v24_im
     y_im = real @ v24_im + imag @ v24_re
-    c_re = saturate(floor_shift(y_re + (1 << 18), 19), FILTER_COEF_BITS)
-    c_im = saturate(floor_shift(y_im + (1 << 18), 19), FILTER_COEF_BITS)
+    drop = 19 - shift
+    c_re = saturate(floor_shift(y_re + (1 << (drop - 1)), drop), FILTER_COEF_BITS)
+    c_im = saturate(floor_shift(y_im + (1 << (drop - 1)), drop), FILTER_COEF_BITS)
+    return c_re, c_im
+
+
+def filtered_samples_fixed(frames, vectors, shift):
+    # the integer reconstruction for given eigenvector columns V_b (N, K), with 16-bit conjugate vectors
+    c_re, c_im = filtered_coefficients(frames, vectors, shift)
     v16_re, v16_im = vector_fixed(vectors, FILTER_VECTOR_FRACTION_BITS, -(1 << 15) + 1, (1 << 15) - 1)
-    # X = c conj(V16)^T
+
+    # X = c conj(V16)^T, rounded by a fixed 18 bits whatever the shift
     x_re = c_re @ v16_re.T + c_im @ v16_im.T
     x_im = c_im @ v16_re.T - c_re @ v16_im.T
-    drop = 18 - shift
+    drop = 18
     out_re = saturate(floor_shift(x_re + (1 << (drop - 1)), drop), SAMPLE_BITS)
     out_im = saturate(floor_shift(x_im + (1 << (drop - 1)), drop), SAMPLE_BITS)
     return np.stack([out_re, out_im], axis=-1).astype(np.int64)
