@@ -17,10 +17,6 @@ Failing tests
      - All four rounds (run clear and kill in the projection and in the reconstruction) reach their end, but
        the frame check finds no granted complete group for any frame of context 0, and both run clear rounds
        report no block written before the job was abandoned. The cause has not been analysed.
-   * - ``svd_filtered`` FilteredAbortTest
-     - A run clear in the projection or the reconstruction of a tile ends its block after 24 of its 32 beats
-       (N = 8) and then pulses the abort. The block of the tile in use is expected whole, because the job is
-       abandoned after that tile's reconstruction.
    * - ``top_multi`` FilteredIsolationBacklog
      - In its solo run, with no fault, context 1 drops filtered blocks (BLOCKS_DROPPED 2 and 3 in its two
        jobs) and its filtered buffer statuses carry drop-before, so its filtered ensembles fail the -50 dB
@@ -160,12 +156,16 @@ Weaknesses found by reasoning
        needs a lower core utilization or pins on every track. Laying out ysr_eigensolver with its store, or
        narrowing the V words and the addresses, would remove most of these ports.
    * - filtered block at a run clear
-     - A run clear takes effect with the issue of the tile's last column, so the beats of its last frame pair
-       and any beat still queued are cut with the stream, and the block of that tile is incomplete. The DMA
-       writes no status for it. ``svd`` FilteredAbortTest shows no whole block for a clear in the first tile.
+     - A run clear with either filter enable set waits until the block of the tile in use has left, and the
+       next tile's projection runs in the meantime only to be dropped by the abort. Against a filtered stream
+       that does not move, the wait lasts until the stream hold limit cuts the block, 256 cycles after it
+       stalled. A run clear in the job's last tile still abandons the job after its block, so the job is not
+       counted in JOBS_DONE although its filtered ensemble is complete, and its image is complete as well
+       unless velocity beats were still to come. Neither FilteredAbortTest (``svd``, ``svd_filtered``) clears
+       in the last tile.
    * - coefficient store activity
-     - The coefficient rounding registers and the store are written at the end of every projection pass, also
-       with both filter enables clear, which costs power but no cycles.
+     - The two register stages of the coefficient conversion and the store are written at the end of every
+       projection pass, also with both filter enables clear, which costs power but no cycles.
    * - formal proofs
      - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
        descriptor path first reaches the port at step 19 and has no proof. The stream hold limit, the tile tag
@@ -180,12 +180,12 @@ Weaknesses found by reasoning
      - The top-level testbench releases a complete firing at its last beat and cannot see a slot that is held
        until the beamformer's last read.
    * - precision of the filtered ensemble
-     - The coefficients of the reconstruction keep 3 fraction bits, which leaves about 0.05 input units RMS of
-       error in every filtered sample whatever the filter shift. With exact eigenvectors the integer chain
-       reaches -45.3 dB against float64 on the model's synthetic ensembles (clutter RMS 3,000, blood 50 dB
-       below), and -51.3 dB when the clutter RMS is 6,000. The -50 dB check of ``svd_filtered`` therefore
-       uses clutter near the full 16-bit range, where the design reaches -50.6 to -51.2 dB. The specification
-       gives neither this limit nor the signal level it needs.
+     - The coefficients of the reconstruction keep 3 + s fraction bits, so the filter shift s no longer leaves
+       a fixed error of about 0.05 input units in every sample. On the loud synthetic ensembles of
+       ``svd_filtered`` FilteredSyntheticTest (shift 6) the design reaches -59.2 to -64.0 dB against float64,
+       where it reached -50.6 to -51.2 dB with 3 fraction bits. The model's figures at a clutter RMS of 3,000,
+       which missed -50 dB before, have not been computed again, and the -50 dB check still uses clutter near
+       the full 16-bit range. The specification gives neither this limit nor the signal level it needs.
    * - phase limit on small grids
      - The same error floor weighs most on the weakest pixels within 20 dB of the largest. With exact
        eigenvectors the integer chain misses 2^-8 pi RMS against the float64 chain in some draws of small

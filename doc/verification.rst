@@ -1201,14 +1201,13 @@ The cover points below were not hit by the suites of ``make test`` and ``top_tar
 Status
 ------
 
-The model tests pass (``python -m pytest dv/model/test_model.py``, 55 tests). Of the suite ``svd_filtered``,
-FilteredSyntheticTest, FilteredCornerTest, FilteredConjugateTest and FilteredTimingTest pass and
-FilteredAbortTest fails on its run clear cases. Of the top-level filtered tests, FilteredEndToEnd,
+The model tests pass (``python -m pytest dv/model/test_model.py``, 55 tests). The suite ``svd_filtered``
+passes, FilteredAbortTest included since a run clear waits for the block of the tile in use. Of the top-level filtered tests, FilteredEndToEnd,
 VelocitySkipped, FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and
 FilteredWindowViolation pass, FilteredAbortPoints fails, and the rest have not run (all listed in the known
 issues). ``make test`` runs every suite
-that is not marked slow, from random initial register values on the seeds of each suite, and FilteredAbortTest and FilteredAbortPoints are listed
-as known failures. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
+that is not marked slow, from random initial register values on the seeds of each suite, and FilteredAbortPoints is listed
+as a known failure. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
 design and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
 this release. No other seed was run. The cover points that no test reaches
 are listed with their reasons in ``dv/coverage_exclusions.txt``.

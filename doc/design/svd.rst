@@ -292,7 +292,7 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - exact
      - svd, FilteredEnsembleTest
    * - same ensemble against float64 S V_b V_b^H
-     - NRMSE -66.0 dB
+     - NRMSE -82.0 dB
      - none given (shows the meaning of the samples)
      - svd, FilteredEnsembleTest
    * - power image of the same ensemble with the filtered ensemble, and with it and the velocity image
@@ -305,8 +305,8 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - svd, FilteredEnsembleTest
    * - run clear and kill while the filtered ensemble streams (two tiles, both enables), then a filtered job of
        another context
-     - image and filtered stream aborted, no beat after the aborts, frames released, the next job's blocks
-       complete and its NRMSE -102.8 dB
+     - run clear after one whole block, image and filtered stream aborted, no beat after the aborts, frames
+       released, the next job's blocks complete and its NRMSE -102.8 dB
      - as specified
      - svd, FilteredAbortTest
    * - tile reconstruction from the last projection issue to the tile end, beyond ceil(N/2) max(K, 128)
