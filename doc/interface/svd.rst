@@ -133,6 +133,12 @@ beats per frame. Beat b of a frame holds pixels 16b to 16b+15 of the tile, pixel
 ``last`` on the final beat of the job's last block. A job stopped before its last block pulses
 ``filt_abort_valid`` instead. With FILTER.ENSEMBLE clear the stream stays idle.
 
+``filt_start_valid`` is pulsed in the same cycle as the ``image_start_valid`` of the same job. A kill event of
+the running job's context is followed in the next cycle by ``image_abort_valid`` and ``filt_abort_valid`` for
+the streams that were started, and a beat can still be taken in the cycle of the kill event itself. After a
+run clear both aborts come in one cycle, two cycles after the last beat of the block of the tile in use has
+been taken. A stream whose last beat has been taken is not aborted.
+
 Ring release
 ------------
 
