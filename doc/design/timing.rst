@@ -13,7 +13,9 @@ Results
 The target for every unit is a worst slack of 0 ps or more at 600 MHz. Area is in square micrometres and
 includes the SRAM macros. Cells count standard cells and macros. Every unit of the table was synthesized once
 on the RTL of this release. ysr_gram, ysr_svd_sched and ysr_pd were synthesized again, one at a time with
-three threads (``SYNTH_THREADS=3``), after the reconstruction and the velocity unit were added.
+three threads (``SYNTH_THREADS=3``), after the reconstruction and the velocity unit were added, and
+ysr_svd_sched and ysr_pd once more with two and four threads after the filter shift moved into the coefficient
+conversion and a run clear was made to wait for the reconstruction of its tile.
 
 .. list-table::
    :header-rows: 1
@@ -70,14 +72,14 @@ three threads (``SYNTH_THREADS=3``), after the reconstruction and the velocity u
      - +2
      - ``make synth TOP=ysr_gram LIST=rtl/svd.f``
    * - ysr_svd_sched
-     - 12,462
-     - 1,609.3
-     - +2
+     - 12,618
+     - 1,616.8
+     - +31
      - ``make synth TOP=ysr_svd_sched LIST=rtl/svd.f``
    * - ysr_pd
-     - 416,369
-     - 87,814.7
-     - +3
+     - 450,516
+     - 90,530.9
+     - +8
      - ``make synth TOP=ysr_pd LIST=rtl/svd.f``
    * - ysr_jacobi
      - 885,695
@@ -92,9 +94,9 @@ ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and 144
 path runs inside a multiplier of the second rank of a block unit, from the partial product ``s1_low_high`` into
 ``s2_product``. The latest path of ysr_bf_datapath runs through the last level of its Q adder tree. ysr_gram,
 ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its file list. The latest path of
-ysr_pd runs in the velocity unit, from ``s0_before`` into ``s1_bd``, that of ysr_gram from a product register of
+ysr_pd runs in the velocity unit, from a tag register of stage 2 (``s2_tag``) into an accumulator (``acc_q``), that of ysr_gram from a product register of
 the multiply array (``s3_re``) into the low half of a projection accumulator (``acc_low_re``), and that of
-ysr_svd_sched from the frame event input into a context's owed count (``owed_q``). The synthesis of
+ysr_svd_sched from the least-value tree (``u_floor_tree``) into a context's virtual time (``vtime_q``). The synthesis of
 ysr_delay_gen takes about 2 minutes with four threads, that of ysr_bf_datapath about 2 minutes with eight, and
 that of ysr_gram about 3 minutes and of ysr_pd about 2.5 minutes with three.
 
@@ -232,7 +234,9 @@ stream into ``image_valid``, a path from port to port. The power and velocity so
 valids before the cancel gating, the owner is chosen from those, and ``cancel`` clears ``image_valid`` only at
 the output. The unit then met the clock with 3 ps to spare. The 3,072-bit select between the coefficient store
 banks and the 48-bit shift of the sample rounding each fit in their one stage, so the reconstruction latency is
-unchanged. ysr_gram and ysr_svd_sched met the clock at the first run, with 2 ps to spare each.
+unchanged. The filter shift has since moved from the sample rounding into the coefficient conversion, which
+takes a coarse shift, a fine shift with the saturation test and the rounding in three steps over 256 values
+(design chapter on the SVD engine). The unit then met the clock with 8 ps to spare, with 34,147 more cells. ysr_gram and ysr_svd_sched met the clock at the first run, with 2 ps to spare each.
 
 The output FIFO of the compound accumulator (64 beats of 517 bits) was built from registers and exceeded the
 4,096 bits that synthesis builds from registers, so the unit did not synthesize. It now keeps its entries in a
