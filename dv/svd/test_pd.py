@@ -256,3 +256,82 @@ async def coefficient_rounding(dut):
                 checked += 1
     dut._log.info(f"{checked} coefficients converted as the model, {rounding_cases} of them rounded")
     assert checked == count * count * 2 and rounding_cases > 100
+
+
+def kept_coefficient(total, shift):
+    # c = sat24(floor((Y + 2^(18 - s)) / 2^(19 - s))) of the specification, on Python integers
+    value = (total + (1 << (18 - shift))) >> (19 - shift)
+    return max(-(1 << (COEF_BITS - 1)), min((1 << (COEF_BITS - 1)) - 1, value))
+
+
+def projection_sums(rng, shift, count):
+    # 48-bit sums around every edge that the shift moves: saturation, ties, the sign and the 48-bit limits
+    drop = 19 - shift
+    limit = 1 << (COEF_BITS - 1)
+    values = []
+    for _ in range(count):
+        kind = rng.random()
+        if kind < 0.3:
+            steps = rng.choice([limit - 1, limit, -limit, -limit - 1, limit - 2, rng.randint(-limit, limit - 1)])
+            values.append((steps << drop) + rng.choice([-1, 0, 1, 1 << (drop - 1), (1 << (drop - 1)) - 1]))
+        elif kind < 0.45:
+            values.append(rng.choice([0, -1, 1, (1 << 47) - 1, -(1 << 47), (1 << drop) - 1, -(1 << drop)]))
+        elif kind < 0.75:
+            values.append(rng.randint(-(limit << drop), (limit << drop) - 1) >> rng.randint(0, 12))
+        else:
+            values.append(rng.randint(-(1 << 47), (1 << 47) - 1) >> rng.randint(0, 40))
+    return [max(-(1 << 47), min((1 << 47) - 1, value)) for value in values]
+
+
+@cocotb.test()
+async def coefficient_shift(dut):
+    """Projection sums kept as coefficients at every filter shift, read back through the reconstruction port."""
+    rng = random.Random(13)
+    await reset(dut)
+    bench = Bench(dut, rng)
+    mask = (1 << 48) - 1
+    pixels = len(dut.coef_row)
+    pairs = 3
+    checked = saturated = 0
+    for shift in range(-16, 16):
+        # ensemble on, velocity off, shift in the low five bits
+        dut.filter.value = (1 << 6) | (shift & 0x1F)
+        dut.power_start.value = 1
+        await bench.step()
+        dut.power_start.value = 0
+        await bench.step(4)
+
+        written = {}
+        for pair in range(pairs):
+            sums = projection_sums(rng, shift, 4 * pixels)
+            for s in range(2):
+                for p in range(pixels):
+                    re = sums[(2 * s) * pixels + p]
+                    im = sums[(2 * s + 1) * pixels + p]
+                    written[(2 * pair + s, p)] = (re, im)
+                    dut.proj_acc[s][p].value = ((im & mask) << 48) | (re & mask)
+            dut.proj_pair.value = pair
+            dut.proj_first_pass.value = int(pair == 0)
+            dut.proj_valid.value = 1
+            await bench.step()
+            dut.proj_valid.value = 0
+            await bench.step(24)
+
+        for column in range(2 * pairs):
+            dut.recon_req_valid.value = 1
+            dut.recon_req_first.value = 0
+            dut.recon_req_row.value = 0
+            dut.recon_req_column.value = column
+            await bench.step()
+            dut.recon_req_valid.value = 0
+            await bench.step(COEF_LATENCY - 1)
+            for p in range(pixels):
+                word = int(dut.coef_row[p].value)
+                got = (signed(word & ((1 << COEF_BITS) - 1), COEF_BITS), signed(word >> COEF_BITS, COEF_BITS))
+                want = tuple(kept_coefficient(total, shift) for total in written[(column, p)])
+                assert got == want, (f"shift {shift} column {column} pixel {p}: sums {written[(column, p)]} "
+                                     f"kept as {got}, model {want}")
+                saturated += sum(abs(v) == (1 << (COEF_BITS - 1)) or v == (1 << (COEF_BITS - 1)) - 1 for v in want)
+                checked += 2
+    dut._log.info(f"{checked} coefficient parts kept as the model over the 32 shifts, {saturated} at a limit")
+    assert checked == 32 * 2 * pairs * pixels * 2 and saturated > 1000
