@@ -15,9 +15,9 @@ Failing tests
      - reason
    * - ``top`` FilteredAbortPoints
      - All four rounds (run clear and kill in the projection and in the reconstruction) reach their end, and
-       both run clear rounds write one whole block before the job is abandoned. The frame check, which runs in
-       the two run clear rounds, still finds no granted complete group for frames 0 to 15 of context 0 (32
-       failures). The cause has not been analysed.
+       both run clear rounds write one whole block before the job is abandoned. The frame check still finds no
+       granted complete group for frames 0 to 15 of context 0, twice over (32 failures). The cause has not
+       been analysed.
    * - ``top_multi`` FilteredIsolationBacklog
      - In its solo run, with no fault, context 1 drops filtered blocks (BLOCKS_DROPPED 2 and 3 in its two
        jobs) and its filtered buffer statuses carry drop-before, so its filtered ensembles fail the -50 dB
