@@ -162,32 +162,32 @@ module ysr_pd_recon
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coarse_step_q <= '0;
-      fine_step_q <= '0;
+      fine_step_q   <= '0;
     end else begin
       coarse_step_q <= shift_steps[ShiftStepW-1:FineW];
-      fine_step_q <= shift_steps[FineW-1:0];
+      fine_step_q   <= shift_steps[FineW-1:0];
     end
   end
 
   // coefficient conversion: coarse shift as the pass hands over, then the fine shift and the saturation
   // test, then the rounding on the way into the store
-  logic                coarse_valid_q;
-  logic                fine_valid_q;
-  logic [RowAddrW-1:0] coarse_pair_q;
-  logic [RowAddrW-1:0] fine_pair_q;
-  coarse_t             coarse_re_q    [2] [Pixels];
-  coarse_t             coarse_im_q    [2] [Pixels];
-  fine_t               fine_re_q      [2] [Pixels];
-  fine_t               fine_im_q      [2] [Pixels];
-  logic [CoefRowW-1:0] store_wdata    [2];
+  logic                   coarse_valid_q;
+  logic                   fine_valid_q;
+  logic    [RowAddrW-1:0] coarse_pair_q;
+  logic    [RowAddrW-1:0] fine_pair_q;
+  coarse_t                coarse_re_q    [2] [Pixels];
+  coarse_t                coarse_im_q    [2] [Pixels];
+  fine_t                  fine_re_q      [2] [Pixels];
+  fine_t                  fine_im_q      [2] [Pixels];
+  logic    [CoefRowW-1:0] store_wdata    [2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coarse_valid_q <= 1'b0;
-      fine_valid_q <= 1'b0;
+      fine_valid_q   <= 1'b0;
     end else begin
       coarse_valid_q <= proj_valid && !cancel;
-      fine_valid_q <= coarse_valid_q && !cancel;
+      fine_valid_q   <= coarse_valid_q && !cancel;
     end
   end
 
