@@ -31,7 +31,7 @@ The SVD engine is built around one MAC array that serves two phases of a job. In
    * - ysr_pd_power
      - two projection banks behind ysr_ram_1r1w, four FP32 power lanes, output tile
    * - ysr_pd_recon
-     - coefficient store, frame pair slots, rounding with the filter shift, filtered beat queue
+     - coefficient conversion with the filter shift and store, frame pair slots, rounding, filtered beat queue
    * - ysr_pd_image
      - merge of the power and velocity beats into the image stream
    * - ysr_svd_pkg
@@ -159,7 +159,9 @@ Reconstruction
 
 With FILTER.ENSEMBLE or FILTER.VELOCITY set, the Gram unit follows the projection passes of every tile with its reconstruction. The tile buffer is not read, so the half that held the tile is released when the last projection pass has read it, and the fetch of the next tile runs during the reconstruction. The first reconstruction pass waits until the side pipeline is empty, which puts the coefficients of the last projection pass in the store before they are read.
 
-A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected columns at one per cycle, in the order of the selection list (one column with zero entries for an empty selection). In ModeReconstruct the MAC array multiplies the coefficient row of column k by conj(V16[t][k]) in operand set 0 and by conj(V16[t + 1][k]) in set 1, and accumulates over k in the projection accumulators, with the latency of a projection pass. A pass starts only when three conditions hold: 128 cycles have passed since the first issue of the pass before (the pass timer, which also spans the tiles), the beat queue has room for the pass, and for the first pass of a tile the velocity estimate can take a whole tile. The tile ends with the issue of the last column of its last pair, and the next tile's projection can start in the following cycle. A run clear takes effect there, so the beats of the tile's last pair, and any beat still queued, are cut with the stream and the tile's block stays incomplete.
+A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected columns at one per cycle, in the order of the selection list (one column with zero entries for an empty selection). In ModeReconstruct the MAC array multiplies the coefficient row of column k by conj(V16[t][k]) in operand set 0 and by conj(V16[t + 1][k]) in set 1, and accumulates over k in the projection accumulators, with the latency of a projection pass. A pass starts only when three conditions hold: 128 cycles have passed since the first issue of the pass before (the pass timer, which also spans the tiles), the beat queue has room for the pass, and for the first pass of a tile the velocity estimate can take a whole tile. The tile ends with the issue of the last column of its last pair, and the next tile's projection can start in the following cycle.
+
+A run clear lets the tile in use finish its block. When that tile ends, the scheduler raises ``recon_hold``, which keeps the next tile from starting its first reconstruction pass, and waits for ``recon_idle``, which is high when no beat is reserved in the beat queue. Every pass reserves its beats when it starts, so the beats of the last frame pair and any beat still queued have left by then, and the abort follows. The next tile's projection may run in the meantime, and the abort drops it.
 
 .. list-table::
    :header-rows: 1
@@ -175,11 +177,11 @@ A reconstruction pass covers the frame pair (t, t + 1) and issues the K selected
    * - accumulators complete to first beat in the queue
      - 4
 
-Coefficient store. At the end of every projection pass, the top 30 bits of the 48-bit sums of both operand sets are registered, and in the next cycle each part is rounded to c = sat24(floor((Y + 2^18) / 2^19)) and written. The rounding adds the bit below the kept part to a 24-bit value after the saturation test, so no long carry chain follows the accumulator. The store has two ysr_ram_1r1w banks of max_frames / 2 rows of 3,072 bits (64 pixels of 24+24 bits), the even columns of the selection list in bank 0 and the odd ones in bank 1. A projection pass writes its two columns into the two banks at the address of its pair, and a reconstruction reads both banks at column k / 2 and keeps the bank of k mod 2. The store is written only in the projection passes of a tile and read only in its reconstruction, so reads and writes never meet.
+Coefficient store. At the end of every projection pass, each part of the 48-bit sums of both operand sets is converted to c = sat24(floor((Y + 2^(18 - s)) / 2^(19 - s))) in three steps, s being FILTER.SHIFT. The shift m = 18 - s (3 to 34 bits) is split as m = 3 + 8a + b with a from 0 to 3 and b from 0 to 7, both taken from 15 - s. The first stage registers Y shifted right by 3 + 8a, as 32 bits, the sign of Y and a flag that the shifted bits above bit 31 are copies of it. The second stage shifts by b, which gives Z = floor(Y / 2^m), and registers floor(Z / 2), the bit below it and the saturation test. In the next cycle the store is written with c = sat24(floor((Z + 1) / 2)), whose add is 24 bits wide. The write comes two cycles after the pass's accumulators are complete, and the first reconstruction read of the tile comes seven cycles after the write at the earliest, because the reconstruction waits for the side pipeline to empty. The store has two ysr_ram_1r1w banks of max_frames / 2 rows of 3,072 bits (64 pixels of 24+24 bits), the even columns of the selection list in bank 0 and the odd ones in bank 1. A projection pass writes its two columns into the two banks at the address of its pair, and a reconstruction reads both banks at column k / 2 and keeps the bank of k mod 2. The store is written only in the projection passes of a tile and read only in its reconstruction, so reads and writes never meet.
 
 V16 supply. The reconstruction needs V[t][k] and V[t + 1][k] in the same cycle. They lie in one 2x2 block at different quarters, hence in different banks. The projection port of the store has a second row input (p_rd_row_b) for its read from the copy in A, so the reconstruction reads V[t][k] from V and V[t + 1][k] from the copy in one cycle, through the same column lookup as the projection. The projection drives both rows with t, so its reads are unchanged. Each entry is converted by ysr_coef_convert with 16 bits, 15 fraction bits and the symmetric limit of 32767, alongside the 24-bit conversion of the projection. When N is odd, the second frame of the last pair reads the padded row N, whose result is not emitted.
 
-Rounding. At the end of a pass the 128 accumulators are copied in one cycle into eight slots of 16 pixels, each an instance of ysr_ram_1r1w of one 1,536-bit word, slot 4s + b holding pixels 16b to 16b + 15 of frame t + s. The slots are drained one per cycle (D = 8, four slots for the single frame of an odd N). Each drained slot passes through a 48-bit arithmetic shift by 17 - s (s being FILTER.SHIFT), then the rounding x = sat16((Z + 1) / 2) floored, whose saturation test looks at the shifted bits above bit 15 and whose add is 16 bits wide. Pixels at or beyond P in the last tile are forced to zero. The result is one 512-bit beat per slot, in the order of the filtered stream.
+Rounding. At the end of a pass the 128 accumulators are copied in one cycle into eight slots of 16 pixels, each an instance of ysr_ram_1r1w of one 1,536-bit word, slot 4s + b holding pixels 16b to 16b + 15 of frame t + s. The slots are drained one per cycle (D = 8, four slots for the single frame of an odd N). Each drained slot keeps bits 47 to 17 of every sum, Z = floor(X / 2^17), and rounds it to x = sat16(floor((Z + 1) / 2)), whose saturation test looks at the bits of Z above bit 16 and whose add is 16 bits wide. The filter shift is already in the coefficients, so this rounding is the same for every context. Pixels at or beyond P in the last tile are forced to zero. The result is one 512-bit beat per slot, in the order of the filtered stream.
 
 Stream packing. The rounded beats enter a queue of 16 beats with flip-flop storage, which a kill or a new job empties at once. A pass reserves its eight (or four) beats when it starts, so the queue never overflows and the array never waits on a pass in flight. The head of the queue goes to the filtered stream when FILTER.ENSEMBLE is set, with ``block_last`` on beat 3 of frame N - 1 and ``last`` on that beat of the last tile, and in the same cycle to the velocity estimate when FILTER.VELOCITY is set. With only the velocity image, the queue drains at one beat per cycle. Nothing is subtracted, and the power path sees the same passes and banks as without the enables, so the power image is bit-identical.
 
@@ -203,7 +205,7 @@ Actions 2 to 4 wait until the trees have settled on the current values, which ta
 
 Bound. A context is selected only while it has the least value, so after its job its value exceeds the least value by at most the charge of one job. A lifted value is never above the least value, and retained values only fall under the subtraction. After the subtraction every value is therefore at most the largest job charge. A full-size job (N = 256, P = 32,768, 31 sweeps) takes fewer than 2^26 cycles and the largest stride is 2^16, so every value is below 2^42. Values are kept in 48 bits and the charge saturates.
 
-Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the next tile boundary of the Gram or projection phase (after the tile's reconstruction) and at once in the other phases. The filter settings of the context are latched with the rest of the job at selection. The filtered ensemble is announced with the image at the start of the projection phase, and the job ends when both its image and its filtered ensemble have left. An abort pulses the abort of each stream that was announced and has not ended. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
+Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the end of the tile in use in the Gram and projection phases, and at once in the other phases. With either filter enable set, a tile of the projection phase ends when the last beat of its reconstruction has left (section Reconstruction). The filter settings of the context are latched with the rest of the job at selection. The filtered ensemble is announced with the image at the start of the projection phase, and the job ends when both its image and its filtered ensemble have left. An abort pulses the abort of each stream that was announced and has not ended. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
 
 Budget
 ------
@@ -290,7 +292,7 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - exact
      - svd, FilteredEnsembleTest
    * - same ensemble against float64 S V_b V_b^H
-     - NRMSE -66.0 dB
+     - NRMSE -82.0 dB
      - none given (shows the meaning of the samples)
      - svd, FilteredEnsembleTest
    * - power image of the same ensemble with the filtered ensemble, and with it and the velocity image
@@ -303,8 +305,8 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - svd, FilteredEnsembleTest
    * - run clear and kill while the filtered ensemble streams (two tiles, both enables), then a filtered job of
        another context
-     - image and filtered stream aborted, no beat after the aborts, frames released, the next job's blocks
-       complete and its NRMSE -102.8 dB
+     - run clear after one whole block, image and filtered stream aborted, no beat after the aborts, frames
+       released, the next job's blocks complete and its NRMSE -102.8 dB
      - as specified
      - svd, FilteredAbortTest
    * - tile reconstruction from the last projection issue to the tile end, beyond ceil(N/2) max(K, 128)
@@ -316,7 +318,7 @@ The Gram and projection datapaths are also tested alone at full size (suite svd_
 
 The MAC array is also tested alone (suite svd_mac), against an integer model of every Gram sum and of every accumulator in every cycle. reconstruct_exact streams reconstruction passes of one to nine frames with idle cycles between them and first flags in mid-stream, with full-scale coefficients and V components of +-32767 among random values. reconstruct_full_scale sums passes of 20 to 30 frames with every operand at an extreme. modes_mixed interleaves Gram frames with projection and reconstruction passes, and gram_and_projection_exact runs the two earlier modes alone with extreme pixels, held rows and coefficients. Each Gram sum must come 12 cycles after its frame.
 
-The power Doppler unit is tested alone at full size as well (suite svd_pd). rank_selection ranks nine sets of eigenvalues (N from 8 to 40, with ties, zeros of both signs, subnormals and cutoffs past N) and compares the selected columns with an independent ranking. It also checks that done stays low in reset, pulses once per start, and comes only after every eigenvalue has been read. coefficient_rounding converts 2,048 V entries (ties, saturation, zeros, subnormals and infinities) and compares each with an integer model of rounding to nearest even.
+The power Doppler unit is tested alone at full size as well (suite svd_pd). rank_selection ranks nine sets of eigenvalues (N from 8 to 40, with ties, zeros of both signs, subnormals and cutoffs past N) and compares the selected columns with an independent ranking. It also checks that done stays low in reset, pulses once per start, and comes only after every eigenvalue has been read. coefficient_rounding converts 2,048 V entries (ties, saturation, zeros, subnormals and infinities) and compares each with an integer model of rounding to nearest even. coefficient_shift writes projection sums into the coefficient store at each of the 32 filter shifts (three pairs of columns per shift, with sums at the saturation limits, at ties, at the 48-bit limits and at random) and reads every column back through the reconstruction port. Each of the 24,576 parts must equal sat24(floor((Y + 2^(18 - s)) / 2^(19 - s))) computed on Python integers, and 4,854 of them are at a limit.
 
 Velocity unit
 -------------
