@@ -57,6 +57,11 @@ checked on small hand-worked cases: a newer grant retiring an older one, another
 an overlong packet counted once with its tail dropped, short packets ended by TLAST and by a TUSER change,
 the timeout boundary, and the in-flight count.
 
+The integer reconstruction is checked on hand-worked cases, one at shift 8 and one whose coefficient
+saturates at shift 15, and at shift 0 against the rounding with the shift taken from X, which gives the same
+samples there. With exact eigenvectors it is measured against the float64 chain on 20 draws of each of
+64 and 256 pixels at N = 8 and 32, with the clutter at 3,000 RMS.
+
 Model assumptions
 -----------------
 
@@ -411,8 +416,8 @@ are:
    * - quantity
      - limit
    * - written filtered samples against the float64 chain at the same shift
-     - normalized RMS error at most -50 dB, on ensembles whose clutter fills the 16-bit range at 50 dB
-       clutter-to-blood ratio, with the shift chosen from the blood level
+     - normalized RMS error at most -50 dB on synthetic ensembles at 50 dB clutter-to-blood ratio, with the
+       shift chosen from the blood level
    * - R(1)
      - recomputed exactly from the written samples
    * - phase against the exact R(1) of the written samples
@@ -426,6 +431,10 @@ are:
    * - filtered stream with ready held high
      - 16 beats take at least 128 cycles
 
+The shift chosen from the blood level is the largest that keeps the peak of the float64 filtered ensemble
+below 8,192. The synthetic ensembles have their clutter at 3,000 RMS, the ordinary level, and some tests
+repeat them at 6,000 RMS, near the 16-bit range.
+
 The suite ``svd_filtered`` (``dv/svd/test_svd_filtered.py``) runs these checks on the SVD harness.
 
 .. list-table::
@@ -436,8 +445,12 @@ The suite ``svd_filtered`` (``dv/svd/test_svd_filtered.py``) runs these checks o
      - what it checks
      - design review faults
    * - FilteredSyntheticTest
-     - N = 8, 17 and 32 on 50 dB synthetic ensembles, every limit above and the stream's pace
+     - N = 8, 17 and 32 on 50 dB synthetic ensembles of 128 or 256 pixels, at both clutter levels, every limit
+       above and the stream's pace
      - 14, 16
+   * - FilteredSmallGridTest
+     - N = 8 and 32 on 64-pixel grids at the ordinary level, every limit above and the stream's pace
+     - 16
    * - FilteredCornerTest
      - K = 1, K = N, rank-one clutter below the cutoff, an all-zero ensemble (zero samples, phase 0),
        repeated eigenvalues, a shift that saturates, blood with a known phase step per frame
@@ -1201,9 +1214,16 @@ The cover points below were not hit by the suites of ``make test`` and ``top_tar
 Status
 ------
 
-The model tests pass (``python -m pytest dv/model/test_model.py``, 55 tests). Of the suite ``svd_filtered``,
-FilteredSyntheticTest, FilteredCornerTest, FilteredConjugateTest and FilteredTimingTest pass and
-FilteredAbortTest fails on its run clear cases. Of the top-level filtered tests, FilteredEndToEnd,
+Of the 66 model tests (``python -m pytest dv/model/test_model.py``), 65 pass and the phase case at 64 pixels
+and N = 32 of test_fixed_chain_phase_at_ordinary_level is an expected failure. With exact eigenvectors, the
+clutter at 3,000 RMS and blood 50 dB below, the integer reconstruction reaches at worst -67.3 dB against the
+float64 chain over 20 draws at 64 pixels and N = 8, -67.5 dB at 64 pixels and N = 32, and -67.7 dB at
+256 pixels with either N (test_fixed_chain_nrmse_at_ordinary_level).
+
+The suites ``svd`` and ``svd_filtered`` have not been run with the filter shift at the coefficient
+conversion. Before that change, FilteredSyntheticTest, FilteredCornerTest, FilteredConjugateTest and
+FilteredTimingTest of ``svd_filtered`` passed and FilteredAbortTest failed on its run clear cases. Of the
+top-level filtered tests, FilteredEndToEnd,
 VelocitySkipped, FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and
 FilteredWindowViolation pass, FilteredAbortPoints fails, and the rest have not run (all listed in the known
 issues). ``make test`` runs every suite

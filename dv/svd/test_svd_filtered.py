@@ -16,6 +16,7 @@ from ysr_model import svd as svd_model  # noqa: E402
 
 NRMSE_LIMIT_DB = -50.0
 LOUD_SCALE = 24000.0
+ORDINARY_SCALE = 12000.0
 
 
 def prepared(frames):
@@ -27,6 +28,11 @@ def prepared(frames):
 def loud_synthetic(rng_numpy, setup):
     # 50 dB clutter-to-blood with the clutter near the 16-bit range, as the filter shift assumes
     return list(svd_model.synthetic_ensemble(setup.pixels, setup.frames, rng_numpy, full_scale=LOUD_SCALE))
+
+
+def ordinary_synthetic(rng_numpy, setup):
+    # clutter at 3,000 RMS with blood 50 dB below
+    return list(svd_model.synthetic_ensemble(setup.pixels, setup.frames, rng_numpy, full_scale=ORDINARY_SCALE))
 
 
 def separated(rng_numpy, setup, amplitudes=(3000, 2500, 2000, 1500, 1000, 300, 250, 200)):
@@ -136,7 +142,8 @@ def describe(figures):
 
 @pyuvm.test()
 class FilteredSyntheticTest(FilteredTest):
-    """N = 8, 17 and 32 at 50 dB: samples within -50 dB of float64, R(1) exact, phase within limits, pace."""
+    """N = 8, 17 and 32 at 50 dB, with the clutter near the 16-bit range and at 3,000 RMS: samples within -50 dB of
+    float64, R(1) exact, phase within limits, pace."""
 
     async def scenario(self):
         self.setups = {}
@@ -144,16 +151,46 @@ class FilteredSyntheticTest(FilteredTest):
         shapes = {0: dict(frames=8, hop=8, lo=2, hi=8, cols=16, rows=16, ring=16),
                   1: dict(frames=17, hop=17, lo=2, hi=17, cols=16, rows=8, ring=34),
                   2: dict(frames=32, hop=32, lo=2, hi=32, cols=8, rows=16, ring=64)}
+        levels = {ctx: ("loud", loud_synthetic) for ctx in shapes}
+        for ctx in list(shapes):
+            shapes[ctx + 3] = shapes[ctx]
+            levels[ctx + 3] = ("ordinary", ordinary_synthetic)
         for ctx, shape in shapes.items():
             probe = FilteredSetup(ctx, sweeps=15, **shape)
-            frames = loud_synthetic(self.np_rng, probe)
+            frames = levels[ctx][1](self.np_rng, probe)
             setup = FilteredSetup(ctx, sweeps=15, shift=level_shift(frames, probe), **shape)
             await self.start(setup, frames)
-        await self.env.run_until(lambda: all(self.jobs_done(ctx) for ctx in shapes), 1_500_000, "filtered jobs")
+        await self.env.run_until(lambda: all(self.jobs_done(ctx) for ctx in shapes), 3_000_000, "filtered jobs")
         for ctx in shapes:
             figures = self.check_jobs(ctx, pace=True)
             setup = self.setups[ctx]
-            record(f"svd_filtered_synthetic_n{setup.frames}", f"shift {setup.shift}, {describe(figures)}")
+            name = f"svd_filtered_synthetic_n{setup.frames}"
+            if levels[ctx][0] == "ordinary":
+                name += "_ordinary"
+            record(name, f"shift {setup.shift}, {describe(figures)}")
+        self.finish()
+
+
+@pyuvm.test()
+class FilteredSmallGridTest(FilteredTest):
+    """64-pixel grids at N = 8 and 32, clutter at 3,000 RMS and blood 50 dB below: every limit of the synthetic
+    test, the phase against float64 among them."""
+
+    async def scenario(self):
+        self.setups = {}
+        self.env.filtered.ready_rate = 1.0
+        shapes = {0: dict(frames=8, hop=8, lo=2, hi=8, cols=8, rows=8, ring=16),
+                  1: dict(frames=32, hop=32, lo=2, hi=32, cols=8, rows=8, ring=64)}
+        for ctx, shape in shapes.items():
+            probe = FilteredSetup(ctx, sweeps=15, **shape)
+            frames = ordinary_synthetic(self.np_rng, probe)
+            setup = FilteredSetup(ctx, sweeps=15, shift=level_shift(frames, probe), **shape)
+            await self.start(setup, frames)
+        await self.env.run_until(lambda: all(self.jobs_done(ctx) for ctx in shapes), 1_000_000, "small grid jobs")
+        for ctx in shapes:
+            figures = self.check_jobs(ctx, pace=True)
+            setup = self.setups[ctx]
+            record(f"svd_filtered_small_grid_n{setup.frames}", f"shift {setup.shift}, {describe(figures)}")
         self.finish()
 
 
