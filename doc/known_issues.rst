@@ -2,7 +2,8 @@ Known issues
 ============
 
 Each line gives an open item and its reason. Failing tests that stay in the suite are listed by suite and
-test name, and ``dv/run.py`` reports them as known failures without failing the run.
+test name, and ``dv/run.py`` reports them as known failures without failing the run. A failing model test is
+marked as an expected failure of pytest, which fails the run if the test starts to pass.
 
 Failing tests
 -------------
@@ -17,6 +18,9 @@ Failing tests
      - All four rounds (run clear and kill in the projection and in the reconstruction) reach their end, but
        the frame check finds no granted complete group for any frame of context 0, and both run clear rounds
        report no block written before the job was abandoned. The cause has not been analysed.
+   * - ``dv/model`` test_fixed_chain_phase_at_ordinary_level, 64 pixels and N = 32
+     - The phase against the float64 chain misses 2^-8 pi RMS in one of its 20 draws (weakness phase limit
+       on small grids below). The case is marked as an expected failure of pytest.
    * - ``svd_filtered`` FilteredAbortTest
      - A run clear in the projection or the reconstruction of a tile ends its block after 24 of its 32 beats
        (N = 8) and then pulses the abort. The block of the tile in use is expected whole, because the job is
@@ -179,19 +183,15 @@ Weaknesses found by reasoning
    * - port-level firing count
      - The top-level testbench releases a complete firing at its last beat and cannot see a slot that is held
        until the beamformer's last read.
-   * - precision of the filtered ensemble
-     - The coefficients of the reconstruction keep 3 fraction bits, which leaves about 0.05 input units RMS of
-       error in every filtered sample whatever the filter shift. With exact eigenvectors the integer chain
-       reaches -45.3 dB against float64 on the model's synthetic ensembles (clutter RMS 3,000, blood 50 dB
-       below), and -51.3 dB when the clutter RMS is 6,000. The -50 dB check of ``svd_filtered`` therefore
-       uses clutter near the full 16-bit range, where the design reaches -50.6 to -51.2 dB. The specification
-       gives neither this limit nor the signal level it needs.
    * - phase limit on small grids
-     - The same error floor weighs most on the weakest pixels within 20 dB of the largest. With exact
-       eigenvectors the integer chain misses 2^-8 pi RMS against the float64 chain in some draws of small
-       ensembles (20 draws each: up to 2.4 x 2^-8 pi at 64 pixels and N = 8, 2.0 at 64 pixels and N = 32,
-       below 0.4 at 256 pixels), so the phase limit of the tests can fail on a 64-pixel grid from the
-       formats alone.
+     - With exact eigenvectors the integer chain keeps the phase within 2^-8 pi RMS of the float64 chain at
+       256 pixels (at most 0.10 x 2^-8 pi over 20 draws at N = 8 and at N = 32) and at 64 pixels with N = 8
+       (0.10), but one of 20 draws at 64 pixels and N = 32 reaches 1.47 x 2^-8 pi (clutter 3,000 RMS, blood
+       50 dB below, shift 7 from the blood level). On a small grid few pixels lie within 20 dB of the largest,
+       and one whose R(1) is small beside its power decides the figure, because the rounding of its 16-bit
+       samples can move its phase by several 2^-8 pi. The 64-pixel grids of ``svd_filtered``
+       FilteredSmallGridTest can therefore miss the limit from the formats alone. Measured by
+       ``python -m pytest dv/model`` (test_fixed_chain_phase_at_ordinary_level).
    * - top-level tests of the filtered ensemble
      - Of the filtered tests of the top-level suites, FilteredEndToEnd, VelocitySkipped,
        FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and FilteredWindowViolation pass
