@@ -21,10 +21,13 @@ Failing tests
    * - ``dv/model`` test_fixed_chain_phase_at_ordinary_level, 64 pixels and N = 32
      - The phase against the float64 chain misses 2^-8 pi RMS in one of its 20 draws (weakness phase limit
        on small grids below). The case is marked as an expected failure of pytest.
-   * - ``svd_filtered`` FilteredAbortTest
-     - A run clear in the projection or the reconstruction of a tile ends its block after 24 of its 32 beats
-       (N = 8) and then pulses the abort. The block of the tile in use is expected whole, because the job is
-       abandoned after that tile's reconstruction.
+   * - ``svd_filtered`` FilteredSmallGridTest
+     - At 64 pixels and N = 32 (shift 7 from the blood level) the phase is 1.01 x 2^-8 pi RMS against the
+       float64 chain over the 47 pixels within 20 dB of the largest. The samples are within -59.2 dB of
+       float64 and every phase is within 1 LSB of the exact R(1) of the written samples, and the grid at N = 8
+       passes at 0.49 x 2^-8 pi. The cause has not been analysed. The integer chain can miss the limit at this
+       size from the formats alone (phase limit on small grids below), and the eigenvectors of the solver add
+       their own error.
    * - ``top_multi`` FilteredIsolationBacklog
      - In its solo run, with no fault, context 1 drops filtered blocks (BLOCKS_DROPPED 2 and 3 in its two
        jobs) and its filtered buffer statuses carry drop-before, so its filtered ensembles fail the -50 dB
@@ -163,10 +166,6 @@ Weaknesses found by reasoning
        banks with full-size addresses and 96-bit words for V as well as A. At the layout build pin placement
        needs a lower core utilization or pins on every track. Laying out ysr_eigensolver with its store, or
        narrowing the V words and the addresses, would remove most of these ports.
-   * - filtered block at a run clear
-     - A run clear takes effect with the issue of the tile's last column, so the beats of its last frame pair
-       and any beat still queued are cut with the stream, and the block of that tile is incomplete. The DMA
-       writes no status for it. ``svd`` FilteredAbortTest shows no whole block for a clear in the first tile.
    * - coefficient store activity
      - The coefficient rounding registers and the store are written at the end of every projection pass, also
        with both filter enables clear, which costs power but no cycles.

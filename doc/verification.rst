@@ -1220,14 +1220,17 @@ clutter at 3,000 RMS and blood 50 dB below, the integer reconstruction reaches a
 float64 chain over 20 draws at 64 pixels and N = 8, -67.5 dB at 64 pixels and N = 32, and -67.7 dB at
 256 pixels with either N (test_fixed_chain_nrmse_at_ordinary_level).
 
-The suites ``svd`` and ``svd_filtered`` have not been run with the filter shift at the coefficient
-conversion. Before that change, FilteredSyntheticTest, FilteredCornerTest, FilteredConjugateTest and
-FilteredTimingTest of ``svd_filtered`` passed and FilteredAbortTest failed on its run clear cases. Of the
-top-level filtered tests, FilteredEndToEnd,
+With the filter shift at the coefficient conversion, FilteredSyntheticTest, FilteredCornerTest,
+FilteredConjugateTest, FilteredTimingTest and FilteredAbortTest of ``svd_filtered`` pass and
+FilteredSmallGridTest fails on the phase at 64 pixels and N = 32. At the ordinary clutter level the written
+samples are within -57.3 dB (N = 8), -60.9 dB (N = 17) and -62.7 dB (N = 32) of float64, and within -56.7 and
+-59.2 dB on the 64-pixel grids (``dv/run.py svd_filtered``). Of the suite ``svd``, FilteredEnsembleTest (700
+samples equal to the integer model) and FilteredAbortTest were run alone and pass. The top-level suites
+have not been run with this rounding. Before it, of the top-level filtered tests, FilteredEndToEnd,
 VelocitySkipped, FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and
-FilteredWindowViolation pass, FilteredAbortPoints fails, and the rest have not run (all listed in the known
+FilteredWindowViolation passed, FilteredAbortPoints failed, and the rest had not run (all listed in the known
 issues). ``make test`` runs every suite
-that is not marked slow, from random initial register values on the seeds of each suite, and FilteredAbortTest and FilteredAbortPoints are listed
+that is not marked slow, from random initial register values on the seeds of each suite, and FilteredSmallGridTest and FilteredAbortPoints are listed
 as known failures. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
 design and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
 this release. No other seed was run. The cover points that no test reaches
