@@ -2,7 +2,8 @@ Known issues
 ============
 
 Each line gives an open item and its reason. Failing tests that stay in the suite are listed by suite and
-test name, and ``dv/run.py`` reports them as known failures without failing the run.
+test name, and ``dv/run.py`` reports them as known failures without failing the run. A failing model test is
+marked as an expected failure of pytest, which fails the run if the test starts to pass.
 
 Failing tests
 -------------
@@ -18,6 +19,16 @@ Failing tests
        both run clear rounds write one whole block before the job is abandoned. The frame check still finds no
        granted complete group for frames 0 to 15 of context 0, twice over (32 failures). The cause has not
        been analysed.
+   * - ``dv/model`` test_fixed_chain_phase_at_ordinary_level, 64 pixels and N = 32
+     - The phase against the float64 chain misses 2^-8 pi RMS in one of its 20 draws (weakness phase limit
+       on small grids below). The case is marked as an expected failure of pytest.
+   * - ``svd_filtered`` FilteredSmallGridTest
+     - At 64 pixels and N = 32 (shift 7 from the blood level) the phase is 1.01 x 2^-8 pi RMS against the
+       float64 chain over the 47 pixels within 20 dB of the largest. The samples are within -59.2 dB of
+       float64 and every phase is within 1 LSB of the exact R(1) of the written samples, and the grid at N = 8
+       passes at 0.49 x 2^-8 pi. The cause has not been analysed. The integer chain can miss the limit at this
+       size from the formats alone (phase limit on small grids below), and the eigenvectors of the solver add
+       their own error.
    * - ``top_multi`` FilteredIsolationBacklog
      - In its solo run, with no fault, context 1 drops filtered blocks (BLOCKS_DROPPED 2 and 3 in its two
        jobs) and its filtered buffer statuses carry drop-before, so its filtered ensembles fail the -50 dB
@@ -180,19 +191,15 @@ Weaknesses found by reasoning
    * - port-level firing count
      - The top-level testbench releases a complete firing at its last beat and cannot see a slot that is held
        until the beamformer's last read.
-   * - precision of the filtered ensemble
-     - The coefficients of the reconstruction keep 3 + s fraction bits, so the filter shift s no longer leaves
-       a fixed error of about 0.05 input units in every sample. On the loud synthetic ensembles of
-       ``svd_filtered`` FilteredSyntheticTest (shift 6) the design reaches -59.2 to -64.0 dB against float64,
-       where it reached -50.6 to -51.2 dB with 3 fraction bits. The model's figures at a clutter RMS of 3,000,
-       which missed -50 dB before, have not been computed again, and the -50 dB check still uses clutter near
-       the full 16-bit range. The specification gives neither this limit nor the signal level it needs.
    * - phase limit on small grids
-     - The same error floor weighs most on the weakest pixels within 20 dB of the largest. With exact
-       eigenvectors the integer chain misses 2^-8 pi RMS against the float64 chain in some draws of small
-       ensembles (20 draws each: up to 2.4 x 2^-8 pi at 64 pixels and N = 8, 2.0 at 64 pixels and N = 32,
-       below 0.4 at 256 pixels), so the phase limit of the tests can fail on a 64-pixel grid from the
-       formats alone.
+     - With exact eigenvectors the integer chain keeps the phase within 2^-8 pi RMS of the float64 chain at
+       256 pixels (at most 0.10 x 2^-8 pi over 20 draws at N = 8 and at N = 32) and at 64 pixels with N = 8
+       (0.10), but one of 20 draws at 64 pixels and N = 32 reaches 1.47 x 2^-8 pi (clutter 3,000 RMS, blood
+       50 dB below, shift 7 from the blood level). On a small grid few pixels lie within 20 dB of the largest,
+       and one whose R(1) is small beside its power decides the figure, because the rounding of its 16-bit
+       samples can move its phase by several 2^-8 pi. The 64-pixel grids of ``svd_filtered``
+       FilteredSmallGridTest can therefore miss the limit from the formats alone. Measured by
+       ``python -m pytest dv/model`` (test_fixed_chain_phase_at_ordinary_level).
    * - top-level tests of the filtered ensemble
      - Of the filtered tests of the top-level suites, FilteredEndToEnd, VelocitySkipped,
        FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and FilteredWindowViolation pass
