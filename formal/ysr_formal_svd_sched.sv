@@ -23,6 +23,9 @@ module ysr_formal_svd_sched
     input logic [Fp32W-1:0] jacobi_offdiag,
     input logic rank_done,
     input logic image_done,
+    input filter_cfg_t filter_cfg[YsrFormalCfg.num_contexts],
+    input logic recon_idle,
+    input logic filt_done,
     input logic [YsrFormalCfg.num_contexts-1:0] reads_pending,
     input logic [TagCount-1:0] tag_pending
 );
@@ -67,6 +70,13 @@ module ysr_formal_svd_sched
   logic [Contexts-1:0] job_completed;
   logic result_valid;
   ctx_t result_ctx;
+  filter_cfg_t job_filter;
+  logic recon_hold;
+  logic filt_start_valid;
+  ctx_t filt_start_ctx;
+  logic [FrameCountW-1:0] filt_start_frames;
+  logic filt_abort_valid;
+  ctx_t filt_abort_ctx;
   logic [4:0] result_sweeps;
   logic [Fp32W-1:0] result_offdiag;
 
@@ -81,6 +91,7 @@ module ysr_formal_svd_sched
       .run_clear(run_clear),
       .svd_cfg(svd_cfg),
       .acq_cfg(acq_cfg),
+      .filter_cfg(filter_cfg),
       .weight(weight),
       .ring_frames(ring_frames),
       .kill_valid(kill_valid),
@@ -100,6 +111,7 @@ module ysr_formal_svd_sched
       .job_threshold(job_threshold),
       .job_tolerance(job_tolerance),
       .job_sweeps(job_sweeps),
+      .job_filter(job_filter),
       .unit_abort(unit_abort),
       .gram_start(gram_start),
       .gram_mode(gram_mode),
@@ -113,6 +125,9 @@ module ysr_formal_svd_sched
       .rank_start(rank_start),
       .rank_done(rank_done),
       .image_done(image_done),
+      .recon_hold(recon_hold),
+      .recon_idle(recon_idle),
+      .filt_done(filt_done),
       .reads_pending(reads_pending),
       .tag_pending(tag_pending),
       .image_start_valid(image_start_valid),
@@ -120,6 +135,11 @@ module ysr_formal_svd_sched
       .image_start_frame(image_start_frame),
       .image_abort_valid(image_abort_valid),
       .image_abort_ctx(image_abort_ctx),
+      .filt_start_valid(filt_start_valid),
+      .filt_start_ctx(filt_start_ctx),
+      .filt_start_frames(filt_start_frames),
+      .filt_abort_valid(filt_abort_valid),
+      .filt_abort_ctx(filt_abort_ctx),
       .busy(busy),
       .engine_busy(engine_busy),
       .cycle_served(cycle_served),
