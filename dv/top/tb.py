@@ -309,9 +309,11 @@ class TopTest(uvm_test):
         write_coverage(os.path.join(folder, f"coverage_{type(self).__name__}.tsv"), coverage_counts(),
                        self.coverage_baseline)
 
-    def note_kill(self, ctx, event):
-        # the kill is placed at the first failing request of the context, or where dead was first read
-        failing = [r.cycle for r in self.memory.requests_of(ctx) if self.memory.errored(r)]
+    def note_kill(self, ctx, event, since=0):
+        # the kill is placed at the first failing request of the context, or where dead was first read; a test
+        # that arms an error range while the context runs passes the arming cycle as since, because requests
+        # issued before it fall inside the range as well
+        failing = [r.cycle for r in self.memory.requests_of(ctx) if r.cycle >= since and self.memory.errored(r)]
         self.kills.append((ctx, event, min(failing) if failing else self.memory.cycle))
 
     def job_phase(self, ctx, cycle):

@@ -73,9 +73,11 @@ class FilteredTopTest(FilteredMixin, TopTest):
             figures.append(self.check_velocity(setup, number, ensemble, written))
         return figures
 
-    async def recover(self, setup, dead=False):
-        # release the board at the stop, because a grant presented before it stays up until it is taken
-        await self.host.stop(setup.ctx)
+    async def recover(self, setup, dead=False, reset_board=True):
+        # release the board at the stop, because a grant presented before it stays up until it is taken; a
+        # context stopped already is not stopped again, which would count as a second run clear
+        if (await self.host.control(setup.ctx))["run"]:
+            await self.host.stop(setup.ctx)
         self.board.hold = False
         self.board.stop_after.clear()
 
@@ -86,7 +88,8 @@ class FilteredTopTest(FilteredMixin, TopTest):
         if dead:
             await self.host.write_context(setup.ctx, "CONTROL_CLEAR", DEAD_BIT)
         self.memory.error_ranges.clear()
-        self.board.reset_state(clear_history=True)
+        if reset_board:
+            self.board.reset_state(clear_history=True)
 
     def record(self, text):
         self.logger.info(text)
@@ -308,6 +311,7 @@ class FilteredAbortPoints(FilteredTopTest):
                                          "the projection of job 0")
             else:
                 await self.wait_requests(lambda: self.filtered_writes(0, since), "the first filtered write")
+            armed = self.memory.cycle
             if action == "clear":
                 await self.host.stop(0)
                 phase = self.note_filter_abort("clear", 0, self.clears[-1][1], since)
@@ -323,13 +327,16 @@ class FilteredAbortPoints(FilteredTopTest):
 
                 await self.wait_for(dead, "context 0 dead", 50_000, step=16)
                 state = await self.host.control(0)
-                self.note_kill(0, state["event"])
+                self.note_kill(0, state["event"], armed)
                 phase = self.note_filter_abort("kill", 0, self.kills[-1][2], since)
                 expected = EVENT_DATA_READ if where == "projection" else EVENT_DATA_WRITE
                 if state["event"] != expected:
                     self.errors.append(f"kill in {where}: event {state['event']:#x}, expected {expected:#x}")
+            if phase != where:
+                self.errors.append(f"{action} meant for the {where} came in the {phase}")
 
-            await self.recover(setup, dead=action == "kill")
+            # the frame check needs this round's grants, which the board reset moves to its history
+            await self.recover(setup, dead=action == "kill", reset_board=False)
             if await self.host.read_context(0, "JOBS_DONE") and where == "projection":
                 self.errors.append(f"{action} in projection: the job completed")
             statuses = [self.filtered_status(setup, k) for k in range(len(setup.filtered))]
@@ -349,6 +356,7 @@ class FilteredAbortPoints(FilteredTopTest):
                 if written < 1:
                     self.errors.append(f"run clear in {where}: no block written before the job was abandoned")
                 self.check_filtered_jobs(setup, frames, program, [result], check_statuses=False)
+            self.board.reset_state(clear_history=True)
             self.record(f"{action} in {where} (seen in {phase}): {written} blocks written")
             self.setups.pop(0)
 
