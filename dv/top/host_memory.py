@@ -278,6 +278,9 @@ class HostMemory(uvm_component):
         full = (1 << 64) - 1
         return all(self.beat_masks.get(beat, 0) == full for beat in range(address & ~63, address + length, 64))
 
+    def region_touched(self, address, length):
+        return any(self.beat_masks.get(beat, 0) for beat in range(address & ~63, address + length, 64))
+
     def region_rewritten(self, address, length):
         return any(beat in self.rewritten for beat in range(address & ~63, address + length, 64))
 

@@ -211,6 +211,31 @@ class FilteredSingleRank(FilteredTopTest):
 
 
 @pyuvm.test()
+class FilteredEnsembleOnly(FilteredTopTest):
+    # the image buffers keep room for a velocity image, which must stay unwritten with FILTER.VELOCITY clear
+    async def scenario(self):
+        setup = self.filtered_setup(ensemble=True, velocity=False)
+        power = memory.image_bytes(setup.pixels)
+        speed = memory.velocity_bytes(setup.pixels)
+        rebuild_images(setup, speed)
+        frames = await self.run_jobs(setup, jobs=2)
+
+        program = memory.FilteredProgram(setup.filtered)
+        results = [program.job(self.tiles, setup.frames) for _ in range(2)]
+        errors = self.check_filtered_jobs(setup, frames, program, results)
+        outcomes = [memory.image_outcome(buffer.req_count, setup.pixels, False) for buffer in setup.images[:2]]
+        self.check_power_images(setup, frames, outcomes)
+        for number in range(2):
+            if self.memory.region_touched(setup.images[number].address + power, speed):
+                self.errors.append(f"image buffer {number}: written behind the power image with FILTER.VELOCITY "
+                                   f"clear")
+        await self.check_filter_counters(setup, program)
+        await self.check_counters(0, images_written=2, images_dropped=0, frames_dropped=0, jobs_done=2)
+        self.record(f"filtered NRMSE {[round(e, 1) for e in errors if e is not None]} dB, "
+                    f"{program.blocks_written} blocks written")
+
+
+@pyuvm.test()
 class VelocitySkipped(FilteredTopTest):
     # velocity only; the second image buffer holds the power image and no velocity image
     async def scenario(self):
