@@ -482,6 +482,11 @@ The top-level tests are in ``dv/top/test_top_filtered.py`` (run by suite ``top``
    * - FilteredSingleRank
      - K = 1 on the dominant clutter component
      -
+   * - FilteredEnsembleOnly
+     - two jobs with the filtered ensemble and no velocity, in image buffers with room for a velocity image:
+       blocks, statuses, power images and their status words, nothing written behind the power image,
+       counters and causes
+     -
    * - VelocitySkipped
      - velocity only, a buffer that holds the power image alone: status bit 27, VELOCITIES_SKIPPED, the cause,
        nothing written behind it
@@ -490,8 +495,10 @@ The top-level tests are in ``dv/top/test_top_filtered.py`` (run by suite ``top``
      - an error response to a filtered write (event 0x03) and a filtered buffer outside the window (0x05)
      -
    * - FilteredAbortPoints
-     - run clear and kill in the projection and in the reconstruction, no status for incomplete buffers,
-       blocks written before a run clear correct, then a clean job
+     - run clear and kill in the projection and in the reconstruction, each placed in its phase by the
+       context's own requests, no status for incomplete buffers, the frames of a run clear round against that
+       round's grants, at least one block written before a run clear and every written block correct, then a
+       clean job
      -
    * - FilteredResetInReconstruction
      - reset with filtered writes in flight, a register read in the first cycle after it, counters at reset
@@ -501,6 +508,13 @@ The top-level tests are in ``dv/top/test_top_filtered.py`` (run by suite ``top``
      - context 1 with N = 16, K = 3 and BUS_LIMITS.WRITES = 2 beside three backlogged contexts: frames, images
        with velocity, filtered buffers and their statuses equal to its solo run, no block dropped
      - 14
+   * - FilteredKillPhases
+     - context 0 (both enables, one block per filtered buffer) killed by a tile read error in the projection
+       and, after a dead clear, by a filtered write error in the reconstruction, while context 1 runs with the
+       filtered ensemble and no velocity. Context 0: event code, dead cause, each kill in its phase, no bus
+       request after the kill, no filtered or image status, no job done. Context 1: frames, filtered blocks
+       and statuses against the model, power images with nothing behind them, counters and causes, no kill.
+     -
    * - FilteredSlowResponses
      - filtered writes answered after 600 cycles at a write limit of 1: the hold limit cuts the filtered
        ensemble, statuses and counts follow the model, jobs last at most 320 cycles longer than at full speed,
@@ -1203,10 +1217,11 @@ Status
 
 The model tests pass (``python -m pytest dv/model/test_model.py``, 55 tests). Of the suite ``svd_filtered``,
 FilteredSyntheticTest, FilteredCornerTest, FilteredConjugateTest and FilteredTimingTest pass and
-FilteredAbortTest fails on its run clear cases. Of the top-level filtered tests, FilteredEndToEnd,
-VelocitySkipped, FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and
-FilteredWindowViolation pass, FilteredAbortPoints fails, and the rest have not run (all listed in the known
-issues). ``make test`` runs every suite
+FilteredAbortTest fails on its run clear cases. The top-level filtered tests were run by name
+(``dv/run.py SUITE --testcase NAME``). Every filtered test of ``top`` passes except FilteredAbortPoints, which
+fails on its run clear rounds, and FilteredKillPhases of ``top_multi`` and FilteredSlowResponses of
+``top_targets_faults`` pass. FilteredIsolationBacklog and FairnessSvdFilteredShort were not run on this
+version of the testbench (all listed in the known issues). ``make test`` runs every suite
 that is not marked slow, from random initial register values on the seeds of each suite, and FilteredAbortTest and FilteredAbortPoints are listed
 as known failures. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
 design and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
