@@ -13,12 +13,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top`` FilteredAbortPoints
-     - Context 0 (N = 8, four tiles, both enables) is stopped by a run clear once its projection has begun
-       and, in a second round, after its first filtered write. The block of the tile in use is expected whole
-       in memory, because the job is abandoned at the end of that tile. In both rounds no block is written
-       whole. The kill rounds, the frame checks and the final job pass. This is the fault of
-       ``svd_filtered`` FilteredAbortTest seen at the top level.
    * - ``svd_filtered`` FilteredAbortTest
      - A run clear in the projection or the reconstruction of a tile ends its block after 24 of its 32 beats
        (N = 8) and then pulses the abort. The block of the tile in use is expected whole, because the job is
@@ -195,16 +189,12 @@ Weaknesses found by reasoning
        below 0.4 at 256 pixels), so the phase limit of the tests can fail on a 64-pixel grid from the
        formats alone.
    * - top-level tests of the filtered ensemble
-     - Of the filtered tests of ``top``, FilteredEndToEnd, FilteredProgramEndsMidJob,
-       FilteredStalePrefetchWake, FilteredSmallBuffer, FilteredSingleRank, FilteredEnsembleOnly,
-       VelocitySkipped, FilteredWriteError, FilteredWindowViolation and FilteredResetInReconstruction pass and
-       FilteredAbortPoints fails on its run clear rounds. FilteredKillPhases of ``top_multi`` and
-       FilteredSlowResponses of ``top_targets_faults`` pass. FilteredIsolationBacklog of ``top_multi`` fails
-       and FairnessSvdFilteredShort of ``top_targets_faults`` passes, as last run, and neither was run on this
-       version of the testbench. The short fairness
-       run with one context using the extension gives a worst deviation of -5.80% from the share, inside the
-       allowance of the short run but not the 5% of the requirements, and the full-length run (slow suite
-       ``top_targets``) has not been made with the extension.
+     - Every filtered test of ``top`` passes, FilteredAbortPoints among them since a run clear lets the block
+       of the tile in use complete. FilteredKillPhases of ``top_multi`` passes and FilteredIsolationBacklog
+       fails. FilteredSlowResponses and FairnessSvdFilteredShort of ``top_targets_faults`` pass. The short
+       fairness run with one context using the extension gives a worst deviation of -5.80% from the share,
+       inside the allowance of the short run but not the 5% of the requirements, and the full-length run
+       (slow suite ``top_targets``) has not been made with the extension.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in

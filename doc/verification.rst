@@ -1218,12 +1218,12 @@ Status
 The model tests pass (``python -m pytest dv/model/test_model.py``, 55 tests). Of the suite ``svd_filtered``,
 FilteredSyntheticTest, FilteredCornerTest, FilteredConjugateTest and FilteredTimingTest pass and
 FilteredAbortTest fails on its run clear cases. The top-level filtered tests were run by name
-(``dv/run.py SUITE --testcase NAME``). Every filtered test of ``top`` passes except FilteredAbortPoints, which
-fails on its run clear rounds, and FilteredKillPhases of ``top_multi`` and FilteredSlowResponses of
-``top_targets_faults`` pass. FilteredIsolationBacklog and FairnessSvdFilteredShort were not run on this
-version of the testbench (all listed in the known issues). ``make test`` runs every suite
-that is not marked slow, from random initial register values on the seeds of each suite, and FilteredAbortTest and FilteredAbortPoints are listed
-as known failures. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
-design and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
+(``dv/run.py SUITE --testcase NAME``) on the RTL in which a run clear lets the block of the tile in use
+complete. Every filtered test of ``top`` passes, and so does FilteredKillPhases of ``top_multi``, while
+FilteredIsolationBacklog fails. FilteredSlowResponses and FairnessSvdFilteredShort of ``top_targets_faults``
+pass. ``make test`` runs every suite that is not marked slow, from random initial register values on the
+seeds of each suite, and FilteredAbortTest and FilteredIsolationBacklog are listed as known failures. The
+slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the RTL before that change
+and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
 this release. No other seed was run. The cover points that no test reaches
 are listed with their reasons in ``dv/coverage_exclusions.txt``.
