@@ -292,7 +292,7 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - exact
      - svd, FilteredEnsembleTest
    * - same ensemble against float64 S V_b V_b^H
-     - NRMSE -66.0 dB
+     - NRMSE -82.0 dB
      - none given (shows the meaning of the samples)
      - svd, FilteredEnsembleTest
    * - power image of the same ensemble with the filtered ensemble, and with it and the velocity image
@@ -305,8 +305,8 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - svd, FilteredEnsembleTest
    * - run clear and kill while the filtered ensemble streams (two tiles, both enables), then a filtered job of
        another context
-     - image and filtered stream aborted, no beat after the aborts, frames released, the next job's blocks
-       complete and its NRMSE -102.8 dB
+     - run clear after one whole block, image and filtered stream aborted, no beat after the aborts, frames
+       released, the next job's blocks complete and its NRMSE -102.8 dB
      - as specified
      - svd, FilteredAbortTest
    * - tile reconstruction from the last projection issue to the tile end, beyond ceil(N/2) max(K, 128)
@@ -318,7 +318,7 @@ The Gram and projection datapaths are also tested alone at full size (suite svd_
 
 The MAC array is also tested alone (suite svd_mac), against an integer model of every Gram sum and of every accumulator in every cycle. reconstruct_exact streams reconstruction passes of one to nine frames with idle cycles between them and first flags in mid-stream, with full-scale coefficients and V components of +-32767 among random values. reconstruct_full_scale sums passes of 20 to 30 frames with every operand at an extreme. modes_mixed interleaves Gram frames with projection and reconstruction passes, and gram_and_projection_exact runs the two earlier modes alone with extreme pixels, held rows and coefficients. Each Gram sum must come 12 cycles after its frame.
 
-The power Doppler unit is tested alone at full size as well (suite svd_pd). rank_selection ranks nine sets of eigenvalues (N from 8 to 40, with ties, zeros of both signs, subnormals and cutoffs past N) and compares the selected columns with an independent ranking. It also checks that done stays low in reset, pulses once per start, and comes only after every eigenvalue has been read. coefficient_rounding converts 2,048 V entries (ties, saturation, zeros, subnormals and infinities) and compares each with an integer model of rounding to nearest even.
+The power Doppler unit is tested alone at full size as well (suite svd_pd). rank_selection ranks nine sets of eigenvalues (N from 8 to 40, with ties, zeros of both signs, subnormals and cutoffs past N) and compares the selected columns with an independent ranking. It also checks that done stays low in reset, pulses once per start, and comes only after every eigenvalue has been read. coefficient_rounding converts 2,048 V entries (ties, saturation, zeros, subnormals and infinities) and compares each with an integer model of rounding to nearest even. coefficient_shift writes projection sums into the coefficient store at each of the 32 filter shifts (three pairs of columns per shift, with sums at the saturation limits, at ties, at the 48-bit limits and at random) and reads every column back through the reconstruction port. Each of the 24,576 parts must equal sat24(floor((Y + 2^(18 - s)) / 2^(19 - s))) computed on Python integers, and 4,854 of them are at a limit.
 
 Velocity unit
 -------------
