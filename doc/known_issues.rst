@@ -14,11 +14,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top`` FilteredAbortPoints
-     - All four rounds (run clear and kill in the projection and in the reconstruction) reach their end, and
-       both run clear rounds write one whole block before the job is abandoned. The frame check still finds no
-       granted complete group for frames 0 to 15 of context 0, twice over (32 failures). The cause has not
-       been analysed.
    * - ``dv/model`` test_fixed_chain_phase_at_ordinary_level, 64 pixels and N = 32
      - The phase against the float64 chain misses 2^-8 pi RMS in one of its 20 draws (weakness phase limit
        on small grids below). The case is marked as an expected failure of pytest.
@@ -201,17 +196,15 @@ Weaknesses found by reasoning
        FilteredSmallGridTest can therefore miss the limit from the formats alone. Measured by
        ``python -m pytest dv/model`` (test_fixed_chain_phase_at_ordinary_level).
    * - top-level tests of the filtered ensemble
-     - Of the filtered tests of the top-level suites, FilteredEndToEnd, VelocitySkipped,
-       FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and FilteredWindowViolation pass
-       and FilteredAbortPoints fails. Of the others, FilteredStalePrefetchWake, FilteredSingleRank and
-       FilteredResetInReconstruction of ``top`` pass, FilteredIsolationBacklog of ``top_multi`` fails, and
-       FilteredSlowResponses and FairnessSvdFilteredShort of ``top_targets_faults`` pass. The short fairness
-       run, with context 2 using the extension, gives a worst deviation of -5.80% from the share, inside the
-       allowance of the short run. The full-length run FairnessSvdFiltered of the slow suite ``top_targets``
-       passes with context 0, the weight-1 context, using the extension. Its worst deviation is +2.01% over
-       393 jobs, within the 5% of the requirements. Its window is closed at 20 jobs of context 0 rather than
-       at 300 jobs in all (section Performance and fairness of the test plan). No full-length test runs the
-       extension on the contexts of weight 2, 4 or 8.
+     - Every filtered test of ``top`` passes, FilteredAbortPoints and FilteredEnsembleOnly among them.
+       FilteredKillPhases of ``top_multi`` passes and FilteredIsolationBacklog fails. FilteredSlowResponses and
+       FairnessSvdFilteredShort of ``top_targets_faults`` pass. The short fairness run, with context 2 using the
+       extension, gives a worst deviation of -5.80% from the share, inside the allowance of the short run. The
+       full-length run FairnessSvdFiltered of the slow suite ``top_targets`` passes with context 0, the
+       weight-1 context, using the extension. Its worst deviation is +2.01% over 393 jobs, within the 5% of
+       the requirements. Its window is closed at 20 jobs of context 0 rather than at 300 jobs in all (section
+       Performance and fairness of the test plan). No full-length test runs the extension on the contexts of
+       weight 2, 4 or 8.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in

@@ -496,6 +496,11 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
    * - FilteredSingleRank
      - K = 1 on the dominant clutter component
      -
+   * - FilteredEnsembleOnly
+     - two jobs with the filtered ensemble and no velocity, in image buffers with room for a velocity image:
+       blocks, statuses, power images and their status words, nothing written behind the power image,
+       counters and causes
+     -
    * - VelocitySkipped
      - velocity only, a buffer that holds the power image alone: status bit 27, VELOCITIES_SKIPPED, the cause,
        nothing written behind it
@@ -504,8 +509,10 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
      - an error response to a filtered write (event 0x03) and a filtered buffer outside the window (0x05)
      -
    * - FilteredAbortPoints
-     - run clear and kill in the projection and in the reconstruction, no status for incomplete buffers,
-       blocks written before a run clear correct, then a clean job
+     - run clear and kill in the projection and in the reconstruction, each placed in its phase by the
+       context's own requests, no status for incomplete buffers, the frames of a run clear round against that
+       round's grants, at least one block written before a run clear and every written block correct, then a
+       clean job
      -
    * - FilteredResetInReconstruction
      - reset with filtered writes in flight, a register read in the first cycle after it, counters at reset
@@ -515,6 +522,13 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
      - context 1 with N = 16, K = 3 and BUS_LIMITS.WRITES = 2 beside three backlogged contexts: frames, images
        with velocity, filtered buffers and their statuses equal to its solo run, no block dropped
      - 14
+   * - FilteredKillPhases
+     - context 0 (both enables, one block per filtered buffer) killed by a tile read error in the projection
+       and, after a dead clear, by a filtered write error in the reconstruction, while context 1 runs with the
+       filtered ensemble and no velocity. Context 0: event code, dead cause, each kill in its phase, no bus
+       request after the kill, no filtered or image status, no job done. Context 1: frames, filtered blocks
+       and statuses against the model, power images with nothing behind them, counters and causes, no kill.
+     -
    * - FilteredSlowResponses
      - filtered writes answered after 600 cycles at a write limit of 1: the hold limit cuts the filtered
        ensemble, statuses and counts follow the model, jobs last at most 320 cycles longer than at full speed,
@@ -1249,14 +1263,13 @@ With the filter shift at the coefficient conversion, FilteredSyntheticTest, Filt
 FilteredConjugateTest, FilteredTimingTest and FilteredAbortTest of ``svd_filtered`` pass and
 FilteredSmallGridTest fails on the phase at 64 pixels and N = 32. At the ordinary clutter level the written
 samples are within -57.3 dB (N = 8), -60.9 dB (N = 17) and -62.7 dB (N = 32) of float64, and within -56.7 and
--59.2 dB on the 64-pixel grids (``dv/run.py svd_filtered``). Of the suite ``svd``, FilteredEnsembleTest (700
-samples equal to the integer model) and FilteredAbortTest were run alone and pass. The top-level suites
-have not been run with this rounding. Before it, of the top-level filtered tests, FilteredEndToEnd,
-VelocitySkipped, FilteredProgramEndsMidJob, FilteredSmallBuffer, FilteredWriteError and
-FilteredWindowViolation passed, FilteredAbortPoints failed, and the rest had not run (all listed in the known
-issues). ``make test`` runs every suite
-that is not marked slow, from random initial register values on the seeds of each suite, and FilteredSmallGridTest and FilteredAbortPoints are listed
-as known failures. The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
+-59.2 dB on the 64-pixel grids (``dv/run.py svd_filtered``). The top-level filtered tests were run by name
+(``dv/run.py SUITE --testcase NAME``) on the RTL with the run clear that keeps the tile's block. Every
+filtered test of ``top`` passes, and so does FilteredKillPhases of ``top_multi``, while
+FilteredIsolationBacklog fails. FilteredSlowResponses and FairnessSvdFilteredShort of ``top_targets_faults``
+pass. ``make test`` runs every suite that is not marked slow, from random initial register values on the
+seeds of each suite, and FilteredSmallGridTest and FilteredIsolationBacklog are listed as known failures.
+The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
 design and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
 this release. No other seed was run. The cover points that no test reaches
 are listed with their reasons in ``dv/coverage_exclusions.txt``.
