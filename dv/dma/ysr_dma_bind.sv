@@ -1,0 +1,30 @@
+bind ysr_dma_filtered ysr_dma_filtered_check #(
+    .Contexts(Contexts)
+) u_check (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .filt_valid    (filt_valid),
+    .filt_ready    (filt_ready),
+    .filt_ctx      (filt_beat.ctx),
+    .start_valid   (start_valid),
+    .start_ctx     (start_ctx),
+    .start_frames  (start_frames),
+    .abort_valid   (abort_valid),
+    .abort_ctx     (abort_ctx),
+    .kill          (kill),
+    .run_set       (run_set),
+    .head_valid    (head_valid),
+    .head          (head),
+    .head_pop      (head_pop),
+    .write_full    (write_full),
+    .wr_valid      (wr_valid),
+    .wr_ready      (wr_ready),
+    .wr_ctx        (wr_req.ctx),
+    .wr_addr       (wr_req.addr),
+    .wr_discard    (wr_req.discard),
+    .data_valid    (data_valid),
+    .blocks_dropped(blocks_dropped),
+    .block_open    (burst_open),
+    .open_page     (burst_page),
+    .intake_idle   (intake == IntakeIdle)
+);
