@@ -168,10 +168,34 @@ Weaknesses found by reasoning
        with both filter enables clear, which costs power but no cycles.
    * - formal proofs
      - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
-       descriptor path first reaches the port at step 19 and has no proof. The stream hold limit, the tile tag
-       filter, the placement of filtered blocks in their buffers and the full-rate discard of a dead context's
-       frames, images and filtered blocks have no proof. The compound bank
-       proof assumes the delay generator's firing-start parity rule, which is proved only in simulation.
+       descriptor path first reaches the port at step 19 and has no proof. The windows of all bus requests,
+       the placement of filtered blocks in their buffers and the filtered stream's hold bound are proved
+       unbounded on their units, the hold bound behind an ideal bus and with retire cycles left out. The
+       placement proof assumes that no job is aborted while its block drains (next row). The hold limit of
+       the frame and image streams, the tile tag filter and the full-rate discard of a dead context's frames,
+       images and filtered blocks have no proof. The compound bank proof assumes the delay generator's
+       firing-start parity rule, which is proved only in simulation.
+   * - filtered buffer after an abort in the drain
+     - Stimulus: a job of one-frame blocks writes two blocks into a four-page buffer and is aborted while the
+       second block's last burst waits for the context's write limit. The next job starts, and its first beat
+       waits behind the drain until the drain reaches the hold limit and the block is cut. Expected: the
+       buffer stays current and the next job writes it from its start (chapter Filtered ensemble and
+       velocity, section Where requests meet). Seen: the cut restores the fill from before the cut block and
+       marks the new job as dropping, so every block of that job is dropped and the job after it places its
+       first block at the buffer's second page. The proof dma_filtered_abort finds this at step 27 with the
+       hold counter cut to a free value. With the counter kept, the drain takes 256 held cycles more, beyond
+       the reach of a bounded run, and no simulation test covers the case.
+   * - filtered block behind another context's aborted block
+     - A block aborted while it is written leaves the intake at once, but its flushed burst and any queued
+       ones wait for their context's write limit. The next block, of any context, needs a drained burst unit
+       for its decision, so it waits on its own hold count and is dropped with the rest of its job at the
+       limit. A slow context can therefore cost another context its filtered blocks. This was found by
+       reading the RTL. The hold proof charges these cycles to the waiting block and so does not show it, and
+       no test covers it.
+   * - buffer retires under the hold limit
+     - A cycle in which a block's decision retires a buffer that cannot hold it is not counted against the
+       hold limit. A filtered program of many buffers smaller than one block therefore holds the stream one
+       cycle per retired buffer beyond the limit. The hold proof leaves these cycles out.
    * - timeout boundary in the ingress proofs
      - The ingress proofs show that no grant is taken and no late beat is written once FIRE_TIMEOUT is
        reached, but not that a grant can still be taken in the last cycle before it. The unit test
