@@ -101,8 +101,6 @@ module ysr_formal_dma_filtered
   ) check (
       .clk           (clk),
       .rst_n         (rst_n),
-      .filt_valid    (filt_valid),
-      .filt_ready    (filt_ready),
       .filt_ctx      (filt_beat.ctx),
       .start_valid   (start_valid),
       .start_ctx     (start_ctx),
@@ -114,17 +112,31 @@ module ysr_formal_dma_filtered
       .head_valid    (head_valid),
       .head          (head),
       .head_pop      (head_pop),
-      .write_full    (write_full),
       .wr_valid      (wr_valid),
       .wr_ready      (wr_ready),
       .wr_ctx        (wr_req.ctx),
       .wr_addr       (wr_req.addr),
       .wr_discard    (wr_req.discard),
-      .data_valid    (data_valid),
       .blocks_dropped(blocks_dropped),
       .block_open    (dut.burst_open),
-      .open_page     (dut.burst_page),
-      .intake_idle   (dut.intake == StateIdle)
+      .open_page     (dut.burst_page)
+  );
+
+  ysr_dma_hold_check #(
+      .Contexts(Contexts)
+  ) hold_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .stream_valid(filt_valid),
+      .stream_ready(filt_ready),
+      .stream_ctx  (filt_beat.ctx),
+      .head_pop    (head_pop),
+      .write_full  (write_full),
+      .wr_valid    (wr_valid),
+      .wr_ctx      (wr_req.ctx),
+      .wr_discard  (wr_req.discard),
+      .data_valid  (data_valid),
+      .intake_idle (dut.intake == StateIdle)
   );
 
   logic started = 1'b0;
@@ -276,7 +288,7 @@ module ysr_formal_dma_filtered
       assume (kill_now == '0 && head_valid[0] && head[0].count == CountW'(4));
 `else
       // no job is aborted while its block drains, because a cut after such an abort restores the buffer's
-      // fill (known issue); the abort proof keeps that case
+      // fill, a known issue that the abort proof keeps
       assume (!(abort_valid && dut.intake == StateDrain && dut.current == abort_ctx));
 `endif
 `ifdef HOLD_CHECK
@@ -427,11 +439,11 @@ module ysr_formal_dma_filtered
     if (rst_n) begin
       charge_follows_hold :
       assert (32'(dut.hold) <= StreamHoldMax &&
-              (dut.intake != StateDecide || 32'(check.charge) <= hold_plus + 1) &&
-              (dut.intake != StateWrite || 32'(check.charge) <= hold_plus + 2) &&
-              (dut.intake != StateDrain || 32'(check.charge) <= hold_plus + 2) &&
-              (dut.intake != StateDiscard || 32'(check.charge) <= hold_plus + 3) &&
-              (dut.intake != StateIdle || 32'(check.charge) <= hold_plus + 3));
+              (dut.intake != StateDecide || 32'(hold_check.charge) <= hold_plus + 1) &&
+              (dut.intake != StateWrite || 32'(hold_check.charge) <= hold_plus + 2) &&
+              (dut.intake != StateDrain || 32'(hold_check.charge) <= hold_plus + 2) &&
+              (dut.intake != StateDiscard || 32'(hold_check.charge) <= hold_plus + 3) &&
+              (dut.intake != StateIdle || 32'(hold_check.charge) <= hold_plus + 3));
     end
   end
 `endif
@@ -441,7 +453,7 @@ module ysr_formal_dma_filtered
     if (rst_n) begin
       second_block_placed : cover (dut.burst_open && check.used[beat_index] != '0);
       buffer_retired_for_block : cover (|head_pop && dut.decide_retire);
-      block_held_in_write : cover (dut.intake == StateWrite && 32'(check.charge) >= 4);
+      block_held_in_write : cover (dut.intake == StateWrite && 32'(hold_check.charge) >= 4);
     end
   end
 `endif

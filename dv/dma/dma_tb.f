@@ -1,4 +1,5 @@
 -f rtl/dma.f
 dv/dma/ysr_dma_filtered_check.sv
+dv/dma/ysr_dma_hold_check.sv
 dv/dma/ysr_dma_bind.sv
 dv/dma/ysr_dma_tb.sv

@@ -3,8 +3,6 @@ bind ysr_dma_filtered ysr_dma_filtered_check #(
 ) u_check (
     .clk           (clk),
     .rst_n         (rst_n),
-    .filt_valid    (filt_valid),
-    .filt_ready    (filt_ready),
     .filt_ctx      (filt_beat.ctx),
     .start_valid   (start_valid),
     .start_ctx     (start_ctx),
@@ -16,15 +14,65 @@ bind ysr_dma_filtered ysr_dma_filtered_check #(
     .head_valid    (head_valid),
     .head          (head),
     .head_pop      (head_pop),
-    .write_full    (write_full),
     .wr_valid      (wr_valid),
     .wr_ready      (wr_ready),
     .wr_ctx        (wr_req.ctx),
     .wr_addr       (wr_req.addr),
     .wr_discard    (wr_req.discard),
-    .data_valid    (data_valid),
     .blocks_dropped(blocks_dropped),
     .block_open    (burst_open),
-    .open_page     (burst_page),
-    .intake_idle   (intake == IntakeIdle)
+    .open_page     (burst_page)
+);
+
+bind ysr_dma_filtered ysr_dma_hold_check #(
+    .Contexts(Contexts)
+) u_hold_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .stream_valid(filt_valid),
+    .stream_ready(filt_ready),
+    .stream_ctx  (filt_beat.ctx),
+    .head_pop    (head_pop),
+    .write_full  (write_full),
+    .wr_valid    (wr_valid),
+    .wr_ctx      (wr_req.ctx),
+    .wr_discard  (wr_req.discard),
+    .data_valid  (data_valid),
+    .intake_idle (intake == IntakeIdle)
+);
+
+bind ysr_dma_frame ysr_dma_hold_check #(
+    .Contexts (Contexts),
+    .HoldSlack(4)
+) u_hold_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .stream_valid(frame_valid),
+    .stream_ready(frame_ready),
+    .stream_ctx  (frame_beat.ctx),
+    .head_pop    (head_pop),
+    .write_full  (write_full),
+    .wr_valid    (wr_valid),
+    .wr_ctx      (wr_req.ctx),
+    .wr_discard  (wr_req.discard),
+    .data_valid  (data_valid),
+    .intake_idle (intake == IntakeIdle)
+);
+
+bind ysr_dma_image ysr_dma_hold_check #(
+    .Contexts (Contexts),
+    .HoldSlack(5)
+) u_hold_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .stream_valid(image_valid),
+    .stream_ready(image_ready),
+    .stream_ctx  (image_beat.ctx),
+    .head_pop    (head_pop),
+    .write_full  (write_full),
+    .wr_valid    (wr_valid),
+    .wr_ctx      (wr_req.ctx),
+    .wr_discard  (wr_req.discard),
+    .data_valid  (data_valid),
+    .intake_idle (intake == IntakeIdle)
 );

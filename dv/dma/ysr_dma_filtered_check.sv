@@ -3,14 +3,10 @@ module ysr_dma_filtered_check
   import ysr_dma_pkg::*;
 #(
     parameter  int unsigned Contexts  = 8,
-    // cycles a block may hold the stream beyond StreamHoldMax
-    parameter  int unsigned HoldSlack = 3,
     localparam int unsigned CtxIndexW = clog2_min1(Contexts)
 ) (
     input logic                      clk,
     input logic                      rst_n,
-    input logic                      filt_valid,
-    input logic                      filt_ready,
     input ctx_t                      filt_ctx,
     input logic                      start_valid,
     input ctx_t                      start_ctx,
@@ -22,21 +18,15 @@ module ysr_dma_filtered_check
     input logic    [   Contexts-1:0] head_valid,
     input buffer_t                   head          [Contexts],
     input logic    [   Contexts-1:0] head_pop,
-    input logic    [   Contexts-1:0] write_full,
     input logic                      wr_valid,
     input logic                      wr_ready,
     input ctx_t                      wr_ctx,
     input logic    [   AxiAddrW-1:0] wr_addr,
     input logic                      wr_discard,
-    input logic                      data_valid,
     input logic    [   Contexts-1:0] blocks_dropped,
     input logic                      block_open,
-    input logic    [      PageW-1:0] open_page,
-    input logic                      intake_idle
+    input logic    [      PageW-1:0] open_page
 );
-
-  localparam int unsigned ChargeW = HoldW + 2;
-  localparam int unsigned ChargeMax = StreamHoldMax + HoldSlack;
 
   // frames per block of each context's job
   logic [FrameCountW-1:0] frames[Contexts];
@@ -122,29 +112,8 @@ module ysr_dma_filtered_check
     end
   end
 
-  // stream refused on the account of the block at the intake, counted from the idle cycle before it. A
-  // cycle in which the bus may take a filtered request, or W beats wait behind requests already issued, is
-  // the bus's pace, and one in which the block's program retires a buffer is the program's, so neither is
-  // counted.
-  logic bus_pace;
-  logic own_wait;
-  logic [ChargeW-1:0] charge;
-
-  assign bus_pace = wr_valid ? (wr_discard || !write_full[wr_ctx[CtxIndexW-1:0]]) : data_valid;
-  assign own_wait = filt_valid && !filt_ready && !bus_pace && !head_pop[filt_ctx[CtxIndexW-1:0]];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      charge <= '0;
-    end else if (intake_idle) begin
-      charge <= ChargeW'(own_wait);
-    end else if (charge != '1) begin
-      charge <= charge + ChargeW'(own_wait);
-    end
-  end
-
 `ifdef FORMAL
-  // the hold bound is proved under the bus of the hold run, the placement under any bus
+  // the placement is proved under any bus, so a hold run leaves it out
 `ifndef HOLD_CHECK
   always_comb begin
     if (rst_n) begin
@@ -156,12 +125,6 @@ module ysr_dma_filtered_check
       burst_in_place :
       assert (!burst_taken || (port_open && wr_ctx == port_ctx && wr_addr == {port_page, 8'h00}));
       block_before_retire : assert (!(live && head_pop[live_ctx]));
-    end
-  end
-`else
-  always_comb begin
-    if (rst_n) begin
-      stream_hold_bound : assert (32'(charge) <= ChargeMax);
     end
   end
 `endif
@@ -189,10 +152,6 @@ module ysr_dma_filtered_check
   block_before_retire :
   assert property (@(posedge clk) disable iff (!rst_n) live |-> !head_pop[live_ctx])
   else $error("ysr_dma_filtered_check: buffer retired under a block");
-
-  stream_hold_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(charge) <= ChargeMax)
-  else $error("ysr_dma_filtered_check: stream held past the hold limit");
 `endif
 
 endmodule

@@ -1,0 +1,303 @@
+module ysr_formal_dma_frame
+  import ysr_pkg::*;
+  import ysr_dma_pkg::*;
+#(
+    localparam int unsigned Contexts = YsrFormalCfg.num_contexts,
+    localparam int unsigned TableAddrW = clog2_min1(Contexts) + clog2_min1(YsrFormalCfg.ring_frames)
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         frame_valid,
+    input frame_beat_t                  frame_beat,
+    input logic        [  Contexts-1:0] run,
+    input logic        [  Contexts-1:0] kill_now,
+    input logic        [  Contexts-1:0] clear_dead,
+    input logic        [RingCountW-1:0] ring_frames    [Contexts],
+    input logic        [    TilesW-1:0] frame_tiles    [Contexts],
+    input logic        [  Contexts-1:0] head_valid,
+    input buffer_t                      head           [Contexts],
+    input logic        [  Contexts-1:0] program_ended,
+    input logic        [  Contexts-1:0] write_full,
+    input logic        [  Contexts-1:0] status_room,
+    input logic                         wr_ready,
+    input logic                         data_pop,
+    input logic                         b_valid,
+    input ctx_t                         b_ctx,
+    input logic                         table_read,
+    input logic        [TableAddrW-1:0] table_read_addr,
+    input logic                         status_ready
+);
+
+  localparam ysr_cfg_t Cfg = YsrFormalCfg;
+  localparam int unsigned CtxIndexW = clog2_min1(Contexts);
+  localparam int unsigned OpenW = 8;
+  // intake states by value, in their declaration order
+  localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [2:0] StateDecide = 3'd1;
+  localparam logic [2:0] StateWrite = 3'd2;
+  localparam logic [2:0] StateDrain = 3'd3;
+  localparam logic [2:0] StateDiscard = 3'd4;
+
+  logic [Contexts-1:0] run_last;
+  logic [Contexts-1:0] run_set;
+  logic [Contexts-1:0] dead;
+  logic [Contexts-1:0] kill;
+  logic frame_ready;
+  logic [Contexts-1:0] head_pop;
+  logic wr_valid;
+  dma_req_t wr_req;
+  logic data_valid;
+  axi_w_t data;
+  frame_entry_t table_read_entry;
+  logic event_valid;
+  frame_event_t frame_event;
+  logic release_valid;
+  ring_release_t ring_release;
+  logic status_valid;
+  status_req_t status;
+  logic [Contexts-1:0] program_error;
+  logic [Contexts-1:0] frames_written;
+  logic [Contexts-1:0] frames_dropped;
+  logic [Contexts-1:0] busy;
+
+  assign run_set = run & ~run_last;
+  assign kill = kill_now & ~dead;
+
+  ysr_dma_frame #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frame_valid     (frame_valid),
+      .frame_ready     (frame_ready),
+      .frame_beat      (frame_beat),
+      .run             (run),
+      .dead            (dead),
+      .kill            (kill),
+      .run_set         (run_set),
+      .ring_frames     (ring_frames),
+      .frame_tiles     (frame_tiles),
+      .head_valid      (head_valid),
+      .head            (head),
+      .program_ended   (program_ended),
+      .write_full      (write_full),
+      .status_room     (status_room),
+      .head_pop        (head_pop),
+      .wr_valid        (wr_valid),
+      .wr_ready        (wr_ready),
+      .wr_req          (wr_req),
+      .data_valid      (data_valid),
+      .data            (data),
+      .data_pop        (data_pop),
+      .b_valid         (b_valid),
+      .b_ctx           (b_ctx),
+      .table_read      (table_read),
+      .table_read_addr (table_read_addr),
+      .table_read_entry(table_read_entry),
+      .event_valid     (event_valid),
+      .frame_event     (frame_event),
+      .release_valid   (release_valid),
+      .ring_release    (ring_release),
+      .status_valid    (status_valid),
+      .status_ready    (status_ready),
+      .status          (status),
+      .program_error   (program_error),
+      .frames_written  (frames_written),
+      .frames_dropped  (frames_dropped),
+      .busy            (busy)
+  );
+
+  ysr_dma_hold_check #(
+      .Contexts (Contexts),
+      .HoldSlack(4)
+  ) hold_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .stream_valid(frame_valid),
+      .stream_ready(frame_ready),
+      .stream_ctx  (frame_beat.ctx),
+      .head_pop    (head_pop),
+      .write_full  (write_full),
+      .wr_valid    (wr_valid),
+      .wr_ctx      (wr_req.ctx),
+      .wr_discard  (wr_req.discard),
+      .data_valid  (data_valid),
+      .intake_idle (dut.intake == StateIdle)
+  );
+
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // dead as the context table keeps it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_last <= '0;
+      dead <= '0;
+    end else begin
+      run_last <= run;
+      for (int c = 0; c < int'(Contexts); c++) begin
+        if (kill[c]) begin
+          dead[c] <= 1'b1;
+        end else if (clear_dead[c] && !run[c] && !busy[c]) begin
+          dead[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // frames as the compound accumulator sends them
+  logic in_frame;
+  ctx_t frame_ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame  <= 1'b0;
+      frame_ctx <= '0;
+    end else if (frame_valid && frame_ready) begin
+      in_frame  <= !frame_beat.last;
+      frame_ctx <= frame_beat.ctx;
+    end
+  end
+
+  // writes issued and not answered, per context
+  logic [Contexts-1:0][OpenW-1:0] writes_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open <= '0;
+    end else begin
+      for (int c = 0; c < int'(Contexts); c++) begin
+        writes_open[c] <= writes_open[c] +
+            OpenW'(wr_valid && wr_ready && !wr_req.discard && wr_req.ctx == ctx_t'(c)) -
+            OpenW'(b_valid && b_ctx == ctx_t'(c));
+      end
+    end
+  end
+
+  logic frame_waiting;
+  ctx_t last_ctx;
+  logic last_last;
+  logic last_drop;
+  logic [Contexts-1:0] head_kept;
+  buffer_t head_last[Contexts];
+  logic [RingCountW-1:0] ring_last[Contexts];
+  logic [TilesW-1:0] tiles_last[Contexts];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_waiting <= 1'b0;
+      head_kept <= '0;
+    end else begin
+      frame_waiting <= frame_valid && !frame_ready;
+      head_kept <= head_valid & ~head_pop & ~kill & ~run_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_ctx   <= frame_beat.ctx;
+    last_last  <= frame_beat.last;
+    last_drop  <= frame_beat.drop;
+    head_last  <= head;
+    ring_last  <= ring_frames;
+    tiles_last <= frame_tiles;
+  end
+
+  // environment
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+    if (rst_n && started) begin
+      for (int c = 0; c < int'(Contexts); c++) begin
+        // run is set only on an inactive, live context, whose grid and ring stay for the run
+        assume (!run_set[c] || (!busy[c] && !dead[c]));
+        assume (ring_frames[c] == ring_last[c] && frame_tiles[c] == tiles_last[c]);
+        assume (ring_frames[c] != '0 && 32'(ring_frames[c]) <= Cfg.ring_frames);
+        // the current buffer stays until the unit retires it, and holds at least one page
+        assume (!head_kept[c] || (head_valid[c] && head[c] == head_last[c]));
+        assume (!head_valid[c] || head[c].count != '0);
+        // the bus unit takes the requests of a dead context at once
+        assume (!(write_full[c] && dead[c]));
+      end
+      // a frame keeps its context, and a refused beat is held until it is taken
+      assume (!frame_valid || 32'(frame_beat.ctx) < Contexts);
+      assume (!frame_valid || !in_frame || frame_beat.ctx == frame_ctx);
+      assume (!frame_waiting || (frame_valid && frame_beat.ctx == last_ctx &&
+                                 frame_beat.last == last_last && frame_beat.drop == last_drop));
+      // the bus answers only open writes, and pops a W beat or takes a request only when offered
+      assume (!b_valid || (32'(b_ctx) < Contexts && writes_open[b_ctx[CtxIndexW-1:0]] != '0));
+      assume (!data_pop || data_valid);
+      assume (!wr_ready || wr_valid);
+      // a bus that takes every request of a context below its write limit at once, and every W beat
+      assume (wr_ready == (wr_valid && (wr_req.discard || !write_full[wr_req.ctx[CtxIndexW-1:0]])));
+      assume (data_pop == data_valid);
+    end
+  end
+
+  // induction helpers
+  logic [31:0] hold_plus;
+
+  assign hold_plus = 32'(dut.hold);
+
+  always_comb begin
+    if (rst_n) begin
+      intake_state :
+      assert (32'(dut.current) < Contexts && dut.intake <= StateDiscard &&
+              (dut.intake == StateIdle || dut.current_hot == Contexts'(1) << dut.current) &&
+              (dut.intake != StateDecide || (frame_waiting && last_ctx == dut.current)) &&
+              (!in_frame || frame_ctx == dut.current) &&
+              ((dut.intake != StateWrite && dut.intake != StateDiscard) || in_frame ||
+               (frame_waiting && last_ctx == dut.current)) &&
+              (dut.intake == StateWrite || dut.intake == StateDiscard || !in_frame));
+      burst_unit_state :
+      assert ((dut.intake != StateDrain ||
+               (!dut.u_burst.active && !dut.u_burst.abort_pending && !dut.u_burst.discarding)) &&
+              (!dut.u_burst.abort_pending || dut.u_burst.active) &&
+              (!dut.u_burst.active || dut.u_burst.abort_pending || dut.intake == StateWrite) &&
+              (dut.intake != StateWrite || (dut.u_burst.active && !dut.u_burst.abort_pending)) &&
+              ((dut.intake != StateWrite && dut.intake != StateDrain) ||
+               dut.u_burst.active_ctx == dut.current) &&
+              (!dut.u_burst.discarding || (dut.u_burst.discard_ctx == dut.u_burst.active_ctx &&
+                                           (!dut.u_burst.active || dut.u_burst.abort_pending))) &&
+              32'(dut.u_burst.active_ctx) < Contexts &&
+              (dut.intake == StateWrite || dut.intake == StateDrain ||
+               dut.u_burst.u_requests.count == '0 || dut.u_burst.discarding ||
+               dead[dut.u_burst.active_ctx[CtxIndexW-1:0]]) &&
+              dut.u_burst.u_requests.count ==
+              dut.u_burst.queued[dut.u_burst.active_ctx[CtxIndexW-1:0]] &&
+              dut.u_burst.queued[!dut.u_burst.active_ctx[CtxIndexW-1:0]] == '0 &&
+              dut.u_burst.u_requests.count != 2'd3 &&
+              dut.u_burst.u_requests.write_ptr ==
+              (dut.u_burst.u_requests.read_ptr ^ dut.u_burst.u_requests.count[0]) &&
+              (dut.u_burst.u_requests.count == '0 ||
+               dut.u_burst.u_requests.storage[dut.u_burst.u_requests.read_ptr].ctx ==
+               dut.u_burst.active_ctx) &&
+              (dut.u_burst.u_requests.count != 2'd2 ||
+               dut.u_burst.u_requests.storage[!dut.u_burst.u_requests.read_ptr].ctx ==
+               dut.u_burst.active_ctx));
+      charge_follows_hold :
+      assert (32'(dut.hold) <= StreamHoldMax &&
+              (dut.intake != StateDecide || dut.burst_drained ||
+               (32'(dut.hold) <= 8 && 32'(hold_check.charge) <= 8)) &&
+              (dut.intake != StateDecide ||
+               32'(hold_check.charge) <= hold_plus + 1 + 32'(dut.burst_drained)) &&
+              (dut.intake != StateWrite || 32'(hold_check.charge) <= hold_plus + 3) &&
+              (dut.intake != StateDrain || 32'(hold_check.charge) <= hold_plus + 3) &&
+              (dut.intake != StateDiscard || 32'(hold_check.charge) <= hold_plus + 4) &&
+              (dut.intake != StateIdle || 32'(hold_check.charge) <= hold_plus + 4));
+    end
+  end
+
+`ifdef FRAME_COVER
+  always_comb begin
+    if (rst_n) begin
+      frame_held_in_write : cover (dut.intake == StateWrite && 32'(hold_check.charge) >= 4);
+      frame_drained : cover (dut.intake == StateDrain && dut.burst_drained);
+    end
+  end
+`endif
+
+endmodule
