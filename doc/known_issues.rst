@@ -169,12 +169,13 @@ Weaknesses found by reasoning
    * - formal proofs
      - The DMA proof is bounded at depth 14 over cut descriptor head buffers. A write that follows the real
        descriptor path first reaches the port at step 19 and has no proof. The windows of all bus requests,
-       the placement of filtered blocks in their buffers and the filtered stream's hold bound are proved
-       unbounded on their units, the hold bound behind an ideal bus and with retire cycles left out. The
-       placement proof assumes that no job is aborted while its block drains (next row). The hold limit of
-       the frame and image streams, the tile tag filter and the full-rate discard of a dead context's frames,
-       images and filtered blocks have no proof. The compound bank proof assumes the delay generator's
-       firing-start parity rule, which is proved only in simulation.
+       the placement of filtered blocks in their buffers and the hold bounds of the filtered, frame and image
+       streams are proved unbounded on their units, the hold bounds behind an ideal bus and with retire cycles
+       left out. The placement proof assumes that no job is aborted while its block drains, and the image
+       hold proof that no image is aborted while it is written (rows below). The tile tag filter and the
+       full-rate discard of a dead context's frames, images and filtered blocks have no proof. The compound
+       bank proof assumes the delay generator's firing-start parity rule, which is proved only in
+       simulation.
    * - filtered buffer after an abort in the drain
      - Stimulus: a job of one-frame blocks writes two blocks into a four-page buffer and is aborted while the
        second block's last burst waits for the context's write limit. The next job starts, and its first beat
@@ -192,6 +193,13 @@ Weaknesses found by reasoning
        limit. A slow context can therefore cost another context its filtered blocks. This was found by
        reading the RTL. The hold proof charges these cycles to the waiting block and so does not show it, and
        no test covers it.
+   * - image behind another context's aborted image
+     - An image aborted while it is written leaves the intake at once, and its flushed and queued bursts wait
+       for their context's write limit. The next image, of any context, finds its buffer and record room but
+       no drained burst unit, and waits in its decision without counting against the hold limit, so the
+       image stream is held for as long as the aborted context's write responses take. This was found by
+       reading the RTL, and the image hold proof therefore assumes no abort during the write. No test covers
+       it.
    * - buffer retires under the hold limit
      - A cycle in which a block's decision retires a buffer that cannot hold it is not counted against the
        hold limit. A filtered program of many buffers smaller than one block therefore holds the stream one

@@ -786,7 +786,7 @@ present.
        every non-empty issue record comes from a grant.
      - full, k = 8
      - pass
-     - 1.6 s
+     - 2.0 s
    * - rf_ingress
      - every issue record becomes exactly one token, in issue order and with its context, angle, flags and
        slot (one record picked at random is followed through the queue). A granted slot comes back once,
@@ -795,7 +795,7 @@ present.
        takes a grant only while the grant has waited fewer than FIRE_TIMEOUT cycles.
      - full, k = 4
      - pass
-     - 10.5 s
+     - 12.2 s
    * - compound
      - for every well-framed tag stream, a group opens one buffer and closes it once, only one group is open
        at a time, and exactly the broken groups return one ring frame of their own context. When the pixels
@@ -812,12 +812,12 @@ present.
        so a frame is released only after the last ensemble that reads it has completed.
      - full, k = 10
      - pass
-     - 4.6 s
+     - 4.5 s
    * - svd_kill
      - a kill of the context whose job is running or being selected aborts that job in the next cycle.
      - bounded, depth 12
      - pass
-     - 6.3 s
+     - 6.1 s
    * - credit_loop
      - the scheduler and the ingress together, with a delay generator that returns the slots of full tokens
        it took: every slot is held by exactly one of the free set, the offered grant, the issue record, the
@@ -825,7 +825,7 @@ present.
        into slots that came back, and the ingress properties above hold against the real scheduler.
      - full, k = 4
      - pass
-     - 12.8 s
+     - 13.3 s
    * - dma_window
      - every request leaves the window check unchanged and in order, and is flagged exactly when it starts
        below the base or ends above the limit of the window it was compared against.
@@ -842,7 +842,7 @@ present.
        cycles and 17 for the other context, and fails with 17 and 16, so the stated bound keeps a margin.
      - full (PDR)
      - pass
-     - 40.5 s
+     - 26.8 s
    * - dma
      - at the AXI port of the whole DMA engine: every read and write address and burst lies inside the
        window of the context named in its ID, no burst crosses 4 KB, and no context has more reads or writes
@@ -850,26 +850,26 @@ present.
        are cut to free values, which only adds behaviour and lets frames and images reach the bus early.
      - bounded, depth 14 (abc bmc3)
      - pass
-     - 179.8 s
+     - 203.5 s
    * - dma_cover
      - the model of the dma proof reaches, within its depth, a read accepted at the port (step 6), a write
        burst of more than one beat accepted (step 9) and the write response of a frame burst (step 9).
      - cover, depth 14
      - pass
-     - 41.4 s
+     - 46.6 s
    * - dma_axi
      - at the AXI port of the bus unit, with every request source free: every read and write address and
        burst lies inside the window of the context named in its ID. With dma_filtered_place, which shows that
        every filtered burst carries its block's context, no filtered write leaves its context's window.
      - full, k = 3
      - pass
-     - 51.2 s
+     - 57.0 s
    * - dma_axi_cover
      - a filtered burst accepted at the AW port (step 4), and a filtered burst outside its window refused with
        a window kill (step 3).
      - cover, depth 6
      - pass
-     - 2.1 s
+     - 1.8 s
    * - dma_filtered_place
      - the filtered unit against a model of its buffers. Every block is opened at the page that follows the
        whole blocks already in its buffer, it fits in the space left, so that a block is never split and one
@@ -878,7 +878,7 @@ present.
        while a block is written into it. Blocks are one to four frames.
      - full, k = 4
      - pass
-     - 2.6 s
+     - 3.0 s
    * - dma_filtered_hold
      - the same model behind a bus that takes every request of a context below its write limit, and every W
        beat, at once: the stream is refused on the account of one block for at most StreamHoldMax + 3 = 259
@@ -888,36 +888,64 @@ present.
        the induction does not close.
      - full, k = 4
      - pass
-     - 2.5 s
+     - 2.9 s
+   * - dma_frame_hold
+     - the hold bound of dma_filtered_hold for the frame unit, behind the same bus: the frame stream is
+       refused on the account of one frame for at most StreamHoldMax + 4 = 260 counted cycles. The extra cycle
+       over the filtered bound is the last discard of a cut frame, which the next frame's decision waits for
+       without counting it. With a slack of 3 the induction does not close.
+     - full, k = 4
+     - pass
+     - 2.1 s
+   * - dma_frame_cover
+     - the model of dma_frame_hold reaches a frame refused for four counted cycles while it is written and a
+       frame that ends its drain (both at step 5).
+     - cover, depth 8
+     - pass
+     - 2.8 s
+   * - dma_image_hold
+     - the same bound for the image unit: the image stream is refused on the account of one image for at
+       most StreamHoldMax + 5 = 261 counted cycles. The cycle over the frame bound is the flush of a power-only
+       image whose last beat is a skipped velocity beat. No image is aborted while it is written (known
+       issues). With a slack of 4 the induction does not close.
+     - full, k = 4
+     - pass
+     - 2.3 s
+   * - dma_image_cover
+     - the model of dma_image_hold reaches an image refused for four counted cycles while it is written and
+       an image that ends its drain (both at step 5).
+     - cover, depth 8
+     - pass
+     - 2.3 s
    * - dma_filtered_cover
      - the model of the filtered proofs reaches a buffer retired for a block that does not fit (step 3), a
        second block placed behind the first (step 11) and a block refused for four counted cycles while it is
        written (step 6).
      - cover, depth 14
      - pass
-     - 4.8 s
+     - 6.4 s
    * - dma_filtered_abort
      - the placement check with a job aborted while its block drains, the hold counter cut to a free value and
        one context with one-frame blocks. A cut after the abort restores the buffer's fill, and a later job
        writes its first block behind it (step 27). Listed as a known failure.
      - bounded, depth 30
      - fail (known)
-     - 70.6 s
+     - 79.9 s
    * - rf_stall
      - the ingress harness with three more properties: a started packet that holds a grant and receives no
        beat for FIRE_TIMEOUT cycles loses the grant, its slot is released in the next cycle, and a beat of
        the packet that follows FIRE_TIMEOUT or more cycles without a beat is not written.
      - full, k = 4
      - pass
-     - 55.6 s
+     - 47.1 s
    * - rf_stall_cover
      - a started packet that stops is timed out (reached at step 6).
      - cover, depth 12
      - pass
-     - 1.9 s
+     - 1.7 s
 
 The run times are those of one run of the proofs of ``make formal`` (``formal/run.py --jobs 2``, two proofs at
-a time rather than the target's three) on the build machine, shared with other jobs. It took 261 s of
+a time rather than the target's three) on the build machine, shared with other jobs. It took 281 s of
 wall-clock time, set by the DMA proof.
 
 The rules of each unit are also written as concurrent assertions at the end of its module, so that the tests
@@ -928,8 +956,9 @@ ysr_rf_ingress; one_buffer_per_group with open_once and close_once in ysr_compou
 unit_starts_inside_job, job_frames_held and kill_aborts_job in ysr_svd_sched; request_inside_window in
 ysr_dma_window; flush_within_bound in ysr_dma_tile; read_inside_own_window, write_inside_own_window,
 reads_within_limit and writes_within_limit in ysr_dma; block_fits_buffer, job_starts_buffer,
-block_placed_in_order, burst_in_place, block_before_retire and stream_hold_bound in ysr_dma_filtered_check,
-which the dma testbench binds into ysr_dma_filtered. The
+block_placed_in_order, burst_in_place and block_before_retire in ysr_dma_filtered_check, which the dma
+testbench binds into ysr_dma_filtered; stream_hold_bound in ysr_dma_hold_check, which it binds into
+ysr_dma_filtered, ysr_dma_frame and ysr_dma_image with the slack of each proof. The
 rules that follow one record through a queue (token order, the slot returned once, the frames released against
 completed jobs) exist only in the harnesses. With these assertions in place, the suites fire_sched,
 rf_ingress, compound, svd, dma and top_targets_faults passed in Verilator, and EndToEnd of the suite top
@@ -941,15 +970,16 @@ taken_before_timeout and late_beat_dropped were added, the suites rf_ingress (45
 top_multi, top_targets_ci and top_targets_faults passed in Verilator. With a planted fault that lets a grant
 be taken at its timeout, and another that lets a late beat keep its packet's grant, taken_before_timeout and
 late_beat_dropped stopped TimeoutBoundary, and the two properties failed first in a bounded run of their
-proofs. With the filtered checks bound, the suite dma (80 tests) passed in Verilator, and a planted fault that
-stops counting the write-limit wait of a block being written made stream_hold_bound stop
-test_filtered_hold_limit. Each of the following planted faults made a bounded run of its proof, with the
-induction helpers left out, fail on the property named within 14 steps: the fill left unchanged by a block
-(block_placed_in_order), one page more space for a block (block_fits_buffer), no retire at the end of a job
-(job_starts_buffer), the burst page left unchanged (burst_in_place), a block decided before the bursts of the
-one before it have left (burst_in_place), the end of a job taken before its last bursts have left
-(block_before_retire), a write outside its window not dropped and every request checked against the window
-of context 0 (write_inside_own_window of dma_axi). The hold bound cannot fail within a bounded run, because a
+proofs. With the filtered and hold checks bound, the suite dma (80 tests) passed in Verilator, and a planted
+fault that stops counting the write-limit wait of a block being written made stream_hold_bound stop
+test_filtered_hold_limit. The same fault in the frame unit stopped test_slow_context_beside_fast, and in the
+image unit test_slow_images_beside_fast. Each of the following planted faults made a bounded run of its proof,
+with the induction helpers left out, fail on the property named within 14 steps: the fill left unchanged by a
+block (block_placed_in_order), one page more space for a block (block_fits_buffer), no retire at the end of a
+job (job_starts_buffer), the burst page left unchanged (burst_in_place), a block decided before the bursts of
+the one before it have left (burst_in_place), the end of a job taken before its last bursts have left
+(block_before_retire), a write outside its window not dropped and every request checked against the window of
+context 0 (write_inside_own_window of dma_axi). The hold bound cannot fail within a bounded run, because a
 block reaches it only after 256 cycles.
 
 The harnesses assume the following interface rules. A slot or a ring frame is returned only by the unit that
@@ -965,15 +995,18 @@ frames per block, a block keeps its context and has N x 4 beats, a refused beat 
 its job is aborted, and no job is aborted while its block drains (the abort run drops this rule). The current
 buffer stays until the unit retires it and holds at least one page, and write responses come only for open
 writes. The induction helpers of the filtered harness tie the model to the intake state, the burst queue and
-the fill of each context.
+the fill of each context. The frame proof has frames that keep their context and are held until taken, a
+grid and ring that stay for the run, and a bus unit that never counts a dead context as full. The image proof
+has the same rules for images, with an image that may be withdrawn when it is aborted, and no abort of an
+image while it is written.
 
 The following are not proved. The DMA proof is bounded at depth 14. Without the cut points the first write
 burst reaches the port at step 19 (a cover run to depth 40 found it), and a bounded proof of depth 20 had
 reached only depth 12 after a minute, so the cut model is proved instead. It holds every behaviour of the
 engine to depth 14, but a write that follows the real descriptor path starts later and is not reached. The
-stream hold limit is proved for the filtered stream only, behind an ideal bus, and the frame and image streams
-have no proof of it. The hold bound charges each block with the waits of its own decision, so it does not show
-that a block never waits for another context's bursts. The tile tag filter of the SVD engine (returns of
+stream hold limit is proved for the three streams behind an ideal bus, for images only without an abort
+during the write. The hold bound charges each object with the waits of its own decision, so it does not show
+that an object never waits for another context's bursts. The tile tag filter of the SVD engine (returns of
 another job's tag never write the tile buffer) has no proof. The full-rate discard of a dead context's frames,
 images and filtered blocks has no proof, because the image start and abort rules of the SVD side are not
 modelled. The placement proofs do not show that a buffer is retired only when a block does not fit or a job
