@@ -29,6 +29,15 @@ Failing tests
        (a fault-free run that reaches the stream hold limit), seen at the top level although the DMA unit
        test with a write limit of 2 at the frame pace (``dma`` test_filtered_pace_low_limit) drops nothing.
        The cause has not been analysed. The other contexts' frames and images match their solo runs.
+   * - ``dma`` test_slow_w_channel_frame_image
+     - A frame and an image are each cut after 259 refused cycles, so FRAMES_DROPPED and IMAGES_DROPPED count
+       one each. Their context is at its write limit of 2 in these cycles, but no burst of theirs waits to be
+       issued, because the packer is full of beats of issued bursts that wait for a W channel taking one beat
+       in 200 cycles. Section Stream hold limit of the chapter Descriptor programs and host memory counts only
+       cycles in which a burst waits to be issued. The filtered intake counts them that way, and
+       test_filtered_slow_w_channel passes. The same condition in the frame and image intakes moved the
+       synthesis estimate of ysr_dma (``make synth TOP=ysr_dma LIST=rtl/dma.f``) to a miss of 5 to 83 ps, so it
+       was left out there.
 
 Targets not met
 ---------------
@@ -114,10 +123,11 @@ Weaknesses found by reasoning
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
    * - timing margin of the DMA engine
-     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` meets the clock with 5 ps to spare and the synthesis step of
-       the layout build with 2 ps. While the engine's paths were shortened, small edits moved the estimate by
-       up to 120 ps and the latest path between modules, so many paths lie close to the period and the
-       margin may not hold in a layout, which has not been run for this version.
+     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` meets the clock with 1 ps to spare. The synthesis step of
+       the layout build met it with 2 ps before the filtered intake's hold count changed and has not been run
+       since. While the engine's paths were shortened, small edits moved the estimate by up to 120 ps and the
+       latest path between modules, so many paths lie close to the period and the margin may not hold in a
+       layout, which has not been run for this version.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and

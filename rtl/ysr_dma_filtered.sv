@@ -190,8 +190,10 @@ module ysr_dma_filtered
   always_comb begin
     unique case (intake)
       IntakeDecide: held = decide_wait;
+      // a beat refused while the packer holds only issued bursts waits for the W channel, not the limit
       IntakeWrite:
-      held = filt_valid && !burst_beat_ready && !current_dead && !abort_hit && write_full[cur];
+      held = filt_valid && !burst_beat_ready && !current_dead && !abort_hit && write_full[cur] &&
+          wr_valid;
       IntakeDrain: held = filt_valid && !burst_drained && !current_dead && write_full[cur];
       default: held = 1'b0;
     endcase

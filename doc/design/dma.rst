@@ -257,17 +257,18 @@ Stream hold limit
 
 Each intake counts the cycles in which its current frame or image holds the stream on its own context's
 account. In the decide stage these are the cycles in which it waits for a head buffer or record room. In the
-write and drain states they are the cycles in which a beat is offered and refused, or the drain is
-unfinished, while the context is at its write limit, so cycles lost to arbitration or to the W channel alone
-are not counted. When the count reaches
-StreamHoldMax (256), a frame still in the decide stage is dropped as if its program had ended. A frame in the
-write or drain state is cut. The packer flushes its partial burst, and every queued burst of the frame leaves
-as a discard, which passes the arbiter without a write slot, is dropped after the window stage and counts as
-an answered burst for its record. The rest of the frame is taken at full rate and discarded. The intake
-restores the context's ring index and fill offset to their values before the frame and sets gap-before and
-drop-before. The cut record completes in order once its issued bursts are answered, writes no frame table
-entry, event or status, and returns its ring frame. Bursts issued before the cut still write their data,
-which the next frame overwrites.
+write and drain states they are the cycles in which a beat is offered and refused, or the drain is unfinished,
+while the context is at its write limit, so cycles lost to arbitration are not counted. The filtered intake
+counts a refused beat only while a burst of the block waits in the packer to be issued, so the cycles in which
+its packer is full of beats of issued bursts that wait for the W channel are not counted. The frame and image
+intakes still count them. When the count reaches StreamHoldMax (256), a frame still in the decide stage is
+dropped as if its program had ended. A frame in the write or drain state is cut. The packer flushes its
+partial burst, and every queued burst of the frame leaves as a discard, which passes the arbiter without a
+write slot, is dropped after the window stage and counts as an answered burst for its record. The rest of the
+frame is taken at full rate and discarded. The intake restores the context's ring index and fill offset to
+their values before the frame and sets gap-before and drop-before. The cut record completes in order once its
+issued bursts are answered, writes no frame table entry, event or status, and returns its ring frame. Bursts
+issued before the cut still write their data, which the next frame overwrites.
 
 A cut image is flagged as aborted in its record, so it writes no status and its buffer stays current. It
 is counted as a dropped image.
@@ -437,6 +438,9 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
        stream at most the hold limit, only an image that reached the limit is dropped, and the images of a
        fast context are all written. Responses of 300 to 400 cycles then cut the next slow image, and
        responses of at most 40 cycles let the image after it into the buffer that the cut left current.
+   * - test_slow_w_channel_frame_image
+     - a frame and an image of a context at a write limit of 2, refused for longer than the hold limit by a W
+       channel that takes one beat in 200 cycles, are both written
    * - test_slow_status_beside_fast
      - status words of a slow context wait behind its own bursts while three fast contexts, which retire
        a buffer with every frame, keep their solo pace
@@ -459,6 +463,9 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
    * - test_filtered_pace_low_limit
      - N = 32, a beat every 16 cycles, a write limit of 2 and ordinary write latency: no block dropped or
        held for 16 cycles
+   * - test_filtered_slow_w_channel
+     - filtered blocks of a context at a write limit of 2, refused for longer than the hold limit by a W
+       channel that takes one beat in 64 cycles, are all written
    * - test_filtered_bus_error_and_window
      - EvtDataWrite and EvtWindow on filtered bursts, the rest of the job taken at full rate, no status for
        the open buffer, another context's frames all written

@@ -55,9 +55,9 @@ three threads (``SYNTH_THREADS=3``), after the reconstruction and the velocity u
      - +45
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 136,809
-     - 29,691.9
-     - +5
+     - 136,979
+     - 29,705.8
+     - +1
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
      - 67,879
@@ -288,11 +288,18 @@ and -142 ps, so the paths were taken one at a time:
      - the write select chooses the source of every context beside the context arbiter, which then selects
        one choice
 
-The unit now meets the clock with 5 ps to spare, and its latest path runs from the dead state of a context
-to frame_ready. The synthesis step of the layout build (``make -f tools/pnr.mk pnr-synth-ysr_dma``) meets the
+The unit then met the clock with 5 ps to spare, and its latest path ran from the dead state of a context
+to frame_ready. The synthesis step of the layout build (``make -f tools/pnr.mk pnr-synth-ysr_dma``) met the
 clock with 2 ps to spare at 88,834 cells, with its latest path from the image intake's context into the
 velocity page of the image packer. A completion now follows its last write response one cycle later than before, and so do the
 ring release of a cut frame, the write data of a status word and the count of a discarded burst.
+
+The filtered intake now counts a refused beat against the stream hold limit only while a burst of the block
+waits to be issued. With it the unit meets the clock with 1 ps to spare at 136,979 cells, and its latest path
+runs from the frame intake's context to the ring release count. The same condition added to the frame and
+image intakes gave a miss of 11 ps, and added to only one of them a miss of 48 ps (frame) or 83 ps (image),
+each on a path that the condition does not reach, so it was left out of both. The synthesis step of the layout
+build has not been run since.
 
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
 one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with

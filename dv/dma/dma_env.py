@@ -136,6 +136,7 @@ class WriteResponder:
         self.slow_ranges = []
         self.latency = (1, 4)
         self.ready_probability = 1.0
+        self.w_period = 1
         self.addresses = []
         self.responses = []
         self.current = None
@@ -188,7 +189,9 @@ class WriteResponder:
                 self.responses.remove(self.current)
                 self.current = None
             dut.m_axi_awready.value = int(self.rng.random() < self.ready_probability)
-            dut.m_axi_wready.value = int(bool(self.addresses) and self.rng.random() < self.ready_probability)
+            # one W beat in w_period cycles
+            dut.m_axi_wready.value = int(bool(self.addresses) and self.rng.random() < self.ready_probability and
+                                         self.cycle % self.w_period == 0)
             if self.current is None:
                 heads = {}
                 for entry in self.responses:

@@ -1253,6 +1253,52 @@ async def test_slow_images_beside_fast(dut):
     env.check_clean()
 
 
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_slow_w_channel_frame_image(dut):
+    """A W channel that takes one beat in 200 cycles refuses a frame and an image for longer than the hold limit
+    while their context is at a write limit of 2. Most of these cycles pass with no burst of theirs waiting to
+    be issued, so they are the bus's and neither is dropped."""
+    env = Environment(dut, 68, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    ctx = 6
+    lay = layout(ctx)
+    image_block = lay["blocks"] + 0x800
+    env.write_block(lay["blocks"], [(FRAME_BYTES, lay["ring"], 1)])
+    env.write_block(image_block, [(FRAME_BYTES, lay["images"], 1)])
+    env.configure(ctx, ring_cmdptr=lay["blocks"] | 1, image_cmdptr=image_block | 1, cols=COLS, rows=ROWS,
+                  ring_frames=8, write_limit=2)
+    await env.run_context(ctx)
+    ring = RingModel(Program(env.read_word, lay["blocks"] | 1), TILES, 8)
+    images = ImageModel(Program(env.read_word, image_block | 1), TILES)
+    await env.settle(ctx)
+
+    env.writer.w_period = 200
+    frame = env.random_beats(FRAME_BEATS)
+    ring.frame()
+    refused = dict(frame=await env.send_timed("frame", ctx, frame))
+    await env.settle(ctx)
+    image = env.random_beats(FRAME_BEATS)
+    address = images.image(False)
+    await env.image_start(ctx)
+    refused["image"] = await env.send_timed("image", ctx, image)
+    await env.settle(ctx)
+    dut._log.info(f"frame and image refused behind the W channel: {refused} cycles")
+    dropped = [env.pulses["frames_dropped"][ctx], env.pulses["images_dropped"][ctx]]
+    assert dropped == [0, 0], (dropped, refused)
+    assert min(refused.values()) > HOLD_LIMIT, refused
+
+    Scoreboard("scoreboard", None, env).check_frames(ctx, ring, [frame])
+    assert env.ram.read(address, FRAME_BYTES) == beats_to_bytes(image)
+    for desc, word in images.statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert env.pulses["images_written"][ctx] == 1
+    assert env.most_writes[ctx] <= 2
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
 @cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
 async def test_slow_status_beside_fast(dut):
     """A status word of a context at its write limit of 1 waits behind that context's own slow frame burst,

@@ -508,6 +508,38 @@ async def test_filtered_pace_low_limit(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_slow_w_channel(dut):
+    """A W channel that takes one beat in 64 cycles refuses filtered blocks for longer than the hold limit while
+    their context is at a write limit of 2. Most of these cycles pass with no burst of the block waiting to be
+    issued, so they are the bus's and no block is dropped."""
+    env = Environment(dut, 67, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    ctx = 6
+    area, block = filtered_area(ctx), filtered_blocks(ctx)
+    frames = 2
+    env.write_block(block, [(TILES * frames * TILE_BYTES, area, 1)])
+    env.configure(ctx, filter_cmdptr=block | 1, cols=COLS, rows=ROWS, write_limit=2)
+    await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block | 1))
+    await env.settle(ctx)
+
+    env.writer.w_period = 64
+    written = []
+    refused = await send_job(env, ctx, frames, TILES, model, written=written)
+    await env.settle(ctx)
+    dut._log.info(f"filtered blocks refused behind the W channel for {refused} cycles")
+    assert env.pulses["blocks_dropped"][ctx] == 0, refused
+    assert min(refused[1:]) > HOLD_LIMIT, refused
+    assert model.drops == 0 and len(written) == TILES
+    check_filtered(env, ctx, model, written)
+    assert env.most_writes[ctx] <= 2
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_filtered_bus_error_and_window(dut):
     """An error response to a filtered write and a filtered burst past the window kill their contexts. The rest of
     the job is taken at full rate, no status is written for the open buffer, and another context's frames are
