@@ -22,13 +22,22 @@ Failing tests
        (N = 8) and then pulses the abort. The block of the tile in use is expected whole, because the job is
        abandoned after that tile's reconstruction.
    * - ``top_multi`` FilteredIsolationBacklog
-     - In its solo run, with no fault, context 1 drops filtered blocks (BLOCKS_DROPPED 2 and 3 in its two
-       jobs) and its filtered buffer statuses carry drop-before, so its filtered ensembles fail the -50 dB
-       limit against float64, the velocity phases disagree with the samples in memory, and the run beside
-       backlogged contexts differs from the solo run. This is the failing case of row 18 of the design review
-       (a fault-free run that reaches the stream hold limit), seen at the top level although the DMA unit
-       test with a write limit of 2 at the frame pace (``dma`` test_filtered_pace_low_limit) drops nothing.
-       The cause has not been analysed. The other contexts' frames and images match their solo runs.
+     - Context 1 drops filtered blocks in its first job (BLOCKS_DROPPED 2 in the solo run and 3 beside the
+       other contexts), so its first filtered buffer carries drop-before and differs between the two runs.
+       Each cut block had held the stream for 256 cycles at the context's write limit of 2 with a burst ready
+       to issue, which the stream hold limit counts. The testbench's host memory serves writes one at a time
+       and delays each 64-byte beat by 1 to 60 cycles with probability 0.3, about 41 cycles for a 256-byte
+       burst. The filtered stream alone needs one burst in 64 cycles, and the context's frames and images
+       share the memory with it, so the write responses of the cut block of the solo run took 150 to 200
+       cycles, where two writes at the frame pace must be answered within 128. The context therefore does not
+       answer its writes within the frame pace, and section Stream hold limit of the chapter Filtered ensemble
+       and velocity allows the drop. A run of the test with the memory delay at probability 0.05, which the
+       suite does not hold, dropped no block, and the run beside the other contexts equalled the solo run. In
+       that run the filtered ensembles of both jobs still missed the -50 dB limit against float64 (5.4 and 2.5
+       dB) and their velocity phases the float64 chain (34.6 and 54.9 x 2^-8 pi RMS). The cause of this second
+       failure has not been analysed. Nor has the velocity image of the second job of the solo run at
+       probability 0.3, which disagrees with that job's written samples (pixel 242, phase 0 against -29509)
+       although the job dropped nothing. The other contexts' frames and images match their solo runs.
    * - ``dma`` test_slow_w_channel_frame_image
      - A frame and an image are each cut after 259 refused cycles, so FRAMES_DROPPED and IMAGES_DROPPED count
        one each. Their context is at its write limit of 2 in these cycles, but no burst of theirs waits to be
