@@ -33,11 +33,18 @@ Failing tests
        answer its writes within the frame pace, and section Stream hold limit of the chapter Filtered ensemble
        and velocity allows the drop. A run of the test with the memory delay at probability 0.05, which the
        suite does not hold, dropped no block, and the run beside the other contexts equalled the solo run. In
-       that run the filtered ensembles of both jobs still missed the -50 dB limit against float64 (5.4 and 2.5
-       dB) and their velocity phases the float64 chain (34.6 and 54.9 x 2^-8 pi RMS). The cause of this second
-       failure has not been analysed. Nor has the velocity image of the second job of the solo run at
-       probability 0.3, which disagrees with that job's written samples (pixel 242, phase 0 against -29509)
-       although the job dropped nothing. The other contexts' frames and images match their solo runs.
+       that run the filtered ensembles of both jobs still missed the -50 dB limit against float64 (5.4 and
+       2.5 dB) and their velocity phases the float64 chain (34.6 and 54.9 x 2^-8 pi RMS). The selected ranks
+       13 to 15 lie in the noise floor of the integer frames. The eigenvalues of ranks 8 to 15 of both
+       ensembles are 84 to 93 dB below the largest, with 0.4 dB between ranks 12 and 13, while the
+       eigensolver's bound of section Accuracy of the chapter Eigensolver numerics, 8 S N' u x ||G||_2, is
+       about 41 dB below it at S = 10 and N' = 16. A numpy calculation on the test's scene, which the
+       repository does not hold, moves the float64 filtered ensemble of ranks 13 to 15 by -31 to -35 dB for a
+       perturbation of the Gram matrix of 10^-12 ||G||_2, and by -0.2 dB for one of 10^-10 ||G||_2, so the -50
+       dB limit cannot be met with lo = 13 and hi = 16 on this scene. The velocity image of the second job of
+       the solo run at probability 0.3 disagrees with that job's written samples (pixel 242, phase 0 against
+       -29509) although the job dropped nothing, and its cause has not been analysed. The other contexts'
+       frames and images match their solo runs.
    * - ``dma`` test_slow_w_channel_frame_image
      - A frame and an image are each cut after 259 refused cycles, so FRAMES_DROPPED and IMAGES_DROPPED count
        one each. Their context is at its write limit of 2 in these cycles, but no burst of theirs waits to be
@@ -45,8 +52,8 @@ Failing tests
        in 200 cycles. Section Stream hold limit of the chapter Descriptor programs and host memory counts only
        cycles in which a burst waits to be issued. The filtered intake counts them that way, and
        test_filtered_slow_w_channel passes. The same condition in the frame and image intakes moved the
-       synthesis estimate of ysr_dma (``make synth TOP=ysr_dma LIST=rtl/dma.f``) to a miss of 5 to 83 ps, so it
-       was left out there.
+       synthesis estimate of ysr_dma (``make synth TOP=ysr_dma LIST=rtl/dma.f``) to a miss of 5 to 83 ps, so
+       it was left out there.
 
 Targets not met
 ---------------
