@@ -40,10 +40,15 @@ Failing tests
        eigensolver's bound of section Accuracy of the chapter Eigensolver numerics, 8 S N' u x ||G||_2, is
        about 41 dB below it at S = 10 and N' = 16. A numpy calculation on the test's scene, which the
        repository does not hold, moves the float64 filtered ensemble of ranks 13 to 15 by -31 to -35 dB for a
-       perturbation of the Gram matrix of 10^-12 ||G||_2, and by -0.2 dB for one of 10^-10 ||G||_2, so the -50
-       dB limit cannot be met with lo = 13 and hi = 16 on this scene. The velocity image of the second job of
-       the solo run at probability 0.3 disagrees with that job's written samples (pixel 242, phase 0 against
-       -29509) although the job dropped nothing, and its cause has not been analysed. The other contexts'
+       perturbation of the Gram matrix of 10^-12 ||G||_2, and by -0.2 dB for one of 10^-10 ||G||_2, so the
+       -50 dB limit cannot be met with lo = 13 and hi = 16 on this scene. The velocity image of the second job
+       of the solo run at probability 0.3 disagrees with that job's written samples (pixel 242, phase 0
+       against -29509) although the job dropped nothing, and so the image differs from the run beside the
+       other contexts. The test reads the image buffers once JOBS_DONE and the block counts are reached, but
+       JOBS_DONE counts a job when the SVD engine hands over its image, not when the image is written. A
+       record of the bus requests of that run shows the image's last velocity burst (pixels 128 to 255) issued
+       and not yet answered when the test stopped the context and reset the design. IMAGES_WRITTEN, which
+       follows the write response of the image's status, marks the image as written. The other contexts'
        frames and images match their solo runs.
    * - ``dma`` test_slow_w_channel_frame_image
      - A frame and an image are each cut after 259 refused cycles, so FRAMES_DROPPED and IMAGES_DROPPED count
