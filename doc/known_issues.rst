@@ -25,13 +25,43 @@ Failing tests
        size from the formats alone (phase limit on small grids below), and the eigenvectors of the solver add
        their own error.
    * - ``top_multi`` FilteredIsolationBacklog
-     - In its solo run, with no fault, context 1 drops filtered blocks (BLOCKS_DROPPED 2 and 3 in its two
-       jobs) and its filtered buffer statuses carry drop-before, so its filtered ensembles fail the -50 dB
-       limit against float64, the velocity phases disagree with the samples in memory, and the run beside
-       backlogged contexts differs from the solo run. This is the failing case of row 18 of the design review
-       (a fault-free run that reaches the stream hold limit), seen at the top level although the DMA unit
-       test with a write limit of 2 at the frame pace (``dma`` test_filtered_pace_low_limit) drops nothing.
-       The cause has not been analysed. The other contexts' frames and images match their solo runs.
+     - Context 1 drops filtered blocks in its first job (BLOCKS_DROPPED 2 in the solo run and 3 beside the
+       other contexts), so its first filtered buffer carries drop-before and differs between the two runs.
+       Each cut block had held the stream for 256 cycles at the context's write limit of 2 with a burst ready
+       to issue, which the stream hold limit counts. The testbench's host memory serves writes one at a time
+       and delays each 64-byte beat by 1 to 60 cycles with probability 0.3, about 41 cycles for a 256-byte
+       burst. The filtered stream alone needs one burst in 64 cycles, and the context's frames and images
+       share the memory with it, so the write responses of the cut block of the solo run took 150 to 200
+       cycles, where two writes at the frame pace must be answered within 128. The context therefore does not
+       answer its writes within the frame pace, and section Stream hold limit of the chapter Filtered ensemble
+       and velocity allows the drop. A run of the test with the memory delay at probability 0.05, which the
+       suite does not hold, dropped no block, and the run beside the other contexts equalled the solo run. In
+       that run the filtered ensembles of both jobs still missed the -50 dB limit against float64 (5.4 and
+       2.5 dB) and their velocity phases the float64 chain (34.6 and 54.9 x 2^-8 pi RMS). The selected ranks
+       13 to 15 lie in the noise floor of the integer frames. The eigenvalues of ranks 8 to 15 of both
+       ensembles are 84 to 93 dB below the largest, with 0.4 dB between ranks 12 and 13, while the
+       eigensolver's bound of section Accuracy of the chapter Eigensolver numerics, 8 S N' u x ||G||_2, is
+       about 41 dB below it at S = 10 and N' = 16. A numpy calculation on the test's scene, which the
+       repository does not hold, moves the float64 filtered ensemble of ranks 13 to 15 by -31 to -35 dB for a
+       perturbation of the Gram matrix of 10^-12 ||G||_2, and by -0.2 dB for one of 10^-10 ||G||_2, so the
+       -50 dB limit cannot be met with lo = 13 and hi = 16 on this scene. The velocity image of the second job
+       of the solo run at probability 0.3 disagrees with that job's written samples (pixel 242, phase 0
+       against -29509) although the job dropped nothing, and so the image differs from the run beside the
+       other contexts. The test reads the image buffers once JOBS_DONE and the block counts are reached, but
+       JOBS_DONE counts a job when the SVD engine hands over its image, not when the image is written. A
+       record of the bus requests of that run shows the image's last velocity burst (pixels 128 to 255) issued
+       and not yet answered when the test stopped the context and reset the design. IMAGES_WRITTEN, which
+       follows the write response of the image's status, marks the image as written. The other contexts'
+       frames and images match their solo runs.
+   * - ``dma`` test_slow_w_channel_frame_image
+     - A frame and an image are each cut after 259 refused cycles, so FRAMES_DROPPED and IMAGES_DROPPED count
+       one each. Their context is at its write limit of 2 in these cycles, but no burst of theirs waits to be
+       issued, because the packer is full of beats of issued bursts that wait for a W channel taking one beat
+       in 200 cycles. Section Stream hold limit of the chapter Descriptor programs and host memory counts only
+       cycles in which a burst waits to be issued. The filtered intake counts them that way, and
+       test_filtered_slow_w_channel passes. The same condition in the frame and image intakes moved the
+       synthesis estimate of ysr_dma (``make synth TOP=ysr_dma LIST=rtl/dma.f``) to a miss of 5 to 83 ps, so
+       it was left out there.
 
 Targets not met
 ---------------
@@ -117,10 +147,11 @@ Weaknesses found by reasoning
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
    * - timing margin of the DMA engine
-     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` meets the clock with 5 ps to spare and the synthesis step of
-       the layout build with 2 ps. While the engine's paths were shortened, small edits moved the estimate by
-       up to 120 ps and the latest path between modules, so many paths lie close to the period and the
-       margin may not hold in a layout, which has not been run for this version.
+     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` meets the clock with 1 ps to spare. The synthesis step of
+       the layout build met it with 2 ps before the filtered intake's hold count changed and has not been run
+       since. While the engine's paths were shortened, small edits moved the estimate by up to 120 ps and the
+       latest path between modules, so many paths lie close to the period and the margin may not hold in a
+       layout, which has not been run for this version.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and
