@@ -31,9 +31,13 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# ysr_pd has some 13,000 ports, more than its die edge holds at every second track
+# ysr_pd has 16,888 port bits, and the macros of its coefficient store line two of its edges, so its pins go
+# on every track. The macros are placed by bank and column. Hold is repaired 20 ps past zero, because at 10 ps
+# the feedthroughs from job_ctx to the ctx fields of both beats missed hold at BC by 3 ps after extraction.
 ifeq ($(LAYOUT_TOP),ysr_pd)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/ysr_pd_macros.tcl
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # ysr_jacobi has 27,726 port bits, set by its 64 store banks rather than its lanes. At the default utilization
