@@ -49,12 +49,12 @@ Targets not met
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
        exchange of the odd-even ordering travels with its data.
    * - layout of the other units and of the top
-     - Ten units pass at the layout build, each run with its own target (``make -f tools/pnr.mk pnr-unit-UNIT``)
-       or by ``make pnr``, ysr_gram among them with its 16-pixel build. At 64 pixels ysr_gram has not been laid
-       out since its adder tree's root was split, and the root's sum still enters the 48-bit add of the Gram
-       read-modify-write in one stage. ysr_svd and ``ysr_top`` are not laid out whole. ``make pnr`` was stopped
-       for lack of time in the synthesis of ysr_gram, after nine units had passed and ysr_pd had failed, and has
-       not been run to its end.
+     - Eleven units pass at the layout build, each run with its own target (``make -f tools/pnr.mk
+       pnr-unit-UNIT``) or by ``make pnr``, ysr_gram among them with its 16-pixel build. At 64 pixels ysr_gram has
+       not been laid out since its adder tree's root was split, and the root's sum still enters the 48-bit add of
+       the Gram read-modify-write in one stage. ysr_svd and ``ysr_top`` are not laid out whole. ``make pnr`` was
+       stopped for lack of time in the synthesis of ysr_gram, after nine units had passed and ysr_pd had stopped
+       in synthesis, as its own target then did, and has not been run to its end.
    * - layout of ysr_jacobi
      - At 4 lanes the unit is routed with no violation and is equal to its RTL, but setup misses by 152.3 ps
        at WC, from the per-bank select between A and V (``read_from_v``) through the read crossbar, the
@@ -63,12 +63,6 @@ Targets not met
        edges of the die, so each per-bank flag crosses it. The RTL changes that would close these paths are
        given in the timing chapter, section Layouts that miss. Its 27,726 port bits need a core utilization of
        30% with pins on every track.
-   * - layout of ysr_pd with the reconstruction
-     - The unit has not been laid out on the RTL with the reconstruction. Its first layout attempt on that RTL
-       stopped in synthesis, because the filtered beat queue of ysr_pd_recon was then a register array above
-       4,096 bits. The queue now has one register per entry, and the full-size synthesis of ysr_pd meets the
-       clock with 3 ps to spare (``make synth TOP=ysr_pd LIST=rtl/svd.f``), but the layout has not been run
-       again.
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The
@@ -218,6 +212,14 @@ Weaknesses found by reasoning
        the DMA engine returns, and the tile fetch then writes the first beat of each return as the row. The
        testbench of ``svd_gram`` is written for 64-pixel tiles and takes no configuration, so this build is
        only elaborated, synthesized and laid out, not simulated.
+   * - port clock of the unit layouts
+     - A unit is laid out against one virtual clock for its ports, whose latency spans both corners (the
+       early one from the clock tree at BC, the late one at WC). Hold repair therefore pads each input that
+       enters a register directly by the difference at WC, 177 ps in ysr_pd after clock tree synthesis, and
+       outputs read about as much worse for setup at WC. ysr_pd takes 113,243 hold buffers
+       (``make -f tools/pnr.mk pnr-unit-ysr_pd``). Both sides of a port hang on one tree at one corner in the
+       whole design, so the layouts of the units are pessimistic at their ports. A timing mode for each corner
+       would time the ports at their own corner, and has not been tried.
    * - top-level cover points
      - The bins that ``make test`` does not reach are listed with their reasons in
        ``dv/coverage_exclusions.txt``. Among them are faults of the contexts without a fault plan and an

@@ -475,18 +475,18 @@ cannot parse.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives the last routed run of each unit that met every condition of routing and timing. Each unit was
-run alone by its own target, one unit after another. ysr_fire_sched, ysr_rf_store and ysr_pd were run by ``make
--f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, and ysr_compound by ``make -f tools/pnr.mk
-pnr-unit-ysr_compound`` on four cores after its output FIFO moved to the 64-word register file macro. ysr_dma,
-ysr_gram and ysr_svd_sched were run by ``make -f tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=4`` on the RTL with the
-filtered program and stream and the pipelined late paths of the DMA engine, the split multiply array and the
-reconstruction of the SVD engine. ysr_rf_ingress, ysr_regs, ysr_bf_datapath and ysr_delay_gen come from the run
-of ``make pnr`` described below. ysr_jacobi is routed but misses timing, and ysr_pd with the reconstruction stops
-in synthesis (section Layouts that miss). Cells are standard cells after repair (port and hold buffers included,
+The table gives the last routed run of each unit that met every condition of routing and timing. Each unit was run
+alone by its own target, one unit after another. ysr_fire_sched, ysr_rf_store and ysr_pd were run by ``make -f
+tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, ysr_pd on the RTL with the reconstruction and the velocity unit.
+ysr_compound was run by ``make -f tools/pnr.mk pnr-unit-ysr_compound`` on four cores after its output FIFO moved
+to the 64-word register file macro. ysr_dma, ysr_gram and ysr_svd_sched were run by ``make -f tools/pnr.mk
+pnr-unit-UNIT LAYOUT_CORES=4`` on the RTL with the filtered program and stream and the pipelined late paths of the
+DMA engine, the split multiply array and the reconstruction of the SVD engine. ysr_rf_ingress, ysr_regs,
+ysr_bf_datapath and ysr_delay_gen come from the run of ``make pnr`` described below. ysr_jacobi is routed but
+misses timing (section Layouts that miss). Cells are standard cells after repair (port and hold buffers included,
 fillers, taps and decaps left out). Area is the standard-cell area and the die area in square micrometres. Slack
-is in picoseconds after extraction of the routed layout. The run time is that of the layout flow from floorplan
-to final report, on three or four cores of a shared machine.
+is in picoseconds after extraction of the routed layout. The run time is that of the layout flow from floorplan to
+final report, on three or four cores of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -592,16 +592,16 @@ to final report, on three or four cores of a shared machine.
      - 16,672
      - 1.6
    * - ysr_pd
-     - 398,107
+     - 1,001,808
+     - 96
+     - 92,576 / 208,918
+     - +48.6
+     - +16.6
+     - +241.7
+     - +19.1
      - 0
-     - 38,349 / 63,810
-     - +141.2
-     - +1.8
-     - +346.6
-     - +23.0
-     - 0
-     - 296,004
-     - 8.9
+     - 702,271
+     - 21.0
    * - ysr_compound
      - 23,877
      - 25
@@ -629,14 +629,15 @@ to final report, on three or four cores of a shared machine.
 synthesis of ysr_gram, the eleventh unit. The nine units before ysr_pd (ysr_rf_ingress, ysr_fire_sched,
 ysr_svd_sched, ysr_compound, ysr_regs, ysr_bf_datapath, ysr_dma, ysr_delay_gen and ysr_rf_store) each passed
 routing, timing, the equivalence check and the reset check, and ysr_fire_sched, ysr_svd_sched, ysr_compound,
-ysr_dma and ysr_rf_store repeated the figures of their own targets. ysr_pd stopped in synthesis as in its own
-target, and ysr_jacobi was not reached. ysr_gram and ysr_jacobi alone take 15 and 33 minutes, so the whole
-command takes about an hour and a quarter, and it fails on ysr_pd and ysr_jacobi as long as they fail their own
-targets.
+ysr_dma and ysr_rf_store repeated the figures of their own targets. ysr_pd stopped in synthesis, as its own target
+then did, and ysr_jacobi was not reached. ysr_pd now passes its own target, but ``make pnr`` has not been run
+since. ysr_pd, ysr_gram and ysr_jacobi alone take 38, 15 and 33 minutes, so the whole command takes nearly two
+hours, and it fails on ysr_jacobi as long as that unit fails its own target.
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
-(ysr_rf_ingress, ysr_fire_sched) to 15 minutes (ysr_gram). ysr_svd_sched took 1.2 minutes, ysr_compound about 3
-minutes and ysr_dma 4.4 minutes. The routed netlist of each unit was checked as follows.
+(ysr_rf_ingress, ysr_fire_sched) to 38 minutes (ysr_pd), of which the equivalence check took 15. ysr_svd_sched
+took 1.2 minutes, ysr_compound about 3 minutes and ysr_dma 4.4 minutes. The routed netlist of each unit was
+checked as follows.
 
 .. list-table:: checks of the routed netlists
    :header-rows: 1
@@ -672,8 +673,8 @@ minutes and ysr_dma 4.4 minutes. The routed netlist of each unit was checked as 
      - pass, with ``rd_even`` and ``rd_odd`` listed as data (the first run failed on both)
    * - ysr_pd
      - equal
-     - pass, with ``image_beat``, ``p_rd_col_a`` and ``p_rd_col_b`` listed as data (the first run failed on
-       all three)
+     - pass, with ``image_beat``, ``p_rd_col_a``, ``p_rd_col_b``, ``filt_beat`` and ``coef_row`` listed as
+       data (each port failed the first run that had it)
    * - ysr_compound
      - equal
      - pass
@@ -703,10 +704,64 @@ of them registers, and the flow adds 16,224 hold buffers. Its latest path at WC 
 ysr_rf_store holds 96 fakeram7_256x32 macros, an even and an odd bank for each of the 16 channels in each of
 the 3 slots. They take 33,708 of the 77,858 square micrometres of its die.
 
-ysr_pd has 13,163 ports, more than the 10,464 places that every second track leaves along its die edge, and
-with the flow's default the run stops at pin placement. ``pnr/config.mk`` therefore places the pins of this
-unit on every track (``PLACE_PINS_ARGS``). In its run before the reconstruction, its hold slack at BC was the
-smallest of the table, 1.8 ps in a power lane's squarer (``s1_exp`` to ``s2_exp``).
+ysr_pd had 13,163 ports before the reconstruction, more than the 10,464 places that every second track left along
+its die edge, and with the flow's default the run stopped at pin placement. ``pnr/config.mk`` therefore places the
+pins of this unit on every track (``PLACE_PINS_ARGS``). With the reconstruction it has 16,888 port bits, of which
+12,288 are ``proj_acc``, and the macros of the coefficient store line two of its edges.
+
+The layout of ysr_pd with the reconstruction was first tried when the filtered beat queue of ysr_pd_recon
+(``fifo_q``, 16 entries of 517 bits) was still a register array, and the synthesis step stopped at once, because
+the queue's 8,272 bits are above the 4,096 bits that synthesis builds from registers. The queue now has one
+register per entry. The synthesis step then gives 483,784 cells, of which 113,984 are registers and 96 are
+fakeregfile_64x64 macros (48 for each bank of the coefficient store), in 92,186.6 square micrometres, and meets
+the clock with 35 ps to spare by its estimate, from ``s2_tag`` to ``acc_q`` in the velocity unit. At the core
+utilization of 45% the die is 457 micrometres on a side.
+
+The unit was then laid out twice by ``make -f tools/pnr.mk pnr-unit-ysr_pd LAYOUT_CORES=3``. In the first run the
+flow's macro placer put the macros along the edges of the die, but left some of the pairs that hold the same
+column in both banks far apart. The two macros of column 3 ended 338 micrometres apart on the left edge. The bank
+select of such a ``coef_row`` bit lay beside one macro of its pair, and the read data of the other crossed the die
+to it. The run was routed with no violation and its netlist was proved equal to the RTL, but it missed timing.
+
+.. list-table:: first run of ysr_pd with the reconstruction
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - cells after repair, hold buffers among them
+     - 1,037,792, 195,629
+   * - area (cells / die)
+     - 98,457 / 208,918
+   * - nets routed, open, DRC
+     - 773,130, 0, 0
+   * - setup WC
+     - -39.6, from the read data of column 3 of bank 1 to ``coef_row[2864]``, with 631 ps of wire between the
+       macro and the select
+   * - hold BC
+     - -3.2, from ``job_ctx[0]`` to ``image_beat[514]``, and -3.1 to ``filt_beat[514]``
+   * - setup BC, hold WC
+     - +189.2, +36.3
+   * - layout flow
+     - 43.0 minutes
+
+For the second run, ``pnr/ysr_pd_macros.tcl`` places the macros through the flow's ``MACRO_PLACEMENT_TCL``. The
+two macros of a column are stacked, bank 0 at the die edge, with columns 0 to 23 along the bottom edge and 24 to
+47 along the top. Each stack has its pins towards a gap of about 10 micrometres on its west side, where the bank
+select can stand, and 2,759 of the 3,072 ``coef_row`` pins lie on the top and bottom edges. Hold is also repaired
+20 ps past zero for this unit (``HOLD_SLACK_MARGIN``) rather than 10, because the two feedthroughs of ``job_ctx``
+to the ``ctx`` fields of the beats missed hold in the first run. The second run passes every check and gives the
+figures of the results table. Its latest path at WC runs in the accumulator of a power lane (``s1_shift`` to
+``s2_sum``), and hold at BC is tightest between the two registers of a power bank word (``mem`` to ``rdata``). The
+clock tree has 8 levels and a latency of 443 to 460 ps at WC after clock tree synthesis, against 12 levels and 555
+to 576 ps in the first run, and the flow adds 113,243 hold buffers. The layout flow took 21.0 minutes at a peak of
+8.0 GB.
+
+The virtual clock of the ports takes one latency for both corners, the early one from the tree at BC and the late
+one from the tree at WC, so hold repair pads an input that enters a register directly by the difference at WC.
+After clock tree synthesis in the first run, such inputs missed hold by up to 218 ps before repair (``p_rd_a[31]``
+into ``s1_sign`` of a coefficient converter), and the shorter tree of the second run narrows the difference from
+220 to 177 ps.
 
 The output FIFO of ysr_compound is placed as nine fakeregfile_64x64 macros, because the RAM wrapper takes
 the 64-word register file macro for a one-read, one-write RAM of up to 64 words. It was placed as nine
@@ -760,6 +815,11 @@ ports are listed as data. The image beat of ysr_pd is qualified by ``image_valid
 projection read by ``p_rd_valid``, both of which are known after reset. These five ports were added to the
 list after the first run of each unit failed on them, and the check was then run again on the same routed
 netlists (``make -f tools/pnr.mk pnr-reset-UNIT``).
+
+The filtered beat of ysr_pd (``filt_beat``) is qualified by ``filt_valid``. Its coefficient row (``coef_row``) is
+read data of the coefficient store, which the MAC array of ysr_gram takes only a fixed number of cycles after its
+own ``recon_req_valid``. Both were listed after the first run with the reconstruction failed on them, and the
+check then passed on the same routed netlist (``make -f tools/pnr.mk pnr-reset-ysr_pd``) and on the second run.
 
 The Gram write data of ysr_gram (``g_wr_data``) is qualified by ``g_wr_valid``, and its projection
 accumulators (``proj_acc``) are written to the power bank of ysr_pd only under ``proj_valid``. Both were
@@ -834,13 +894,6 @@ The hold miss at BC is on an output fed from a register through one mux. Hold re
 stopped at its buffer limit (84,990 buffers), and the virtual clock of the ports takes one latency for both
 corners, which the flow reports as reading port paths worse than they are. A layout setting that raises the
 buffer limit was not tried, because this run was the unit's last attempt at this release.
-
-ysr_pd was run on the RTL with the reconstruction (``make -f tools/pnr.mk pnr-unit-ysr_pd LAYOUT_CORES=4``), and
-its synthesis step stopped at once, because the filtered beat queue of ysr_pd_recon (``fifo_q``, 16 entries of
-517 bits, 8,272 bits) was then a register array above the 4,096 bits that synthesis builds from registers. The
-queue has since been given one register per entry, and the full-size synthesis of ysr_pd meets the clock
-(results table), but the layout has not been run again. The layout row of ysr_pd comes from its run before the
-reconstruction.
 
 The two earlier runs kept the full multiply arrays and store ports at the layout build, because the tile
 stayed at 64 pixels and the eigensolver's lanes and banks did not then scale with the configuration. Neither
