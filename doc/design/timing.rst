@@ -758,10 +758,11 @@ to 576 ps in the first run, and the flow adds 113,243 hold buffers. The layout f
 8.0 GB.
 
 The virtual clock of the ports takes one latency for both corners, the early one from the tree at BC and the late
-one from the tree at WC, so hold repair pads an input that enters a register directly by the difference at WC.
-After clock tree synthesis in the first run, such inputs missed hold by up to 218 ps before repair (``p_rd_a[31]``
-into ``s1_sign`` of a coefficient converter), and the shorter tree of the second run narrows the difference from
-220 to 177 ps.
+one from the tree at WC, so hold repair pads an input that enters a register directly by the difference at WC. In
+the first run, hold repair after clock tree synthesis found 47,862 endpoints that missed and stopped at its limit
+of 114,737 buffers, with inputs still missing by up to 218 ps (``p_rd_a[31]`` into ``s1_sign`` of a coefficient
+converter). The shorter tree of the second run narrows the difference from 220 to 177 ps, and the same repair
+then ends within its limit, with 101,132 buffers.
 
 The output FIFO of ysr_compound is placed as nine fakeregfile_64x64 macros, because the RAM wrapper takes
 the 64-word register file macro for a one-read, one-write RAM of up to 64 words. It was placed as nine
