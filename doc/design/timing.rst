@@ -108,13 +108,15 @@ Full-size synthesis
 -------------------
 
 ``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the RTL with the
-filtered ensemble and the velocity image, the whole design has 4,757,640 cells, of which 795,544 are registers
-and 2,657 are macros (64 fakeram7_2048x39, 896 fakeram7_256x32, 1,688 fakeregfile_128x64 and 9
-fakeregfile_64x64), in 1,597,827.4 square micrometres. The estimate meets the clock with 18 ps to spare. The
-latest path runs in the delay generator, from the common pipeline register ``stage[17]`` into the magnitude
-register of lane 42. The run took about 12 minutes with four threads on a shared machine.
+filter shift at the coefficient conversion and the run clear that keeps the tile's block, the whole design has
+4,718,747 cells, of which 794,252 are registers and 2,657 are macros (64 fakeram7_2048x39, 896 fakeram7_256x32,
+1,688 fakeregfile_128x64 and 9 fakeregfile_64x64), in 1,595,085.1 square micrometres. The estimate meets the
+clock with 6 ps to spare. The latest path runs in the Gram multiply array, from bit 1 into bit 23 of the low
+accumulator ``acc_low_re``. The run took 11.7 minutes with three threads on a shared machine. The run before
+it, on the RTL with 3 fraction bits in the coefficients, had 4,757,640 cells and met with 18 ps to spare, its
+latest path in the delay generator.
 
-This is the fifth run of the whole design. The first missed by 123 ps on the delay generator's common pipeline
+The run before it was the fifth of the whole design. The first missed by 123 ps on the delay generator's common pipeline
 register ``stage[18]`` into the delay register of lane 44, and the second by 123 ps in the Gram multiply array,
 from the pixel operand ``s0_xr`` into the low partial product ``s1_low``. After the changes to the multiply
 array and the beamforming lane described below, the third missed by 80 ps, from the delay generator's gain
