@@ -519,8 +519,10 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
        values, then a clean job
      -
    * - FilteredIsolationBacklog
-     - context 1 with N = 16, K = 3 and BUS_LIMITS.WRITES = 2 beside three backlogged contexts: frames, images
-       with velocity, filtered buffers and their statuses equal to its solo run, no block dropped
+     - context 1 with N = 16, K = 3 and BUS_LIMITS.WRITES = 2, alone and then beside three backlogged
+       contexts, on a host memory that answers its writes within the frame pace: frames, images with
+       velocity, filtered buffers and their statuses equal to its solo run, samples and phases against the
+       float64 chain, no block, frame or image dropped
      - 14
    * - FilteredKillPhases
      - context 0 (both enables, one block per filtered buffer) killed by a tile read error in the projection
@@ -541,6 +543,40 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
      - FairnessSvd with context 0 (weight 1) using both enables: SVD_CYCLES shares within 5%, every job of
        the window wrote its blocks, and no block, velocity image or image was dropped
      -
+
+FilteredIsolationBacklog checks that a context using the extension with a small K and a low write limit
+drops nothing and writes the same bytes beside backlogged contexts as alone. Its setup follows the
+specification in three points.
+
+* The host memory delays each 64-byte beat by 1 to 12 cycles with probability 0.3. Section Stream hold limit
+  of the chapter Filtered ensemble and velocity keeps a context clear of the hold limit only while it answers
+  its writes within the frame pace. At one beat in 16 cycles a 256-byte burst is offered every 64 cycles, so
+  a context at a write limit of W stays below it when every write is answered within W x 64 cycles of its
+  request, 128 cycles at W = 2. The test measures each write of context 1 from its address handshake to its
+  write response and fails if one takes longer, so that a memory slower than the frame pace cannot cause
+  drops that look like a fault of the design. The test used a delay of 1 to 60 cycles per beat before, and
+  with it the memory, which serves one write at a time, answered 21 of 261 writes of the solo run after more
+  than 128 cycles (at most 243) and the hold limit cut two blocks.
+* The scene of context 1 has its clutter at an amplitude of 2,500 with the blood 10 dB below it, and the
+  cutoffs are lo = 1 and hi = 4. The eigensolver's bound of section Accuracy of the chapter Eigensolver
+  numerics, 8 S N' u x ||G||_2, lies 41.2 dB below the largest eigenvalue at S = 10 and N' = 16, and the
+  float64 chain cannot be met where the selected ranks or the gaps at the cutoffs fall below it. The test
+  therefore requires the smallest selected eigenvalue and both gaps to be at least 10 dB above the bound.
+  Ranks 1 to 3 lie 7.2 to 12.7 dB below the largest and rank 4 14.6 to 15.1 dB, which leaves 24.8 dB. The
+  lower clutter amplitude keeps the shift chosen from the blood level at 0. The test selected ranks 13 to 15
+  of the scene at 50 dB before, which lie in the noise floor of the integer frames, 84 to 93 dB below the
+  largest, and no design can meet -50 dB there.
+* JOBS_DONE counts a job when the SVD engine hands over its image (``job_completed`` in the chapter SVD
+  engine), and IMAGES_WRITTEN follows the write response of the image's status (section Ordering of the
+  chapter Descriptor programs and host memory). The test reads the buffers only once IMAGES_WRITTEN,
+  BLOCKS_WRITTEN with BLOCKS_DROPPED, and every filtered status word that the program model expects have
+  been reached. The test read them at JOBS_DONE before, when the last velocity burst of an image could
+  still be unanswered.
+
+In ``dv/run.py top_multi`` the filtered samples of both jobs are within -67.6 and -67.8 dB of float64 in
+both runs, the phase is within 0.004 x 2^-8 pi RMS of the float64 chain and within 1 LSB of the written
+samples, the longest write answer is 54 cycles alone and 57 beside the other contexts, and no block is
+dropped.
 
 The model tests ``test_filtered_conjugate_one_pixel`` (fault 16), ``test_filtered_end_drops_rest_of_job``
 (fault 15), ``test_extension_load_figures`` (fault 17) and ``test_image_outcome_with_velocity`` (fault 18)
@@ -1366,10 +1402,11 @@ FilteredSmallGridTest fails on the phase at 64 pixels and N = 32. At the ordinar
 samples are within -57.3 dB (N = 8), -60.9 dB (N = 17) and -62.7 dB (N = 32) of float64, and within -56.7 and
 -59.2 dB on the 64-pixel grids (``dv/run.py svd_filtered``). The top-level filtered tests were run by name
 (``dv/run.py SUITE --testcase NAME``) on the RTL with the run clear that keeps the tile's block. Every
-filtered test of ``top`` passes, and so does FilteredKillPhases of ``top_multi``, while
-FilteredIsolationBacklog fails. FilteredSlowResponses and FairnessSvdFilteredShort of ``top_targets_faults``
+filtered test of ``top`` passes, and so does FilteredKillPhases of ``top_multi``. FilteredIsolationBacklog
+of ``top_multi`` passes with the setup described in section Filtered ensemble and velocity and was run by
+name on the RTL of this release. FilteredSlowResponses and FairnessSvdFilteredShort of ``top_targets_faults``
 pass. ``make test`` runs every suite that is not marked slow, from random initial register values on the
-seeds of each suite, and FilteredSmallGridTest and FilteredIsolationBacklog are listed as known failures.
+seeds of each suite, and FilteredSmallGridTest is listed as a known failure.
 The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
 design and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
 this release. No other seed was run. The cover points that no test reaches

@@ -6,9 +6,18 @@ from filtered import TILE_READ_CLASS, FilteredMixin, rebuild_images, scene_shift
 from regmap import DEAD_BIT, EVENT_DATA_READ, EVENT_DATA_WRITE, IRQ_DEAD
 from scene import ContextSetup, Scene
 from tb import TopTest
-from ysr_model import memory
+from ysr_model import memory, svd
 
 QUIET = 1
+
+# the quiet context's blood ranks 1 to 3 lie 7 to 13 dB below the clutter, far above the eigensolver's bound
+CLUTTER_TO_BLOOD_DB = 10.0
+CLUTTER_AMPLITUDE = 2500.0
+
+# one 256-byte burst per 64 cycles at the frame pace of one beat in 16 cycles
+BURST_PACE_CYCLES = 64
+SINGLE_PRECISION_UNIT = 2.0 ** -24
+RANK_MARGIN_DB = 10.0
 
 
 @pyuvm.test()
@@ -19,64 +28,134 @@ class FilteredIsolationBacklog(FilteredMixin, TopTest):
     jobs = 2
 
     def quiet(self, relocated=False):
-        setup = ContextSetup(QUIET, frames=16, hop=16, lo=13, hi=16, ring_frames=32, bus_writes=2)
+        setup = ContextSetup(QUIET, frames=16, hop=16, lo=1, hi=4, ring_frames=32, bus_writes=2)
         if relocated:
             setup.rebuild_programs(ring_descriptor_offset=0x400, image_descriptor_offset=0xC00,
                                    ring_data_offset=0x40000, image_data_offset=0xC0000)
-        return with_filter(setup, shift=scene_shift(Scene(self.seed, setup), setup), buffers=self.jobs,
-                           buffer_blocks=4, block=2, relocated=relocated)
+        scene = Scene(self.seed, setup, clutter_to_blood_db=CLUTTER_TO_BLOOD_DB, clutter_amplitude=CLUTTER_AMPLITUDE)
+        with_filter(setup, shift=scene_shift(scene, setup), buffers=self.jobs, buffer_blocks=4, block=2,
+                    relocated=relocated)
+        return setup, scene
 
-    async def quiet_run(self, setup):
+    def check_rank_margin(self, setup, ensemble, number):
+        # the selected eigenvalues and the gaps at the cutoffs must stand clear of the eigensolver's error bound,
+        # or no design could hold the filtered ensemble to the float64 chain
+        values, _ = svd.eigen_decomposition(ensemble)
+        size = setup.frames + setup.frames % 2
+        bound = 8 * setup.sweeps * size * SINGLE_PRECISION_UNIT * values[0]
+        gaps = [values[setup.lo - 1] - values[setup.lo]] if setup.lo else []
+        if setup.hi < setup.frames:
+            gaps.append(values[setup.hi - 1] - values[setup.hi])
+        margin = 10 * np.log10(min([values[setup.hi - 1]] + gaps) / bound)
+        if margin < RANK_MARGIN_DB:
+            self.errors.append(f"context {setup.ctx} job {number}: the selected ranks stand {margin:.1f} dB clear "
+                               f"of the eigensolver's bound, {RANK_MARGIN_DB} dB needed")
+        levels = [round(float(10 * np.log10(value / values[0])), 1) for value in values]
+        text = f"job {number} ranks {setup.lo} to {setup.hi - 1} at {levels[setup.lo:setup.hi]} dB"
+        if setup.hi < setup.frames:
+            text += f" and rank {setup.hi} at {levels[setup.hi]} dB"
+        return text + f", {margin:.1f} dB clear of the bound at {10 * np.log10(bound / values[0]):.1f} dB"
+
+    def answer_times(self, ctx, since):
+        # cycles from each write request of the context to its response, which come in request order per ID;
+        # a request still unanswered counts with its age
+        issued = {}
+        for request in self.memory.requests_of(ctx, write=True):
+            if request.cycle >= since:
+                issued.setdefault(request.ident, []).append(request.cycle)
+        times = []
+        for cycle, ident, _ in self.memory.write_responses:
+            if cycle < since or ident >> 3 != ctx:
+                continue
+            if not issued.get(ident):
+                self.errors.append(f"context {ctx}: write response of ID {ident:#x} at cycle {cycle} with no request")
+                continue
+            times.append(cycle - issued[ident].pop(0))
+        times += [self.memory.cycle - cycle for queue in issued.values() for cycle in queue]
+        return times
+
+    async def quiet_run(self, setup, since):
         tiles = memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
         groups = setup.frames + (self.jobs - 1) * setup.hop
         self.board.stop_after[QUIET] = groups
         await self.wait_frames(setup, groups, cycles=600_000)
         await self.wait_counter(QUIET, "JOBS_DONE", self.jobs, cycles=600_000, step=256)
 
+        # JOBS_DONE counts a job when its image is handed over, IMAGES_WRITTEN once the image's status is answered
+        await self.wait_counter(QUIET, "IMAGES_WRITTEN", self.jobs, cycles=100_000, step=64)
+
         async def settled():
             done = await self.host.read_context(QUIET, "BLOCKS_WRITTEN")
             return done + await self.host.read_context(QUIET, "BLOCKS_DROPPED") >= self.jobs * tiles
 
         await self.wait_for(settled, "the quiet context's blocks", 100_000, step=128)
-        frames = self.check_frames(setup, required=groups)
         program = memory.FilteredProgram(setup.filtered)
         results = [program.job(tiles, setup.frames) for _ in range(self.jobs)]
+
+        async def statuses_written():
+            return all(self.filtered_status(setup, index) for index in program.statuses)
+
+        await self.wait_for(statuses_written, "the quiet context's filtered statuses", 100_000, step=64)
+
+        times = self.answer_times(QUIET, since)
+        bound = max(1, setup.bus_writes) * BURST_PACE_CYCLES
+        if not times:
+            self.errors.append(f"context {QUIET}: no write answered")
+        elif max(times) > bound:
+            late = len([time for time in times if time > bound])
+            self.errors.append(f"host memory too slow for the test: {late} of {len(times)} writes of context "
+                               f"{QUIET} answered after more than {bound} cycles, the longest after {max(times)}")
+
+        frames = self.check_frames(setup, required=groups)
         figures = self.check_filtered_jobs(setup, frames, program, results)
+        phases = []
+        margins = []
         for number in range(self.jobs):
             ensemble = np.stack(frames[number * setup.hop:number * setup.hop + setup.frames])
-            self.check_velocity(setup, number, ensemble, self.job_samples(setup, results[number]["placed"], program))
-        await self.check_counters(QUIET, blocks_dropped=0, frames_dropped=0, images_dropped=0)
+            margins.append(self.check_rank_margin(setup, ensemble, number))
+            written = self.job_samples(setup, results[number]["placed"], program)
+            phases.append(self.check_velocity(setup, number, ensemble, written))
+        await self.check_counters(QUIET, blocks_dropped=0, frames_dropped=0, images_dropped=0,
+                                  images_written=self.jobs, blocks_written=program.blocks_written)
         stored = dict(frames=frames[:groups])
         image_size = memory.frame_bytes(setup.pixels) + memory.velocity_bytes(setup.pixels)
         stored["images"] = [self.memory.read_bytes(buffer.address, image_size) for buffer in setup.images[:self.jobs]]
         stored["filtered"] = [self.memory.read_bytes(buffer.address, buffer.req_count) for buffer in setup.filtered]
         stored["statuses"] = [self.filtered_status(setup, index) for index in range(len(setup.filtered))]
-        return stored, figures
+        rms = [round(figure.get("rms", float("nan")) / np.pi * 256, 3) for figure in phases]
+        summary = (f"filtered NRMSE {[round(e, 1) for e in figures if e is not None]} dB, phase {rms} x 2^-8 pi RMS "
+                   f"and within {[figure.get('lsb') for figure in phases]} LSB of the written samples, writes "
+                   f"answered within {max(times, default=0)} cycles (bound {bound}), BLOCKS_DROPPED "
+                   f"{await self.host.read_context(QUIET, 'BLOCKS_DROPPED')}; " + "; ".join(margins))
+        return stored, summary
 
     async def scenario(self):
         self.cycle_limit = 1_500_000
-        self.memory.set_latency(0.3, 60)
-        alone = self.quiet()
-        await self.start_filtered(alone)
-        solo, figures = await self.quiet_run(alone)
-        self.logger.info(f"solo run: filtered NRMSE {[round(e, 1) for e in figures if e is not None]} dB")
+        self.memory.set_latency(0.3, 12)
+        alone, scene = self.quiet()
+        since = self.memory.cycle
+        await self.start_filtered(alone, scene)
+        solo, summary = await self.quiet_run(alone, since)
+        self.logger.info(f"solo run: {summary}")
         await self.host.stop(QUIET)
         await self.reset()
         self.board.reset_state(clear_history=True)
         self.board.stop_after.clear()
         self.setups.clear()
 
-        quiet = self.quiet(relocated=True)
+        quiet, scene = self.quiet(relocated=True)
         others = [ContextSetup(2), ContextSetup(3, frames=8, hop=4, hi=8, ring_frames=12)]
         busy = ContextSetup(4)
         with_filter(busy, shift=scene_shift(Scene(self.seed, busy), busy), buffers=8)
+        since = self.memory.cycle
         for setup in [busy] + others:
             if setup is busy:
                 await self.start_filtered(setup)
             else:
                 await self.start_context(setup)
-        await self.start_filtered(quiet)
-        shared, _ = await self.quiet_run(quiet)
+        await self.start_filtered(quiet, scene)
+        shared, summary = await self.quiet_run(quiet, since)
+        self.logger.info(f"beside the other contexts: {summary}")
 
         for number, (seen, expected) in enumerate(zip(shared["frames"], solo["frames"])):
             if not np.array_equal(seen, expected):
