@@ -24,35 +24,6 @@ Failing tests
        passes at 0.49 x 2^-8 pi. The cause has not been analysed. The integer chain can miss the limit at this
        size from the formats alone (phase limit on small grids below), and the eigenvectors of the solver add
        their own error.
-   * - ``top_multi`` FilteredIsolationBacklog
-     - Context 1 drops filtered blocks in its first job (BLOCKS_DROPPED 2 in the solo run and 3 beside the
-       other contexts), so its first filtered buffer carries drop-before and differs between the two runs.
-       Each cut block had held the stream for 256 cycles at the context's write limit of 2 with a burst ready
-       to issue, which the stream hold limit counts. The testbench's host memory serves writes one at a time
-       and delays each 64-byte beat by 1 to 60 cycles with probability 0.3, about 41 cycles for a 256-byte
-       burst. The filtered stream alone needs one burst in 64 cycles, and the context's frames and images
-       share the memory with it, so the write responses of the cut block of the solo run took 150 to 200
-       cycles, where two writes at the frame pace must be answered within 128. The context therefore does not
-       answer its writes within the frame pace, and section Stream hold limit of the chapter Filtered ensemble
-       and velocity allows the drop. A run of the test with the memory delay at probability 0.05, which the
-       suite does not hold, dropped no block, and the run beside the other contexts equalled the solo run. In
-       that run the filtered ensembles of both jobs still missed the -50 dB limit against float64 (5.4 and
-       2.5 dB) and their velocity phases the float64 chain (34.6 and 54.9 x 2^-8 pi RMS). The selected ranks
-       13 to 15 lie in the noise floor of the integer frames. The eigenvalues of ranks 8 to 15 of both
-       ensembles are 84 to 93 dB below the largest, with 0.4 dB between ranks 12 and 13, while the
-       eigensolver's bound of section Accuracy of the chapter Eigensolver numerics, 8 S N' u x ||G||_2, is
-       about 41 dB below it at S = 10 and N' = 16. A numpy calculation on the test's scene, which the
-       repository does not hold, moves the float64 filtered ensemble of ranks 13 to 15 by -31 to -35 dB for a
-       perturbation of the Gram matrix of 10^-12 ||G||_2, and by -0.2 dB for one of 10^-10 ||G||_2, so the
-       -50 dB limit cannot be met with lo = 13 and hi = 16 on this scene. The velocity image of the second job
-       of the solo run at probability 0.3 disagrees with that job's written samples (pixel 242, phase 0
-       against -29509) although the job dropped nothing, and so the image differs from the run beside the
-       other contexts. The test reads the image buffers once JOBS_DONE and the block counts are reached, but
-       JOBS_DONE counts a job when the SVD engine hands over its image, not when the image is written. A
-       record of the bus requests of that run shows the image's last velocity burst (pixels 128 to 255) issued
-       and not yet answered when the test stopped the context and reset the design. IMAGES_WRITTEN, which
-       follows the write response of the image's status, marks the image as written. The other contexts'
-       frames and images match their solo runs.
    * - ``dma`` test_slow_w_channel_frame_image
      - A frame and an image are each cut after 259 refused cycles, so FRAMES_DROPPED and IMAGES_DROPPED count
        one each. Their context is at its write limit of 2 in these cycles, but no burst of theirs waits to be
@@ -260,7 +231,7 @@ Weaknesses found by reasoning
        ``python -m pytest dv/model`` (test_fixed_chain_phase_at_ordinary_level).
    * - top-level tests of the filtered ensemble
      - Every filtered test of ``top`` passes, FilteredAbortPoints and FilteredEnsembleOnly among them.
-       FilteredKillPhases of ``top_multi`` passes and FilteredIsolationBacklog fails. FilteredSlowResponses and
+       FilteredKillPhases and FilteredIsolationBacklog of ``top_multi`` pass. FilteredSlowResponses and
        FairnessSvdFilteredShort of ``top_targets_faults`` pass. The short fairness run, with context 2 using the
        extension, gives a worst deviation of -5.80% from the share, inside the allowance of the short run. The
        full-length run FairnessSvdFiltered of the slow suite ``top_targets`` passes with context 0, the
@@ -268,6 +239,16 @@ Weaknesses found by reasoning
        the requirements. Its window is closed at 20 jobs of context 0 rather than at 300 jobs in all (section
        Performance and fairness of the test plan). No full-length test runs the extension on the contexts of
        weight 2, 4 or 8.
+   * - image reads after JOBS_DONE
+     - Several top-level filtered tests read the image buffers a fixed 600 cycles after JOBS_DONE and the
+       block counts rather than after IMAGES_WRITTEN: the tests that use ``run_jobs`` (FilteredEndToEnd,
+       FilteredSmallBuffer, FilteredSingleRank, FilteredEnsembleOnly, VelocitySkipped and the last job of
+       FilteredAbortPoints and FilteredResetInReconstruction), FilteredProgramEndsMidJob and
+       FilteredStalePrefetchWake of ``top``, and FilteredKillPhases of ``top_multi``. JOBS_DONE counts a job
+       when the SVD engine hands over its image, before the image's last bursts and status are answered.
+       These tests set no memory latency and pass. An image read too early shows as a wrong status word or
+       phase in their checks, so the settle time risks a spurious failure on a slower memory rather than a
+       missed fault.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in

@@ -1403,10 +1403,11 @@ samples are within -57.3 dB (N = 8), -60.9 dB (N = 17) and -62.7 dB (N = 32) of 
 -59.2 dB on the 64-pixel grids (``dv/run.py svd_filtered``). The top-level filtered tests were run by name
 (``dv/run.py SUITE --testcase NAME``) on the RTL with the run clear that keeps the tile's block. Every
 filtered test of ``top`` passes, and so does FilteredKillPhases of ``top_multi``. FilteredIsolationBacklog
-of ``top_multi`` passes with the setup described in section Filtered ensemble and velocity and was run by
-name on the RTL of this release. FilteredSlowResponses and FairnessSvdFilteredShort of ``top_targets_faults``
-pass. ``make test`` runs every suite that is not marked slow, from random initial register values on the
-seeds of each suite, and FilteredSmallGridTest is listed as a known failure.
+of ``top_multi`` passes with the setup described in section Filtered ensemble and velocity, run by name and
+with the rest of ``top_multi`` (11 of 11 tests pass) on the RTL of this release. FilteredSlowResponses and
+FairnessSvdFilteredShort of ``top_targets_faults`` pass. ``make test`` runs every suite that is not marked
+slow, from random initial register values on the seeds of each suite, and FilteredSmallGridTest is listed as
+a known failure.
 The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
 design and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
 this release. No other seed was run. The cover points that no test reaches
