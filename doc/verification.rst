@@ -447,21 +447,21 @@ The suite ``svd_filtered`` (``dv/svd/test_svd_filtered.py``) runs these checks o
    * - FilteredSyntheticTest
      - N = 8, 17 and 32 on 50 dB synthetic ensembles of 128 or 256 pixels, at both clutter levels, every limit
        above and the stream's pace
-     - 14, 16
+     - 18, 20
    * - FilteredSmallGridTest
      - N = 8 and 32 on 64-pixel grids at the ordinary level, every limit above and the stream's pace
-     - 16
+     - 20
    * - FilteredCornerTest
      - K = 1, K = N, rank-one clutter below the cutoff, an all-zero ensemble (zero samples, phase 0),
        repeated eigenvalues, a shift that saturates, blood with a known phase step per frame
-     - 16
+     - 20
    * - FilteredConjugateTest
      - one pixel, N = 2, S = (a, -ia), lo = 0, hi = 1: samples S within 1 LSB and phase -16384 within 2 LSB
-     - 16
+     - 20
    * - FilteredTimingTest
      - the same job off, with the ensemble, with velocity and with both (N = 8, K = 3 and N = 32, K = 30):
        power image bit-identical, extra cycles within the bound, pace
-     - 14
+     - 18
    * - FilteredAbortTest
      - kill and run clear in the projection and in the reconstruction: both streams aborted with no beat in
        or after the abort cycle, a run clear ends on a block boundary with correct blocks, the next job clean
@@ -485,7 +485,7 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
    * - FilteredProgramEndsMidJob
      - a buffer that holds two of four blocks: the job's last two blocks dropped, a wake after the first drop
        serves the next job in the new buffer from tile 0, the job after that dropped whole
-     - 15
+     - 19
    * - FilteredStalePrefetchWake
      - a block appended and a wake written after the program read its end, the next job in the new block with
        no drop
@@ -504,7 +504,7 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
    * - VelocitySkipped
      - velocity only, a buffer that holds the power image alone: status bit 27, VELOCITIES_SKIPPED, the cause,
        nothing written behind it
-     - 18
+     - 22
    * - FilteredWriteError, FilteredWindowViolation
      - an error response to a filtered write (event 0x03) and a filtered buffer outside the window (0x05)
      -
@@ -523,7 +523,7 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
        contexts, on a host memory that answers its writes within the frame pace: frames, images with
        velocity, filtered buffers and their statuses equal to its solo run, samples and phases against the
        float64 chain, no block, frame or image dropped
-     - 14
+     - 18
    * - FilteredKillPhases
      - context 0 (both enables, one block per filtered buffer) killed by a tile read error in the projection
        and, after a dead clear, by a filtered write error in the reconstruction, while context 1 runs with the
