@@ -17,7 +17,7 @@ DONE_LINE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 
 # proofs that find a real fault; each is listed in doc/known_issues.rst and must keep failing by a
 # counterexample, never by an error
-KNOWN_FAILURES = {"dma_filtered_abort"}
+KNOWN_FAILURES = set()
 
 
 def proofs():

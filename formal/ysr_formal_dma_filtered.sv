@@ -123,7 +123,8 @@ module ysr_formal_dma_filtered
   );
 
   ysr_dma_hold_check #(
-      .Contexts(Contexts)
+      .Contexts (Contexts),
+      .HoldSlack(5)
   ) hold_check (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -261,6 +262,8 @@ module ysr_formal_dma_filtered
         // the current buffer stays until the unit retires it, and holds at least one page
         assume (!head_kept[c] || (head_valid[c] && head[c] == head_last[c]));
         assume (!head_valid[c] || head[c].count != '0);
+        // the bus unit takes the requests of a dead context at once
+        assume (!(write_full[c] && dead[c]));
       end
       // a job starts between jobs of its context, with one to max_frames frames per block
       assume (!start_valid || (32'(start_ctx) < Contexts && !job_active[start_ctx[CtxIndexW-1:0]] &&
@@ -286,10 +289,6 @@ module ysr_formal_dma_filtered
       assume (!filt_valid || filt_beat.ctx == '0);
       assume (!start_valid || (start_ctx == '0 && start_frames == FrameCountW'(1)));
       assume (kill_now == '0 && head_valid[0] && head[0].count == CountW'(4));
-`else
-      // no job is aborted while its block drains, because a cut after such an abort restores the buffer's
-      // fill, a known issue that the abort proof keeps
-      assume (!(abort_valid && dut.intake == StateDrain && dut.current == abort_ctx));
 `endif
 `ifdef HOLD_CHECK
       // a bus that takes every request of a context below its write limit at once, and every W beat
@@ -373,9 +372,11 @@ module ysr_formal_dma_filtered
               ((dut.intake != StateWrite && dut.intake != StateDiscard) || in_block ||
                (filt_waiting && last_ctx == dut.current)) &&
               (dut.intake == StateWrite || dut.intake == StateDiscard || !in_block) &&
-              ((dut.intake != StateWrite && dut.intake != StateDrain) || !dut.end_due[dut.cur]));
+              ((dut.intake != StateWrite && dut.intake != StateDrain) || !dut.end_due[dut.cur]) &&
+              (!dut.abandoned || dut.intake == StateIdle || dut.intake == StateDrain));
       burst_unit_state :
-      assert ((dut.intake != StateDrain ||
+      assert ((dut.intake != StateDrain || (!dut.u_burst.discarding && dut.current == check.port_ctx)) &&
+              (dut.intake != StateDrain || dut.abandoned ||
                (!burst_busy && !flushed && 32'(dut.u_burst.bursts) == 32'(open_frames))) &&
               (!dut.u_burst.abort_pending || dut.u_burst.active) &&
               dut.u_burst.active_ctx == check.port_ctx &&
@@ -395,11 +396,13 @@ module ysr_formal_dma_filtered
               (dut.u_burst.active && !dut.u_burst.abort_pending && dut.current == check.port_ctx &&
                (dut.current_dead || (check.live && check.live_ctx == dut.cur))));
       draining_block_live :
-      assert (dut.intake != StateDrain || dut.current_dead || (dut.burst_drained && !check.live) ||
+      assert (dut.intake != StateDrain || dut.current_dead || (dut.abandoned && !check.live) ||
+              (dut.burst_drained && !check.live) ||
               (!dut.burst_drained && check.live && !dut.u_burst.discarding));
       live_block_kept :
       assert (!check.live || (check.port_open && check.port_ctx == ctx_t'(check.live_ctx) &&
                               !dut.end_due[check.live_ctx] && !cut_seen && dut.cur == check.live_ctx &&
+                              !dut.abandoned &&
                               dut.used[check.live_ctx] &&
                               ((job_active[check.live_ctx] && !check.job_first[check.live_ctx]) ||
                                (dut.intake == StateDrain && dut.current_end)) &&
@@ -420,7 +423,7 @@ module ysr_formal_dma_filtered
         unused_buffer_empty : assert (dut.used[c] || dut.fill[c] == '0);
         job_after_retire :
         assert (!check.job_first[c] || dut.cur != CtxIndexW'(c) || dut.current_dead ||
-                (dut.intake != StateWrite && (dut.intake != StateDrain || dut.current_end)));
+                (dut.intake != StateWrite && (dut.intake != StateDrain || dut.current_end || dut.abandoned)));
         job_first_retired :
         assert ((job_active[c] && !check.job_first[c]) || check.used[c] == '0 || dut.end_due[c] ||
                 (dut.intake == StateDrain && dut.current_end && dut.cur == CtxIndexW'(c)));
@@ -441,9 +444,10 @@ module ysr_formal_dma_filtered
       assert (32'(dut.hold) <= StreamHoldMax &&
               (dut.intake != StateDecide || 32'(hold_check.charge) <= hold_plus + 1) &&
               (dut.intake != StateWrite || 32'(hold_check.charge) <= hold_plus + 2) &&
-              (dut.intake != StateDrain || 32'(hold_check.charge) <= hold_plus + 2) &&
+              (dut.intake != StateDrain || 32'(hold_check.charge) <= hold_plus + 2 +
+               (dut.abandoned ? 2 - 32'(dut.u_burst.abort_pending) : 0)) &&
               (dut.intake != StateDiscard || 32'(hold_check.charge) <= hold_plus + 3) &&
-              (dut.intake != StateIdle || 32'(hold_check.charge) <= hold_plus + 3));
+              (dut.intake != StateIdle || 32'(hold_check.charge) <= hold_plus + 3 + 2 * 32'(dut.abandoned)));
     end
   end
 `endif

@@ -75,6 +75,8 @@ module ysr_dma_filtered
   logic held;
   logic late;
   logic cut;
+  logic cut_live;
+  logic abandoned;
 
   // per-context job state
   logic [FrameCountW-1:0] block_pages[Contexts];
@@ -144,6 +146,7 @@ module ysr_dma_filtered
   logic fits;
   logic room;
   logic abort_hit;
+  logic abort_drain;
   logic decide_write;
   logic decide_retire;
   logic decide_drop;
@@ -162,6 +165,7 @@ module ysr_dma_filtered
   assign burst_page = head[cur].page + PageW'(fill[cur]);
   assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle) &&
       (intake != IntakeDrain);
+  assign abort_drain = abort_valid && (abort_ctx == current) && (intake == IntakeDrain);
 
   always_comb begin
     decide_write  = 1'b0;
@@ -198,7 +202,10 @@ module ysr_dma_filtered
   end
 
   assign late = (32'(hold) >= StreamHoldMax);
-  assign cut  = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
+  assign cut = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
+  // the cut of an abandoned block only turns its bursts into discards, because the abort has already
+  // reset the job state that a cut restores
+  assign cut_live = cut && !abandoned;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,6 +244,7 @@ module ysr_dma_filtered
       current_slot <= '0;
       current_fill <= '0;
       current_end <= 1'b0;
+      abandoned <= 1'b0;
     end else begin
       unique case (intake)
         IntakeIdle: begin
@@ -245,6 +253,7 @@ module ysr_dma_filtered
             current <= filt_beat.ctx;
             current_hot <= Contexts'(1) << filt_beat.ctx;
             current_end <= 1'b0;
+            abandoned <= 1'b0;
           end
         end
         IntakeDecide: begin
@@ -260,9 +269,12 @@ module ysr_dma_filtered
             intake <= filt_beat.block_last ? IntakeIdle : IntakeDiscard;
           end
         end
+        // the bursts of an aborted block drain on its context's account, so that they never hold the
+        // decision of another context's block
         IntakeWrite: begin
           if (abort_hit) begin
-            intake <= IntakeIdle;
+            intake <= IntakeDrain;
+            abandoned <= 1'b1;
           end else if (beat_take && filt_beat.block_last) begin
             intake <= current_dead ? IntakeIdle : IntakeDrain;
             current_end <= filt_beat.last;
@@ -273,6 +285,9 @@ module ysr_dma_filtered
         IntakeDrain: begin
           if (burst_drained || current_dead || cut) begin
             intake <= IntakeIdle;
+          end
+          if (abort_drain) begin
+            abandoned <= 1'b1;
           end
         end
         default: begin
@@ -436,14 +451,15 @@ module ysr_dma_filtered
             fill[c] <= fill_sum[CountW-1:0];
             used[c] <= 1'b1;
           end
-          if (decide_drop || cut) begin
+          if (decide_drop || cut_live) begin
             dropping[c] <= 1'b1;
             drop_pending[c] <= 1'b1;
           end
-          if (cut) begin
+          if (cut_live) begin
             fill[c] <= current_fill;
           end
-          if ((end_seen || drain_end) && used[c]) begin
+          // an abort in the cycle that ends the drain wins, so the job end never finds its buffer cleared
+          if ((end_seen || drain_end) && used[c] && !(abort_valid && (abort_ctx == ctx_t'(c)))) begin
             end_due[c] <= 1'b1;
           end
         end
@@ -482,7 +498,7 @@ module ysr_dma_filtered
     if (push_valid && !decide_write) begin
       head_pop[push_ctx] = 1'b1;
     end
-    blocks_dropped[cur] = decide_drop || cut;
+    blocks_dropped[cur] = decide_drop || cut_live;
     blocks_written[complete_index] = complete_valid && !done.is_status && !done_cut;
   end
 

@@ -638,6 +638,103 @@ async def test_filtered_abort(dut):
     env.check_clean()
 
 
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_abort_beside_fast(dut):
+    """A block of a context at a write limit of 1, with write responses slower than the hold limit, is aborted
+    with bursts still queued. The next job of a fast context waits at most the hold limit for them and is
+    written in full, and the slow context's next job writes its buffer from the start."""
+    env = Environment(dut, 71, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    slow, fast = 0, 3
+    frames = 16
+    size = frames * TILE_BYTES
+    models = {}
+    for ctx in (slow, fast):
+        area, block = filtered_area(ctx), filtered_blocks(ctx)
+        env.write_block(block, [(TILES * size, area, 1), (TILES * size, area + 0x4000, 1)])
+        env.configure(ctx, filter_cmdptr=block | 2, cols=COLS, rows=ROWS, write_limit=1 if ctx == slow else 8)
+        await env.run_context(ctx)
+        models[ctx] = FilteredModel(Program(env.read_word, block | 2))
+    await env.settle()
+    slow_area = filtered_area(slow)
+    env.writer.slow_ranges.append((slow_area, slow_area + 0x8000, (300, 400)))
+
+    # the first burst is issued and the next two wait in the packer for the slow context's write limit
+    await env.filt_start(slow, frames)
+    models[slow].start(frames)
+    await env.send_block(slow, env.random_beats(TILE_BEATS * frames), count=10)
+    await env.filt_abort(slow)
+    models[slow].abort()
+
+    written = []
+    held = await send_job(env, fast, frames, TILES, models[fast], written=written)
+    await env.settle(limit=60000)
+    dut._log.info(f"fast blocks held {held} cycles behind the aborted block")
+    assert max(held) <= HOLD_LIMIT + HOLD_SLACK + TILE_BEATS * frames, held
+    check_filtered(env, fast, models[fast], written)
+    assert env.read_word(filtered_blocks(slow) + 12) == 0
+    assert env.pulses["blocks_written"][slow] == 0
+    assert env.pulses["blocks_dropped"][slow] == 0
+
+    assert env.most_writes[slow] <= 1
+
+    env.writer.slow_ranges.clear()
+    env.configure(slow, filter_cmdptr=filtered_blocks(slow) | 2, cols=COLS, rows=ROWS, write_limit=8)
+    written = []
+    await send_job(env, slow, frames, TILES, models[slow], written=written)
+    await env.settle(limit=60000)
+    assert [address for address, _ in written] == [slow_area + size * tile for tile in range(TILES)]
+    check_filtered(env, slow, models[slow], written)
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_abort_in_drain(dut):
+    """A job of one-frame blocks is aborted while its second block waits for the write limit. The next job's
+    first beat waits until that block is cut at the hold limit, and the job is then written from the start of
+    the same buffer."""
+    env = Environment(dut, 79, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    ctx = 2
+    area, block = filtered_area(ctx), filtered_blocks(ctx)
+    env.write_block(block, [(4 * TILE_BYTES, area, 1), (4 * TILE_BYTES, area + 0x2000, 1)])
+    env.configure(ctx, filter_cmdptr=block | 2, cols=COLS, rows=ROWS, write_limit=1)
+    await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block | 2))
+    await env.settle()
+
+    # the first block's response comes well after the cut of the second, which is then discarded
+    env.writer.slow_ranges.append((area, area + TILE_BYTES, (340, 400)))
+    await env.filt_start(ctx, 1)
+    model.start(1)
+    for _ in range(2):
+        model.block()
+        await env.send_block(ctx, env.random_beats(TILE_BEATS))
+    model.written.pop()
+    await env.filt_abort(ctx)
+    model.abort()
+    while not env.writer.responses:
+        await RisingEdge(dut.clk)
+    env.writer.slow_ranges.clear()
+
+    written = []
+    held = await send_job(env, ctx, 1, TILES, model, written=written)
+    await env.settle(limit=20000)
+    dut._log.info(f"next job's blocks held {held} cycles")
+    assert held[0] >= HOLD_LIMIT, held
+    assert [address for address, _ in written] == [area + TILE_BYTES * tile for tile in range(TILES)]
+    check_filtered(env, ctx, model, written)
+    assert env.read_word(block + 12) == status_word(TILE_BYTES, True, False)
+    assert env.most_writes[ctx] <= 1
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_velocity_image(dut):
     """Velocity beats go behind the power image in their own order. A buffer with room for the power image only

@@ -25,7 +25,8 @@ bind ysr_dma_filtered ysr_dma_filtered_check #(
 );
 
 bind ysr_dma_filtered ysr_dma_hold_check #(
-    .Contexts(Contexts)
+    .Contexts (Contexts),
+    .HoldSlack(5)
 ) u_hold_check (
     .clk         (clk),
     .rst_n       (rst_n),
