@@ -100,7 +100,7 @@ module ysr_formal_dma_image
 
   ysr_dma_hold_check #(
       .Contexts (Contexts),
-      .HoldSlack(5)
+      .HoldSlack(6)
   ) hold_check (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -221,9 +221,6 @@ module ysr_formal_dma_image
       assume (!image_valid || !(abort_valid && abort_ctx == image_beat.ctx));
       assume (!start_valid || 32'(start_ctx) < Contexts);
       assume (!abort_valid || 32'(abort_ctx) < Contexts);
-      // no image is aborted while it is written, because its bursts would then hold the next image
-      // without a limit, a known issue
-      assume (!(abort_valid && dut.intake == StateWrite && dut.current == abort_ctx));
       // the bus answers only open writes, and pops a W beat or takes a request only when offered
       assume (!b_valid || (32'(b_ctx) < Contexts && writes_open[b_ctx[CtxIndexW-1:0]] != '0));
       assume (!data_pop || data_valid);
@@ -282,10 +279,10 @@ module ysr_formal_dma_image
               (dut.intake != StateDecide ||
                32'(hold_check.charge) <= hold_plus + 1 + 32'(dut.burst_drained)) &&
               (dut.intake != StateWrite || 32'(hold_check.charge) <= hold_plus + 3) &&
-              (dut.intake != StateDrain ||
-               32'(hold_check.charge) <= hold_plus + 3 + 32'(!dut.u_burst.abort_pending)) &&
+              (dut.intake != StateDrain || 32'(hold_check.charge) <=
+               hold_plus + 3 + 32'(!dut.u_burst.abort_pending) + 32'(dut.abandoned)) &&
               (dut.intake != StateDiscard || 32'(hold_check.charge) <= hold_plus + 4) &&
-              (dut.intake != StateIdle || 32'(hold_check.charge) <= hold_plus + 5));
+              (dut.intake != StateIdle || 32'(hold_check.charge) <= hold_plus + 5 + 32'(dut.abandoned)));
     end
   end
 

@@ -79,6 +79,8 @@ module ysr_dma_image
   logic held;
   logic late;
   logic cut;
+  logic cut_live;
+  logic abandoned;
 
   logic [Contexts-1:0] record_room;
   logic [RecordPtrW:0] record_count[Contexts];
@@ -202,7 +204,9 @@ module ysr_dma_image
   end
 
   assign late = (32'(hold) >= StreamHoldMax);
-  assign cut  = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
+  assign cut = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
+  // an abandoned image is not dropped a second time by its cut
+  assign cut_live = cut && !abandoned;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,6 +246,7 @@ module ysr_dma_image
       current_slot <= '0;
       current_velocity <= 1'b0;
       current_skip <= 1'b0;
+      abandoned <= 1'b0;
     end else begin
       unique case (intake)
         IntakeIdle: begin
@@ -249,6 +254,7 @@ module ysr_dma_image
             intake <= IntakeDecide;
             current <= image_beat.ctx;
             current_hot <= Contexts'(1) << image_beat.ctx;
+            abandoned <= 1'b0;
           end
         end
         IntakeDecide: begin
@@ -265,9 +271,12 @@ module ysr_dma_image
             intake <= image_beat.last ? IntakeIdle : IntakeDiscard;
           end
         end
+        // the bursts of an aborted image drain on its context's account, so that they never hold the
+        // decision of another context's image
         IntakeWrite: begin
           if (abort_hit) begin
-            intake <= IntakeIdle;
+            intake <= IntakeDrain;
+            abandoned <= 1'b1;
           end else if (beat_take && image_beat.last) begin
             intake <= current_dead ? IntakeIdle : IntakeDrain;
           end else if (current_dead || cut) begin
@@ -408,7 +417,7 @@ module ysr_dma_image
           if (decide_write) begin
             drop_pending[c] <= 1'b0;
           end
-          if (decide_small || decide_drop || cut) begin
+          if (decide_small || decide_drop || cut_live) begin
             drop_pending[c] <= 1'b1;
           end
         end
@@ -420,8 +429,9 @@ module ysr_dma_image
   always_comb begin
     head_pop = '0;
     images_dropped = '0;
-    head_pop[cur] = decide_small || ((intake == IntakeDrain) && burst_drained && !current_dead);
-    images_dropped[cur] = decide_small || decide_drop || cut;
+    head_pop[cur] = decide_small ||
+        ((intake == IntakeDrain) && burst_drained && !current_dead && !abandoned);
+    images_dropped[cur] = decide_small || decide_drop || cut_live;
   end
 
   always_comb begin

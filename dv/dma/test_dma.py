@@ -1254,6 +1254,75 @@ async def test_slow_images_beside_fast(dut):
 
 
 @cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+async def test_image_abort_beside_fast(dut):
+    """An image of a context at a write limit of 1, with write responses slower than the hold limit, is aborted
+    with bursts still queued. The next image of a fast context waits at most the hold limit for them and is
+    written, and the slow context's next image takes the buffer that the aborted one left current."""
+    env = Environment(dut, 73, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    slow, fast = 4, 6
+    models, blocks = {}, {}
+    for ctx in (slow, fast):
+        lay = layout(ctx)
+        blocks[ctx] = lay["blocks"] + 0x80
+        env.write_block(blocks[ctx], [(FRAME_BYTES, lay["images"], 1), (FRAME_BYTES, lay["images"] + 0x1000, 1)])
+        env.configure(ctx, image_cmdptr=blocks[ctx] | 2, cols=COLS, rows=ROWS, write_limit=1 if ctx == slow else 8)
+        await env.run_context(ctx)
+        models[ctx] = ImageModel(Program(env.read_word, blocks[ctx] | 2), TILES)
+    await env.settle()
+
+    sent = []
+    held = []
+    for _ in range(2):
+        if len(sent) == 1:
+            # the first burst is issued and the rest wait in the packer for the slow context's write limit
+            slow_images = layout(slow)["images"]
+            env.writer.slow_ranges.append((slow_images, slow_images + 0x2000, (300, 400)))
+            await env.image_start(slow)
+            await env.send_image(slow, env.random_beats(FRAME_BEATS)[:FRAME_BEATS - 2], ends=False)
+            await RisingEdge(dut.clk)
+            dut.image_abort_valid.value = 1
+            dut.image_abort_ctx.value = slow
+            await RisingEdge(dut.clk)
+            dut.image_abort_valid.value = 0
+        beats = env.random_beats(FRAME_BEATS)
+        await env.image_start(fast)
+        held.append(await env.send_timed("image", fast, beats))
+        sent.append(beats)
+    await env.settle(limit=20000)
+
+    fast_hold = held[0] + TILE_BEATS
+    dut._log.info(f"fast image held {held[1]} cycles behind the aborted image, {held[0]} alone")
+    assert held[1] <= HOLD_LIMIT + 2 * fast_hold, held
+    for beats in sent:
+        address = models[fast].image(False)
+        assert env.ram.read(address, FRAME_BYTES) == beats_to_bytes(beats)
+    for desc, word in models[fast].statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert env.pulses["images_written"][fast] == 2
+    assert env.pulses["images_dropped"][fast] == 0
+    assert env.read_word(blocks[slow] + 12) == 0
+    assert env.most_writes[slow] <= 1
+
+    env.writer.slow_ranges.clear()
+    beats = env.random_beats(FRAME_BEATS)
+    address = models[slow].image(False)
+    await env.image_start(slow)
+    await env.send_image(slow, beats)
+    await env.settle(limit=20000)
+    assert address == layout(slow)["images"]
+    assert env.ram.read(address, FRAME_BYTES) == beats_to_bytes(beats)
+    for desc, word in models[slow].statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert env.pulses["images_written"][slow] == 1
+    assert env.pulses["images_dropped"][slow] == 0
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
 async def test_slow_status_beside_fast(dut):
     """A status word of a context at its write limit of 1 waits behind that context's own slow frame burst,
     while three fast contexts that retire a buffer with every one-tile frame keep their solo pace."""

@@ -62,7 +62,7 @@ bind ysr_dma_frame ysr_dma_hold_check #(
 
 bind ysr_dma_image ysr_dma_hold_check #(
     .Contexts (Contexts),
-    .HoldSlack(5)
+    .HoldSlack(6)
 ) u_hold_check (
     .clk         (clk),
     .rst_n       (rst_n),
