@@ -117,10 +117,14 @@ Weaknesses found by reasoning
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
    * - timing margin of the DMA engine
-     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` meets the clock with 5 ps to spare and the synthesis step of
-       the layout build with 2 ps. While the engine's paths were shortened, small edits moved the estimate by
-       up to 120 ps and the latest path between modules, so many paths lie close to the period and the
-       margin may not hold in a layout, which has not been run for this version.
+     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` meets the clock with 6 ps to spare since aborted blocks and
+       images drain on their own context's account (5 ps before). A first form of that change, which decoded
+       the abort into the cut of the same cycle, missed by 1 ps on a path from the bus unit's read counts to
+       the program unit, which the change does not touch. The synthesis step of the layout build met the
+       clock with 2 ps before the change and has not been run since. While the engine's paths were
+       shortened, small edits moved the estimate by up to 120 ps and the latest path between modules, so many
+       paths lie close to the period and the margin may not hold in a layout, which has not been run for this
+       version.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and
@@ -178,35 +182,21 @@ Weaknesses found by reasoning
        descriptor path first reaches the port at step 19 and has no proof. The windows of all bus requests,
        the placement of filtered blocks in their buffers and the hold bounds of the filtered, frame and image
        streams are proved unbounded on their units, the hold bounds behind an ideal bus and with retire cycles
-       left out. The placement proof assumes that no job is aborted while its block drains, and the image
-       hold proof that no image is aborted while it is written (rows below). The tile tag filter and the
-       full-rate discard of a dead context's frames, images and filtered blocks have no proof. The compound
-       bank proof assumes the delay generator's firing-start parity rule, which is proved only in
-       simulation.
-   * - filtered buffer after an abort in the drain
-     - Stimulus: a job of one-frame blocks writes two blocks into a four-page buffer and is aborted while the
-       second block's last burst waits for the context's write limit. The next job starts, and its first beat
-       waits behind the drain until the drain reaches the hold limit and the block is cut. Expected: the
-       buffer stays current and the next job writes it from its start (chapter Filtered ensemble and
-       velocity, section Where requests meet). Seen: the cut restores the fill from before the cut block and
-       marks the new job as dropping, so every block of that job is dropped and the job after it places its
-       first block at the buffer's second page. The proof dma_filtered_abort finds this at step 27 with the
-       hold counter cut to a free value. With the counter kept, the drain takes 256 held cycles more, beyond
-       the reach of a bounded run, and no simulation test covers the case.
-   * - filtered block behind another context's aborted block
-     - A block aborted while it is written leaves the intake at once, but its flushed burst and any queued
-       ones wait for their context's write limit. The next block, of any context, needs a drained burst unit
-       for its decision, so it waits on its own hold count and is dropped with the rest of its job at the
-       limit. A slow context can therefore cost another context its filtered blocks. This was found by
-       reading the RTL. The hold proof charges these cycles to the waiting block and so does not show it, and
-       no test covers it.
-   * - image behind another context's aborted image
-     - An image aborted while it is written leaves the intake at once, and its flushed and queued bursts wait
-       for their context's write limit. The next image, of any context, finds its buffer and record room but
-       no drained burst unit, and waits in its decision without counting against the hold limit, so the
-       image stream is held for as long as the aborted context's write responses take. This was found by
-       reading the RTL, and the image hold proof therefore assumes no abort during the write. No test covers
-       it.
+       left out. The tile tag filter and the full-rate discard of a dead context's frames, images and
+       filtered blocks have no proof. The compound bank proof assumes the delay generator's firing-start
+       parity rule, which is proved only in simulation.
+   * - next job at a cut of a job's last block
+     - A job's last block that is cut in the drain state after the next job of its context has started sets
+       the dropping flag that the start cleared, so every block of the next job is dropped, although the
+       hold limit drops only the rest of the cut block's own job. The cut also restores the fill, and the
+       buffer is retired at the drain's end as it should be. This was found by reading the RTL, and no test
+       or proof covers it.
+   * - abort while the previous job's last block drains
+     - An abort of a job that started while its context's previous job still drains its last block clears
+       the fill of the previous job's buffer before that drain marks the job's end. The previous job's buffer
+       then gets no status word, and the next job writes over its blocks from the buffer's start instead of
+       starting a new buffer. This was found by reading the RTL, and no test or proof covers it. The
+       placement proofs allow it, because their model of the buffers clears the fill at every abort as well.
    * - buffer retires under the hold limit
      - A cycle in which a block's decision retires a buffer that cannot hold it is not counted against the
        hold limit. A filtered program of many buffers smaller than one block therefore holds the stream one

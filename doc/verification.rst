@@ -819,8 +819,7 @@ cover run (smtbmc with Yices) searches up to its depth for a trace to each cover
 passes only when every one is reached, so that it shows which behaviour a proof actually exercises. The target
 fails on a proof that is not proved, a cover statement not reached, a missing tool, an error or a log it
 cannot read. A proof that finds a real fault is listed in ``formal/run.py`` and in the known issues, is
-reported as a known failure, and must keep failing by a counterexample. dma_filtered_abort is listed at
-present.
+reported as a known failure, and must keep failing by a counterexample. No proof is listed at present.
 
 .. list-table::
    :header-rows: 1
@@ -927,20 +926,22 @@ present.
        whole blocks already in its buffer, it fits in the space left, so that a block is never split and one
        that does not fit retires the buffer first, and the first block of a job starts its buffer. Every
        filtered burst leaves with its block's context and at the block's next page, and no buffer is retired
-       while a block is written into it. Blocks are one to four frames.
+       while a block is written into it. Blocks are one to four frames, and a job can be aborted while its
+       block is written or drains.
      - full, k = 4
      - pass
-     - 3.0 s
+     - 2.4 s
    * - dma_filtered_hold
      - the same model behind a bus that takes every request of a context below its write limit, and every W
-       beat, at once: the stream is refused on the account of one block for at most StreamHoldMax + 3 = 259
+       beat, at once: the stream is refused on the account of one block for at most StreamHoldMax + 5 = 261
        counted cycles, from the idle cycle before the block to the end of its drain. A cycle in which the bus
        may take a filtered request, or W beats wait behind issued requests, is the bus's pace, and a cycle in
-       which the block's program retires a buffer is the program's, so neither is counted. With a slack of 2
-       the induction does not close.
+       which the block's program retires a buffer is the program's, so neither is counted. Two of the five
+       cycles are those of an aborted block, the cycle of the abort and the flush of its partial burst. With
+       a slack of 4 the induction does not close.
      - full, k = 4
      - pass
-     - 2.9 s
+     - 2.8 s
    * - dma_frame_hold
      - the hold bound of dma_filtered_hold for the frame unit, behind the same bus: the frame stream is
        refused on the account of one frame for at most StreamHoldMax + 4 = 260 counted cycles. The extra cycle
@@ -957,12 +958,12 @@ present.
      - 2.8 s
    * - dma_image_hold
      - the same bound for the image unit: the image stream is refused on the account of one image for at
-       most StreamHoldMax + 5 = 261 counted cycles. The cycle over the frame bound is the flush of a power-only
-       image whose last beat is a skipped velocity beat. No image is aborted while it is written (known
-       issues). With a slack of 4 the induction does not close.
+       most StreamHoldMax + 6 = 262 counted cycles. The two cycles over the frame bound are the flush of a
+       power-only image whose last beat is a skipped velocity beat, or of an aborted image, and the cycle of the
+       abort. Images can be aborted in any state. With a slack of 5 the induction does not close.
      - full, k = 4
      - pass
-     - 2.3 s
+     - 1.5 s
    * - dma_image_cover
      - the model of dma_image_hold reaches an image refused for four counted cycles while it is written and
        an image that ends its drain (both at step 5).
@@ -978,11 +979,12 @@ present.
      - 6.4 s
    * - dma_filtered_abort
      - the placement check with a job aborted while its block drains, the hold counter cut to a free value and
-       one context with one-frame blocks. A cut after the abort restores the buffer's fill, and a later job
-       writes its first block behind it (step 27). Listed as a known failure.
+       one context with one-frame blocks, so that a cut after the abort is reached within the depth. Every
+       block is placed as dma_filtered_place requires. Before the abandoned drain, a cut after the abort
+       restored the buffer's fill and a later job wrote its first block behind it (step 27).
      - bounded, depth 30
-     - fail (known)
-     - 79.9 s
+     - pass
+     - 99.5 s
    * - rf_stall
      - the ingress harness with three more properties: a started packet that holds a grant and receives no
        beat for FIRE_TIMEOUT cycles loses the grant, its slot is released in the next cycle, and a beat of
@@ -998,7 +1000,10 @@ present.
 
 The run times are those of one run of the proofs of ``make formal`` (``formal/run.py --jobs 2``, two proofs at
 a time rather than the target's three) on the build machine, shared with other jobs. It took 281 s of
-wall-clock time, set by the DMA proof.
+wall-clock time, set by the DMA proof. The times of dma_filtered_place, dma_filtered_hold, dma_image_hold and
+dma_filtered_abort are from a later run of the six DMA proofs (``formal/run.py --jobs 1``) after the
+abandoned drain of the filtered and image units was added, in which dma_frame_hold and dma_axi passed as
+well. dma, dma_cover and the four DMA cover runs passed again after that change.
 
 The rules of each unit are also written as concurrent assertions at the end of its module, so that the tests
 check them in simulation: grant_becomes_issue, issue_from_grant, empty_issue_only_dead and the slot and ring
@@ -1032,7 +1037,11 @@ job (job_starts_buffer), the burst page left unchanged (burst_in_place), a block
 the one before it have left (burst_in_place), the end of a job taken before its last bursts have left
 (block_before_retire), a write outside its window not dropped and every request checked against the window of
 context 0 (write_inside_own_window of dma_axi). The hold bound cannot fail within a bounded run, because a
-block reaches it only after 256 cycles.
+block reaches it only after 256 cycles. After aborted blocks and images were made to drain on their own
+context's account, the suite dma passed with 86 test runs (43 tests over two seeds), among them
+test_filtered_abort_beside_fast, test_filtered_abort_in_drain and test_image_abort_beside_fast. On the RTL
+before that change the two filtered tests failed on a block's data and stream_hold_bound stopped the image
+test.
 
 The harnesses assume the following interface rules. A slot or a ring frame is returned only by the unit that
 holds it, and a context's run is set only when it is inactive. FIRE_TIMEOUT is held at one value from 1 to 6
@@ -1044,21 +1053,21 @@ taken. The data of a waiting read response, frame beat or image beat is left fre
 proof. The bus proof holds the window registers constant and leaves every request source free. The filtered
 proofs drive the SVD side as the SVD engine does: a job starts between jobs of its context with one to four
 frames per block, a block keeps its context and has N x 4 beats, a refused beat is held until it is taken or
-its job is aborted, and no job is aborted while its block drains (the abort run drops this rule). The current
+its job is aborted, and the bus unit never counts a dead context as full. The current
 buffer stays until the unit retires it and holds at least one page, and write responses come only for open
 writes. The induction helpers of the filtered harness tie the model to the intake state, the burst queue and
 the fill of each context. The frame proof has frames that keep their context and are held until taken, a
 grid and ring that stay for the run, and a bus unit that never counts a dead context as full. The image proof
-has the same rules for images, with an image that may be withdrawn when it is aborted, and no abort of an
-image while it is written.
+has the same rules for images, with an image that may be withdrawn when it is aborted.
 
 The following are not proved. The DMA proof is bounded at depth 14. Without the cut points the first write
 burst reaches the port at step 19 (a cover run to depth 40 found it), and a bounded proof of depth 20 had
 reached only depth 12 after a minute, so the cut model is proved instead. It holds every behaviour of the
 engine to depth 14, but a write that follows the real descriptor path starts later and is not reached. The
-stream hold limit is proved for the three streams behind an ideal bus, for images only without an abort
-during the write. The hold bound charges each object with the waits of its own decision, so it does not show
-that an object never waits for another context's bursts. The tile tag filter of the SVD engine (returns of
+stream hold limit is proved for the three streams behind an ideal bus. The hold bound charges each object
+with the waits of its own decision, so it does not show that an object never waits for another context's
+bursts. The unit tests test_filtered_abort_beside_fast and test_image_abort_beside_fast check that case for an
+aborted block and image. The tile tag filter of the SVD engine (returns of
 another job's tag never write the tile buffer) has no proof. The full-rate discard of a dead context's frames,
 images and filtered blocks has no proof, because the image start and abort rules of the SVD side are not
 modelled. The placement proofs do not show that a buffer is retired only when a block does not fit or a job

@@ -198,7 +198,9 @@ beats, requests a 256-byte burst and counts the bursts of the frame, and the rec
 at the frame's last beat. After the last beat the intake stays in a drain state until every burst of the
 frame has left the packer, so the packer never holds bursts of two frames and a burst waiting for its
 context's write limit never stands in front of another context's data. Only then is the head buffer retired
-when the frame was its last, and the next frame is decided.
+when the frame was its last, and the next frame is decided. The frame path has no abort. A frame leaves the
+write state with bursts still queued only when it is cut or its context is dead, and those bursts pass the
+write select without waiting for a write slot, as discards or as requests of a dead context.
 
 Write responses of the frame class are counted per context. A record completes when it is closed and its
 context has counted as many responses as its bursts, and a round-robin arbiter completes one record per
@@ -214,9 +216,13 @@ the record type as a parameter and a few flag bits that are set after the start 
 cut for frames).
 
 The image path has the same intake, drain state and packer with a two-entry record queue per context. The
-head buffer is retired when the image has drained, so an aborted or cut image leaves it in place. As with
-frames, image_ready in the decide stage depends only on the dead state, so a dropped or undersized image is
-taken from the cycle after its decision. The filtered path takes a dropped block the same way. The packers'
+head buffer is retired when the image has drained, so an aborted or cut image leaves it in place. An image
+aborted in the write state is flagged as aborted in its record and goes to the drain state marked as
+abandoned, so that its flushed and queued bursts wait there on its own context's account and the next image,
+of any context, is decided only once they have left or been cut. An abandoned image retires no buffer, and
+its cut is not counted as a dropped image and sets no drop-before. As with frames, image_ready in the decide
+stage depends only on the dead state, so a dropped or undersized image is taken from the cycle after its
+decision. The filtered path takes a dropped block the same way. The packers'
 page registers follow their open ports while no object is open, so that the decision opens an object
 without loading its address.
 
@@ -247,7 +253,16 @@ are free, so the status that ends its job always finds one. The end of a job (th
 the write, drain or discard state) marks the context's buffer as due when the job has used it, and a small
 arbiter pushes the status record of one due context per cycle in which the intake pushes nothing. A cut
 block restores the fill offset, sets the dropping flag and is flagged in its record, which then completes
-without a count. An abort clears the fill offset and leaves the head in place.
+without a count. An abort clears the fill offset and the dropping flag and leaves the head in place.
+
+A block aborted in the write state is flagged in its record and goes to the drain state marked as
+abandoned, and a block aborted in the drain state is marked the same way. Its flushed and queued bursts
+leave as the context's write limit allows, and the drain counts against the hold limit as for any block, so
+they never hold the decision of another context's block. A cut of an abandoned block only turns its bursts
+into discards. It restores no fill offset, sets no dropping flag and is not counted as dropped, because the
+abort has already reset the job state and the next job of the context may have started. A cut that falls in
+the cycle of the abort itself is counted as dropped and sets drop-before, and the abort still clears the
+fill offset and the flag. A job end in the cycle of an abort of its context is not marked, so the abort wins.
 
 Status words of the filtered path have the filtered kind, so their write response raises filter-done instead
 of image-done.
@@ -437,6 +452,11 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
        stream at most the hold limit, only an image that reached the limit is dropped, and the images of a
        fast context are all written. Responses of 300 to 400 cycles then cut the next slow image, and
        responses of at most 40 cycles let the image after it into the buffer that the cut left current.
+   * - test_image_abort_beside_fast
+     - an image of a context at a write limit of 1 with write responses of 300 to 400 cycles is aborted with
+       bursts queued. The next image of a fast context is held at most the hold limit beyond its pace and is
+       written, the aborted image writes no status and is not counted, and the slow context's next image
+       takes the same buffer.
    * - test_slow_status_beside_fast
      - status words of a slow context wait behind its own bursts while three fast contexts, which retire
        a buffer with every frame, keep their solo pace
@@ -465,6 +485,14 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
    * - test_filtered_abort
      - an abort in the middle of a block and one while the first block waits for a slow descriptor fetch, no
        status, the next job written from the buffer's start
+   * - test_filtered_abort_beside_fast
+     - a block of a context at a write limit of 1 with write responses of 300 to 400 cycles is aborted with
+       bursts queued. The next job of a fast context is held at most the hold limit beyond its pace and is
+       written in full, and the slow context's next job writes its buffer from the start.
+   * - test_filtered_abort_in_drain
+     - a job of one-frame blocks is aborted while its second block waits for the write limit, and the next
+       job's first beat waits until that block is cut at the hold limit. The next job is written from the
+       buffer's start, and the cut block is counted neither as written nor as dropped.
    * - test_velocity_image
      - power and velocity beats in random four-beat order placed at the buffer start and at frame_bytes, a
        power-only buffer with bit 27 and the skip count, an undersized buffer, an image without velocity

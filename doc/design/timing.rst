@@ -57,9 +57,9 @@ conversion and a run clear was made to wait for the reconstruction of its tile.
      - +45
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 136,809
-     - 29,691.9
-     - +5
+     - 137,796
+     - 29,753.5
+     - +6
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
      - 67,879
@@ -292,8 +292,8 @@ and -142 ps, so the paths were taken one at a time:
      - the write select chooses the source of every context beside the context arbiter, which then selects
        one choice
 
-The unit now meets the clock with 5 ps to spare, and its latest path runs from the dead state of a context
-to frame_ready. The synthesis step of the layout build (``make -f tools/pnr.mk pnr-synth-ysr_dma``) meets the
+The unit now meets the clock with 6 ps to spare (5 ps before aborted blocks and images drained on their own
+context's account), and its latest path runs from the dead state of a context to frame_ready. The synthesis step of the layout build (``make -f tools/pnr.mk pnr-synth-ysr_dma``) meets the
 clock with 2 ps to spare at 88,834 cells, with its latest path from the image intake's context into the
 velocity page of the image packer. A completion now follows its last write response one cycle later than before, and so do the
 ring release of a cut frame, the write data of a status word and the count of a discarded burst.

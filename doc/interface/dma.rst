@@ -117,8 +117,11 @@ drop just before the first frame does not flag the image. With an ensemble of N 
 before frame f flags the ensembles whose frames after the first include f (for N = 200, H = 100 and a drop
 after frame 249, ensembles 1 and 2 but not 0).
 
-An image that the SVD engine abandons after some of its beats ends at the abort. Its beats stay in memory,
-no status is written, and the same buffer receives the next image.
+An image that the SVD engine abandons after some of its beats ends at the abort. No status is written, and
+the same buffer receives the next image. The bursts of its beats are still written, and while they wait for
+the context's write limit they hold the image stream on the context's own account. When that wait reaches
+the stream hold limit below, the bursts not yet issued are never issued. An abandoned image is not counted
+in IMAGES_DROPPED.
 
 End of program and wake
 -----------------------

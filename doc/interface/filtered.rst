@@ -206,7 +206,9 @@ Where requests meet
    * - filtered ensemble stopped by ``filt_abort_valid``
      - the blocks already written stay in memory and are counted once their write responses have arrived. The
        buffer the job was filling keeps no status and stays current, and the next job writes it from its
-       start.
+       start. The bursts of the block in progress hold the filtered stream on the context's own account while
+       they wait for its write limit, and those not issued when the stream hold limit is reached are never
+       issued. A block that loses bursts this way is not counted in BLOCKS_WRITTEN.
    * - filtered, frame and image bursts ready in the same cycle
      - the write channel takes whole bursts in round robin over the streams, so no stream waits for more
        than two bursts of the others
