@@ -930,7 +930,7 @@ reported as a known failure, and must keep failing by a counterexample. No proof
        block is written or drains.
      - full, k = 4
      - pass
-     - 2.4 s
+     - 2.2 s
    * - dma_filtered_hold
      - the same model behind a bus that takes every request of a context below its write limit, and every W
        beat, at once: the stream is refused on the account of one block for at most StreamHoldMax + 5 = 261
@@ -941,7 +941,7 @@ reported as a known failure, and must keep failing by a counterexample. No proof
        a slack of 4 the induction does not close.
      - full, k = 4
      - pass
-     - 2.8 s
+     - 2.9 s
    * - dma_frame_hold
      - the hold bound of dma_filtered_hold for the frame unit, behind the same bus: the frame stream is
        refused on the account of one frame for at most StreamHoldMax + 4 = 260 counted cycles. The extra cycle
@@ -984,7 +984,7 @@ reported as a known failure, and must keep failing by a counterexample. No proof
        restored the buffer's fill and a later job wrote its first block behind it (step 27).
      - bounded, depth 30
      - pass
-     - 99.5 s
+     - 87.4 s
    * - rf_stall
      - the ingress harness with three more properties: a started packet that holds a grant and receives no
        beat for FIRE_TIMEOUT cycles loses the grant, its slot is released in the next cycle, and a beat of
