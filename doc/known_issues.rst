@@ -180,12 +180,6 @@ Weaknesses found by reasoning
        left out. The tile tag filter and the full-rate discard of a dead context's frames, images and
        filtered blocks have no proof. The compound bank proof assumes the delay generator's firing-start
        parity rule, which is proved only in simulation.
-   * - next job at a cut of a job's last block
-     - A job's last block that is cut in the drain state after the next job of its context has started sets
-       the dropping flag that the start cleared, so every block of the next job is dropped, although the
-       hold limit drops only the rest of the cut block's own job. The cut also restores the fill, and the
-       buffer is retired at the drain's end as it should be. This was found by reading the RTL, and no test
-       or proof covers it.
    * - abort while the previous job's last block drains
      - An abort of a job that started while its context's previous job still drains its last block clears
        the fill of the previous job's buffer before that drain marks the job's end. The previous job's buffer

@@ -454,8 +454,11 @@ module ysr_dma_filtered
             used[c] <= 1'b1;
           end
           if (decide_drop || cut_live) begin
-            dropping[c] <= 1'b1;
             drop_pending[c] <= 1'b1;
+          end
+          // the cut of a job's last block may come after the next job has started, which must not drop
+          if (decide_drop || (cut_live && !current_end)) begin
+            dropping[c] <= 1'b1;
           end
           if (cut_live) begin
             fill[c] <= current_fill;

@@ -500,6 +500,10 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
      - a job of one-frame blocks is aborted while its second block waits for the write limit, and the next
        job's first beat waits until that block is cut at the hold limit. The next job is written from the
        buffer's start, and the cut block is counted neither as written nor as dropped.
+   * - test_filtered_cut_last_block
+     - a job's last block waits in its drain for the write limit while the context's next job starts, and is
+       cut at the hold limit. Only the cut block is dropped, its buffer is retired with drop-before, and the
+       next job is written in full in a new buffer.
    * - test_velocity_image
      - power and velocity beats in random four-beat order placed at the buffer start and at frame_bytes, a
        power-only buffer with bit 27 and the skip count, an undersized buffer, an image without velocity

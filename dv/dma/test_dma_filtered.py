@@ -768,6 +768,48 @@ async def test_filtered_abort_in_drain(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_cut_last_block(dut):
+    """The last block of a job waits in its drain for the write limit while the context's next job starts, and is
+    cut at the hold limit. Only that block is dropped, and the next job is written in full in a new buffer."""
+    env = Environment(dut, 83, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    ctx = 2
+    area, block = filtered_area(ctx), filtered_blocks(ctx)
+    env.write_block(block, [(4 * TILE_BYTES, area, 1), (4 * TILE_BYTES, area + 0x2000, 1)])
+    env.configure(ctx, filter_cmdptr=block | 2, cols=COLS, rows=ROWS, write_limit=1)
+    await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block | 2))
+    await env.settle()
+
+    # the first block's response comes after the cut of the second
+    env.writer.slow_ranges.append((area, area + TILE_BYTES, (340, 400)))
+    written = []
+    await env.filt_start(ctx, 1)
+    model.start(1)
+    beats = env.random_beats(TILE_BEATS)
+    written.append((model.block(), beats))
+    await env.send_block(ctx, beats)
+    model.block(cut=True)
+    await env.send_block(ctx, env.random_beats(TILE_BEATS), job_last=True)
+    model.end()
+
+    held = await send_job(env, ctx, 1, TILES, model, written=written)
+    env.writer.slow_ranges.clear()
+    await env.settle(limit=20000)
+    dut._log.info(f"next job's blocks held {held} cycles")
+    assert held[0] >= HOLD_LIMIT, held
+    assert [address for address, _ in written] == [area] + [area + 0x2000 + TILE_BYTES * tile
+                                                            for tile in range(TILES)]
+    check_filtered(env, ctx, model, written)
+    assert env.read_word(block + 12) == status_word(3 * TILE_BYTES, True, True)
+    assert env.most_writes[ctx] <= 1
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_velocity_image(dut):
     """Velocity beats go behind the power image in their own order. A buffer with room for the power image only
     takes it with status bit 27 and counts the skip, and a buffer too small for the power image drops both."""
