@@ -448,14 +448,18 @@ module ysr_dma_frame
   logic [CtxIndexW-1:0] release_index;
   logic release_any;
   logic [Contexts-1:0] cut_done;
+  logic [Contexts-1:0] decide_release;
 
-  // a completed cut frame is counted a cycle later, because the completion arbiter leaves no time for the sum
+  // a completed cut frame and a frame refused at its decision are counted a cycle later, because neither the
+  // completion arbiter nor the decision leaves time for the sum
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cut_done <= '0;
+      decide_release <= '0;
     end else begin
       for (int c = 0; c < Contexts; c++) begin
         cut_done[c] <= complete_valid && done_cut && (complete_index == CtxIndexW'(c));
+        decide_release[c] <= (cur == CtxIndexW'(c)) && (decide_drop || decide_dead || decide_error);
       end
     end
   end
@@ -466,7 +470,7 @@ module ysr_dma_frame
       if (kill[c]) begin
         release_add[c] = RingCountW'(record_count[c]);
       end
-      if ((cur == CtxIndexW'(c)) && (decide_drop || decide_dead || decide_error)) begin
+      if (decide_release[c]) begin
         release_add[c] = release_add[c] + 1'b1;
       end
       if (cut_done[c]) begin
@@ -507,7 +511,8 @@ module ysr_dma_frame
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      busy[c] = (record_count[c] != '0) || (release_pending[c] != '0) || cut_done[c] || burst_holding[c] ||
+      busy[c] = (record_count[c] != '0) || (release_pending[c] != '0) || cut_done[c] || decide_release[c] ||
+          burst_holding[c] ||
           ((intake != IntakeIdle) && (cur == CtxIndexW'(c)));
     end
   end
