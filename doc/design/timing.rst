@@ -539,15 +539,15 @@ final report, on three or four cores of a shared machine.
      - 4,878
      - 0.5
    * - ysr_svd_sched
-     - 7,551
+     - 7,831
      - 0
-     - 698 / 1,567
-     - +162.4
-     - +13.0
-     - +534.0
-     - +12.3
+     - 709 / 1,568
+     - +154.6
+     - +17.6
+     - +526.8
+     - +24.9
      - 0
-     - 5,512
+     - 5,622
      - 0.9
    * - ysr_regs
      - 38,145
@@ -605,16 +605,16 @@ final report, on three or four cores of a shared machine.
      - 16,672
      - 1.6
    * - ysr_pd
-     - 1,001,808
+     - 1,068,326
      - 96
-     - 92,576 / 208,918
-     - +48.6
-     - +16.6
-     - +241.7
-     - +19.1
+     - 97,944 / 215,345
+     - +33.8
+     - +12.5
+     - +219.3
+     - +15.8
      - 0
-     - 702,271
-     - 21.0
+     - 749,176
+     - 20.9
    * - ysr_compound
      - 23,877
      - 25
@@ -763,12 +763,19 @@ two macros of a column are stacked, bank 0 at the die edge, with columns 0 to 23
 47 along the top. Each stack has its pins towards a gap of about 10 micrometres on its west side, where the bank
 select can stand, and 2,759 of the 3,072 ``coef_row`` pins lie on the top and bottom edges. Hold is also repaired
 20 ps past zero for this unit (``HOLD_SLACK_MARGIN``) rather than 10, because the two feedthroughs of ``job_ctx``
-to the ``ctx`` fields of the beats missed hold in the first run. The second run passes every check and gives the
-figures of the results table. Its latest path at WC runs in the accumulator of a power lane (``s1_shift`` to
+to the ``ctx`` fields of the beats missed hold in the first run. The second run passed every check (setup
++48.6 ps at WC, hold +16.6 ps at BC, 1,001,808 cells). Its latest path at WC runs in the accumulator of a power lane (``s1_shift`` to
 ``s2_sum``), and hold at BC is tightest between the two registers of a power bank word (``mem`` to ``rdata``). The
 clock tree has 8 levels and a latency of 443 to 460 ps at WC after clock tree synthesis, against 12 levels and 555
 to 576 ps in the first run, and the flow adds 113,243 hold buffers. The layout flow took 21.0 minutes at a peak of
 8.0 GB.
+
+After the filter shift moved into the coefficient conversion and the run clear came to wait for the tile's
+block, ysr_pd was laid out a third time with the same settings and ysr_svd_sched once more, each by its own
+target. Both pass every check and give the figures of the results table, and both routed netlists are equal to
+their RTL. The latest path of ysr_pd at WC now runs from the read pointer of the filtered beat queue to the
+``filt_beat`` port (+33.8 ps), and the whole target took 25.6 minutes. ysr_svd_sched has its latest path from
+``run_set`` into the ready count of a context.
 
 The virtual clock of the ports takes one latency for both corners, the early one from the tree at BC and the late
 one from the tree at WC, so hold repair pads an input that enters a register directly by the difference at WC. In
