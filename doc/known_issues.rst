@@ -111,15 +111,16 @@ Weaknesses found by reasoning
      - A context whose descriptor reads or write responses are slower than the hold limit loses its own frames
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
-   * - timing margin of the DMA engine
-     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` meets the clock with 6 ps to spare since aborted blocks and
-       images drain on their own context's account (5 ps before). A first form of that change, which decoded
-       the abort into the cut of the same cycle, missed by 1 ps on a path from the bus unit's read counts to
-       the program unit, which the change does not touch. The synthesis step of the layout build met the
-       clock with 2 ps before the change and has not been run since. While the engine's paths were
-       shortened, small edits moved the estimate by up to 120 ps and the latest path between modules, so many
-       paths lie close to the period and the margin may not hold in a layout, which has not been run for this
-       version.
+   * - timing of the DMA engine alone
+     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` misses the clock by 75 ps on this RTL (137,655 cells), from the read pointer of the image burst unit's request queue through the write turns
+       into the lane of a status beat. The change that keeps a context's next job when its previous job's
+       last block is cut and the drain of aborted blocks and images each met the clock alone (+1 and +6 ps),
+       and together missed by 119 ps on a path from the frame intake's current context into its ring release
+       count. The release of a refused frame was then registered (-75 ps). A third try, which took the
+       status beat from an and-or of the one-hot pops, missed by 174 ps on a path from the write responses
+       into the filtered records and was not kept. The estimate moves by up to 170 ps with edits away from
+       its latest path, so many paths lie close to the period. The synthesis step of the layout build has not
+       been run on this RTL, and the unit has not been laid out since the filtered stream.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and

@@ -57,9 +57,9 @@ conversion and a run clear was made to wait for the reconstruction of its tile.
      - +45
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 137,796
-     - 29,753.5
-     - +6
+     - 137,655
+     - 29,768.1
+     - -75
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
      - 67,879
@@ -306,6 +306,12 @@ runs from the frame intake's context to the ring release count. The same conditi
 image intakes gave a miss of 11 ps, and added to only one of them a miss of 48 ps (frame) or 83 ps (image),
 each on a path that the condition does not reach, so it was left out of both. The synthesis step of the layout
 build has not been run since.
+
+The two changes met the clock alone, the hold count with 1 ps and the drain of aborted blocks and images with
+6 ps to spare, but together the unit missed by 119 ps, from the frame intake's current context into its ring
+release count. The release of a frame refused at its decision is now added a cycle later, from a register per
+context, and the unit misses by 75 ps at 137,655 cells, from the read pointer of the image burst unit's request
+queue through the write turns into the lane of a status beat (known issues, timing of the DMA engine alone).
 
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
 one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with
