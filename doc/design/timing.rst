@@ -107,16 +107,19 @@ wrapper; the whole design is (section Full-size synthesis below).
 Full-size synthesis
 -------------------
 
-``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the RTL with the
-filter shift at the coefficient conversion and the run clear that keeps the tile's block, the whole design has
-4,718,747 cells, of which 794,252 are registers and 2,657 are macros (64 fakeram7_2048x39, 896 fakeram7_256x32,
-1,688 fakeregfile_128x64 and 9 fakeregfile_64x64), in 1,595,085.1 square micrometres. The estimate meets the
-clock with 6 ps to spare. The latest path runs in the Gram multiply array, from bit 1 into bit 23 of the low
-accumulator ``acc_low_re``. The run took 11.7 minutes with three threads on a shared machine. The run before
-it, on the RTL with 3 fraction bits in the coefficients, had 4,757,640 cells and met with 18 ps to spare, its
-latest path in the delay generator.
+``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the RTL of this
+release, the whole design has 4,736,836 cells, of which 794,262 are registers and 2,657 are macros (64
+fakeram7_2048x39, 896 fakeram7_256x32, 1,688 fakeregfile_128x64 and 9 fakeregfile_64x64), in 1,596,313.1 square
+micrometres. The estimate meets the clock with 39 ps to spare. The latest path runs in the beamforming adder
+tree, from a node of level 3 into a node of level 4. The run took 12.9 minutes with three threads on a shared
+machine. The DMA engine, which misses the clock by 75 ps when synthesized alone (known issues), has no path
+within 39 ps of the period in this run. The run before it, on the RTL with the filter shift at the coefficient
+conversion but before the last changes to the DMA stream units, had 4,718,747 cells and met with 6 ps to
+spare, from bit 1 into bit 23 of a low accumulator of the Gram multiply array. The one before that, on the RTL
+with 3 fraction bits in the coefficients, had 4,757,640 cells and met with 18 ps to spare, its latest path in
+the delay generator.
 
-The run before it was the fifth of the whole design. The first missed by 123 ps on the delay generator's common pipeline
+The third run from the end was the fifth of the whole design. The first missed by 123 ps on the delay generator's common pipeline
 register ``stage[18]`` into the delay register of lane 44, and the second by 123 ps in the Gram multiply array,
 from the pixel operand ``s0_xr`` into the low partial product ``s1_low``. After the changes to the multiply
 array and the beamforming lane described below, the third missed by 80 ps, from the delay generator's gain
