@@ -119,8 +119,9 @@ Weaknesses found by reasoning
        count. The release of a refused frame was then registered (-75 ps). A third try, which took the
        status beat from an and-or of the one-hot pops, missed by 174 ps on a path from the write responses
        into the filtered records and was not kept. The estimate moves by up to 170 ps with edits away from
-       its latest path, so many paths lie close to the period. The synthesis step of the layout build has not
-       been run on this RTL, and the unit has not been laid out since the filtered stream.
+       its latest path, so many paths lie close to the period. The full-size ``make synth`` of the same RTL meets
+       the clock with 39 ps to spare. The synthesis step of the layout build has not been run on this RTL, and
+       the unit has not been laid out since the filtered stream.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and
