@@ -1277,7 +1277,7 @@ in each of these cases, and writes the report all the same:
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on this version of the design (38 runs of 26 suites).
+The figures below were measured by ``make coverage`` on this version of the design (43 runs of 31 suites).
 The unit of a file follows its name, as ``scripts/coverage.py`` lists it, and the packages include the
 functions of ``rtl/ysr_jacobi_pkg.sv``.
 
@@ -1295,8 +1295,8 @@ functions of ``rtl/ysr_jacobi_pkg.sv``.
      - 85 of 85 (100.0%)
      - 48 of 48 (100.0%)
    * - registers
-     - 308 of 308 (100.0%)
-     - 130 of 131 (99.2%)
+     - 317 of 317 (100.0%)
+     - 136 of 137 (99.3%)
    * - firing scheduler
      - 208 of 208 (100.0%)
      - 65 of 65 (100.0%)
@@ -1304,35 +1304,35 @@ functions of ``rtl/ysr_jacobi_pkg.sv``.
      - 241 of 241 (100.0%)
      - 79 of 79 (100.0%)
    * - delay generator
-     - 466 of 473 (98.5%)
-     - 156 of 156 (100.0%)
+     - 469 of 476 (98.5%)
+     - 158 of 158 (100.0%)
    * - beamforming datapath
-     - 353 of 353 (100.0%)
+     - 376 of 376 (100.0%)
      - 276 of 276 (100.0%)
    * - compound accumulator
      - 169 of 175 (96.6%)
      - 61 of 66 (92.4%)
    * - DMA engine
-     - 1,175 of 1,180 (99.6%)
-     - 412 of 423 (97.4%)
+     - 1,504 of 1,509 (99.7%)
+     - 533 of 544 (98.0%)
    * - Jacobi eigensolver
-     - 1,133 of 1,136 (99.7%)
-     - 356 of 361 (98.6%)
+     - 1,150 of 1,151 (99.9%)
+     - 363 of 367 (98.9%)
    * - Gram, power Doppler and SVD scheduler
-     - 810 of 818 (99.0%)
-     - 294 of 301 (97.7%)
+     - 1,376 of 1,388 (99.1%)
+     - 479 of 490 (97.8%)
    * - top level
-     - 42 of 42 (100.0%)
+     - 48 of 48 (100.0%)
      - 4 of 4 (100.0%)
    * - whole design
-     - 5,078 of 5,107 (99.4%)
-     - 1,908 of 1,941 (98.3%)
+     - 6,031 of 6,062 (99.5%)
+     - 2,229 of 2,265 (98.4%)
 
 Every missed line and branch of the registers, the firing scheduler, the compound accumulator, the RF store
 and the common cells is either one of the arms that end in ``return`` or the power-up arm of
 ``rtl/ysr_regs_tables.sv`` named above. ``build/coverage/report.txt`` lists the missed lines of every file.
 
-The top-level cover points have 353 bins, of which ``dv/coverage_exclusions.txt`` lists 149 as known gaps.
+The top-level cover points have 377 bins, of which ``dv/coverage_exclusions.txt`` lists 152 as known gaps.
 Most gaps are crosses with the context: error responses, kills and run clears in contexts or job phases
 that the fault plans do not reach, program ends outside context 0, and firing faults of contexts without a
 fault plan. The others are error responses in contexts 1, 4, 6 and 7, kills in contexts 1, 6 and 7, and an
@@ -1405,19 +1405,18 @@ clutter at 3,000 RMS and blood 50 dB below, the integer reconstruction reaches a
 float64 chain over 20 draws at 64 pixels and N = 8, -67.5 dB at 64 pixels and N = 32, and -67.7 dB at
 256 pixels with either N (test_fixed_chain_nrmse_at_ordinary_level).
 
-With the filter shift at the coefficient conversion, FilteredSyntheticTest, FilteredCornerTest,
-FilteredConjugateTest, FilteredTimingTest and FilteredAbortTest of ``svd_filtered`` pass and
-FilteredSmallGridTest fails on the phase at 64 pixels and N = 32. At the ordinary clutter level the written
-samples are within -57.3 dB (N = 8), -60.9 dB (N = 17) and -62.7 dB (N = 32) of float64, and within -56.7 and
--59.2 dB on the 64-pixel grids (``dv/run.py svd_filtered``). The top-level filtered tests were run by name
-(``dv/run.py SUITE --testcase NAME``) on the RTL with the run clear that keeps the tile's block. Every
-filtered test of ``top`` passes, and so does FilteredKillPhases of ``top_multi``. FilteredIsolationBacklog
-of ``top_multi`` passes with the setup described in section Filtered ensemble and velocity, run by name and
-with the rest of ``top_multi`` (11 of 11 tests pass) on the RTL of this release. FilteredSlowResponses and
-FairnessSvdFilteredShort of ``top_targets_faults`` pass. ``make test`` runs every suite that is not marked
-slow, from random initial register values on the seeds of each suite, and FilteredSmallGridTest is listed as
-a known failure.
-The slow suites ``top_targets`` and ``top_isolation_backlog`` were run by name on the same
-design and passed, and so did ``top_layout_record``. The slow suite ``jacobi_slow`` was not run on the RTL of
-this release. No other seed was run. The cover points that no test reaches
-are listed with their reasons in ``dv/coverage_exclusions.txt``.
+``make test``, ``make coverage``, ``make formal`` and ``make mutants`` were run on a clean checkout of this
+version of the design. Every suite of ``make test`` passes apart from its listed known failures, which are
+FilteredSmallGridTest of ``svd_filtered`` (the phase at 64 pixels and N = 32) and
+test_slow_w_channel_frame_image of ``dma`` on both seeds. With the filter shift at the coefficient conversion,
+the written samples of ``svd_filtered`` are within -57.3 dB (N = 8), -60.9 dB (N = 17) and -62.7 dB (N = 32)
+of float64 at the ordinary clutter level, and within -56.7 and -59.2 dB on the 64-pixel grids. Every filtered
+test of ``top``, ``top_multi`` and ``top_targets_faults`` passes, FilteredIsolationBacklog with the setup
+described in section Filtered ensemble and velocity. All 22 proofs and cover runs of ``make formal`` pass.
+
+The slow suites were run by name on earlier versions. FairnessSvd and FairnessSvdFiltered of ``top_targets``
+and the suite ``top_isolation_backlog`` passed on the design before the filter shift moved into the coefficient
+conversion and before the changes to the DMA stream units, BeamformerBusy and FairnessBeamformer of
+``top_targets`` and ``top_layout_record`` on the first release, and ``jacobi_slow`` has not been run on the RTL
+of this release. No other seed was run. The cover points that no test reaches are listed with their reasons
+in ``dv/coverage_exclusions.txt``.
