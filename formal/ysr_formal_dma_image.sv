@@ -122,22 +122,18 @@ module ysr_formal_dma_image
     started <= 1'b1;
   end
 
-  // dead as the context table keeps it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_last <= '0;
-      dead <= '0;
-    end else begin
-      run_last <= run;
-      for (int c = 0; c < int'(Contexts); c++) begin
-        if (kill[c]) begin
-          dead[c] <= 1'b1;
-        end else if (clear_dead[c] && !run[c] && !busy[c]) begin
-          dead[c] <= 1'b0;
-        end
-      end
-    end
-  end
+  ysr_formal_dma_dead #(
+      .Contexts(Contexts)
+  ) context_table (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .run       (run),
+      .kill      (kill),
+      .clear_dead(clear_dead),
+      .busy      (busy),
+      .run_last  (run_last),
+      .dead      (dead)
+  );
 
   // images as the SVD engine sends them
   logic in_image;
