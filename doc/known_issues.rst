@@ -182,12 +182,6 @@ Weaknesses found by reasoning
        left out. The tile tag filter and the full-rate discard of a dead context's frames, images and
        filtered blocks have no proof. The compound bank proof assumes the delay generator's firing-start
        parity rule, which is proved only in simulation.
-   * - abort while the previous job's last block drains
-     - An abort of a job that started while its context's previous job still drains its last block clears
-       the fill of the previous job's buffer before that drain marks the job's end. The previous job's buffer
-       then gets no status word, and the next job writes over its blocks from the buffer's start instead of
-       starting a new buffer. This was found by reading the RTL, and no test or proof covers it. The
-       placement proofs allow it, because their model of the buffers clears the fill at every abort as well.
    * - buffer retires under the hold limit
      - A cycle in which a block's decision retires a buffer that cannot hold it is not counted against the
        hold limit. A filtered program of many buffers smaller than one block therefore holds the stream one

@@ -369,7 +369,9 @@ module ysr_formal_dma_filtered
                (filt_waiting && last_ctx == dut.current)) &&
               (dut.intake == StateWrite || dut.intake == StateDiscard || !in_block) &&
               ((dut.intake != StateWrite && dut.intake != StateDrain) || !dut.end_due[dut.cur]) &&
-              (!dut.abandoned || dut.intake == StateIdle || dut.intake == StateDrain));
+              (!dut.abandoned || dut.intake == StateIdle || dut.intake == StateDrain) &&
+              !(dut.abandoned && dut.current_end) &&
+              (dut.intake == StateIdle || dut.intake == StateDrain || !dut.current_end));
       burst_unit_state :
       assert ((dut.intake != StateDrain || (!dut.u_burst.discarding && dut.current == check.port_ctx)) &&
               (dut.intake != StateDrain || dut.abandoned ||
@@ -420,6 +422,10 @@ module ysr_formal_dma_filtered
         job_after_retire :
         assert (!check.job_first[c] || dut.cur != CtxIndexW'(c) || dut.current_dead ||
                 (dut.intake != StateWrite && (dut.intake != StateDrain || dut.current_end || dut.abandoned)));
+        // a job that follows an unretired buffer has placed no block yet
+        job_behind_end :
+        assert (!job_active[c] || check.job_first[c] ||
+                (!dut.end_due[c] && !(dut.intake == StateDrain && dut.current_end && dut.cur == CtxIndexW'(c))));
         job_first_retired :
         assert ((job_active[c] && !check.job_first[c]) || check.used[c] == '0 || dut.end_due[c] ||
                 (dut.intake == StateDrain && dut.current_end && dut.cur == CtxIndexW'(c)));

@@ -147,6 +147,7 @@ module ysr_dma_filtered
   logic room;
   logic abort_hit;
   logic abort_drain;
+  logic end_draining;
   logic decide_write;
   logic decide_retire;
   logic decide_drop;
@@ -165,7 +166,9 @@ module ysr_dma_filtered
   assign burst_page = head[cur].page + PageW'(fill[cur]);
   assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle) &&
       (intake != IntakeDrain);
-  assign abort_drain = abort_valid && (abort_ctx == current) && (intake == IntakeDrain);
+  // an abort after a job's last beat belongs to the context's next job, which has not placed a block yet
+  assign abort_drain = abort_valid && (abort_ctx == current) && (intake == IntakeDrain) && !current_end;
+  assign end_draining = (intake == IntakeDrain) && current_end;
 
   always_comb begin
     decide_write  = 1'b0;
@@ -463,8 +466,7 @@ module ysr_dma_filtered
           if (cut_live) begin
             fill[c] <= current_fill;
           end
-          // an abort in the cycle that ends the drain wins, so the job end never finds its buffer cleared
-          if ((end_seen || drain_end) && used[c] && !(abort_valid && (abort_ctx == ctx_t'(c)))) begin
+          if ((end_seen || drain_end) && used[c]) begin
             end_due[c] <= 1'b1;
           end
         end
@@ -476,11 +478,14 @@ module ysr_dma_filtered
           drop_pending[c] <= 1'b0;
         end
 
-        // an abandoned job leaves its buffer current, and the next job writes it from its start
-        if (abort_valid && (abort_ctx == ctx_t'(c)) && !end_due[c]) begin
-          fill[c] <= '0;
-          used[c] <= 1'b0;
+        // an abandoned job leaves its buffer current, and the next job writes it from its start. The buffer of
+        // a finished job whose end is not yet marked belongs to that job and keeps its fill.
+        if (abort_valid && (abort_ctx == ctx_t'(c))) begin
           dropping[c] <= 1'b0;
+          if (!end_due[c] && !(end_draining && (cur == CtxIndexW'(c)))) begin
+            fill[c] <= '0;
+            used[c] <= 1'b0;
+          end
         end
 
         if (kill[c] || run_set[c]) begin
@@ -546,10 +551,19 @@ module ysr_dma_filtered
       push_valid && !decide_write |-> head_valid[push_ctx])
   else $error("ysr_dma_filtered: buffer retired without a current buffer");
 
+  finished_block_not_abandoned :
+  assert property (@(posedge clk) disable iff (!rst_n) end_draining |-> !abandoned)
+  else $error("ysr_dma_filtered: last block of a finished job marked as abandoned");
+
   for (genvar c = 0; c < Contexts; c++) begin : g_jobs
     end_with_buffer :
     assert property (@(posedge clk) disable iff (!rst_n) end_due[c] && !dead[c] |-> used[c])
     else $error("ysr_dma_filtered: end of job without a buffer on context %0d", c);
+
+    end_marked_after_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_end && (cur == CtxIndexW'(c)) && used[c] |=> end_due[c])
+    else $error("ysr_dma_filtered: job end lost after the drain of its last block on context %0d", c);
   end
 `endif
 

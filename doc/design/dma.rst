@@ -253,16 +253,19 @@ are free, so the status that ends its job always finds one. The end of a job (th
 the write, drain or discard state) marks the context's buffer as due when the job has used it, and a small
 arbiter pushes the status record of one due context per cycle in which the intake pushes nothing. A cut
 block restores the fill offset, sets the dropping flag and is flagged in its record, which then completes
-without a count. An abort clears the fill offset and the dropping flag and leaves the head in place.
+without a count. An abort clears the fill offset and the dropping flag and leaves the head in place. An
+abort that arrives while the last block of the context's previous job drains belongs to the next job, which
+has placed nothing yet. It clears only the dropping flag and leaves that block and the previous job's buffer
+alone, so the drain still marks the job's end and the buffer is retired with its status word.
 
 A block aborted in the write state is flagged in its record and goes to the drain state marked as
-abandoned, and a block aborted in the drain state is marked the same way. Its flushed and queued bursts
+abandoned, and a block of an unfinished job aborted in the drain state is marked the same way. Its flushed and queued bursts
 leave as the context's write limit allows, and the drain counts against the hold limit as for any block, so
 they never hold the decision of another context's block. A cut of an abandoned block only turns its bursts
 into discards. It restores no fill offset, sets no dropping flag and is not counted as dropped, because the
 abort has already reset the job state and the next job of the context may have started. A cut that falls in
 the cycle of the abort itself is counted as dropped and sets drop-before, and the abort still clears the
-fill offset and the flag. A job end in the cycle of an abort of its context is not marked, so the abort wins.
+fill offset and the flag.
 
 Status words of the filtered path have the filtered kind, so their write response raises filter-done instead
 of image-done.
@@ -504,6 +507,10 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
      - a job's last block waits in its drain for the write limit while the context's next job starts, and is
        cut at the hold limit. Only the cut block is dropped, its buffer is retired with drop-before, and the
        next job is written in full in a new buffer.
+   * - test_filtered_abort_after_last_block
+     - the context's next job starts and is aborted while the previous job's last block waits in its drain for
+       the write limit. The previous buffer gets its status word, and the job after the abort is written in
+       the next buffer.
    * - test_velocity_image
      - power and velocity beats in random four-beat order placed at the buffer start and at frame_bytes, a
        power-only buffer with bit 27 and the skip count, an undersized buffer, an image without velocity

@@ -316,6 +316,10 @@ Where requests meet
        write responses
      - the frame is counted if its last write response arrived before the kill, and otherwise it is returned
        in a ring release. The previous buffer's status word is written only if it was issued before the kill.
+   * - filtered job started and aborted while the last block of the context's previous job waits for the
+       write limit
+     - the previous job's buffer is retired with its status word once that block has drained, and the job
+       after the abort starts in the next buffer
    * - run set while the context is still active
      - does not reach the engine. The register block refuses the run set (REFUSE_CAUSE.ACTIVE), so the
        programs restart from their CommandPtr, with frame numbering at 0, only once the context is idle.

@@ -810,6 +810,53 @@ async def test_filtered_cut_last_block(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_filtered_abort_after_last_block(dut):
+    """The next job of a context starts and is aborted while the previous job's last block waits in its drain for
+    the write limit. The previous job's buffer still gets its status word, and the job after the abort is written
+    in a new buffer."""
+    env = Environment(dut, 89, per_id_writes=True)
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    ctx = 5
+    area, block = filtered_area(ctx), filtered_blocks(ctx)
+    env.write_block(block, [(4 * TILE_BYTES, area, 1), (4 * TILE_BYTES, area + 0x2000, 1)])
+    env.configure(ctx, filter_cmdptr=block | 2, cols=COLS, rows=ROWS, write_limit=1)
+    await env.run_context(ctx)
+    model = FilteredModel(Program(env.read_word, block | 2))
+    await env.settle()
+
+    # the first block's response is slow, so the last block waits for the write limit; no beat is offered
+    # meanwhile, so the wait is not charged to the hold limit
+    env.writer.slow_ranges.append((area, area + TILE_BYTES, (150, 200)))
+    written = []
+    await env.filt_start(ctx, 1)
+    model.start(1)
+    for tile in range(2):
+        beats = env.random_beats(TILE_BEATS)
+        written.append((model.block(), beats))
+        await env.send_block(ctx, beats, job_last=tile == 1)
+    model.end()
+
+    await env.filt_start(ctx, 1)
+    model.start(1)
+    await env.filt_abort(ctx)
+    model.abort()
+    assert len(env.transfers_of(ctx, True, FILTERED)) == 1, "the last block left before the abort"
+    env.writer.slow_ranges.clear()
+
+    await send_job(env, ctx, 1, TILES, model, written=written)
+    await env.settle(limit=20000)
+    assert [address for address, _ in written] == [area, area + TILE_BYTES] + [area + 0x2000 + TILE_BYTES * tile
+                                                                             for tile in range(TILES)]
+    check_filtered(env, ctx, model, written)
+    assert env.read_word(block + 12) == status_word(2 * TILE_BYTES, True, False)
+    assert env.most_writes[ctx] <= 1
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_velocity_image(dut):
     """Velocity beats go behind the power image in their own order. A buffer with room for the power image only
     takes it with status bit 27 and counts the skip, and a buffer too small for the power image drops both."""

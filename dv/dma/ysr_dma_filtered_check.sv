@@ -51,6 +51,16 @@ module ysr_dma_filtered_check
   logic burst_taken;
   logic burst_last;
 
+  // an abort frees only the pages of its own job, because a job that has placed no block may follow a job
+  // whose buffer is still to be retired
+  logic [Contexts-1:0] abort_placed;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      abort_placed[c] = abort_valid && (abort_ctx == ctx_t'(c)) && !job_first[c];
+    end
+  end
+
   assign open_ctx = filt_ctx[CtxIndexW-1:0];
   assign open_end = (CountW + 1)'(used[open_ctx]) + (CountW + 1)'(frames[open_ctx]);
   assign burst_taken = wr_valid && wr_ready && !wr_discard;
@@ -101,10 +111,10 @@ module ysr_dma_filtered_check
           frames[c] <= start_frames;
           job_first[c] <= 1'b1;
         end
-        if (head_pop[c] || kill[c] || run_set[c] || (abort_valid && abort_ctx == ctx_t'(c))) begin
+        if (head_pop[c] || kill[c] || run_set[c] || abort_placed[c]) begin
           used[c] <= '0;
         end
-        if ((kill[c] || run_set[c] || (abort_valid && abort_ctx == ctx_t'(c))) &&
+        if ((kill[c] || run_set[c] || abort_placed[c]) &&
             (block_open ? open_ctx == CtxIndexW'(c) : live && live_ctx == CtxIndexW'(c))) begin
           live <= 1'b0;
         end
