@@ -24,15 +24,6 @@ Failing tests
        passes at 0.49 x 2^-8 pi. The cause has not been analysed. The integer chain can miss the limit at this
        size from the formats alone (phase limit on small grids below), and the eigenvectors of the solver add
        their own error.
-   * - ``dma`` test_slow_w_channel_frame_image
-     - A frame and an image are each cut after 259 refused cycles, so FRAMES_DROPPED and IMAGES_DROPPED count
-       one each. Their context is at its write limit of 2 in these cycles, but no burst of theirs waits to be
-       issued, because the packer is full of beats of issued bursts that wait for a W channel taking one beat
-       in 200 cycles. Section Stream hold limit of the chapter Descriptor programs and host memory counts only
-       cycles in which a burst waits to be issued. The filtered intake counts them that way, and
-       test_filtered_slow_w_channel passes. The same condition in the frame and image intakes moved the
-       synthesis estimate of ysr_dma (``make synth TOP=ysr_dma LIST=rtl/dma.f``) to a miss of 5 to 83 ps, so
-       it was left out there.
 
 Targets not met
 ---------------
@@ -111,17 +102,6 @@ Weaknesses found by reasoning
      - A context whose descriptor reads or write responses are slower than the hold limit loses its own frames
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
-   * - timing of the DMA engine alone
-     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` misses the clock by 75 ps on this RTL (137,655 cells), from the read pointer of the image burst unit's request queue through the write turns
-       into the lane of a status beat. The change that keeps a context's next job when its previous job's
-       last block is cut and the drain of aborted blocks and images each met the clock alone (+1 and +6 ps),
-       and together missed by 119 ps on a path from the frame intake's current context into its ring release
-       count. The release of a refused frame was then registered (-75 ps). A third try, which took the
-       status beat from an and-or of the one-hot pops, missed by 174 ps on a path from the write responses
-       into the filtered records and was not kept. The estimate moves by up to 170 ps with edits away from
-       its latest path, so many paths lie close to the period. The full-size ``make synth`` of the same RTL meets
-       the clock with 39 ps to spare. The synthesis step of the layout build has not been run on this RTL, and
-       the unit has not been laid out since the filtered stream.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and

@@ -6,12 +6,12 @@ depth 30
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D ABORT_IN_DRAIN -D CHECK_ONLY --top ysr_formal_dma_filtered ysr_pkg.sv ysr_dma_pkg.sv ysr_fifo.sv ysr_rr_arb.sv ysr_dma_records.sv ysr_dma_burst.sv ysr_dma_filtered.sv ysr_dma_filtered_check.sv ysr_dma_hold_check.sv ysr_formal_dma_dead.sv ysr_formal_dma_filtered.sv
+read_slang -D FORMAL -D ABORT_IN_DRAIN -D CHECK_ONLY --top ysr_formal_dma_filtered ysr_pkg.sv ysr_dma_pkg.sv ysr_fifo.sv ysr_rr_arb.sv ysr_dma_records.sv ysr_dma_burst.sv ysr_dma_intake.sv ysr_dma_filtered.sv ysr_dma_filtered_check.sv ysr_dma_hold_check.sv ysr_formal_dma_dead.sv ysr_formal_dma_filtered.sv
 prep -top ysr_formal_dma_filtered
 # the hold counter becomes a free value, so that a block can reach the hold limit within the depth; with the
 # counter kept, the same trace needs 256 held cycles more
 flatten
-cutpoint w:dut.hold w:dut.u_burst.u_data.out_data
+cutpoint w:dut.u_intake.hold w:dut.u_intake.u_burst.u_data.out_data
 memory_map
 opt -fast
 
@@ -22,6 +22,7 @@ rtl/ysr_fifo.sv
 rtl/ysr_rr_arb.sv
 rtl/ysr_dma_records.sv
 rtl/ysr_dma_burst.sv
+rtl/ysr_dma_intake.sv
 rtl/ysr_dma_filtered.sv
 dv/dma/ysr_dma_filtered_check.sv
 dv/dma/ysr_dma_hold_check.sv

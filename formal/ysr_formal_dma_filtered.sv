@@ -118,7 +118,7 @@ module ysr_formal_dma_filtered
       .wr_addr       (wr_req.addr),
       .wr_discard    (wr_req.discard),
       .blocks_dropped(blocks_dropped),
-      .block_open    (dut.burst_open),
+      .block_open    (dut.decide_write),
       .open_page     (dut.burst_page)
   );
 
@@ -306,24 +306,24 @@ module ysr_formal_dma_filtered
   logic burst_busy;
   logic [BeatsW-1:0] burst_beats;
 
-  assign queued = dut.u_burst.u_requests.count;
-  assign queue_ptr = dut.u_burst.u_requests.read_ptr;
-  assign queue_first = dut.u_burst.u_requests.storage[queue_ptr];
-  assign queue_second = dut.u_burst.u_requests.storage[!queue_ptr];
-  assign burst_busy = dut.u_burst.active || dut.u_burst.abort_pending;
-  assign burst_beats = {dut.u_burst.bursts[FrameCountW-1:0], dut.u_burst.partial};
+  assign queued = dut.u_intake.u_burst.u_requests.count;
+  assign queue_ptr = dut.u_intake.u_burst.u_requests.read_ptr;
+  assign queue_first = dut.u_intake.u_burst.u_requests.storage[queue_ptr];
+  assign queue_second = dut.u_intake.u_burst.u_requests.storage[!queue_ptr];
+  assign burst_busy = dut.u_intake.u_burst.active || dut.u_intake.u_burst.abort_pending;
+  assign burst_beats = {dut.u_intake.u_burst.bursts[FrameCountW-1:0], dut.u_intake.u_burst.partial};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_frames <= '0;
       flushed <= 1'b0;
       cut_seen <= 1'b0;
-    end else if (dut.burst_open) begin
+    end else if (dut.decide_write) begin
       open_frames <= check.frames[check.open_ctx];
       flushed <= 1'b0;
       cut_seen <= 1'b0;
     end else begin
-      if (dut.u_burst.flush_now && dut.u_burst.partial != '0) begin
+      if (dut.u_intake.u_burst.flush_now && dut.u_intake.u_burst.partial != '0) begin
         flushed <= 1'b1;
       end
       if (dut.cut) begin
@@ -344,25 +344,25 @@ module ysr_formal_dma_filtered
                                  queue_second.addr == {check.port_page + 1'b1, 8'h00} &&
                                  !queue_second.discard));
       burst_in_step :
-      assert (!burst_busy || (check.port_open && dut.u_burst.active_ctx == check.port_ctx &&
-                              (cut_seen || dut.u_burst.page == check.port_page + PageW'(queued)) &&
-                              !dut.u_burst.second_open));
+      assert (!burst_busy || (check.port_open && dut.u_intake.u_burst.active_ctx == check.port_ctx &&
+                              (cut_seen || dut.u_intake.u_burst.page == check.port_page + PageW'(queued)) &&
+                              !dut.u_intake.u_burst.second_open));
       bursts_counted :
       assert (!check.port_open || cut_seen ||
-              (32'(check.port_left) + 32'(dut.u_burst.bursts) + 32'(flushed) ==
-               32'(open_frames) + 32'(queued) && 32'(queued) <= 32'(dut.u_burst.bursts) + 32'(flushed)));
+              (32'(check.port_left) + 32'(dut.u_intake.u_burst.bursts) + 32'(flushed) ==
+               32'(open_frames) + 32'(queued) && 32'(queued) <= 32'(dut.u_intake.u_burst.bursts) + 32'(flushed)));
       cut_block_discarded :
-      assert (!cut_seen || ((queued == '0 || dut.u_burst.discarding) &&
-                            (!dut.u_burst.active || dut.u_burst.abort_pending)));
+      assert (!cut_seen || ((queued == '0 || dut.u_intake.u_burst.discarding) &&
+                            (!dut.u_intake.u_burst.active || dut.u_intake.u_burst.abort_pending)));
       queue_per_context :
-      assert (dut.u_burst.u_requests.write_ptr == (queue_ptr ^ queued[0]) && queued != 2'd3 &&
-              (dut.u_burst.active || dut.u_burst.partial == '0) && (!flushed || !dut.u_burst.active) &&
+      assert (dut.u_intake.u_burst.u_requests.write_ptr == (queue_ptr ^ queued[0]) && queued != 2'd3 &&
+              (dut.u_intake.u_burst.active || dut.u_intake.u_burst.partial == '0) && (!flushed || !dut.u_intake.u_burst.active) &&
               (queued == '0 || 32'(check.port_ctx) < Contexts) &&
-              dut.u_burst.queued[check.port_ctx[CtxIndexW-1:0]] == queued &&
-              dut.u_burst.queued[!check.port_ctx[CtxIndexW-1:0]] == '0);
+              dut.u_intake.u_burst.queued[check.port_ctx[CtxIndexW-1:0]] == queued &&
+              dut.u_intake.u_burst.queued[!check.port_ctx[CtxIndexW-1:0]] == '0);
       intake_state :
       assert (32'(dut.current) < Contexts && dut.intake <= StateDiscard &&
-              (dut.intake == StateIdle || dut.current_hot == Contexts'(1) << dut.current) &&
+              (dut.intake == StateIdle || dut.u_intake.current_hot == Contexts'(1) << dut.current) &&
               (dut.intake != StateDecide || (filt_waiting && last_ctx == dut.current)) &&
               (!in_block || dut.intake == StateIdle || block_ctx == dut.current) &&
               ((dut.intake != StateWrite && dut.intake != StateDiscard) || in_block ||
@@ -373,30 +373,30 @@ module ysr_formal_dma_filtered
               !(dut.abandoned && dut.current_end) &&
               (dut.intake == StateIdle || dut.intake == StateDrain || !dut.current_end));
       burst_unit_state :
-      assert ((dut.intake != StateDrain || (!dut.u_burst.discarding && dut.current == check.port_ctx)) &&
+      assert ((dut.intake != StateDrain || (!dut.u_intake.u_burst.discarding && dut.current == check.port_ctx)) &&
               (dut.intake != StateDrain || dut.abandoned ||
-               (!burst_busy && !flushed && 32'(dut.u_burst.bursts) == 32'(open_frames))) &&
-              (!dut.u_burst.abort_pending || dut.u_burst.active) &&
-              dut.u_burst.active_ctx == check.port_ctx &&
-              (!dut.u_burst.active || dut.u_burst.abort_pending || dut.intake == StateWrite) &&
-              (!dut.u_burst.discarding || (!dut.u_burst.active || dut.u_burst.abort_pending) &&
-               cut_seen && dut.u_burst.discard_ctx == check.port_ctx) &&
+               (!burst_busy && !flushed && 32'(dut.u_intake.u_burst.bursts) == 32'(open_frames))) &&
+              (!dut.u_intake.u_burst.abort_pending || dut.u_intake.u_burst.active) &&
+              dut.u_intake.u_burst.active_ctx == check.port_ctx &&
+              (!dut.u_intake.u_burst.active || dut.u_intake.u_burst.abort_pending || dut.intake == StateWrite) &&
+              (!dut.u_intake.u_burst.discarding || (!dut.u_intake.u_burst.active || dut.u_intake.u_burst.abort_pending) &&
+               cut_seen && dut.u_intake.u_burst.discard_ctx == check.port_ctx) &&
               (!check.port_open || (open_frames != '0 && 32'(open_frames) <= Cfg.max_frames)));
       bursts_within_block :
       assert (!check.port_open ||
-              32'(dut.u_burst.bursts) + 32'(dut.u_burst.active) + 32'(flushed) <= 32'(open_frames));
+              32'(dut.u_intake.u_burst.bursts) + 32'(dut.u_intake.u_burst.active) + 32'(flushed) <= 32'(open_frames));
       beats_in_burst :
-      assert (!dut.u_burst.active || dut.u_burst.abort_pending ||
+      assert (!dut.u_intake.u_burst.active || dut.u_intake.u_burst.abort_pending ||
               (beat_number == burst_beats && (!in_block || block_ctx == check.port_ctx) &&
-               32'(dut.u_burst.bursts) < 32'(open_frames) && open_frames == job_frames[dut.cur]));
+               32'(dut.u_intake.u_burst.bursts) < 32'(open_frames) && open_frames == job_frames[dut.cur]));
       write_with_burst :
       assert (dut.intake != StateWrite ||
-              (dut.u_burst.active && !dut.u_burst.abort_pending && dut.current == check.port_ctx &&
+              (dut.u_intake.u_burst.active && !dut.u_intake.u_burst.abort_pending && dut.current == check.port_ctx &&
                (dut.current_dead || (check.live && check.live_ctx == dut.cur))));
       draining_block_live :
       assert (dut.intake != StateDrain || dut.current_dead || (dut.abandoned && !check.live) ||
               (dut.burst_drained && !check.live) ||
-              (!dut.burst_drained && check.live && !dut.u_burst.discarding));
+              (!dut.burst_drained && check.live && !dut.u_intake.u_burst.discarding));
       live_block_kept :
       assert (!check.live || (check.port_open && check.port_ctx == ctx_t'(check.live_ctx) &&
                               !dut.end_due[check.live_ctx] && !cut_seen && dut.cur == check.live_ctx &&
@@ -438,16 +438,16 @@ module ysr_formal_dma_filtered
 `ifdef HOLD_CHECK
   logic [31:0] hold_plus;
 
-  assign hold_plus = 32'(dut.hold);
+  assign hold_plus = 32'(dut.u_intake.hold);
 
   always_comb begin
     if (rst_n) begin
       charge_follows_hold :
-      assert (32'(dut.hold) <= StreamHoldMax &&
+      assert (32'(dut.u_intake.hold) <= StreamHoldMax &&
               (dut.intake != StateDecide || 32'(hold_check.charge) <= hold_plus + 1) &&
               (dut.intake != StateWrite || 32'(hold_check.charge) <= hold_plus + 2) &&
               (dut.intake != StateDrain || 32'(hold_check.charge) <= hold_plus + 2 +
-               (dut.abandoned ? 2 - 32'(dut.u_burst.abort_pending) : 0)) &&
+               (dut.abandoned ? 2 - 32'(dut.u_intake.u_burst.abort_pending) : 0)) &&
               (dut.intake != StateDiscard || 32'(hold_check.charge) <= hold_plus + 3) &&
               (dut.intake != StateIdle || 32'(hold_check.charge) <= hold_plus + 3 + 2 * 32'(dut.abandoned)));
     end
@@ -457,7 +457,7 @@ module ysr_formal_dma_filtered
 `ifdef FILTERED_COVER
   always_comb begin
     if (rst_n) begin
-      second_block_placed : cover (dut.burst_open && check.used[beat_index] != '0);
+      second_block_placed : cover (dut.decide_write && check.used[beat_index] != '0);
       buffer_retired_for_block : cover (|head_pop && dut.decide_retire);
       block_held_in_write : cover (dut.intake == StateWrite && 32'(hold_check.charge) >= 4);
     end

@@ -230,13 +230,13 @@ module ysr_formal_dma_image
   // induction helpers
   logic [31:0] hold_plus;
 
-  assign hold_plus = 32'(dut.hold);
+  assign hold_plus = 32'(dut.u_intake.hold);
 
   always_comb begin
     if (rst_n) begin
       intake_state :
       assert (32'(dut.current) < Contexts && dut.intake <= StateDiscard &&
-              (dut.intake == StateIdle || dut.current_hot == Contexts'(1) << dut.current) &&
+              (dut.intake == StateIdle || dut.u_intake.current_hot == Contexts'(1) << dut.current) &&
               (dut.intake != StateDecide || (image_waiting && last_ctx == dut.current)) &&
               (!in_image || image_ctx == dut.current) &&
               ((dut.intake != StateWrite && dut.intake != StateDiscard) || in_image ||
@@ -244,39 +244,39 @@ module ysr_formal_dma_image
               (dut.intake == StateWrite || dut.intake == StateDiscard || !in_image));
       burst_unit_state :
       assert ((dut.intake != StateDrain ||
-               ((!dut.u_burst.active || dut.u_burst.abort_pending) && !dut.u_burst.discarding)) &&
-              (!dut.u_burst.abort_pending || dut.u_burst.active) &&
-              (!dut.u_burst.active || dut.u_burst.abort_pending || dut.intake == StateWrite) &&
-              (dut.intake != StateWrite || (dut.u_burst.active && !dut.u_burst.abort_pending)) &&
+               ((!dut.u_intake.u_burst.active || dut.u_intake.u_burst.abort_pending) && !dut.u_intake.u_burst.discarding)) &&
+              (!dut.u_intake.u_burst.abort_pending || dut.u_intake.u_burst.active) &&
+              (!dut.u_intake.u_burst.active || dut.u_intake.u_burst.abort_pending || dut.intake == StateWrite) &&
+              (dut.intake != StateWrite || (dut.u_intake.u_burst.active && !dut.u_intake.u_burst.abort_pending)) &&
               ((dut.intake != StateWrite && dut.intake != StateDrain) ||
-               dut.u_burst.active_ctx == dut.current) &&
-              (!dut.u_burst.discarding || (dut.u_burst.discard_ctx == dut.u_burst.active_ctx &&
-                                           (!dut.u_burst.active || dut.u_burst.abort_pending))) &&
-              32'(dut.u_burst.active_ctx) < Contexts &&
+               dut.u_intake.u_burst.active_ctx == dut.current) &&
+              (!dut.u_intake.u_burst.discarding || (dut.u_intake.u_burst.discard_ctx == dut.u_intake.u_burst.active_ctx &&
+                                           (!dut.u_intake.u_burst.active || dut.u_intake.u_burst.abort_pending))) &&
+              32'(dut.u_intake.u_burst.active_ctx) < Contexts &&
               (dut.intake == StateWrite || dut.intake == StateDrain ||
-               dut.u_burst.u_requests.count == '0 || dut.u_burst.discarding ||
-               dead[dut.u_burst.active_ctx[CtxIndexW-1:0]]) &&
-              dut.u_burst.u_requests.count ==
-              dut.u_burst.queued[dut.u_burst.active_ctx[CtxIndexW-1:0]] &&
-              dut.u_burst.queued[!dut.u_burst.active_ctx[CtxIndexW-1:0]] == '0 &&
-              dut.u_burst.u_requests.count != 2'd3 &&
-              dut.u_burst.u_requests.write_ptr ==
-              (dut.u_burst.u_requests.read_ptr ^ dut.u_burst.u_requests.count[0]) &&
-              (dut.u_burst.u_requests.count == '0 ||
-               dut.u_burst.u_requests.storage[dut.u_burst.u_requests.read_ptr].ctx ==
-               dut.u_burst.active_ctx) &&
-              (dut.u_burst.u_requests.count != 2'd2 ||
-               dut.u_burst.u_requests.storage[!dut.u_burst.u_requests.read_ptr].ctx ==
-               dut.u_burst.active_ctx));
+               dut.u_intake.u_burst.u_requests.count == '0 || dut.u_intake.u_burst.discarding ||
+               dead[dut.u_intake.u_burst.active_ctx[CtxIndexW-1:0]]) &&
+              dut.u_intake.u_burst.u_requests.count ==
+              dut.u_intake.u_burst.queued[dut.u_intake.u_burst.active_ctx[CtxIndexW-1:0]] &&
+              dut.u_intake.u_burst.queued[!dut.u_intake.u_burst.active_ctx[CtxIndexW-1:0]] == '0 &&
+              dut.u_intake.u_burst.u_requests.count != 2'd3 &&
+              dut.u_intake.u_burst.u_requests.write_ptr ==
+              (dut.u_intake.u_burst.u_requests.read_ptr ^ dut.u_intake.u_burst.u_requests.count[0]) &&
+              (dut.u_intake.u_burst.u_requests.count == '0 ||
+               dut.u_intake.u_burst.u_requests.storage[dut.u_intake.u_burst.u_requests.read_ptr].ctx ==
+               dut.u_intake.u_burst.active_ctx) &&
+              (dut.u_intake.u_burst.u_requests.count != 2'd2 ||
+               dut.u_intake.u_burst.u_requests.storage[!dut.u_intake.u_burst.u_requests.read_ptr].ctx ==
+               dut.u_intake.u_burst.active_ctx));
       charge_follows_hold :
-      assert (32'(dut.hold) <= StreamHoldMax &&
+      assert (32'(dut.u_intake.hold) <= StreamHoldMax &&
               (dut.intake != StateDecide || dut.burst_drained ||
-               (32'(dut.hold) <= 8 && 32'(hold_check.charge) <= 8)) &&
+               (32'(dut.u_intake.hold) <= 8 && 32'(hold_check.charge) <= 8)) &&
               (dut.intake != StateDecide ||
                32'(hold_check.charge) <= hold_plus + 1 + 32'(dut.burst_drained)) &&
               (dut.intake != StateWrite || 32'(hold_check.charge) <= hold_plus + 3) &&
               (dut.intake != StateDrain || 32'(hold_check.charge) <=
-               hold_plus + 3 + 32'(!dut.u_burst.abort_pending) + 32'(dut.abandoned)) &&
+               hold_plus + 3 + 32'(!dut.u_intake.u_burst.abort_pending) + 32'(dut.abandoned)) &&
               (dut.intake != StateDiscard || 32'(hold_check.charge) <= hold_plus + 4) &&
               (dut.intake != StateIdle || 32'(hold_check.charge) <= hold_plus + 5 + 32'(dut.abandoned)));
     end

@@ -9,6 +9,7 @@ rtl/ysr_dma_select.sv
 rtl/ysr_dma_records.sv
 rtl/ysr_dma_axi.sv
 rtl/ysr_dma_burst.sv
+rtl/ysr_dma_intake.sv
 rtl/ysr_dma_program.sv
 rtl/ysr_dma_frame.sv
 rtl/ysr_dma_image.sv

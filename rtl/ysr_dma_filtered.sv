@@ -55,24 +55,13 @@ module ysr_dma_filtered
     logic drop_before;
   } filt_record_t;
 
-  typedef enum logic [2:0] {
-    IntakeIdle,
-    IntakeDecide,
-    IntakeWrite,
-    IntakeDrain,
-    IntakeDiscard
-  } intake_e;
-
   intake_e intake;
   ctx_t current;
   logic [CtxIndexW-1:0] cur;
-  logic [Contexts-1:0] current_hot;
   logic current_dead;
   logic [RecordPtrW-1:0] current_slot;
   logic [CountW-1:0] current_fill;
   logic current_end;
-  logic [HoldW-1:0] hold;
-  logic held;
   logic late;
   logic cut;
   logic cut_live;
@@ -91,12 +80,8 @@ module ysr_dma_filtered
   logic [CtxIndexW-1:0] complete_index;
   logic complete_valid;
 
-  // burst assembly
-  logic burst_open;
+  // intake and burst assembly
   logic [PageW-1:0] burst_page;
-  logic burst_beat_valid;
-  logic burst_beat_ready;
-  logic burst_abort;
   logic close_valid;
   ctx_t close_ctx;
   logic [BurstCountW-1:0] close_bursts;
@@ -104,70 +89,26 @@ module ysr_dma_filtered
   logic [Contexts-1:0] burst_holding;
   logic skip_valid;
   ctx_t skip_ctx;
-
-  ysr_dma_burst #(
-      .Class    (TcFiltered),
-      .DataDepth(8),
-      .Contexts (Contexts)
-  ) u_burst (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .open            (burst_open),
-      .open_ctx        (current),
-      .open_page       (burst_page),
-      .open_second_page('0),
-      .beat_valid      (burst_beat_valid),
-      .beat_ready      (burst_beat_ready),
-      .beat_data       (filt_beat.data),
-      .beat_last       (filt_beat.block_last),
-      .beat_second     (1'b0),
-      .abort           (burst_abort),
-      .cut             (cut),
-      .close_valid     (close_valid),
-      .close_ctx       (close_ctx),
-      .close_bursts    (close_bursts),
-      .wr_valid        (wr_valid),
-      .wr_ready        (wr_ready),
-      .wr_req          (wr_req),
-      .data_valid      (data_valid),
-      .data            (data),
-      .data_pop        (data_pop),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .active          (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .skip_valid      (skip_valid),
-      .skip_ctx        (skip_ctx),
-      .drained         (burst_drained),
-      .holding         (burst_holding)
-  );
+  logic beat_take;
 
   // block start decision
   logic [CountW:0] fill_sum;
   logic fits;
   logic room;
   logic abort_hit;
-  logic abort_drain;
   logic end_draining;
   logic decide_write;
   logic decide_retire;
   logic decide_drop;
   logic decide_dead;
   logic decide_wait;
-  logic beat_take;
   logic end_seen;
 
-  assign cur = current[CtxIndexW-1:0];
-  // an and-or rather than a mux, because it reaches the ready port
-  assign current_dead = |(dead & current_hot);
   assign fill_sum = {1'b0, fill[cur]} + (CountW + 1)'(block_pages[cur]);
   assign fits = fill_sum <= {1'b0, head[cur].count};
   // a block takes two record places, so the status that ends its job always finds one
   assign room = (32'(record_count[cur]) + 2 <= RecordDepth) && burst_drained;
   assign burst_page = head[cur].page + PageW'(fill[cur]);
-  assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle) &&
-      (intake != IntakeDrain);
-  // an abort after a job's last beat belongs to the context's next job, which has not placed a block yet
-  assign abort_drain = abort_valid && (abort_ctx == current) && (intake == IntakeDrain) && !current_end;
   assign end_draining = (intake == IntakeDrain) && current_end;
 
   always_comb begin
@@ -193,114 +134,78 @@ module ysr_dma_filtered
     end
   end
 
-  // stream hold on the block's own account, then the rest of the job is dropped
-  always_comb begin
-    unique case (intake)
-      IntakeDecide: held = decide_wait;
-      // a beat refused while the packer holds only issued bursts waits for the W channel, not the limit
-      IntakeWrite:
-      held = filt_valid && !burst_beat_ready && !current_dead && !abort_hit && write_full[cur] &&
-          wr_valid;
-      IntakeDrain: held = filt_valid && !burst_drained && !current_dead && write_full[cur];
-      default: held = 1'b0;
-    endcase
-  end
+  // an abort after a job's last beat belongs to the context's next job, which has not placed a block yet
+  ysr_dma_intake #(
+      .Class   (TcFiltered),
+      .Contexts(Contexts),
+      .HasAbort(1'b1)
+  ) u_intake (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stream_valid    (filt_valid),
+      .stream_ready    (filt_ready),
+      .stream_ctx      (filt_beat.ctx),
+      .beat_data       (filt_beat.data),
+      .beat_last       (filt_beat.block_last),
+      .beat_second     (1'b0),
+      .beat_skip       (1'b0),
+      .abort_valid     (abort_valid),
+      .abort_ctx       (abort_ctx),
+      .drain_abortable (!current_end),
+      .dead            (dead),
+      .write_full      (write_full),
+      .decide_write    (decide_write),
+      .decide_discard  (decide_drop),
+      .decide_wait     (decide_wait),
+      .decide_take     (decide_dead),
+      .open_page       (burst_page),
+      .open_second_page('0),
+      .intake          (intake),
+      .current         (current),
+      .cur             (cur),
+      .current_dead    (current_dead),
+      .late            (late),
+      .cut             (cut),
+      .cut_live        (cut_live),
+      .abandoned       (abandoned),
+      .abort_hit       (abort_hit),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .abort_drain     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .beat_take       (beat_take),
+      .drained         (burst_drained),
+      .close_valid     (close_valid),
+      .close_ctx       (close_ctx),
+      .close_bursts    (close_bursts),
+      .wr_valid        (wr_valid),
+      .wr_ready        (wr_ready),
+      .wr_req          (wr_req),
+      .data_valid      (data_valid),
+      .data            (data),
+      .data_pop        (data_pop),
+      .skip_valid      (skip_valid),
+      .skip_ctx        (skip_ctx),
+      .holding         (burst_holding)
+  );
 
-  assign late = (32'(hold) >= StreamHoldMax);
-  assign cut = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
-  // the cut of an abandoned block only turns its bursts into discards, because the abort has already
-  // reset the job state that a cut restores
-  assign cut_live = cut && !abandoned;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold <= '0;
-    end else if (intake == IntakeIdle) begin
-      hold <= '0;
-    end else if (held && !late) begin
-      hold <= hold + 1'b1;
-    end
-  end
-
-  assign burst_open = decide_write;
-  // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
-  assign burst_beat_valid = filt_valid && (intake == IntakeWrite) && !current_dead && !abort_hit;
-  assign burst_abort = (intake == IntakeWrite) && (current_dead || abort_hit);
-
-  // filt_ready does not wait for the decision: a dropped block is taken from the next cycle
-  always_comb begin
-    unique case (intake)
-      IntakeDecide: filt_ready = decide_dead;
-      IntakeWrite: filt_ready = !abort_hit && (current_dead || burst_beat_ready);
-      IntakeDiscard: filt_ready = !abort_hit;
-      default: filt_ready = 1'b0;
-    endcase
-  end
-
-  assign beat_take = filt_valid && filt_ready;
   assign end_seen = beat_take && filt_beat.last &&
       ((intake == IntakeDecide) || (intake == IntakeDiscard));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      intake <= IntakeIdle;
-      current <= '0;
-      current_hot <= '0;
       current_slot <= '0;
       current_fill <= '0;
       current_end <= 1'b0;
-      abandoned <= 1'b0;
     end else begin
-      unique case (intake)
-        IntakeIdle: begin
-          if (filt_valid) begin
-            intake <= IntakeDecide;
-            current <= filt_beat.ctx;
-            current_hot <= Contexts'(1) << filt_beat.ctx;
-            current_end <= 1'b0;
-            abandoned <= 1'b0;
-          end
-        end
-        IntakeDecide: begin
-          if (abort_hit) begin
-            intake <= IntakeIdle;
-          end else if (decide_write) begin
-            intake <= IntakeWrite;
-            current_slot <= record_slot;
-            current_fill <= fill[cur];
-          end else if (decide_drop) begin
-            intake <= IntakeDiscard;
-          end else if (beat_take) begin
-            intake <= filt_beat.block_last ? IntakeIdle : IntakeDiscard;
-          end
-        end
-        // the bursts of an aborted block drain on its context's account, so that they never hold the
-        // decision of another context's block
-        IntakeWrite: begin
-          if (abort_hit) begin
-            intake <= IntakeDrain;
-            abandoned <= 1'b1;
-          end else if (beat_take && filt_beat.block_last) begin
-            intake <= current_dead ? IntakeIdle : IntakeDrain;
-            current_end <= filt_beat.last;
-          end else if (current_dead || cut) begin
-            intake <= IntakeDiscard;
-          end
-        end
-        IntakeDrain: begin
-          if (burst_drained || current_dead || cut) begin
-            intake <= IntakeIdle;
-          end
-          if (abort_drain) begin
-            abandoned <= 1'b1;
-          end
-        end
-        default: begin
-          if (abort_hit || (beat_take && filt_beat.block_last)) begin
-            intake <= IntakeIdle;
-          end
-        end
-      endcase
+      if (decide_write) begin
+        current_slot <= record_slot;
+        current_fill <= fill[cur];
+      end
+      if ((intake == IntakeIdle) && filt_valid) begin
+        current_end <= 1'b0;
+      end else if ((intake == IntakeWrite) && beat_take && filt_beat.block_last) begin
+        current_end <= filt_beat.last;
+      end
     end
   end
 

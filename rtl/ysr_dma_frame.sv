@@ -62,14 +62,6 @@ module ysr_dma_frame
     logic drop_before;
   } frame_record_t;
 
-  typedef enum logic [2:0] {
-    IntakeIdle,
-    IntakeDecide,
-    IntakeWrite,
-    IntakeDrain,
-    IntakeDiscard
-  } intake_e;
-
   intake_e intake;
   ctx_t current;
   logic current_flagged;
@@ -78,10 +70,7 @@ module ysr_dma_frame
   logic [CountW-1:0] current_fill;
   logic current_last;
   logic [CtxIndexW-1:0] cur;
-  logic [Contexts-1:0] current_hot;
   logic current_dead;
-  logic [HoldW-1:0] hold;
-  logic held;
   logic late;
   logic cut;
 
@@ -96,12 +85,8 @@ module ysr_dma_frame
   logic [Contexts-1:0] drop_pending;
   logic [RingCountW-1:0] release_pending[Contexts];
 
-  // burst assembly
-  logic burst_open;
+  // intake and burst assembly
   logic [PageW-1:0] burst_page;
-  logic burst_beat_valid;
-  logic burst_beat_ready;
-  logic burst_abort;
   logic close_valid;
   ctx_t close_ctx;
   logic [BurstCountW-1:0] close_bursts;
@@ -109,42 +94,6 @@ module ysr_dma_frame
   logic skip_valid;
   ctx_t skip_ctx;
   logic [Contexts-1:0] burst_holding;
-
-  ysr_dma_burst #(
-      .Class   (TcFrame),
-      .DataDepth(8),
-      .Contexts(Contexts)
-  ) u_burst (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .open            (burst_open),
-      .open_ctx        (current),
-      .open_page       (burst_page),
-      .open_second_page('0),
-      .beat_valid      (burst_beat_valid),
-      .beat_ready      (burst_beat_ready),
-      .beat_data       (frame_beat.data),
-      .beat_last       (frame_beat.last),
-      .beat_second     (1'b0),
-      .abort           (burst_abort),
-      .cut             (cut),
-      .close_valid     (close_valid),
-      .close_ctx       (close_ctx),
-      .close_bursts    (close_bursts),
-      .wr_valid        (wr_valid),
-      .wr_ready        (wr_ready),
-      .wr_req          (wr_req),
-      .data_valid      (data_valid),
-      .data            (data),
-      .data_pop        (data_pop),
-      .skip_valid      (skip_valid),
-      .skip_ctx        (skip_ctx),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .active          (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .drained         (burst_drained),
-      .holding         (burst_holding)
-  );
 
   // frame start decision
   logic [CountW:0] fill_sum;
@@ -157,12 +106,7 @@ module ysr_dma_frame
   logic decide_flagged;
   logic decide_wait;
   logic last_of_buffer;
-  logic beat_take;
 
-  assign cur = current[CtxIndexW-1:0];
-
-  // the dead state of the current context, an and-or rather than a mux because it reaches the ready port
-  assign current_dead = |(dead & current_hot);
   assign fill_sum = {1'b0, fill[cur]} + (CountW + 1)'(frame_tiles[cur]);
   assign fits = (frame_tiles[cur] != '0) && (fill_sum <= {1'b0, head[cur].count});
   assign last_of_buffer = (fill_sum == {1'b0, head[cur].count});
@@ -192,98 +136,79 @@ module ysr_dma_frame
     end
   end
 
-  // stream hold on the frame's own account, then the frame is dropped or cut
-  always_comb begin
-    unique case (intake)
-      IntakeDecide: held = decide_wait;
-      IntakeWrite: held = frame_valid && !burst_beat_ready && !current_dead && write_full[cur];
-      IntakeDrain: held = frame_valid && !burst_drained && !current_dead && write_full[cur];
-      default: held = 1'b0;
-    endcase
-  end
-
-  assign late = (32'(hold) >= StreamHoldMax);
-  assign cut  = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold <= '0;
-    end else if (intake == IntakeIdle) begin
-      hold <= '0;
-    end else if (held && !late) begin
-      hold <= hold + 1'b1;
-    end
-  end
-
-  assign burst_open = decide_write;
   assign burst_page = head[cur].page + PageW'(fill[cur]);
-  // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
-  assign burst_beat_valid = frame_valid && (intake == IntakeWrite) && !current_dead;
-  assign burst_abort = (intake == IntakeWrite) && current_dead;
 
-  // frame_ready does not wait for the fit check: a dropped or refused frame is taken from the next cycle
-  always_comb begin
-    unique case (intake)
-      IntakeDecide: frame_ready = current_flagged || current_dead;
-      IntakeWrite: frame_ready = current_dead || burst_beat_ready;
-      IntakeDiscard: frame_ready = 1'b1;
-      default: frame_ready = 1'b0;
-    endcase
-  end
+  ysr_dma_intake #(
+      .Class   (TcFrame),
+      .Contexts(Contexts),
+      .HasAbort(1'b0)
+  ) u_intake (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stream_valid    (frame_valid),
+      .stream_ready    (frame_ready),
+      .stream_ctx      (frame_beat.ctx),
+      .beat_data       (frame_beat.data),
+      .beat_last       (frame_beat.last),
+      .beat_second     (1'b0),
+      .beat_skip       (1'b0),
+      .abort_valid     (1'b0),
+      .abort_ctx       ('0),
+      .drain_abortable (1'b0),
+      .dead            (dead),
+      .write_full      (write_full),
+      .decide_write    (decide_write),
+      .decide_discard  (decide_drop || decide_error),
+      .decide_wait     (decide_wait),
+      .decide_take     (current_flagged || current_dead),
+      .open_page       (burst_page),
+      .open_second_page('0),
+      .intake          (intake),
+      .current         (current),
+      .cur             (cur),
+      .current_dead    (current_dead),
+      .late            (late),
+      .cut             (cut),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cut_live        (),
+      .abandoned       (),
+      .abort_hit       (),
+      .abort_drain     (),
+      .beat_take       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .drained         (burst_drained),
+      .close_valid     (close_valid),
+      .close_ctx       (close_ctx),
+      .close_bursts    (close_bursts),
+      .wr_valid        (wr_valid),
+      .wr_ready        (wr_ready),
+      .wr_req          (wr_req),
+      .data_valid      (data_valid),
+      .data            (data),
+      .data_pop        (data_pop),
+      .skip_valid      (skip_valid),
+      .skip_ctx        (skip_ctx),
+      .holding         (burst_holding)
+  );
 
-  assign beat_take = frame_valid && frame_ready;
-
+  // frame state beside the intake
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      intake <= IntakeIdle;
-      current <= '0;
-      current_hot <= '0;
       current_flagged <= 1'b0;
       current_slot <= '0;
       current_ring <= '0;
       current_fill <= '0;
       current_last <= 1'b0;
     end else begin
-      unique case (intake)
-        IntakeIdle: begin
-          if (frame_valid) begin
-            intake <= IntakeDecide;
-            current <= frame_beat.ctx;
-            current_hot <= Contexts'(1) << frame_beat.ctx;
-            current_flagged <= frame_beat.drop;
-          end
-        end
-        IntakeDecide: begin
-          if (decide_write) begin
-            intake <= IntakeWrite;
-            current_slot <= record_slot;
-            current_ring <= ring_next[cur];
-            current_fill <= fill[cur];
-            current_last <= last_of_buffer;
-          end else if (decide_drop || decide_error) begin
-            intake <= IntakeDiscard;
-          end else if (beat_take) begin
-            intake <= frame_beat.last ? IntakeIdle : IntakeDiscard;
-          end
-        end
-        IntakeWrite: begin
-          if (beat_take && frame_beat.last) begin
-            intake <= current_dead ? IntakeIdle : IntakeDrain;
-          end else if (current_dead || cut) begin
-            intake <= IntakeDiscard;
-          end
-        end
-        IntakeDrain: begin
-          if (burst_drained || current_dead || cut) begin
-            intake <= IntakeIdle;
-          end
-        end
-        default: begin
-          if (beat_take && frame_beat.last) begin
-            intake <= IntakeIdle;
-          end
-        end
-      endcase
+      if ((intake == IntakeIdle) && frame_valid) begin
+        current_flagged <= frame_beat.drop;
+      end
+      if (decide_write) begin
+        current_slot <= record_slot;
+        current_ring <= ring_next[cur];
+        current_fill <= fill[cur];
+        current_last <= last_of_buffer;
+      end
     end
   end
 

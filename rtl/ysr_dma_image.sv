@@ -57,14 +57,6 @@ module ysr_dma_image
     logic skipped;
   } image_record_t;
 
-  typedef enum logic [2:0] {
-    IntakeIdle,
-    IntakeDecide,
-    IntakeWrite,
-    IntakeDrain,
-    IntakeDiscard
-  } intake_e;
-
   intake_e intake;
   ctx_t current;
   logic [RecordPtrW-1:0] current_slot;
@@ -73,10 +65,7 @@ module ysr_dma_image
   logic current_velocity;
   logic current_skip;
   logic skip_beat;
-  logic [Contexts-1:0] current_hot;
   logic current_dead;
-  logic [HoldW-1:0] hold;
-  logic held;
   logic late;
   logic cut;
   logic cut_live;
@@ -89,11 +78,7 @@ module ysr_dma_image
   logic complete_valid;
   logic [Contexts-1:0] drop_pending;
 
-  // burst assembly
-  logic burst_open;
-  logic burst_beat_valid;
-  logic burst_beat_ready;
-  logic burst_abort;
+  // intake and burst assembly
   logic close_valid;
   ctx_t close_ctx;
   logic [BurstCountW-1:0] close_bursts;
@@ -101,42 +86,7 @@ module ysr_dma_image
   logic [Contexts-1:0] burst_holding;
   logic skip_valid;
   ctx_t skip_ctx;
-
-  ysr_dma_burst #(
-      .Class   (TcImage),
-      .DataDepth(8),
-      .Contexts(Contexts)
-  ) u_burst (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .open            (burst_open),
-      .open_ctx        (current),
-      .open_page       (head[cur].page),
-      .open_second_page(head[cur].page + PageW'(frame_tiles[cur])),
-      .beat_valid      (burst_beat_valid),
-      .beat_ready      (burst_beat_ready),
-      .beat_data       (image_beat.data),
-      .beat_last       (image_beat.last),
-      .beat_second     (image_beat.velocity && current_velocity),
-      .abort           (burst_abort),
-      .cut             (cut),
-      .close_valid     (close_valid),
-      .close_ctx       (close_ctx),
-      .close_bursts    (close_bursts),
-      .wr_valid        (wr_valid),
-      .wr_ready        (wr_ready),
-      .wr_req          (wr_req),
-      .data_valid      (data_valid),
-      .data            (data),
-      .data_pop        (data_pop),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .active          (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .skip_valid      (skip_valid),
-      .skip_ctx        (skip_ctx),
-      .drained         (burst_drained),
-      .holding         (burst_holding)
-  );
+  logic beat_take;
 
   // image start decision
   logic room;
@@ -147,16 +97,11 @@ module ysr_dma_image
   logic decide_drop;
   logic decide_dead;
   logic decide_wait;
-  logic beat_take;
   logic [CountW-1:0] residue;
   logic [TilesW-1:0] velocity_tiles;
   logic [CountW:0] both_tiles;
   logic skip_velocity;
 
-  assign cur = current[CtxIndexW-1:0];
-
-  // the dead state of the current context, an and-or rather than a mux because it reaches the ready port
-  assign current_dead = |(dead & current_hot);
   assign room = record_room[cur] && burst_drained;
   assign undersized = (frame_tiles[cur] == '0) || ({4'd0, frame_tiles[cur]} > head[cur].count);
   assign velocity_tiles = (frame_tiles[cur] + 1'b1) >> 1;
@@ -164,8 +109,6 @@ module ysr_dma_image
   assign skip_velocity = velocity_on[cur] && (both_tiles > {1'b0, head[cur].count});
   assign residue = head[cur].count - CountW'(frame_tiles[cur]) -
       ((velocity_on[cur] && !skip_velocity) ? CountW'(velocity_tiles) : '0);
-  assign abort_hit = abort_valid && (abort_ctx == current) && (intake != IntakeIdle) &&
-      (intake != IntakeDrain);
 
   always_comb begin
     decide_write = 1'b0;
@@ -191,109 +134,69 @@ module ysr_dma_image
   // velocity beats of a power-only buffer are taken and not written
   assign skip_beat = current_skip && image_beat.velocity;
 
-  // stream hold on the image's own account, then the image is dropped or cut
-  always_comb begin
-    unique case (intake)
-      IntakeDecide: held = decide_wait;
-      IntakeWrite:
-      held = image_valid && !burst_beat_ready && !skip_beat && !current_dead && !abort_hit &&
-          write_full[cur];
-      IntakeDrain: held = image_valid && !burst_drained && !current_dead && write_full[cur];
-      default: held = 1'b0;
-    endcase
-  end
-
-  assign late = (32'(hold) >= StreamHoldMax);
-  assign cut = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
-  // an abandoned image is not dropped a second time by its cut
-  assign cut_live = cut && !abandoned;
+  // an abort after the image's last beat belongs to the next image and leaves the drain alone
+  ysr_dma_intake #(
+      .Class   (TcImage),
+      .Contexts(Contexts),
+      .HasAbort(1'b1)
+  ) u_intake (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stream_valid    (image_valid),
+      .stream_ready    (image_ready),
+      .stream_ctx      (image_beat.ctx),
+      .beat_data       (image_beat.data),
+      .beat_last       (image_beat.last),
+      .beat_second     (image_beat.velocity && current_velocity),
+      .beat_skip       (skip_beat),
+      .abort_valid     (abort_valid),
+      .abort_ctx       (abort_ctx),
+      .drain_abortable (1'b0),
+      .dead            (dead),
+      .write_full      (write_full),
+      .decide_write    (decide_write),
+      .decide_discard  (decide_small || decide_drop),
+      .decide_wait     (decide_wait),
+      .decide_take     (decide_dead),
+      .open_page       (head[cur].page),
+      .open_second_page(head[cur].page + PageW'(frame_tiles[cur])),
+      .intake          (intake),
+      .current         (current),
+      .cur             (cur),
+      .current_dead    (current_dead),
+      .late            (late),
+      .cut             (cut),
+      .cut_live        (cut_live),
+      .abandoned       (abandoned),
+      .abort_hit       (abort_hit),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .abort_drain     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .beat_take       (beat_take),
+      .drained         (burst_drained),
+      .close_valid     (close_valid),
+      .close_ctx       (close_ctx),
+      .close_bursts    (close_bursts),
+      .wr_valid        (wr_valid),
+      .wr_ready        (wr_ready),
+      .wr_req          (wr_req),
+      .data_valid      (data_valid),
+      .data            (data),
+      .data_pop        (data_pop),
+      .skip_valid      (skip_valid),
+      .skip_ctx        (skip_ctx),
+      .holding         (burst_holding)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold <= '0;
-    end else if (intake == IntakeIdle) begin
-      hold <= '0;
-    end else if (held && !late) begin
-      hold <= hold + 1'b1;
-    end
-  end
-
-  assign burst_open = decide_write;
-  // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
-  assign burst_beat_valid = image_valid && (intake == IntakeWrite) && !current_dead && !abort_hit &&
-      !skip_beat;
-  // a skipped last beat closes the packer through its flush, which writes no partial burst here
-  assign burst_abort = (intake == IntakeWrite) &&
-      (current_dead || abort_hit || (image_valid && skip_beat && image_beat.last));
-
-  // image_ready does not wait for the size check: a dropped or undersized image is taken from the next cycle
-  always_comb begin
-    unique case (intake)
-      IntakeDecide: image_ready = decide_dead;
-      IntakeWrite: image_ready = !abort_hit && (current_dead || skip_beat || burst_beat_ready);
-      IntakeDiscard: image_ready = !abort_hit;
-      default: image_ready = 1'b0;
-    endcase
-  end
-
-  assign beat_take = image_valid && image_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      intake <= IntakeIdle;
-      current <= '0;
-      current_hot <= '0;
       current_slot <= '0;
       current_velocity <= 1'b0;
       current_skip <= 1'b0;
-      abandoned <= 1'b0;
-    end else begin
-      unique case (intake)
-        IntakeIdle: begin
-          if (image_valid) begin
-            intake <= IntakeDecide;
-            current <= image_beat.ctx;
-            current_hot <= Contexts'(1) << image_beat.ctx;
-            abandoned <= 1'b0;
-          end
-        end
-        IntakeDecide: begin
-          if (abort_hit) begin
-            intake <= IntakeIdle;
-          end else if (decide_write) begin
-            intake <= IntakeWrite;
-            current_slot <= record_slot;
-            current_velocity <= velocity_on[cur];
-            current_skip <= skip_velocity;
-          end else if (decide_small || decide_drop) begin
-            intake <= IntakeDiscard;
-          end else if (beat_take) begin
-            intake <= image_beat.last ? IntakeIdle : IntakeDiscard;
-          end
-        end
-        // the bursts of an aborted image drain on its context's account, so that they never hold the
-        // decision of another context's image
-        IntakeWrite: begin
-          if (abort_hit) begin
-            intake <= IntakeDrain;
-            abandoned <= 1'b1;
-          end else if (beat_take && image_beat.last) begin
-            intake <= current_dead ? IntakeIdle : IntakeDrain;
-          end else if (current_dead || cut) begin
-            intake <= IntakeDiscard;
-          end
-        end
-        IntakeDrain: begin
-          if (burst_drained || current_dead || cut) begin
-            intake <= IntakeIdle;
-          end
-        end
-        default: begin
-          if (abort_hit || (beat_take && image_beat.last)) begin
-            intake <= IntakeIdle;
-          end
-        end
-      endcase
+    end else if (decide_write) begin
+      current_slot <= record_slot;
+      current_velocity <= velocity_on[cur];
+      current_skip <= skip_velocity;
     end
   end
 

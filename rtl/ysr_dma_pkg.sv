@@ -25,6 +25,15 @@ package ysr_dma_pkg;
   localparam logic [2:0] BeatSize = 3'd6;
   localparam logic [2:0] WordSize = 3'd2;
 
+  // states of the frame, image and filtered intakes
+  typedef enum logic [2:0] {
+    IntakeIdle,
+    IntakeDecide,
+    IntakeWrite,
+    IntakeDrain,
+    IntakeDiscard
+  } intake_e;
+
   // one bus request before arbitration
   typedef struct packed {
     ctx_t ctx;

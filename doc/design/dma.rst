@@ -28,8 +28,11 @@ Structure
      - filtered block intake, stream hold limit, buffer fill by blocks, job end, drops, completion, abort
    * - ysr_dma_records
      - per-context record queues of the frame, image and filtered paths, response counts, completion arbiter
+   * - ysr_dma_intake
+     - intake states, stream hold limit, cut and abort of one write stream, around its burst packer, used by
+       the frame, image and filtered paths
    * - ysr_dma_burst
-     - packs a beat stream into 256-byte write bursts on one or two page runs, used by the three write paths
+     - packs a beat stream into 256-byte write bursts on one or two page runs
    * - ysr_dma_status
      - per-context status word queues, narrow status writes, interrupt causes after the write response
    * - ysr_dma_tile
@@ -191,6 +194,13 @@ the descriptor is loaded into the head.
 Frame and image paths
 ---------------------
 
+The frame, image and filtered paths share ysr_dma_intake, which holds the intake states (idle, decide, write,
+drain, discard), the current context, the hold counter, the cut and abort handling and the burst packer. Each
+path forms its own decision in the decide stage from the intake's state and context and keeps its own records,
+buffer state and per-object registers. The frame path has no abort, and its intake is built without one
+(HasAbort = 0). An abort in the drain state marks the object as abandoned only where the path says that the
+drained object can still be aborted, which is true for a filtered block that is not its job's last.
+
 The frame intake decides a frame on the cycle after its first beat appears, from the context's head buffer,
 its fill offset and the frame size. A written frame gets a record (ring index, address, gap-before, status
 due, descriptor address, drop-before) in a four-entry queue of its context. The burst packer gathers four
@@ -276,10 +286,9 @@ Stream hold limit
 Each intake counts the cycles in which its current frame or image holds the stream on its own context's
 account. In the decide stage these are the cycles in which it waits for a head buffer or record room. In the
 write and drain states they are the cycles in which a beat is offered and refused, or the drain is unfinished,
-while the context is at its write limit, so cycles lost to arbitration are not counted. The filtered intake
-counts a refused beat only while a burst of the block waits in the packer to be issued, so the cycles in which
-its packer is full of beats of issued bursts that wait for the W channel are not counted. The frame and image
-intakes still count them. When the count reaches StreamHoldMax (256), a frame still in the decide stage is
+while the context is at its write limit, so cycles lost to arbitration are not counted. A refused beat counts
+only while a burst of the object waits in the packer to be issued, so the cycles in which the packer is full
+of beats of issued bursts that wait for the W channel are not counted. When the count reaches StreamHoldMax (256), a frame still in the decide stage is
 dropped as if its program had ended. A frame in the write or drain state is cut. The packer flushes its
 partial burst, and every queued burst of the frame leaves as a discard, which passes the arbiter without a
 write slot, is dropped after the window stage and counts as an answered burst for its record. The rest of the

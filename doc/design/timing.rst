@@ -57,9 +57,9 @@ conversion and a run clear was made to wait for the reconstruction of its tile.
      - +45
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 137,655
-     - 29,768.1
-     - -75
+     - 136,316
+     - 29,650.3
+     - +4
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
      - 67,879
@@ -112,8 +112,8 @@ release, the whole design has 4,736,836 cells, of which 794,262 are registers an
 fakeram7_2048x39, 896 fakeram7_256x32, 1,688 fakeregfile_128x64 and 9 fakeregfile_64x64), in 1,596,313.1 square
 micrometres. The estimate meets the clock with 39 ps to spare. The latest path runs in the beamforming adder
 tree, from a node of level 3 into a node of level 4. The run took 12.9 minutes with three threads on a shared
-machine. The DMA engine, which misses the clock by 75 ps when synthesized alone (known issues), has no path
-within 39 ps of the period in this run. The run before it, on the RTL with the filter shift at the coefficient
+machine. The DMA engine, which then missed the clock by 75 ps when synthesized alone, has no path within 39 ps of
+the period in this run. The run before it, on the RTL with the filter shift at the coefficient
 conversion but before the last changes to the DMA stream units, had 4,718,747 cells and met with 6 ps to
 spare, from bit 1 into bit 23 of a low accumulator of the Gram multiply array. The one before that, on the RTL
 with 3 fraction bits in the coefficients, had 4,757,640 cells and met with 18 ps to spare, its latest path in
@@ -314,7 +314,12 @@ The two changes met the clock alone, the hold count with 1 ps and the drain of a
 6 ps to spare, but together the unit missed by 119 ps, from the frame intake's current context into its ring
 release count. The release of a frame refused at its decision is now added a cycle later, from a register per
 context, and the unit misses by 75 ps at 137,655 cells, from the read pointer of the image burst unit's request
-queue through the write turns into the lane of a status beat (known issues, timing of the DMA engine alone).
+queue through the write turns into the lane of a status beat.
+
+The frame, image and filtered intakes now share one intake module, and the frame and image intakes count a
+refused beat against the hold limit only while a burst of theirs waits to be issued, as the filtered intake
+did. With both changes the unit meets the clock with 4 ps to spare at 136,316 cells, and its latest path runs
+from the dead state of a context to frame_ready. The synthesis took 2.6 minutes with four threads.
 
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
 one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with

@@ -20,7 +20,7 @@ bind ysr_dma_filtered ysr_dma_filtered_check #(
     .wr_addr       (wr_req.addr),
     .wr_discard    (wr_req.discard),
     .blocks_dropped(blocks_dropped),
-    .block_open    (burst_open),
+    .block_open    (decide_write),
     .open_page     (burst_page)
 );
 
