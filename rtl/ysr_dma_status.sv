@@ -164,14 +164,20 @@ module ysr_dma_status
   logic [PendingPtrW-1:0] pending_tail[Contexts];
   logic [PendingPtrW:0] pending_count[Contexts];
   logic data_ready;
-  logic issue;
-  logic [CtxIndexW-1:0] issue_ctx;
-  // the context of an issued word is its source index
-  /* verilator lint_off UNUSEDSIGNAL */
-  status_req_t issued;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [5:0] lane;
-  logic record;
+
+  typedef struct packed {
+    logic [StatusWordW-1:0] word;
+    logic [1:0] lane;
+    logic irq;
+    logic image;
+    logic filtered;
+    logic skipped;
+  } issue_t;
+
+  issue_t head_issue[Contexts];
+  issue_t issued;
+  logic [Contexts-1:0] issued_hot;
+  logic data_held;
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
@@ -186,39 +192,40 @@ module ysr_dma_status
     end
   end
 
-  always_comb begin
-    issue = 1'b0;
-    issue_ctx = '0;
-    for (int c = Contexts - 1; c >= 0; c--) begin
-      if (queue_pop[c]) begin
-        issue = 1'b1;
-        issue_ctx = CtxIndexW'(c);
-      end
-    end
-  end
-
-  assign issued = queue[issue_ctx][queue_head[issue_ctx]];
-  assign record = issue && !dead[issue_ctx];
-
-  // the word enters the data queue a cycle after its issue, because the grant leaves no time for the
-  // placement in the beat. The write data waits for it in address order, and the held word counts as queued.
-  logic data_held;
-  logic [StatusWordW-1:0] held_word;
-  logic [QueuePtrW:0] data_count;
-
+  // The head word of every context is registered beside its pop, so that the beat lane and the response
+  // record are formed a cycle after the grant from registers alone.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_held <= 1'b0;
-      held_word <= '0;
-      lane <= '0;
+      issued_hot <= '0;
+      for (int c = 0; c < Contexts; c++) begin
+        head_issue[c] <= '0;
+      end
     end else begin
-      data_held <= issue;
-      if (issue) begin
-        held_word <= issued.word;
-        lane <= {issued.desc[1:0], 4'hC};
+      issued_hot <= queue_pop;
+      for (int c = 0; c < Contexts; c++) begin
+        head_issue[c] <= '{
+            word: queue[c][queue_head[c]].word,
+            lane: queue[c][queue_head[c]].desc[1:0],
+            irq: queue[c][queue_head[c]].irq,
+            image: queue[c][queue_head[c]].image,
+            filtered: queue[c][queue_head[c]].filtered,
+            skipped: queue[c][queue_head[c]].skipped
+        };
       end
     end
   end
+
+  always_comb begin
+    issued = '0;
+    for (int c = 0; c < Contexts; c++) begin
+      if (issued_hot[c]) begin
+        issued = issued | head_issue[c];
+      end
+    end
+  end
+
+  assign data_held = |issued_hot;
+  logic [QueuePtrW:0] data_count;
 
   assign data_ready = 32'(data_count) + 32'(data_held) < QueueDepth;
 
@@ -233,7 +240,11 @@ module ysr_dma_status
       .in_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
       .in_data(
-      '{data: AxiDataW'(held_word) << {lane, 3'b000}, strb: AxiStrbW'(4'hF) << lane, last: 1'b1}
+      '{
+          data: AxiDataW'(issued.word) << {issued.lane, 4'hC, 3'b000},
+          strb: AxiStrbW'(4'hF) << {issued.lane, 4'hC},
+          last: 1'b1
+      }
       ),
       .out_valid(data_valid),
       .out_ready(data_pop),
@@ -264,14 +275,14 @@ module ysr_dma_status
           pending_tail[c]  <= '0;
           pending_count[c] <= '0;
         end else begin
-          if (record && (issue_ctx == CtxIndexW'(c))) begin
+          if (issued_hot[c] && !dead[c]) begin
             pending_tail[c] <= pending_tail[c] + 1'b1;
           end
           if (b_hit && (b_ctx == CtxIndexW'(c))) begin
             pending_head[c] <= pending_head[c] + 1'b1;
           end
           pending_count[c] <= pending_count[c]
-              + (PendingPtrW + 1)'(record && (issue_ctx == CtxIndexW'(c)))
+              + (PendingPtrW + 1)'(issued_hot[c] && !dead[c])
               - (PendingPtrW + 1)'(b_hit && (b_ctx == CtxIndexW'(c)));
         end
       end
@@ -279,13 +290,15 @@ module ysr_dma_status
   end
 
   always_ff @(posedge clk) begin
-    if (record) begin
-      pending[issue_ctx][pending_tail[issue_ctx]] <= '{
-          irq: issued.irq,
-          image: issued.image,
-          filtered: issued.filtered,
-          skipped: issued.skipped
-      };
+    for (int c = 0; c < Contexts; c++) begin
+      if (issued_hot[c] && !dead[c]) begin
+        pending[c][pending_tail[c]] <= '{
+            irq: head_issue[c].irq,
+            image: head_issue[c].image,
+            filtered: head_issue[c].filtered,
+            skipped: head_issue[c].skipped
+        };
+      end
     end
   end
 
@@ -299,7 +312,7 @@ module ysr_dma_status
     velocities_skipped[b_ctx] = b_hit && !b_info.error && answered.skipped;
     filter_done[b_ctx] = b_hit && !b_info.error && answered.irq && answered.filtered;
     for (int c = 0; c < Contexts; c++) begin
-      busy[c] = (pending_count[c] != '0) || (queue_count[c] != '0);
+      busy[c] = (pending_count[c] != '0) || (queue_count[c] != '0) || issued_hot[c];
     end
   end
 
@@ -309,6 +322,11 @@ module ysr_dma_status
   else $error("ysr_dma_status: two status writes issued in one cycle");
 
   for (genvar c = 0; c < Contexts; c++) begin : g_pending
+    issued_word_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_pop[c] |=> data_held && (issued == head_issue[c]))
+    else $error("ysr_dma_status: issued word differs from the word granted on context %0d", c);
+
     pending_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_count[c]) <= PendingDepth)
     else $error("ysr_dma_status: pending overflow on context %0d", c);

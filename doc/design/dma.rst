@@ -308,9 +308,12 @@ image paths alternate, and a filtered word that was passed over goes first in th
 image completion needs room for two more words beside those waiting at the paths, and a filtered completion
 for three, so all three can load a word for one context in the same cycle. Each queue is offered as its own write source, so a status word waiting for its context's write
 limit holds only that context's queue. A status write is issued with AWSIZE 2 and its strobe on the word's
-four bytes, and its data enters one shared queue in issue order, one cycle after the issue. A word held
-for that cycle counts as queued when the next issue checks the queue for room. Issued status writes are remembered per
-context in a four-entry queue, and the write response pops it and raises image-done and IMAGES_WRITTEN.
+four bytes, and its data enters one shared queue in issue order, one cycle after the issue. The head word of
+every context is registered in every cycle beside the one-hot pop, so the beat and its lane are formed in
+that cycle from registers alone and never from the write grant. A word held for that cycle counts as queued
+when the next issue checks the queue for room. Issued status writes are remembered per context in a
+four-entry queue, entered in the same cycle as the data, and the write response pops it and raises
+image-done and IMAGES_WRITTEN.
 
 Tiles
 -----
