@@ -196,6 +196,7 @@ module ysr_pd_power
   assign image_pending = out_busy_q;
   always_comb begin
     image_beat.ctx      = job_ctx;
+    image_beat.record   = 1'b0;
     image_beat.velocity = 1'b0;
     image_beat.last     = out_last_tile_q && (beat_q == 2'(Beats - 1));
     for (int k = 0; k < BeatPixelsOut; k++) begin
