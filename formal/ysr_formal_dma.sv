@@ -79,6 +79,7 @@ module ysr_formal_dma
   logic [Contexts-1:0] irq_filter_done;
   logic [Contexts-1:0] irq_block_dropped;
   logic [Contexts-1:0] irq_velocity_skipped;
+  logic [Contexts-1:0] irq_record_skipped;
   logic [Contexts-1:0] busy;
   logic [AxiAddrW-1:0] ring_cmdptr_rb[Contexts];
   logic [AxiAddrW-1:0] image_cmdptr_rb[Contexts];
@@ -100,6 +101,8 @@ module ysr_formal_dma
       .image_start_valid(image_start_valid),
       .image_start_ctx(image_start_ctx),
       .image_start_velocity(image_start_velocity),
+      .image_start_record(1'b0),
+      .image_start_record_beats('0),
       .image_abort_valid(image_abort_valid),
       .image_abort_ctx(image_abort_ctx),
       .filt_valid(filt_valid),
@@ -149,6 +152,7 @@ module ysr_formal_dma
       .irq_filter_done(irq_filter_done),
       .irq_block_dropped(irq_block_dropped),
       .irq_velocity_skipped(irq_velocity_skipped),
+      .irq_record_skipped(irq_record_skipped),
       .busy(busy),
       .ring_cmdptr_rb(ring_cmdptr_rb),
       .image_cmdptr_rb(image_cmdptr_rb),
@@ -334,6 +338,8 @@ module ysr_formal_dma
       assume (!tile_waiting || (tile_req_valid && tile_req == tile_last));
       assume (!frame_valid || 32'(frame_beat.ctx) < Contexts);
       assume (!image_valid || 32'(image_beat.ctx) < Contexts);
+      // no image announces a cutoff record here
+      assume (!image_valid || !image_beat.record);
       assume (!tile_req_valid || 32'(tile_req.ctx) < Contexts);
     end
   end

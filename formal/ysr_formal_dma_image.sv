@@ -11,6 +11,8 @@ module ysr_formal_dma_image
     input logic                       start_valid,
     input ctx_t                       start_ctx,
     input logic                       start_velocity,
+    input logic                       start_record,
+    input logic        [RecordBeatsW-1:0] start_record_beats,
     input logic                       abort_valid,
     input ctx_t                       abort_ctx,
     input logic        [Contexts-1:0] run,
@@ -69,6 +71,8 @@ module ysr_formal_dma_image
       .start_valid   (start_valid),
       .start_ctx     (start_ctx),
       .start_velocity(start_velocity),
+      .start_record  (start_record),
+      .start_record_beats(start_record_beats),
       .abort_valid   (abort_valid),
       .abort_ctx     (abort_ctx),
       .run           (run),
@@ -170,6 +174,7 @@ module ysr_formal_dma_image
   ctx_t last_ctx;
   logic last_last;
   logic last_velocity;
+  logic last_record;
   logic [Contexts-1:0] head_kept;
   buffer_t head_last[Contexts];
   logic [TilesW-1:0] tiles_last[Contexts];
@@ -188,6 +193,7 @@ module ysr_formal_dma_image
     last_ctx <= image_beat.ctx;
     last_last <= image_beat.last;
     last_velocity <= image_beat.velocity;
+    last_record <= image_beat.record;
     head_last <= head;
     tiles_last <= frame_tiles;
   end
@@ -213,8 +219,13 @@ module ysr_formal_dma_image
       assume (!image_valid || !in_image || image_beat.ctx == image_ctx);
       assume (!image_waiting || (abort_valid && abort_ctx == last_ctx) ||
               (image_valid && image_beat.ctx == last_ctx && image_beat.last == last_last &&
-               image_beat.velocity == last_velocity));
+               image_beat.velocity == last_velocity && image_beat.record == last_record));
       assume (!image_valid || !(abort_valid && abort_ctx == image_beat.ctx));
+      // record beats come only for an image that announced a record of whole pages
+      assume (!image_valid || !image_beat.record ||
+              (dut.record_on[image_beat.ctx[CtxIndexW-1:0]] && !image_beat.velocity));
+      assume (!start_valid || !start_record ||
+              (start_record_beats[1:0] == 2'b00 && start_record_beats != '0));
       assume (!start_valid || 32'(start_ctx) < Contexts);
       assume (!abort_valid || 32'(abort_ctx) < Contexts);
       // the bus answers only open writes, and pops a W beat or takes a request only when offered
@@ -287,6 +298,10 @@ module ysr_formal_dma_image
     if (rst_n) begin
       image_held_in_write : cover (dut.intake == StateWrite && 32'(hold_check.charge) >= 4);
       image_drained : cover (dut.intake == StateDrain && dut.burst_drained);
+      record_beat_written :
+      cover (image_valid && image_ready && image_beat.record && dut.intake == StateWrite && !dut.skip_beat);
+      record_beat_skipped :
+      cover (image_valid && image_ready && image_beat.record && dut.intake == StateWrite && dut.skip_beat);
     end
   end
 `endif

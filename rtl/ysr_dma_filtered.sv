@@ -195,7 +195,7 @@ module ysr_dma_filtered
     if (!rst_n) begin
       current_slot <= '0;
       current_fill <= '0;
-      current_end <= 1'b0;
+      current_end  <= 1'b0;
     end else begin
       if (decide_write) begin
         current_slot <= record_slot;
@@ -332,7 +332,8 @@ module ysr_dma_filtered
             irq: done.irq,
             image: 1'b0,
             filtered: 1'b1,
-            skipped: 1'b0
+            skipped: 1'b0,
+            record_skipped: 1'b0
         };
       end
     end
@@ -468,7 +469,8 @@ module ysr_dma_filtered
     end_marked_after_drain :
     assert property (@(posedge clk) disable iff (!rst_n)
         drain_end && (cur == CtxIndexW'(c)) && used[c] |=> end_due[c])
-    else $error("ysr_dma_filtered: job end lost after the drain of its last block on context %0d", c);
+    else
+      $error("ysr_dma_filtered: job end lost after the drain of its last block on context %0d", c);
   end
 `endif
 

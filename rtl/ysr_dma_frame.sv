@@ -310,7 +310,8 @@ module ysr_dma_frame
             irq: done.irq,
             image: 1'b0,
             filtered: 1'b0,
-            skipped: 1'b0
+            skipped: 1'b0,
+            record_skipped: 1'b0
         };
       end
     end

@@ -6,41 +6,43 @@ module ysr_dma_image
     localparam int unsigned Contexts = Cfg.num_contexts,
     localparam int unsigned CtxIndexW = clog2_min1(Contexts)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       image_valid,
-    output logic                       image_ready,
-    input  image_beat_t                image_beat,
-    input  logic                       start_valid,
-    input  ctx_t                       start_ctx,
-    input  logic                       start_velocity,
-    input  logic                       abort_valid,
-    input  ctx_t                       abort_ctx,
-    input  logic        [Contexts-1:0] run,
-    input  logic        [Contexts-1:0] dead,
-    input  logic        [Contexts-1:0] kill,
-    input  logic        [Contexts-1:0] run_set,
-    input  logic        [  TilesW-1:0] frame_tiles   [Contexts],
-    input  logic        [Contexts-1:0] gap_seen,
-    input  logic        [Contexts-1:0] head_valid,
-    input  buffer_t                    head          [Contexts],
-    input  logic        [Contexts-1:0] program_ended,
-    input  logic        [Contexts-1:0] write_full,
-    input  logic        [Contexts-1:0] status_room,
-    output logic        [Contexts-1:0] head_pop,
-    output logic                       wr_valid,
-    input  logic                       wr_ready,
-    output dma_req_t                   wr_req,
-    output logic                       data_valid,
-    output axi_w_t                     data,
-    input  logic                       data_pop,
-    input  logic                       b_valid,
-    input  ctx_t                       b_ctx,
-    output logic                       status_valid,
-    input  logic                       status_ready,
-    output status_req_t                status,
-    output logic        [Contexts-1:0] images_dropped,
-    output logic        [Contexts-1:0] busy
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           image_valid,
+    output logic                           image_ready,
+    input  image_beat_t                    image_beat,
+    input  logic                           start_valid,
+    input  ctx_t                           start_ctx,
+    input  logic                           start_velocity,
+    input  logic                           start_record,
+    input  logic        [RecordBeatsW-1:0] start_record_beats,
+    input  logic                           abort_valid,
+    input  ctx_t                           abort_ctx,
+    input  logic        [    Contexts-1:0] run,
+    input  logic        [    Contexts-1:0] dead,
+    input  logic        [    Contexts-1:0] kill,
+    input  logic        [    Contexts-1:0] run_set,
+    input  logic        [      TilesW-1:0] frame_tiles       [Contexts],
+    input  logic        [    Contexts-1:0] gap_seen,
+    input  logic        [    Contexts-1:0] head_valid,
+    input  buffer_t                        head              [Contexts],
+    input  logic        [    Contexts-1:0] program_ended,
+    input  logic        [    Contexts-1:0] write_full,
+    input  logic        [    Contexts-1:0] status_room,
+    output logic        [    Contexts-1:0] head_pop,
+    output logic                           wr_valid,
+    input  logic                           wr_ready,
+    output dma_req_t                       wr_req,
+    output logic                           data_valid,
+    output axi_w_t                         data,
+    input  logic                           data_pop,
+    input  logic                           b_valid,
+    input  ctx_t                           b_ctx,
+    output logic                           status_valid,
+    input  logic                           status_ready,
+    output status_req_t                    status,
+    output logic        [    Contexts-1:0] images_dropped,
+    output logic        [    Contexts-1:0] busy
 );
 
   localparam int unsigned RecordDepth = 2;
@@ -55,6 +57,7 @@ module ysr_dma_image
     logic drop_before;
     logic undersized;
     logic skipped;
+    logic record_skipped;
   } image_record_t;
 
   intake_e intake;
@@ -64,6 +67,7 @@ module ysr_dma_image
   logic [Contexts-1:0] velocity_on;
   logic current_velocity;
   logic current_skip;
+  logic current_record_skip;
   logic skip_beat;
   logic current_dead;
   logic late;
@@ -77,6 +81,9 @@ module ysr_dma_image
   logic [CtxIndexW-1:0] complete_index;
   logic complete_valid;
   logic [Contexts-1:0] drop_pending;
+  logic [Contexts-1:0] record_on;
+  logic [RecordBeatsW-3:0] record_pages[Contexts];
+  logic [CountW-1:0] record_end[Contexts];
 
   // intake and burst assembly
   logic close_valid;
@@ -101,13 +108,19 @@ module ysr_dma_image
   logic [TilesW-1:0] velocity_tiles;
   logic [CountW:0] both_tiles;
   logic skip_velocity;
+  logic record_fits;
+  logic skip_record;
 
   assign room = record_room[cur] && burst_drained;
   assign undersized = (frame_tiles[cur] == '0) || ({4'd0, frame_tiles[cur]} > head[cur].count);
   assign velocity_tiles = (frame_tiles[cur] + 1'b1) >> 1;
   assign both_tiles = (CountW + 1)'(frame_tiles[cur]) + (CountW + 1)'(velocity_tiles);
   assign skip_velocity = velocity_on[cur] && (both_tiles > {1'b0, head[cur].count});
-  assign residue = head[cur].count - CountW'(frame_tiles[cur]) -
+  assign record_fits = {1'b0, record_end[cur]} <= {1'b0, head[cur].count};
+  // a record goes only behind the images in full, so a skipped velocity image takes it along
+  assign skip_record = record_on[cur] && (skip_velocity || !record_fits);
+  assign residue = (record_on[cur] && !skip_record) ? head[cur].count - record_end[cur] :
+      head[cur].count - CountW'(frame_tiles[cur]) -
       ((velocity_on[cur] && !skip_velocity) ? CountW'(velocity_tiles) : '0);
 
   always_comb begin
@@ -131,8 +144,8 @@ module ysr_dma_image
     end
   end
 
-  // velocity beats of a power-only buffer are taken and not written
-  assign skip_beat = current_skip && image_beat.velocity;
+  // velocity beats of a power-only buffer, and record beats of a buffer without room, are taken and not written
+  assign skip_beat = (current_skip && image_beat.velocity) || (current_record_skip && image_beat.record);
 
   // an abort after the image's last beat belongs to the next image and leaves the drain alone
   ysr_dma_intake #(
@@ -147,7 +160,7 @@ module ysr_dma_image
       .stream_ctx      (image_beat.ctx),
       .beat_data       (image_beat.data),
       .beat_last       (image_beat.last),
-      .beat_second     (image_beat.velocity && current_velocity),
+      .beat_second     ((image_beat.velocity || image_beat.record) && current_velocity),
       .beat_skip       (skip_beat),
       .abort_valid     (abort_valid),
       .abort_ctx       (abort_ctx),
@@ -193,10 +206,12 @@ module ysr_dma_image
       current_slot <= '0;
       current_velocity <= 1'b0;
       current_skip <= 1'b0;
+      current_record_skip <= 1'b0;
     end else if (decide_write) begin
       current_slot <= record_slot;
       current_velocity <= velocity_on[cur];
       current_skip <= skip_velocity;
+      current_record_skip <= skip_record;
     end
   end
 
@@ -217,7 +232,8 @@ module ysr_dma_image
           residue: decide_small ? head[cur].count : residue,
           drop_before: drop_pending[cur],
           undersized: decide_small,
-          skipped: skip_velocity && !decide_small
+          skipped: skip_velocity && !decide_small,
+          record_skipped: skip_record && !decide_small
       };
 
   assign done_gap = done_flags[FlagGap];
@@ -231,7 +247,8 @@ module ysr_dma_image
   assign done_aborted = done_flags[FlagAborted];
   assign done_word = status_word(
       done.residue, !done.undersized, done.drop_before, done_gap
-  ) | (StatusWordW'(done.skipped) << StatusVelocitySkipped);
+  ) | (StatusWordW'(done.skipped) << StatusVelocitySkipped) |
+      (StatusWordW'(done.record_skipped) << StatusRecordSkipped);
   assign flag_valid = ((intake == IntakeWrite) && ((beat_take && image_beat.last) || abort_hit)) || cut;
 
   always_comb begin
@@ -293,18 +310,40 @@ module ysr_dma_image
             irq: done.irq && !done.undersized,
             image: !done.undersized,
             filtered: 1'b0,
-            skipped: done.skipped
+            skipped: done.skipped,
+            record_skipped: done.record_skipped
         };
       end
     end
   end
 
-  // velocity setting of the context's next image
+  // velocity and record settings of the context's next image
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       velocity_on <= '0;
+      record_on   <= '0;
+      for (int c = 0; c < Contexts; c++) begin
+        record_pages[c] <= '0;
+      end
     end else if (start_valid) begin
       velocity_on[start_ctx[CtxIndexW-1:0]] <= start_velocity;
+      record_on[start_ctx[CtxIndexW-1:0]] <= start_record;
+      record_pages[start_ctx[CtxIndexW-1:0]] <= start_record_beats[RecordBeatsW-1:2];
+    end
+  end
+
+  // The end of a context's record is summed from registers a cycle after the start, long before the
+  // image's first beat, so that the decision compares it alone.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        record_end[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        record_end[c] <= CountW'(frame_tiles[c]) +
+            (velocity_on[c] ? CountW'((TilesW'(frame_tiles[c] + 1'b1)) >> 1) : '0) + CountW'(record_pages[c]);
+      end
     end
   end
 
@@ -350,6 +389,26 @@ module ysr_dma_image
       image_valid && (intake != IntakeIdle) && (intake != IntakeDrain) && !abort_hit |->
       image_beat.ctx == current)
   else $error("ysr_dma_image: context changed inside an image");
+
+  record_beat_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      image_valid && image_beat.record |-> record_on[image_beat.ctx[CtxIndexW-1:0]])
+  else $error("ysr_dma_image: record beat of an image without a record");
+
+  record_inside_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_write && record_on[cur] && !skip_record |-> record_end[cur] <= head[cur].count)
+  else $error("ysr_dma_image: record placed beyond its buffer");
+
+  record_follows_velocity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_write && record_on[cur] && skip_velocity |-> skip_record)
+  else $error("ysr_dma_image: record written without its velocity image");
+
+  record_beats_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && start_record |-> start_record_beats[1:0] == 2'b00 && start_record_beats != '0)
+  else $error("ysr_dma_image: record of a part page");
 `endif
 
 endmodule

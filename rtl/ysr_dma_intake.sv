@@ -215,8 +215,9 @@ module ysr_dma_intake
   else $error("ysr_dma_intake: context changed inside an object");
 
   decided_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({decide_write, decide_discard, decide_wait}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {decide_write, decide_discard, decide_wait}
+  ))
   else $error("ysr_dma_intake: more than one decision");
 
   decision_in_decide :

@@ -22,6 +22,9 @@ package ysr_dma_pkg;
   localparam int unsigned SourceFieldW = 4;
   localparam int unsigned StreamHoldMax = 256;
   localparam int unsigned StatusVelocitySkipped = 27;
+  localparam int unsigned StatusRecordSkipped = 28;
+  // beats of a cutoff record, counted as the SVD engine announces them
+  localparam int unsigned RecordBeatsW = 6;
   localparam logic [2:0] BeatSize = 3'd6;
   localparam logic [2:0] WordSize = 3'd2;
 
@@ -82,6 +85,7 @@ package ysr_dma_pkg;
     logic image;
     logic filtered;
     logic skipped;
+    logic record_skipped;
   } status_req_t;
 
   typedef struct packed {

@@ -34,6 +34,7 @@ module ysr_dma_status
     output logic        [Contexts-1:0] image_done,
     output logic        [Contexts-1:0] images_written,
     output logic        [Contexts-1:0] velocities_skipped,
+    output logic        [Contexts-1:0] records_skipped,
     output logic        [Contexts-1:0] filter_done,
     output logic        [Contexts-1:0] busy
 );
@@ -48,6 +49,7 @@ module ysr_dma_status
     logic image;
     logic filtered;
     logic skipped;
+    logic record_skipped;
   } pending_t;
 
   // frame and image alternate, and a filtered word that was passed over goes first in the next cycle
@@ -172,6 +174,7 @@ module ysr_dma_status
     logic image;
     logic filtered;
     logic skipped;
+    logic record_skipped;
   } issue_t;
 
   issue_t head_issue[Contexts];
@@ -209,7 +212,8 @@ module ysr_dma_status
             irq: queue[c][queue_head[c]].irq,
             image: queue[c][queue_head[c]].image,
             filtered: queue[c][queue_head[c]].filtered,
-            skipped: queue[c][queue_head[c]].skipped
+            skipped: queue[c][queue_head[c]].skipped,
+            record_skipped: queue[c][queue_head[c]].record_skipped
         };
       end
     end
@@ -296,7 +300,8 @@ module ysr_dma_status
             irq: head_issue[c].irq,
             image: head_issue[c].image,
             filtered: head_issue[c].filtered,
-            skipped: head_issue[c].skipped
+            skipped: head_issue[c].skipped,
+            record_skipped: head_issue[c].record_skipped
         };
       end
     end
@@ -306,10 +311,12 @@ module ysr_dma_status
     image_done = '0;
     images_written = '0;
     velocities_skipped = '0;
+    records_skipped = '0;
     filter_done = '0;
     image_done[b_ctx] = b_hit && !b_info.error && answered.irq && !answered.filtered;
     images_written[b_ctx] = b_hit && !b_info.error && answered.image;
     velocities_skipped[b_ctx] = b_hit && !b_info.error && answered.skipped;
+    records_skipped[b_ctx] = b_hit && !b_info.error && answered.record_skipped;
     filter_done[b_ctx] = b_hit && !b_info.error && answered.irq && answered.filtered;
     for (int c = 0; c < Contexts; c++) begin
       busy[c] = (pending_count[c] != '0) || (queue_count[c] != '0) || issued_hot[c];

@@ -73,12 +73,18 @@ Ports
    * - image_valid, image_ready, image_beat
      - in, out, in
      - image_beat_t
-     - power Doppler images, 16 pixels per beat, last on the final beat
+     - power Doppler images, 16 pixels per beat, then the velocity image and the cutoff record when the
+       start announced them, last on the final beat
    * - image_start_valid, image_start_ctx, image_start_velocity
      - in
      - logic, ctx_t, logic
      - one-cycle pulse before the job's projection tile reads. It clears the context's gap tracking and sets
        whether the image carries a velocity image (beats with velocity set).
+   * - image_start_record, image_start_record_beats
+     - in
+     - logic, [RecordBeatsW-1:0]
+     - with the start pulse, whether the image ends with a cutoff record (beats with record set) and its
+       length in beats, a nonzero multiple of four
    * - image_abort_valid, image_abort_ctx
      - in
      - logic, ctx_t
@@ -145,10 +151,10 @@ Ports
      - [Contexts-1:0]
      - counter increment pulses, at most one per context and cycle
    * - irq_image_done, irq_frame_dropped, irq_image_dropped, irq_filter_done, irq_block_dropped,
-       irq_velocity_skipped
+       irq_velocity_skipped, irq_record_skipped
      - out
      - [Contexts-1:0]
-     - interrupt cause pulses
+     - interrupt cause pulses. irq_record_skipped also serves as the RECORDS_SKIPPED increment.
    * - busy
      - out
      - [Contexts-1:0]
@@ -161,7 +167,8 @@ Ports
 Per-context inputs are unpacked arrays [Contexts]. Every ready and valid output is low while rst_n is low.
 The pulses of frames_written, frames_dropped, images_dropped, blocks_written and blocks_dropped and the
 three dropped causes leave from registers, one cycle after the completion or decision that raises them.
-velocities_skipped and its cause pulse with images_written, at the status write response. A block is
+velocities_skipped, its cause and irq_record_skipped pulse with images_written, at the status write
+response. A block is
 decided as dropped when its first beat reaches the intake, or when it is cut, and the intake holds one block
 at a time, so blocks_dropped never needs more than one pulse per cycle. Each later block of a dropped job is
 counted as it passes.
@@ -244,6 +251,16 @@ takes the counter of its beats' kind, which changes only at four-beat bounds. In
 intake takes velocity beats at full rate without passing them to the packer. When the image's last beat is
 such a beat, the intake closes the packer through its flush, which finds no partial burst. The record carries
 the skip, which sets status bit 27 and, with the status write response, pulses velocities_skipped.
+
+The start pulse also stores whether the image ends with a cutoff record and the record's length in pages. A
+register per context holds the end of the record in the buffer (frame_tiles, the velocity pages when the image
+carries velocity, and the record pages), summed a cycle after the start from registers, so that the decide
+stage only compares it with the buffer. Record beats follow every power and velocity beat, and take the
+velocity counter when the velocity image is written and the power counter when the image has none. Either
+counter then stands at the record's first page. A buffer that holds the images but not the record, or a
+power-only buffer, writes the images alone, takes the record beats at full rate without passing them to the
+packer, and flags the record skip, which sets status bit 28 and pulses irq_record_skipped with the status
+write response. An image without a record (image_start_record low) sees none of this.
 
 Filtered path
 -------------
@@ -526,6 +543,10 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
    * - test_velocity_image
      - power and velocity beats in random four-beat order placed at the buffer start and at frame_bytes, a
        power-only buffer with bit 27 and the skip count, an undersized buffer, an image without velocity
+   * - test_cutoff_record
+     - a cutoff record behind the images with and without velocity, a record skipped with bit 28 and the
+       record-skipped pulse, a record skipped with the velocity image (bits 27 and 28), a dropped image with
+       its record, and an image without a record
    * - test_filtered_random_traffic
      - three contexts with frames, images with and without velocity and filtered jobs of random N, random
        latency and backpressure, checked against the model

@@ -21,7 +21,7 @@ EVENTS = {
 
 PULSES = ("frames_written", "frames_dropped", "images_written", "images_dropped",
           "irq_image_done", "irq_frame_dropped", "irq_image_dropped", "velocities_skipped", "blocks_written",
-          "blocks_dropped", "irq_filter_done", "irq_block_dropped", "irq_velocity_skipped")
+          "blocks_dropped", "irq_filter_done", "irq_block_dropped", "irq_velocity_skipped", "irq_record_skipped")
 
 
 def window_of(ctx):
@@ -261,7 +261,8 @@ class Environment:
                      "run", "dead", "run_set", "wake", "frame_ctx", "frame_data", "frame_last", "frame_drop",
                      "image_ctx", "image_data", "image_last", "image_start_ctx", "image_abort_ctx", "tile_ctx",
                      "tile_tag", "tile_ring_index", "tile_row", "tile_index", "image_velocity",
-                     "image_start_velocity", "filt_valid", "filt_ctx", "filt_data", "filt_block_last", "filt_last",
+                     "image_start_velocity", "image_record", "image_start_record", "image_start_record_beats",
+                     "filt_valid", "filt_ctx", "filt_data", "filt_block_last", "filt_last",
                      "filt_start_valid", "filt_start_ctx", "filt_start_frames", "filt_abort_valid",
                      "filt_abort_ctx"):
             getattr(dut, name).value = 0
@@ -501,7 +502,8 @@ class Environment:
         return await self.send_timed("frame", ctx, beats)
 
     async def send_image(self, ctx, beats, gaps=0.0, ends=True, velocity=None):
-        """velocity, when given, marks each beat as a velocity beat (1) or a power beat (0)."""
+        """velocity, when given, marks each beat as a power beat (0), a velocity beat (1) or a beat of the cutoff
+        record (2)."""
         dut = self.dut
         for index, data in enumerate(beats):
             while gaps and self.rng.random() < gaps:
@@ -510,7 +512,8 @@ class Environment:
             dut.image_valid.value = 1
             dut.image_ctx.value = ctx
             dut.image_data.value = data
-            dut.image_velocity.value = velocity[index] if velocity else 0
+            dut.image_velocity.value = int(bool(velocity) and velocity[index] == 1)
+            dut.image_record.value = int(bool(velocity) and velocity[index] == 2)
             dut.image_last.value = int(ends and index == len(beats) - 1)
             while True:
                 await RisingEdge(dut.clk)
@@ -518,15 +521,20 @@ class Environment:
                     break
         dut.image_valid.value = 0
         dut.image_velocity.value = 0
+        dut.image_record.value = 0
 
-    async def image_start(self, ctx, velocity=False):
+    async def image_start(self, ctx, velocity=False, record_beats=0):
         await RisingEdge(self.dut.clk)
         self.dut.image_start_valid.value = 1
         self.dut.image_start_ctx.value = ctx
         self.dut.image_start_velocity.value = int(velocity)
+        self.dut.image_start_record.value = int(record_beats != 0)
+        self.dut.image_start_record_beats.value = record_beats
         await RisingEdge(self.dut.clk)
         self.dut.image_start_valid.value = 0
         self.dut.image_start_velocity.value = 0
+        self.dut.image_start_record.value = 0
+        self.dut.image_start_record_beats.value = 0
 
     async def filt_start(self, ctx, frames):
         await RisingEdge(self.dut.clk)

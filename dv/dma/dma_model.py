@@ -4,15 +4,21 @@ COMPLETE = 1 << 24
 DROP_BEFORE = 1 << 25
 GAP = 1 << 26
 VELOCITY_SKIPPED = 1 << 27
+RECORD_SKIPPED = 1 << 28
 
 
-def status_word(residue, complete, drop_before, gap=False, skipped=False):
+def status_word(residue, complete, drop_before, gap=False, skipped=False, record_skipped=False):
     return (residue | (COMPLETE if complete else 0) | (DROP_BEFORE if drop_before else 0) | (GAP if gap else 0)
-            | (VELOCITY_SKIPPED if skipped else 0))
+            | (VELOCITY_SKIPPED if skipped else 0) | (RECORD_SKIPPED if record_skipped else 0))
 
 
 def velocity_bytes(pixels):
     return 256 * ((pixels + 127) // 128)
+
+
+def record_bytes(frames):
+    """Cutoff record of a job of N frames: a 64-byte header and 8 bytes per rank, in whole 256-byte pages."""
+    return 256 * ((64 + 8 * frames + 255) // 256)
 
 
 class Program:
@@ -121,13 +127,18 @@ class ImageModel:
         self.statuses = {}
         self.drops = 0
         self.skipped = 0
+        self.records_skipped = 0
         self.written = []
         self.velocity_address = None
+        self.record_address = None
 
-    def image(self, gap, held_out=False, velocity=False):
+    def image(self, gap, held_out=False, velocity=False, record=0):
         """A held-out image is dropped after holding the stream for the limit; its buffer stays current. With
-        velocity, velocity_address is where the velocity image goes, or None when it is skipped."""
+        velocity, velocity_address is where the velocity image goes, or None when it is skipped. record is the
+        size in bytes of the image's cutoff record, and record_address is where it goes, or None when the
+        buffer has no room for it."""
         self.velocity_address = None
+        self.record_address = None
         buffer = self.program.current()
         if buffer is None or held_out:
             self.drops += 1
@@ -148,8 +159,16 @@ class ImageModel:
             else:
                 skipped = True
                 self.skipped += 1
+        record_skipped = False
+        if record:
+            if not skipped and buffer["count"] >= used + record:
+                self.record_address = buffer["data"] + used
+                used += record
+            else:
+                record_skipped = True
+                self.records_skipped += 1
         self.statuses[buffer["desc"]] = status_word(buffer["count"] - used, True, self.program.drop_before, gap,
-                                                    skipped)
+                                                    skipped, record_skipped)
         self.program.drop_before = False
         self.program.retire()
         self.written.append(buffer["data"])

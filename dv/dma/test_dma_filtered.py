@@ -3,7 +3,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from dma_env import (DESCRIPTOR, EVENTS, FILTERED, FRAME, STATUS, TILE_BYTES, Environment, beats_to_bytes,
                      frame_tiles, window_of)
-from dma_model import FilteredModel, ImageModel, Program, RingModel, status_word, velocity_bytes
+from dma_model import FilteredModel, ImageModel, Program, RingModel, record_bytes, status_word, velocity_bytes
 from test_dma import (COLS, FRAME_BEATS, FRAME_BYTES, HOLD_LIMIT, ROWS, TILE_BEATS, TILES, WATCHDOG_NS, Scoreboard,
                       check_status_after_data, kill_case, layout, setup)
 
@@ -905,6 +905,74 @@ async def test_velocity_image(dut):
         assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
     assert model.skipped == 1 and model.drops == 1
     assert env.pulses["velocities_skipped"][ctx] == model.skipped
+    assert env.pulses["irq_velocity_skipped"][ctx] == model.skipped
+    assert env.pulses["images_written"][ctx] == len(model.written)
+    assert env.pulses["images_dropped"][ctx] == model.drops
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_cutoff_record(dut):
+    """A cutoff record follows the power and velocity images in a buffer with room for it. A buffer without that
+    room takes the images with status bit 28 and counts the skip, a skipped velocity image takes the record with
+    it, and a buffer too small for the power image drops the image and its record."""
+    env = await setup(dut, seed=73)
+    ctx = 6
+    lay = layout(ctx)
+    pixels = COLS * ROWS
+    velocity = velocity_bytes(pixels)
+    record = record_bytes(32)
+    image_block = lay["blocks"] + 0x800
+    # velocity, record, buffer size
+    cases = [(True, True, FRAME_BYTES + velocity + record), (True, True, FRAME_BYTES + velocity + 256),
+             (True, True, FRAME_BYTES + 256), (True, True, 512), (False, True, FRAME_BYTES + record + 0x300),
+             (False, True, FRAME_BYTES + 256), (True, False, FRAME_BYTES + velocity)]
+    env.write_block(image_block, [(size, lay["images"] + 0x1000 * i, 1) for i, (_, _, size) in enumerate(cases)])
+    env.configure(ctx, image_cmdptr=image_block | len(cases), cols=COLS, rows=ROWS)
+    await env.run_context(ctx)
+    model = ImageModel(Program(env.read_word, image_block | len(cases)), TILES, pixels)
+    await env.settle(ctx)
+    placed = []
+    for with_velocity, with_record, size in cases:
+        power = env.random_beats(FRAME_BEATS)
+        phases = env.random_beats(velocity // 64) if with_velocity else []
+        entries = env.random_beats(record // 64) if with_record else []
+        # power and velocity in four-beat groups of random order, then the record
+        groups = [(0, power[i:i + 4]) for i in range(0, len(power), 4)]
+        groups += [(1, phases[i:i + 4]) for i in range(0, len(phases), 4)]
+        order = sorted(range(len(groups)), key=lambda _: env.rng.random())
+        queues = {0: [g for g in groups if g[0] == 0], 1: [g for g in groups if g[0] == 1]}
+        beats, kinds = [], []
+        for index in order:
+            kind = groups[index][0]
+            chunk = queues[kind].pop(0)[1]
+            beats += chunk
+            kinds += [kind] * len(chunk)
+        beats += entries
+        kinds += [2] * len(entries)
+        address = model.image(False, velocity=with_velocity, record=record if with_record else 0)
+        placed.append((address, size, model.velocity_address, model.record_address, power, phases, entries))
+        await env.image_start(ctx, velocity=with_velocity, record_beats=len(entries))
+        await env.send_image(ctx, beats, gaps=0.2, velocity=kinds)
+        await env.settle(ctx)
+    for address, size, velocity_address, record_address, power, phases, entries in placed:
+        if address is None:
+            continue
+        assert env.ram.read(address, FRAME_BYTES) == beats_to_bytes(power)
+        end = FRAME_BYTES
+        if velocity_address is not None:
+            assert env.ram.read(velocity_address, velocity) == beats_to_bytes(phases)
+            end += velocity
+        if record_address is not None:
+            assert record_address == address + end
+            assert env.ram.read(record_address, record) == beats_to_bytes(entries)
+            end += record
+        assert env.ram.read(address + end, size - end) == bytes(size - end), "beats written past the images"
+    for desc, word in model.statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert model.records_skipped == 3 and model.skipped == 1 and model.drops == 1
+    assert env.pulses["irq_record_skipped"][ctx] == model.records_skipped
     assert env.pulses["irq_velocity_skipped"][ctx] == model.skipped
     assert env.pulses["images_written"][ctx] == len(model.written)
     assert env.pulses["images_dropped"][ctx] == model.drops
