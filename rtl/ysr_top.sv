@@ -274,6 +274,10 @@ module ysr_top
   logic image_abort_valid;
   ctx_t image_abort_ctx;
   logic image_start_velocity;
+  /* verilator lint_off UNDRIVEN */
+  logic image_start_record;
+  logic [ysr_dma_pkg::RecordBeatsW-1:0] image_start_record_beats;
+  /* verilator lint_on UNDRIVEN */
   logic filt_valid;
   logic filt_ready;
   filt_beat_t filt_beat;
@@ -305,6 +309,9 @@ module ysr_top
   logic [Contexts-1:0] irq_filter_done;
   logic [Contexts-1:0] irq_block_dropped;
   logic [Contexts-1:0] irq_velocity_skipped;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Contexts-1:0] irq_record_skipped;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [Contexts-1:0] dma_busy;
 
   logic result_valid;
@@ -566,6 +573,8 @@ module ysr_top
       .image_abort_valid (image_abort_valid),
       .image_abort_ctx   (image_abort_ctx),
       .image_start_velocity(image_start_velocity),
+      .image_start_record(image_start_record),
+      .image_start_record_beats(image_start_record_beats),
       .filt_valid        (filt_valid),
       .filt_ready        (filt_ready),
       .filt_beat         (filt_beat),
@@ -613,6 +622,7 @@ module ysr_top
       .irq_filter_done   (irq_filter_done),
       .irq_block_dropped (irq_block_dropped),
       .irq_velocity_skipped(irq_velocity_skipped),
+      .irq_record_skipped(irq_record_skipped),
       .busy              (dma_busy),
       .ring_cmdptr_rb    (dma_ring_cmdptr),
       .image_cmdptr_rb   (dma_image_cmdptr),
