@@ -166,8 +166,8 @@ class ImageSink(uvm_component):
             value = int(self.dut.image_beat.value)
             last = value & 1
             velocity = (value >> 1) & 1
-            data = (value >> 2) & ((1 << 512) - 1)
-            ctx = value >> 514
+            data = (value >> 3) & ((1 << 512) - 1)
+            ctx = value >> 515
             assert ctx in self.open, f"image beat of context {ctx} without a start"
             image = self.open[ctx]
             assert not velocity or image["with_velocity"], "velocity beat in an image without velocity"
