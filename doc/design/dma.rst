@@ -404,11 +404,14 @@ read per context, read data only for an outstanding tile read, flushed completio
 ring indices within the ring, one context per frame, image and filtered block, no burst of another object
 queued behind a cut, fetch and lookup stages that never wait for a live context, one status and one tile issue
 per cycle, every filtered block inside its buffer, a buffer retired only while it is current and a job end
-only for a used buffer, one filtered record per cycle, and the block's handshakes low in reset.
+only for a used buffer, a job end that survives an abort of the next job, one decision per object in the
+shared intake, hold charges only while a burst waits, a cutoff record inside its buffer and never without
+its velocity image, one filtered record per cycle, and the block's handshakes low in reset.
 
 The formal proofs of the unit (formal/dma*.sby) check the window, the 4 KB rule and the outstanding limits on
 every AXI request at the ports, the filtered class included. A cover statement shows that a filtered burst
-reaches AW within the depth of the bounded proof.
+reaches AW within the depth of the bounded proof. The image hold proof admits images that end with a
+cutoff record, and its cover run reaches a record beat written and one skipped.
 
 Verification
 ------------
