@@ -321,6 +321,14 @@ refused beat against the hold limit only while a burst of theirs waits to be iss
 did. With both changes the unit meets the clock with 4 ps to spare at 136,316 cells, and its latest path runs
 from the dead state of a context to frame_ready. The synthesis took 2.6 minutes with four threads.
 
+Two paths that missed in earlier runs are now registered. The release of a frame refused at its decision was
+already added a cycle later (above). The status unit now registers the head word of every context's queue
+beside the one-hot pop of the write grant, so the lane of a status beat and the entry of the response queue
+are formed from registers a cycle after the grant, and the path from the image burst queue through the write
+turns ends at the pop register. The cutoff record of the image path adds a per-context register for the end
+of the record, summed from registers, so its decision only compares. The synthesis of this RTL and the
+layout of the unit have not been run (known issues, timing and layout of the DMA engine).
+
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
 one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with
 the sixteen start value units of the next section, the loader met the clock, and the latest path ran from the
