@@ -2,6 +2,7 @@ rtl/ysr_pkg.sv
 rtl/ysr_fp_seed_pkg.sv
 rtl/ysr_jacobi_pkg.sv
 rtl/ysr_ram_1r1w.sv
+rtl/ysr_sync.sv
 rtl/ysr_sram_1r1w_tiles.sv
 rtl/ysr_fp_add.sv
 rtl/ysr_fp_mul.sv

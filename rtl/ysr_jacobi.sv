@@ -65,6 +65,16 @@ module ysr_jacobi #(
   logic [7:0] drain_count;
   logic step_begin;
 
+  // The per-bank flags of the store side take their reset from a register, so that their recovery path does not
+  // start at the port. The copy is released two cycles after rst_n, and start_ready waits for it.
+  logic bank_rst_n;
+
+  ysr_sync u_bank_reset (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n      (bank_rst_n)
+  );
+
   // issue and address generation
   item_t issue;
   item_t item_return;
@@ -87,6 +97,7 @@ module ysr_jacobi #(
   ) u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
+      .bank_rst_n      (bank_rst_n),
       .kill            (kill),
       .state           (state),
       .restart         (step_begin),
@@ -162,6 +173,7 @@ module ysr_jacobi #(
   ) u_access (
       .clk           (clk),
       .rst_n         (rst_n),
+      .bank_rst_n    (bank_rst_n),
       .kill          (kill),
       .idle          (state == StIdle),
       .size          (size),
@@ -394,7 +406,7 @@ module ysr_jacobi #(
     if (!rst_n) begin
       out_of_reset <= 1'b0;
     end else begin
-      out_of_reset <= 1'b1;
+      out_of_reset <= bank_rst_n;
     end
   end
 
@@ -406,6 +418,9 @@ module ysr_jacobi #(
   if (Cfg.rot_lanes != 4 && Cfg.rot_lanes != 8 && Cfg.rot_lanes != 16) begin : g_lanes_unsupported
     $error("ysr_jacobi: rot_lanes must be 4, 8 or 16");
   end
+
+  banks_out_of_reset_first :
+  assert property (@(posedge clk) disable iff (!rst_n) start_ready |-> bank_rst_n);
 
   ready_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start_ready |-> !busy);

@@ -6,6 +6,7 @@ module ysr_jacobi_access #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic bank_rst_n,
     input logic kill,
     input logic idle,
     input logic [ysr_jacobi_pkg::SizeW-1:0] size,
@@ -46,24 +47,27 @@ module ysr_jacobi_access #(
 
   typedef logic [BankW-1:0] bank_index_t;
 
-  // crossbar from the banks to the block units
+  // crossbar from the banks to the block units, one cycle behind the select of each bank
+  bank_index_t read_bank_early[Units][EntriesPerUnit];
   bank_index_t read_bank_held[Units][EntriesPerUnit];
 
   always_ff @(posedge clk) begin
     for (int unit = 0; unit < Units; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-        read_bank_held[unit][slot] <= read_entry[unit][slot].bank;
+        read_bank_early[unit][slot] <= read_entry[unit][slot].bank;
       end
     end
+    read_bank_held <= read_bank_early;
   end
 
   // store of each bank's read word, one flag per bank
   // the flags are kept apart in synthesis, because a single flag in front of every read word misses the clock
   (* keep *) logic [Banks-1:0] read_from_v;
+  store_word_t selected_word[Banks];
   store_word_t read_word[Banks];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge bank_rst_n) begin
+    if (!bank_rst_n) begin
       read_from_v <= '0;
     end else if (kill) begin
       read_from_v <= '0;
@@ -74,8 +78,13 @@ module ysr_jacobi_access #(
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      read_word[bank] = read_from_v[bank] ? v_rsp.rd_data[bank] : a_rsp.rd_data[bank];
+      selected_word[bank] = read_from_v[bank] ? v_rsp.rd_data[bank] : a_rsp.rd_data[bank];
     end
+  end
+
+  // the selected word is registered in its bank, so that the wire to the crossbar starts at a register
+  always_ff @(posedge clk) begin
+    read_word <= selected_word;
   end
 
   always_ff @(posedge clk) begin
@@ -94,8 +103,8 @@ module ysr_jacobi_access #(
   bank_addr_t copy_write_addr;
   logic [2*Fp32W-1:0] copy_word[Banks];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge bank_rst_n) begin
+    if (!bank_rst_n) begin
       copy_read_done <= '0;
       copy_write <= '0;
     end else if (kill) begin

@@ -233,11 +233,14 @@ module ysr_jacobi_apply #(
     cfp32_t apq;
   } feed_t;
 
+  // the queue holds the elements of one item behind its first
+  localparam int unsigned QueueDepth = (Units > 1) ? Units - 1 : 1;
+
   feed_t arriving[Units];
-  feed_t queue[Units];
+  feed_t queue[QueueDepth];
   feed_t feed_read;
   logic arriving_any;
-  logic queue_tail_busy;
+  logic queue_busy;
   block_t partner[Units];
   block_t last_pair;
   block_t last_col;
@@ -249,12 +252,12 @@ module ysr_jacobi_apply #(
 
   always_comb begin
     arriving_any = 1'b0;
-    queue_tail_busy = 1'b0;
+    queue_busy = 1'b0;
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      queue_busy |= queue[entry].valid;
+    end
     for (int unit = 0; unit < Units; unit++) begin
       partner[unit] = block_t'(Units * 32'(applied.col) + unit);
-      if (unit > 0) begin
-        queue_tail_busy |= queue[unit].valid;
-      end
       arriving[unit] = '0;
       arriving[unit].odd = !applied.odd;
       unique case (applied.kind)
@@ -268,7 +271,7 @@ module ysr_jacobi_apply #(
           arriving[unit].pair  = '0;
           arriving[unit].apq   = result[unit][1];
         end
-        // the last pair's element goes to the head of the queue, so it enters the parameter unit at once
+        // the last pair's element comes first, so it enters the parameter unit at once
         KindEdgeCol: begin
           arriving[unit].valid = (unit == 0) && (applied.pairs != '0) && (applied.col == last_col);
           arriving[unit].pair  = applied.pairs;
@@ -283,27 +286,31 @@ module ysr_jacobi_apply #(
     end
   end
 
+  // the first element of an item goes straight to the parameter unit and the rest wait in the queue
+  feed_t feed_head;
+
+  assign feed_head = arriving_any ? arriving[0] : queue[0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unit = 0; unit < Units; unit++) begin
-        queue[unit] <= '0;
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        queue[entry] <= '0;
       end
       feed_read <= '0;
     end else if (kill || flush) begin
-      for (int unit = 0; unit < Units; unit++) begin
-        queue[unit] <= '0;
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        queue[entry] <= '0;
       end
       feed_read <= '0;
     end else begin
-      if (arriving_any) begin
-        queue <= arriving;
-      end else begin
-        for (int unit = 1; unit < Units; unit++) begin
-          queue[unit-1] <= queue[unit];
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        if (arriving_any) begin
+          queue[entry] <= (entry + 1 < Units) ? arriving[(entry+1)%Units] : '0;
+        end else begin
+          queue[entry] <= (entry + 1 < QueueDepth) ? queue[(entry+1)%QueueDepth] : '0;
         end
-        queue[Units-1] <= '0;
       end
-      feed_read <= queue[0];
+      feed_read <= feed_head;
     end
   end
 
@@ -318,8 +325,8 @@ module ysr_jacobi_apply #(
   logic [31:0] odd_rdata;
 
   always_comb begin
-    odd_raddr  = DiagAddrW'(queue[0].pair);
-    even_raddr = DiagAddrW'(queue[0].pair + block_t'(queue[0].odd));
+    odd_raddr  = DiagAddrW'(feed_head.pair);
+    even_raddr = DiagAddrW'(feed_head.pair + block_t'(feed_head.odd));
     odd_waddr  = DiagAddrW'(param_index[BlockW-1:0]);
     even_waddr = DiagAddrW'(param_index[BlockW-1:0] + block_t'(param_index[BlockW]));
     // the pair is written exchanged, so position p takes the new a_qq
@@ -332,7 +339,7 @@ module ysr_jacobi_apply #(
       .Width(Fp32W)
   ) u_even_diag (
       .clk  (clk),
-      .re   (queue[0].valid),
+      .re   (feed_head.valid),
       .raddr(even_raddr),
       .rdata(even_rdata),
       .we   (param_valid),
@@ -345,7 +352,7 @@ module ysr_jacobi_apply #(
       .Width(Fp32W)
   ) u_odd_diag (
       .clk  (clk),
-      .re   (queue[0].valid),
+      .re   (feed_head.valid),
       .raddr(odd_raddr),
       .rdata(odd_rdata),
       .we   (param_valid),
@@ -389,19 +396,14 @@ module ysr_jacobi_apply #(
     end
   end
 
-  always_comb begin
-    rotations_settled = (pending == '0) && !arriving_any && !feed_read.valid;
-    for (int unit = 0; unit < Units; unit++) begin
-      rotations_settled &= !queue[unit].valid;
-    end
-  end
+  assign rotations_settled = (pending == '0) && !arriving_any && !queue_busy && !feed_read.valid;
 
   conjugate_follows_item :
   assert property (@(posedge clk) disable iff (!rst_n) conjugate == {Units{item_data.kind == KindEdgeCol}});
 
   // an item that feeds the parameter unit finds the queue drained
   feed_queue_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) arriving_any |-> !queue_tail_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) arriving_any |-> !queue_busy)
   else $error("ysr_jacobi_apply: forwarded elements overran the feed queue");
 
   one_parameter_source :

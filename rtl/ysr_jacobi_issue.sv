@@ -4,6 +4,7 @@ module ysr_jacobi_issue #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic bank_rst_n,
     input logic kill,
     input ysr_jacobi_pkg::state_e state,
     input logic restart,
@@ -381,21 +382,25 @@ module ysr_jacobi_issue #(
     end
   end
 
-  // read stage
+  // read stages: bank read, select of A or V per bank, return to the crossbar
   item_t item_read;
+  item_t item_select;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       item_read   <= '0;
+      item_select <= '0;
       item_return <= '0;
       item_data   <= '0;
     end else if (kill) begin
       item_read   <= '0;
+      item_select <= '0;
       item_return <= '0;
       item_data   <= '0;
     end else begin
       item_read   <= issue;
-      item_return <= item_read;
+      item_select <= item_read;
+      item_return <= item_select;
       item_data   <= item_return;
     end
   end
@@ -412,8 +417,8 @@ module ysr_jacobi_issue #(
   assign issue_copies  = issue.valid && (issue.kind == KindCopy);
   assign issue_reads_a = issue.valid && (issue.kind != KindV) && (issue.kind != KindCopy);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge bank_rst_n) begin
+    if (!bank_rst_n) begin
       a_read_held <= '0;
       v_read_held <= '0;
       copy_read_held <= '0;
@@ -445,7 +450,9 @@ module ysr_jacobi_issue #(
   end
 
   assign param_reads_idle = !((item_read.valid && item_read.kind == KindDiag)
-      || (item_return.valid && item_return.kind == KindDiag) || (item_data.valid && item_data.kind == KindDiag));
+      || (item_select.valid && item_select.kind == KindDiag)
+      || (item_return.valid && item_return.kind == KindDiag)
+      || (item_data.valid && item_data.kind == KindDiag));
 
   read_flags_agree :
   assert property (@(posedge clk) disable iff (!rst_n)

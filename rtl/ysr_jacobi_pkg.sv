@@ -8,8 +8,8 @@ package ysr_jacobi_pkg;
   localparam int unsigned FpFromFixedLatency = 3;
   localparam int unsigned ParamLatency = 73;
 
-  // solver pipeline: crossbar read, two lane ranks, write-back in place
-  localparam int unsigned SolverReadLatency = 3;
+  // solver pipeline: bank read, select of A or V, crossbar, two lane ranks, write-back in place
+  localparam int unsigned SolverReadLatency = 4;
   localparam int unsigned LaneLatency = FpMulLatency + 2 * FpAddLatency;
   // the second rank takes its operands from registers, one cycle after the first rank's results
   localparam int unsigned RankHandoff = 1;

@@ -6,7 +6,7 @@ import struct
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
 
 import jacobi_ref
@@ -42,6 +42,12 @@ class EigenBench:
         """Clock once, then reset with every input idle."""
         dut = self.dut
         if not self.clock_started:
+            # a falling reset edge before the first clock edge, so that the reset copy of the store flags does not
+            # start from its random initial state
+            dut.rst_n.value = 1
+            await Timer(1, unit="ns")
+            dut.rst_n.value = 0
+            await Timer(1, unit="ns")
             cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
             cocotb.start_soon(self._count())
             self.clock_started = True
