@@ -13,7 +13,7 @@ LAYOUT_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
 LAYOUT_UNITS ?= ysr_rf_ingress:rtl/rf_ingress.f ysr_fire_sched:rtl/fire_sched.f ysr_svd_sched:rtl/svd.f \
   ysr_compound:rtl/compound.f ysr_regs:rtl/regs.f ysr_bf_datapath:rtl/bf_datapath.f ysr_dma:rtl/dma.f \
   ysr_delay_gen:rtl/delay_gen.f ysr_rf_store:rtl/rf_ingress.f ysr_pd:rtl/svd.f ysr_gram:rtl/svd.f \
-  ysr_jacobi:rtl/jacobi.f
+  ysr_jacobi:rtl/jacobi.f ysr_eigensolver:rtl/jacobi.f
 
 # the libraries that the platform reads at its slow corner, and the macros last
 LAYOUT_SLOW_LIBS = $(foreach kind,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
