@@ -44,11 +44,14 @@ Targets not met
    * - item
      - reason and best figure
    * - full-size Jacobi sweep
-     - A steady sweep at N = 200 takes about 510 k cycles (521,232 for the first, with conversion and copies)
-       against a budget of 497.5 k. The excess comes from item packing (edge items use one lane of a block
-       unit, and some block items are partly empty), not from exposed step latency. The full-size SVD load is
-       59% at 9 sweeps and 72% at 15, inside the 80% limit. Measured by the slow ``jacobi_slow`` suite
-       (``dv/run.py jacobi_slow``).
+     - A steady sweep at N = 200 took about 510 k cycles (521,232 for the first, with conversion and copies)
+       against a budget of 497.5 k, measured by the slow ``jacobi_slow`` suite (``dv/run.py jacobi_slow``)
+       before the registered read word and the direct feed of the parameter unit. The suite has not been run
+       since, because no shared slot for a long run was free in time, so the figure on the current RTL is not
+       measured. At N = 32 the changes cost 16 cycles in 26,424 (``dv/run.py jacobi``). The excess over the
+       budget comes from item packing (edge items use one lane of a block unit, and some block items are partly
+       empty), not from exposed step latency. The full-size SVD load is 59% at 9 sweeps and 72% at 15, inside
+       the 80% limit.
    * - skipped rotation pairs
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
        exchange of the odd-even ordering travels with its data.
@@ -60,13 +63,20 @@ Targets not met
        stopped for lack of time in the synthesis of ysr_gram, after nine units had passed and ysr_pd had stopped
        in synthesis, as its own target then did, and has not been run to its end.
    * - layout of ysr_jacobi
-     - At 4 lanes the unit is routed with no violation and is equal to its RTL, but setup misses by 152.3 ps
-       at WC, from the per-bank select between A and V (``read_from_v``) through the read crossbar, the
-       recovery of ``rst_n`` into the same per-bank flags by 81.3 ps, and hold by 3.5 ps at BC on an output
-       of ``a_req`` (``make -f tools/pnr.mk pnr-unit-ysr_jacobi``). The bits of one bank lie along all four
-       edges of the die, so each per-bank flag crosses it. The RTL changes that would close these paths are
-       given in the timing chapter, section Layouts that miss. Its 27,726 port bits need a core utilization of
-       30% with pins on every track.
+     - The last layout of the unit alone (``make -f tools/pnr.mk pnr-unit-ysr_jacobi``), at 4 lanes, was routed
+       with no violation and equal to its RTL, but missed setup by 152.3 ps at WC through the read crossbar, the
+       recovery of ``rst_n`` into the per-bank flags by 81.3 ps and hold by 3.5 ps at BC on an output of
+       ``a_req``. The read word of each bank is now registered and the flags are reset from a synchronized
+       copy, and the unit alone has not been laid out since. Its 27,726 port bits need a core utilization of
+       30% with pins on every track, and its store ports are laid out as internal nets in ysr_eigensolver.
+   * - layout of ysr_eigensolver
+     - The first run (``make -f tools/pnr.mk pnr-unit-ysr_eigensolver LAYOUT_CORES=4``) did not finish within
+       this release, so routing, the equivalence check and the reset check have no result. After placement
+       setup misses by 589.8 ps at WC from the projection port into the read registers of the store, and by
+       408.9 ps between registers from the column reversal flag into the same registers. The Gram and
+       projection ports reach the 64 banks through the reversal and the bank decode in one cycle, and need a
+       pipeline of their own, which adds to their read latency (timing chapter, section Layouts that miss).
+       The second attempt has not been made.
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The
@@ -160,9 +170,9 @@ Weaknesses found by reasoning
        counts as a clear in the solve phase, and the clears of the other kill tests count the same way.
    * - store ports of the eigensolver
      - ysr_jacobi has 27,726 port bits at every lane count, because its A and V store ports carry all 64
-       banks with full-size addresses and 96-bit words for V as well as A. At the layout build pin placement
-       needs a lower core utilization or pins on every track. Laying out ysr_eigensolver with its store, or
-       narrowing the V words and the addresses, would remove most of these ports.
+       banks with full-size addresses and 96-bit words for V as well as A. In ysr_eigensolver, which has 873
+       port bits, they are internal nets, and it is the unit laid out for the solver. ysr_jacobi alone still
+       needs a lower core utilization and pins on every track at the layout build.
    * - filtered block at a run clear
      - A run clear with either filter enable set waits until the block of the tile in use has left, and the
        next tile's projection runs in the meantime only to be dropped by the abort. Against a filtered stream

@@ -505,7 +505,7 @@ to the 64-word register file macro. ysr_dma, ysr_gram and ysr_svd_sched were run
 pnr-unit-UNIT LAYOUT_CORES=4`` on the RTL with the filtered program and stream and the pipelined late paths of the
 DMA engine, the split multiply array and the reconstruction of the SVD engine. ysr_rf_ingress, ysr_regs,
 ysr_bf_datapath and ysr_delay_gen come from the run of ``make pnr`` described below. ysr_jacobi is routed but
-misses timing (section Layouts that miss). Cells are standard cells after repair (port and hold buffers included,
+misses timing, and ysr_eigensolver has not finished its first run (section Layouts that miss). Cells are standard cells after repair (port and hold buffers included,
 fillers, taps and decaps left out). Area is the standard-cell area and the die area in square micrometres. Slack
 is in picoseconds after extraction of the routed layout. The run time is that of the layout flow from floorplan to
 final report, on three or four cores of a shared machine.
@@ -909,16 +909,17 @@ micrometres of the north edge), and the 96 bits of one bank end up on all four e
 and V of a bank (``read_from_v``) drives a mux at every one of those bits, and on the latest path it passes 21
 inverters and buffers, 1.01 ns, before the five levels of the crossbar. The recovery miss is on the same
 per-bank flags, which are spread over the die with their loads and take ``rst_n`` with a 500 ps input delay.
-The next RTL changes for this unit are:
-
-- each bank's selected word (``read_word``) registered between the select and the crossbar, so that
-  ``read_from_v`` has a cycle for the wire and the select alone (the select ends 0.37 ns before the required
-  time on the latest path). This adds one cycle to the store read latency. Without the extra cycle,
-  ``read_from_v`` can be held in one register per group of bit positions of each bank (four groups of 24
-  bits, for example), each kept apart in synthesis. This helps only as far as the placement keeps the bits
-  of a group together, which it does not promise.
-- the per-bank flags (``read_from_v``, ``copy_read_done``, ``copy_write``) reset from a copy of ``rst_n``
-  registered in the unit, so that their recovery path starts at a register.
+Both paths have since been changed in the RTL. Each bank's selected word (``read_word``) is now registered
+between the select and the crossbar, so ``read_from_v`` has a cycle for the wire and the select alone (on the
+latest path above the select ended 0.37 ns before the required time). The per-bank flags of the read side and of
+the copy (``read_from_v``, ``copy_read_done``, ``copy_write`` and the read flags of the issue stage) are reset
+from a copy of ``rst_n`` made by ysr_sync in ysr_jacobi, so their recovery path starts at a register. The copy
+is released two cycles after ``rst_n``, and ``start_ready`` follows it one cycle later. The added read cycle
+would add one cycle to every step of a sweep at small N, so the first element of a feeding item now enters the
+parameter unit straight from the lane results, one cycle earlier than through the feed queue. At 16 lanes the
+7-sweep job at N = 32 takes 26,424 cycles against 26,408 before (``dv/run.py jacobi``, RandomEnsemble32).
+ysr_jacobi alone has not been laid out on this RTL. Its layout is replaced by that of ysr_eigensolver below,
+in which the store ports are internal nets.
 
 The hold miss at BC is on an output fed from a register through one mux. Hold repair at clock tree synthesis
 stopped at its buffer limit (84,990 buffers), and the virtual clock of the ports takes one latency for both
@@ -961,6 +962,49 @@ path runs from one store port to another. The read-side selects (``item_data_nex
 bank before the crossbar to the block units. The number of rotation lanes follows ``rot_lanes``, which is 4 at
 the layout build (Jacobi eigensolver and SVD store). The synthesis step of the layout flow then met the clock
 with 42 ps to spare in 343,798 cells, against 884,169 cells and 134,364 registers with 16 lanes.
+
+ysr_eigensolver, the solver with its store, is laid out from the layout build by ``make -f tools/pnr.mk
+pnr-unit-ysr_eigensolver LAYOUT_CORES=4``, so the 27,726 store port bits of ysr_jacobi become internal nets and
+the unit has 873 port bits. It takes the flow's common settings (45% core utilization, pins on every second
+track), and ``pnr/config.mk`` has no entry for it. At the layout build every bank of the store holds 8 words, 768
+bits in A and 512 in V, below the 4,096 bits from which the RAM wrapper takes a macro, so the store is built from
+registers and the unit has no macro. The synthesis step gives 651,904 cells, of which 164,500 are registers, in
+100,502.7 square micrometres, and meets the clock with 1 ps to spare by its estimate, on a multiplier of the
+second rank of a block unit (``s1_low_high`` to ``s2_product``). The RTL of the run has the registered read word
+and the reset copy described above.
+
+The first run did not finish within this release. The core is 223,129 square micrometres, global placement took
+37.6 minutes at a peak of 5.3 GB on a shared machine, and the run was still in the flow when the figures below
+were read. They are the flow's estimates at that step, not sign-off figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - ysr_eigensolver, 4 lanes, after placement and repair
+   * - setup WC
+     - -589.8, from the input ``p_rd_col_b[2]`` to the read register of an A bank
+       (``u_store.g_bank[28].u_a.rdata[29]``)
+   * - setup WC between registers
+     - -408.9, from the column reversal flag (``u_jacobi.done_sweeps[0]``, which synthesis joined with
+       ``map_reverse``) to the read register of a V bank (``u_store.g_bank[34].u_v.rdata[40]``)
+   * - recovery of ``rst_n`` at WC
+     - -5.2, into ``u_jacobi.stat_skips[4]``
+   * - recovery of the per-bank flags at WC
+     - +1,281.5, from the reset copy ``u_jacobi.u_bank_reset`` into ``u_access.copy_write[12]``
+   * - endpoints that miss setup
+     - 41,385
+
+Both setup misses lie on the Gram and projection ports of the store, which had not been laid out before. A port
+request reaches the read registers of the banks in one cycle through the column reversal of the projection port
+(``map_size - 1 - col``), the bank and address of the entry and the request of each of the 64 banks, which are
+spread over the die. The path takes about 2.0 ns from a register, and the input delay of 500 ps leaves 1,117 ps
+from a port. Registering the port requests alone would therefore not close it. The store's own ports need the
+pipeline of the solver side: the entry's bank formed and registered as a one-hot request per bank, with its
+address, before the banks. This adds at least one cycle to the read latency of the Gram and projection ports
+and changes the timing that ysr_gram and ysr_pd rely on. The read crossbar of the solver, on which ysr_jacobi
+missed, is not on the worst path of either group in this report, which lists one path per group.
 
 In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
 and returns are registered before they reach the pending count of their tag, so no port reaches
