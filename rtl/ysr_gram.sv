@@ -81,7 +81,7 @@ module ysr_gram
 );
 
   localparam int unsigned MacSumLatency = 12;
-  localparam int unsigned MacAccLatency = 5;
+  localparam int unsigned MacAccLatency = 6;
   localparam int unsigned StoreReadTap = 1 + MacSumLatency - GramReadLatency;
   localparam int unsigned SumTap = 1 + MacSumLatency;
   localparam int unsigned TileReadTap = CoefLatency - 1;
@@ -138,6 +138,7 @@ module ysr_gram
   side_t                        issue;
   side_t                        pipe            [PipeDepth+1];
   logic                         pipe_busy;
+  logic                         rmw_valid;
   logic                         reads_behind;
   logic                         held_load       [          2];
 
@@ -308,7 +309,7 @@ module ysr_gram
             end
           end
           StDrain: begin
-            if (!pipe_busy) begin
+            if (!pipe_busy && !rmw_valid) begin
               done <= 1'b1;
               state_q <= StIdle;
             end
@@ -482,26 +483,67 @@ module ysr_gram
   assign g_rd_row   = store_side.outer;
   assign g_rd_col   = store_side.inner;
 
+  // the 48-bit add is split at the middle bit over two stages, with the carry of the low half registered,
+  // because the root sum of the adder tree and the store read data miss the clock through one 48-bit carry
+  // chain. Consecutive entries of a stream differ and a tile takes at least MinTileCycles, so the extra
+  // stage cannot meet a read of the same entry.
+  localparam int unsigned RmwLowW = GramW / 2;
+  localparam int unsigned RmwHighW = GramW - RmwLowW;
+
+  logic [  FrameW-1:0] rmw_row;
+  logic [  FrameW-1:0] rmw_col;
+  logic                rmw_mask_low;
+  logic [ RmwLowW-1:0] rmw_low_re   [2];
+  logic [ RmwLowW-1:0] rmw_low_im   [2];
+  logic                rmw_carry_re [2];
+  logic                rmw_carry_im [2];
+  logic [RmwHighW-1:0] rmw_store_re [2];
+  logic [RmwHighW-1:0] rmw_store_im [2];
+  logic [RmwHighW-1:0] rmw_sum_re   [2];
+  logic [RmwHighW-1:0] rmw_sum_im   [2];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rmw_valid  <= 1'b0;
       g_wr_valid <= 1'b0;
     end else begin
-      g_wr_valid <= (mode_q == ModeGram) && sum_side.valid && !cancel;
+      rmw_valid  <= (mode_q == ModeGram) && sum_side.valid && !cancel;
+      g_wr_valid <= rmw_valid && !cancel;
     end
   end
 
+  // low half, with the store's high half taken as zero in the first tile
   always_ff @(posedge clk) begin
-    g_wr_row  <= sum_side.outer;
-    g_wr_col  <= sum_side.inner;
-    g_wr_mask <= {sum_side.mask_low, 1'b1};
+    rmw_row      <= sum_side.outer;
+    rmw_col      <= sum_side.inner;
+    rmw_mask_low <= sum_side.mask_low;
     for (int s = 0; s < 2; s++) begin
+      rmw_sum_re[s] <= sum_re[s][GramW-1:RmwLowW];
+      rmw_sum_im[s] <= sum_im[s][GramW-1:RmwLowW];
       if (sum_side.first_tile) begin
-        g_wr_data[s].re <= sum_re[s];
-        g_wr_data[s].im <= sum_im[s];
+        {rmw_carry_re[s], rmw_low_re[s]} <= {1'b0, sum_re[s][RmwLowW-1:0]};
+        {rmw_carry_im[s], rmw_low_im[s]} <= {1'b0, sum_im[s][RmwLowW-1:0]};
+        rmw_store_re[s] <= '0;
+        rmw_store_im[s] <= '0;
       end else begin
-        g_wr_data[s].re <= g_rd_data[s].re + sum_re[s];
-        g_wr_data[s].im <= g_rd_data[s].im + sum_im[s];
+        {rmw_carry_re[s], rmw_low_re[s]} <=
+            (RmwLowW + 1)'(g_rd_data[s].re[RmwLowW-1:0]) + (RmwLowW + 1)'(sum_re[s][RmwLowW-1:0]);
+        {rmw_carry_im[s], rmw_low_im[s]} <=
+            (RmwLowW + 1)'(g_rd_data[s].im[RmwLowW-1:0]) + (RmwLowW + 1)'(sum_im[s][RmwLowW-1:0]);
+        rmw_store_re[s] <= g_rd_data[s].re[GramW-1:RmwLowW];
+        rmw_store_im[s] <= g_rd_data[s].im[GramW-1:RmwLowW];
       end
+    end
+  end
+
+  // high half
+  always_ff @(posedge clk) begin
+    g_wr_row  <= rmw_row;
+    g_wr_col  <= rmw_col;
+    g_wr_mask <= {rmw_mask_low, 1'b1};
+    for (int s = 0; s < 2; s++) begin
+      g_wr_data[s].re <= {rmw_store_re[s] + rmw_sum_re[s] + RmwHighW'(rmw_carry_re[s]), rmw_low_re[s]};
+      g_wr_data[s].im <= {rmw_store_im[s] + rmw_sum_im[s] + RmwHighW'(rmw_carry_im[s]), rmw_low_im[s]};
     end
   end
 

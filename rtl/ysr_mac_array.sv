@@ -406,7 +406,33 @@ module ysr_mac_array
   localparam int unsigned AccLowW = ProjAccW / 2;
   localparam int unsigned AccHighW = ProjAccW - AccLowW;
 
-  logic                accumulate;
+  // stage 4: the accumulators take the products from registers of their own, one stage behind stage 3,
+  // because the product registers also feed the adder tree and the accumulate straight from them missed the
+  // clock in the synthesis of the reduced top
+  logic                        s3_accumulate;
+  logic                        s4_valid;
+  logic                        s4_first;
+  logic signed [ProjTermW-1:0] s4_re    [2][Pixels];
+  logic signed [ProjTermW-1:0] s4_im    [2][Pixels];
+
+  assign s3_accumulate = s3_valid && (s3_mode == ModeProject || s3_mode == ModeReconstruct);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+    end else begin
+      s4_valid <= s3_accumulate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s4_first <= s3_first;
+    if (s3_accumulate) begin
+      s4_re <= s3_re;
+      s4_im <= s3_im;
+    end
+  end
+
   logic [ProjAccW-1:0] term_re     [2][Pixels];
   logic [ProjAccW-1:0] term_im     [2][Pixels];
   logic [ AccLowW-1:0] acc_low_re  [2][Pixels];
@@ -416,16 +442,14 @@ module ysr_mac_array
   logic                acc_carry_re[2][Pixels];
   logic                acc_carry_im[2][Pixels];
 
-  assign accumulate = s3_valid && (s3_mode == ModeProject || s3_mode == ModeReconstruct);
-
   for (genvar s = 0; s < 2; s++) begin : g_acc
     for (genvar p = 0; p < Pixels; p++) begin : g_pixel
-      assign term_re[s][p] = ProjAccW'(s3_re[s][p]);
-      assign term_im[s][p] = ProjAccW'(s3_im[s][p]);
+      assign term_re[s][p] = ProjAccW'(s4_re[s][p]);
+      assign term_im[s][p] = ProjAccW'(s4_im[s][p]);
 
       always_ff @(posedge clk) begin
-        if (accumulate) begin
-          if (s3_first) begin
+        if (s4_valid) begin
+          if (s4_first) begin
             {acc_carry_re[s][p], acc_low_re[s][p]} <= (AccLowW + 1)'(term_re[s][p][AccLowW-1:0]);
             {acc_carry_im[s][p], acc_low_im[s][p]} <= (AccLowW + 1)'(term_im[s][p][AccLowW-1:0]);
             acc_high_re[s][p] <= term_re[s][p][ProjAccW-1:AccLowW];

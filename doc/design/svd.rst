@@ -49,7 +49,7 @@ MAC array
 
 Every cell multiplies a 16+16-bit operand by a 24+24-bit operand. In Gram and projection mode the 16-bit operand is the pixel. Each operand set has its own copy of the 16-bit operand register, kept apart in synthesis, because a single register in front of the products of both sets misses the clock in the full design. A conjugated operand is negated as it is loaded, so stages 1 to 3 form the same complex product in every mode. Each real 16x24 product is split in stage 1 into a 16x16 product of the low 15 operand bits (unsigned) and a 16x9 product of the signed high 9 bits. Stage 2 adds the real and imaginary parts in three slices: bits 0 to 14 of the low products with their carry, the bits above them, and the high products. Stage 3 joins the slices into the complex result, and its 26-bit add selects between two sums of its upper half by the carry of its lower half. The operand registers and the multiplier stages load only when their stage holds data.
 
-No stage of the array adds more than 25 bits in one carry chain, because longer adds miss the clock in the layout build. The adder tree therefore adds the low 19 bits of every level first and the high 20 bits one stage later with the registered carry. At the root the high half is split once more, into 10 bits that are added with the carry of the low half and 10 bits that are added one stage later, and the lower parts wait for the upper one. Each accumulator is held as a low and a high half of 24 bits with a pending carry. A frame adds into the low half and adds the previous carry into the high half, and the accumulator output adds the pending carry into the high half. The first frame of a pass drops the carry of the pass before.
+No stage of the array adds more than 25 bits in one carry chain, because longer adds miss the clock in the layout build. The adder tree therefore adds the low 19 bits of every level first and the high 20 bits one stage later with the registered carry. At the root the high half is split once more, into 10 bits that are added with the carry of the low half and 10 bits that are added one stage later, and the lower parts wait for the upper one. The accumulators take the products of stage 3 through registers of their own (stage 4), so the product registers drive the adder tree alone and the accumulate starts from a register beside it. Each accumulator is held as a low and a high half of 24 bits with a pending carry. A frame adds into the low half and adds the previous carry into the high half, and the accumulator output adds the pending carry into the high half. The first frame of a pass drops the carry of the pass before.
 
 .. list-table::
    :header-rows: 1
@@ -115,12 +115,12 @@ The products go into the projection accumulators, with in_first starting a new s
      - V entry of each set, conjugated into the 16-bit operand
    * - acc[2][64]
      - 48+48 bits each
-     - sum over the pass, valid five cycles after the last frame enters (MacAccLatency)
+     - sum over the pass, valid six cycles after the last frame enters (MacAccLatency)
 
 Gram phase
 ----------
 
-For every tile and every even i, rows i and i+1 are read into the held registers (two cycles), then rows j = i to N-1 are streamed, one per cycle. The two tree sums are the contributions of the tile to entries (i, j) and (i+1, j). The store read is issued eleven cycles after the tile buffer read, its data arrives with the tree sums two cycles later, and the sum is written back one cycle after that. The first tile writes without reading. Entry (i+1, i) lies below the diagonal and is masked, as is row i+1 when N is odd. Consecutive entries of a stream differ, and a tile takes at least 16 cycles, so no read can meet a write of the same entry still in flight. The accumulation is exact: with 16-bit pixels a tile contributes less than 2^38 and a frame of 32,768 pixels less than 2^47.
+For every tile and every even i, rows i and i+1 are read into the held registers (two cycles), then rows j = i to N-1 are streamed, one per cycle. The two tree sums are the contributions of the tile to entries (i, j) and (i+1, j). The store read is issued eleven cycles after the tile buffer read, its data arrives with the tree sums two cycles later, and the sum is written back two cycles after that. The 48-bit add of the write-back is split at bit 24, the low half with its carry in the first cycle and the high half in the second. The Gram phase ends one cycle after its last write. The first tile writes without reading. Entry (i+1, i) lies below the diagonal and is masked, as is row i+1 when N is odd. Consecutive entries of a stream differ, and a tile takes at least 16 cycles, so no read can meet a write of the same entry still in flight. The accumulation is exact: with 16-bit pixels a tile contributes less than 2^38 and a frame of 32,768 pixels less than 2^47.
 
 A tile takes N(N+2)/4 + N cycles for even N, about N^2/4, which is the N(N+1)/2 entries over 128 complex MACs per cycle, times 2 for the two operand sets.
 
@@ -177,7 +177,7 @@ A run clear lets the tile in use finish its block. When that tile ends, the sche
    * - accumulators complete to first beat in the queue
      - 4
 
-Coefficient store. At the end of every projection pass, each part of the 48-bit sums of both operand sets is converted to c = sat24(floor((Y + 2^(18 - s)) / 2^(19 - s))) in three steps, s being FILTER.SHIFT. The shift m = 18 - s (3 to 34 bits) is split as m = 3 + 8a + b with a from 0 to 3 and b from 0 to 7, both taken from 15 - s. The first stage registers Y shifted right by 3 + 8a, as 32 bits, the sign of Y and a flag that the shifted bits above bit 31 are copies of it. The second stage shifts by b, which gives Z = floor(Y / 2^m), and registers floor(Z / 2), the bit below it and the saturation test. In the next cycle the store is written with c = sat24(floor((Z + 1) / 2)), whose add is 24 bits wide. The write comes two cycles after the pass's accumulators are complete, and the first reconstruction read of the tile comes seven cycles after the write at the earliest, because the reconstruction waits for the side pipeline to empty. The store has two ysr_ram_1r1w banks of max_frames / 2 rows of 3,072 bits (64 pixels of 24+24 bits), the even columns of the selection list in bank 0 and the odd ones in bank 1. A projection pass writes its two columns into the two banks at the address of its pair, and a reconstruction reads both banks at column k / 2 and keeps the bank of k mod 2. The store is written only in the projection passes of a tile and read only in its reconstruction, so reads and writes never meet.
+Coefficient store. At the end of every projection pass, each part of the 48-bit sums of both operand sets is converted to c = sat24(floor((Y + 2^(18 - s)) / 2^(19 - s))) in three steps, s being FILTER.SHIFT. The shift m = 18 - s (3 to 34 bits) is split as m = 3 + 8a + b with a from 0 to 3 and b from 0 to 7, both taken from 15 - s. The first stage registers Y shifted right by 3 + 8a, as 32 bits, the sign of Y and a flag that the shifted bits above bit 31 are copies of it. The second stage shifts by b, which gives Z = floor(Y / 2^m), and registers floor(Z / 2), the bit below it and the saturation test. In the next cycle the store is written with c = sat24(floor((Z + 1) / 2)), whose add is 24 bits wide. The write comes two cycles after the pass's accumulators are complete, and the first reconstruction read of the tile comes six cycles after the write at the earliest, because the reconstruction waits for the side pipeline to empty. The store has two ysr_ram_1r1w banks of max_frames / 2 rows of 3,072 bits (64 pixels of 24+24 bits), the even columns of the selection list in bank 0 and the odd ones in bank 1. A projection pass writes its two columns into the two banks at the address of its pair, and a reconstruction reads both banks at column k / 2 and keeps the bank of k mod 2. The store is written only in the projection passes of a tile and read only in its reconstruction, so reads and writes never meet.
 
 V16 supply. The reconstruction needs V[t][k] and V[t + 1][k] in the same cycle. They lie in one 2x2 block at different quarters, hence in different banks. The projection port of the store has a second row input (p_rd_row_b) for its read from the copy in A, so the reconstruction reads V[t][k] from V and V[t + 1][k] from the copy in one cycle, through the same column lookup as the projection. The projection drives both rows with t, so its reads are unchanged. Each entry is converted by ysr_coef_convert with 16 bits, 15 fraction bits and the symmetric limit of 32767, alongside the 24-bit conversion of the projection. When N is odd, the second frame of the last pair reads the padded row N, whose result is not emitted.
 
