@@ -5,7 +5,7 @@ import re
 import sys
 from pathlib import Path
 
-FIGURES = ["nets_routed", "nets_open", "cells", "macros", "cell_area", "macro_area", "die_area"]
+FIGURES = ["nets_routed", "nets_open", "cells", "hold_buffers", "macros", "cell_area", "macro_area", "die_area"]
 CORNERS = ["WC", "BC"]
 DRC_LINE = re.compile(r"^(violation type: .+|\s*srcs: .*|\s*bbox = .*|\s*congestion information: .*)$")
 ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
@@ -109,7 +109,8 @@ def main():
         args.out.write_text(json.dumps(result, indent=1) + "\n")
     timing = ", ".join(f"{kind} {corner} {result[f'{kind}_{corner}']['slack_ps']} ps"
                        for corner in CORNERS for kind in ("setup", "hold"))
-    print(f"layout {args.top}: {int(result['cells'])} cells, {int(result['macros'])} macros, "
+    print(f"layout {args.top}: {int(result['cells'])} cells, {int(result['hold_buffers'])} hold buffers "
+          f"({100 * result['hold_buffers'] / result['cells']:.1f}%), {int(result['macros'])} macros, "
           f"die {result['die_area']} um2, {int(result['nets_routed'])} nets routed, "
           f"{int(result['nets_open'])} open, {result['drc']} DRC, {timing}, {result['minutes']} min")
     for failure in failures:

@@ -31,8 +31,9 @@ foreach net [[ord::get_db_block] getNets] {
 puts $figures "nets_routed $routed"
 puts $figures "nets_open $open"
 
-# cells without fillers, taps and decaps
+# cells without fillers, taps and decaps; hold repair names its buffers holdN
 set cells 0
+set hold_buffers 0
 set macros 0
 set cell_area 0.0
 set macro_area 0.0
@@ -45,12 +46,16 @@ foreach inst [[ord::get_db_block] getInsts] {
     set macro_area [expr { $macro_area + $area }]
   } elseif { [lsearch -exact $physical $master] < 0 && ![string match DECAP* [$master getName]] } {
     incr cells
+    if { [regexp {^hold[0-9]+$} [$inst getName]] } {
+      incr hold_buffers
+    }
     set cell_area [expr { $cell_area + $area }]
   }
 }
 set units [[ord::get_db_tech] getDbUnitsPerMicron]
 set die [[ord::get_db_block] getDieArea]
 puts $figures "cells $cells"
+puts $figures "hold_buffers $hold_buffers"
 puts $figures "macros $macros"
 puts $figures "cell_area [format %.1f [expr { $cell_area / $units / $units }]]"
 puts $figures "macro_area [format %.1f [expr { $macro_area / $units / $units }]]"
