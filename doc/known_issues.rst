@@ -53,12 +53,21 @@ Targets not met
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
        exchange of the odd-even ordering travels with its data.
    * - layout of the other units and of the top
-     - Eleven units pass at the layout build, each run with its own target (``make -f tools/pnr.mk
-       pnr-unit-UNIT``) or by ``make pnr``, ysr_gram among them with its 16-pixel build. At 64 pixels ysr_gram has
-       not been laid out since its adder tree's root was split, and the root's sum still enters the 48-bit add of
-       the Gram read-modify-write in one stage. ysr_svd and ``ysr_top`` are not laid out whole. ``make pnr`` was
-       stopped for lack of time in the synthesis of ysr_gram, after nine units had passed and ysr_pd had stopped
-       in synthesis, as its own target then did, and has not been run to its end.
+     - ``make pnr LAYOUT_CORES=4`` was run once after the minimum port delays moved to the reference flop, over
+       every unit of the layout build but ysr_dma and ysr_jacobi, which are laid out by their own targets. Six
+       units passed every check (ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched, ysr_compound, ysr_regs and
+       ysr_bf_datapath). The run was stopped after 58 minutes in the placement of ysr_delay_gen, because the shared
+       machine ran the layout flow several times slower than before (ysr_bf_datapath 19.5 minutes against 3.1) and
+       ysr_pd could not have been finished in the time left. ysr_delay_gen, ysr_rf_store and ysr_pd keep their
+       layouts under the earlier port constraints. ysr_gram has not been laid out since the Gram write-back and the
+       accumulators were split. ``make pnr`` has not been run to its end, and ysr_svd and ``ysr_top`` are not laid
+       out whole.
+   * - hold buffers of the unit layouts
+     - The target is a share under 5% of the cells of every unit. ysr_rf_ingress has 512 hold buffers (6.0%), each
+       between two registers joined by one inverter, where the skew between leaves of the tree and the 20 ps hold
+       uncertainty exceed the delay of the flop (``make pnr``). ysr_dma (16,224, 9.7%), ysr_gram (28,840, 8.1%),
+       ysr_pd (113,243 in its second run) and ysr_jacobi (92,052, 12.2%) have not been laid out since the port change, and the hold buffers of
+       ysr_delay_gen and ysr_rf_store have not been counted (timing chapter, section Layout results).
    * - layout of ysr_jacobi
      - At 4 lanes the unit is routed with no violation and is equal to its RTL, but setup misses by 152.3 ps
        at WC, from the per-bank select between A and V (``read_from_v``) through the read crossbar, the
@@ -243,16 +252,18 @@ Weaknesses found by reasoning
    * - 16-pixel layout build of the Gram accumulator
      - ``YsrLayoutGramCfg`` serves the layout alone. A tile of 16 pixels is a quarter of the 256-byte burst that
        the DMA engine returns, and the tile fetch then writes the first beat of each return as the row. The
-       testbench of ``svd_gram`` is written for 64-pixel tiles and takes no configuration, so this build is
-       only elaborated, synthesized and laid out, not simulated.
+       testbench of ``svd_gram`` is written for 64-pixel tiles and takes no configuration, so this build is only
+       elaborated, synthesized and laid out, not simulated. ysr_gram has not been laid out at 64 pixels since the
+       Gram write-back and the accumulators were split. The one layout run at 64 pixels stopped after global
+       routing with 1,007,974 instances, because the shared machine ran short of memory, and its peak was not
+       recorded. A new try takes far more time and memory than the 16-pixel build, and was not made.
    * - port clock of the unit layouts
-     - A unit is laid out against one virtual clock for its ports, whose latency spans both corners (the
-       early one from the clock tree at BC, the late one at WC). Hold repair therefore pads each input that
-       enters a register directly by the difference at WC, 177 ps in ysr_pd after clock tree synthesis, and
-       outputs read about as much worse for setup at WC. ysr_pd takes 113,243 hold buffers
-       (``make -f tools/pnr.mk pnr-unit-ysr_pd``). Both sides of a port hang on one tree at one corner in the
-       whole design, so the layouts of the units are pessimistic at their ports. A timing mode for each corner
-       would time the ports at their own corner, and has not been tried.
+     - The minimum port delays of a unit layout are referred to the clock pin of one flop, so hold at each
+       corner follows the tree of that corner. The maximum delays still take a virtual clock with one latency
+       for both corners, the early one from the tree at BC and the late one at WC, so setup at the outputs
+       reads worse than it is at WC. A flop whose leaf is early or late against the rest of the tree moves the
+       hold checks of every port by that skew, which the 50 ps minimum delay is meant to cover. The units
+       laid out with this constraint meet hold at both corners.
    * - top-level cover points
      - The bins that ``make test`` does not reach are listed with their reasons in
        ``dv/coverage_exclusions.txt``. Among them are faults of the contexts without a fault plan and an

@@ -284,7 +284,7 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - exact, at most -50 dB
      - svd, StaleReturnsTest
    * - run clear and kill in the projection phase
-     - image aborted after 4 and 2 beats, no beat after the abort, frames released
+     - image aborted after 4 and 1 beats, no beat after the abort, frames released
      - as specified
      - svd, ProjectionAbortTest
    * - filtered ensemble, N = 7, K = 6, P = 100 (two tiles), shift 6, against an integer model of the reconstruction
@@ -310,7 +310,7 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - as specified
      - svd, FilteredAbortTest
    * - tile reconstruction from the last projection issue to the tile end, beyond ceil(N/2) max(K, 128)
-     - -42 cycles (no pass waited on the streams)
+     - -43 cycles (no pass waited on the streams)
      - at most 64
      - svd, FilteredEnsembleTest
 

@@ -15,7 +15,9 @@ includes the SRAM macros. Cells count standard cells and macros. Every unit of t
 on the RTL of this release. ysr_gram, ysr_svd_sched and ysr_pd were synthesized again, one at a time with
 three threads (``SYNTH_THREADS=3``), after the reconstruction and the velocity unit were added, and
 ysr_svd_sched and ysr_pd once more with two and four threads after the filter shift moved into the coefficient
-conversion and a run clear was made to wait for the reconstruction of its tile.
+conversion and a run clear was made to wait for the reconstruction of its tile. ysr_gram was synthesized once
+more, with four threads, after the Gram write-back and the projection accumulators were split (section
+Changes for timing).
 
 .. list-table::
    :header-rows: 1
@@ -67,9 +69,9 @@ conversion and a run clear was made to wait for the reconstruction of its tile.
      - +5
      - ``make synth TOP=ysr_regs LIST=rtl/regs.f``
    * - ysr_gram
-     - 769,715
-     - 142,950.0
-     - +2
+     - 793,216
+     - 147,099.2
+     - +6
      - ``make synth TOP=ysr_gram LIST=rtl/svd.f``
    * - ysr_svd_sched
      - 12,618
@@ -87,18 +89,18 @@ conversion and a run clear was made to wait for the reconstruction of its tile.
      - +5
      - ``make synth TOP=ysr_jacobi LIST=rtl/jacobi.f``
 
-ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_64x64 macros
-(the output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
+ysr_compound holds 64 fakeram7_2048x39 macros (the two accumulator buffers) and 9 fakeregfile_64x64 macros (the
+output FIFO). ysr_rf_store holds 768 and ysr_gram 128 fakeram7_256x32 macros, ysr_dma 32 and ysr_regs 4
 fakeregfile_128x64 macros, and ysr_pd 96 fakeregfile_128x64 macros (the two banks of the coefficient store).
-ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and 144,498 registers, and its latest
-path runs inside a multiplier of the second rank of a block unit, from the partial product ``s1_low_high`` into
+ysr_jacobi holds 20 fakeregfile_128x64 macros (its five rotation copies) and 144,498 registers, and its latest path
+runs inside a multiplier of the second rank of a block unit, from the partial product ``s1_low_high`` into
 ``s2_product``. The latest path of ysr_bf_datapath runs through the last level of its Q adder tree. ysr_gram,
-ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its file list. The latest path of
-ysr_pd runs in the velocity unit, from a tag register of stage 2 (``s2_tag``) into an accumulator (``acc_q``), that of ysr_gram from a product register of
-the multiply array (``s3_re``) into the low half of a projection accumulator (``acc_low_re``), and that of
-ysr_svd_sched from the least-value tree (``u_floor_tree``) into a context's virtual time (``vtime_q``). The synthesis of
-ysr_delay_gen takes about 2 minutes with four threads, that of ysr_bf_datapath about 2 minutes with eight, and
-that of ysr_gram about 3 minutes and of ysr_pd about 2.5 minutes with three.
+ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its file list. The latest path of ysr_pd
+runs in the velocity unit, from a tag register of stage 2 (``s2_tag``) into an accumulator (``acc_q``), that of
+ysr_gram from the pending carry of a projection accumulator into its high half (``acc_carry_re`` to
+``acc_high_re``), and that of ysr_svd_sched from the least-value tree (``u_floor_tree``) into a context's virtual
+time (``vtime_q``). The synthesis of ysr_delay_gen takes about 2 minutes with four threads, that of ysr_bf_datapath
+about 2 minutes with eight, and that of ysr_gram about 3 minutes and of ysr_pd about 2.5 minutes with three.
 
 ysr_svd, which contains the eigensolver, the Gram accumulator and the power Doppler unit, is not in the table.
 It has not been synthesized alone since the rotation tables and the projection banks moved behind the RAM
@@ -194,6 +196,21 @@ latency is unchanged. The synthesis step of the layout flow (``make -f tools/pnr
 now meets the clock with 23 ps to spare at 751,664 cells, on a partial product of stage 1 (``s0_ar`` to
 ``s1_low``). The layout of ysr_gram has not been run again at 64 pixels, so the root is not yet checked after
 clock tree synthesis at that size. The 16-pixel build is routed and meets timing (section Layout results).
+
+Two paths of the Gram accumulator were split after that. The root sum of the adder tree entered the 48-bit add
+of the Gram read-modify-write in one stage, with the store's read data. The add now takes the low 24 bits
+with their carry in one stage and the high 24 bits in the next, so a Gram write leaves two cycles after the
+tree sums instead of one, and the Gram phase ends one cycle later. The reduced top estimated a miss of 89 ps
+from the product register of stage 3 into the low half of a projection accumulator (``s3_re`` to
+``acc_low_re``, section Netlist of the reduced top). The product registers also feed the adder tree, and the
+accumulators now take the products from registers of their own one stage later (``s4_re``), so the
+accumulated sums are complete six cycles after the last frame of a pass enters the array (MacAccLatency),
+against five before. The suites ``svd_gram``, ``svd_mac``, ``svd`` and ``svd_filtered`` pass with both
+changes, except FilteredSmallGridTest, which failed before them with the same figures (known issues).
+``make synth TOP=ysr_gram LIST=rtl/svd.f`` then meets the clock with 6 ps to spare in 793,216 cells and
+111,895 registers, against 2 ps before, and its latest path runs from the pending carry of a projection
+accumulator into its high half (``acc_carry_re`` to ``acc_high_re``). The run took 6.7 minutes at a peak of
+3.0 GB with four threads.
 
 The third full-size run of the whole design missed by 80 ps from the delay generator's gain register
 (``u_recip.gain``) into the window index product of lane 42 (``index_high``). The reciprocal now registers one
@@ -480,42 +497,60 @@ corners. The macros have a single Liberty view, which is used at both corners. T
    * - uncertainty
      - 50 ps for setup, 20 ps for hold
    * - input delay, every input but ``clk`` (``rst_n`` included)
-     - 500 ps maximum, 50 ps minimum
+     - 500 ps maximum against ``clk_port``, 50 ps minimum against ``clk`` at the reference flop
    * - output delay, every output
-     - 500 ps maximum, 50 ps minimum
+     - 500 ps maximum against ``clk_port``, 50 ps minimum against ``clk`` at the reference flop
 
-Port delays are given against a virtual clock that takes the insertion delay of the clock tree at each step,
-because the logic on the other side of a port is clocked from the same tree. ``rst_n`` of a unit comes from
-the reset synchronizer of the top, so its recovery and removal checks are timed like any other input.
+The logic on the other side of a port is clocked from the same tree as the unit, so no port delay is given
+against the ideal clock. The maximum delays are given against a virtual clock (``clk_port``) that takes the
+insertion delay of the clock tree at each step. It has one latency for both corners, the early one from the
+tree at BC and the late one from the tree at WC, which leaves setup at the ports pessimistic at WC. The minimum
+delays are given against ``clk`` with the clock pin of one flop of the unit as reference pin, so a hold check
+at either corner starts from the arrival of that corner's tree at the flop. The 50 ps minimum delay is meant to
+cover the skew between the reference flop and the flop at the other end of a path. ``rst_n`` of a unit comes
+from the reset synchronizer of the top, so its recovery and removal checks are timed like any other input.
+
+Before the minimum delays took the reference flop, they were given against the virtual clock as well. Hold at
+WC then compared an input launched at the early latency of the BC tree with a register clocked by the WC
+tree, and hold repair padded every input that enters a register directly by the difference, 177 ps in ysr_pd.
+ysr_pd took 113,243 hold buffers and ysr_jacobi 92,052 (``make -f tools/pnr.mk pnr-unit-UNIT``), which a
+chip would not carry.
 
 A unit passes when every net is routed, the router reports no DRC violation, setup and hold slack are 0 ps or
 more at both corners, no port lacks a minimum or maximum delay, the equivalence check proves the routed
 netlist equal to the RTL of the same build, and the routed netlist leaves reset with every control output
 known. ``pnr/check_layout.py`` reads the flow's reports and fails on a missing report or a line that it
-cannot parse.
+cannot parse. It also reports the hold buffers of the unit, the cells named by hold repair, with their share of
+the cells, but a share above the target does not fail the unit.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives the last routed run of each unit that met every condition of routing and timing. Each unit was run
-alone by its own target, one unit after another. ysr_fire_sched, ysr_rf_store and ysr_pd were run by ``make -f
-tools/pnr.mk pnr-unit-UNIT LAYOUT_CORES=3``, ysr_pd on the RTL with the reconstruction and the velocity unit.
-ysr_compound was run by ``make -f tools/pnr.mk pnr-unit-ysr_compound`` on four cores after its output FIFO moved
-to the 64-word register file macro. ysr_dma, ysr_gram and ysr_svd_sched were run by ``make -f tools/pnr.mk
-pnr-unit-UNIT LAYOUT_CORES=4`` on the RTL with the filtered program and stream and the pipelined late paths of the
-DMA engine, the split multiply array and the reconstruction of the SVD engine. ysr_rf_ingress, ysr_regs,
-ysr_bf_datapath and ysr_delay_gen come from the run of ``make pnr`` described below. ysr_jacobi is routed but
-misses timing (section Layouts that miss). Cells are standard cells after repair (port and hold buffers included,
-fillers, taps and decaps left out). Area is the standard-cell area and the die area in square micrometres. Slack
-is in picoseconds after extraction of the routed layout. The run time is that of the layout flow from floorplan to
+The table gives the last routed run of each unit that met every condition of routing and timing.
+ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched, ysr_regs, ysr_bf_datapath and ysr_compound come from the run of
+``make pnr`` described below, with the minimum port delays at the reference flop. The other rows
+were laid out before that change, each by its own target, and their hold buffers (marked with an asterisk) were
+added under the earlier port constraints. ysr_rf_store and ysr_pd were run by ``make -f tools/pnr.mk
+pnr-unit-UNIT LAYOUT_CORES=3``, ysr_pd on the RTL with the reconstruction and the velocity unit, and ysr_dma by
+``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4`` on the RTL with the filtered program and stream and the
+pipelined late paths of the DMA engine. ysr_gram was run by ``make -f tools/pnr.mk pnr-unit-ysr_gram
+LAYOUT_CORES=4`` on the RTL with the split multiply array and the reconstruction, before the Gram write-back
+and the accumulators were split. ysr_delay_gen comes from the earlier run of ``make pnr``. The hold
+buffers of ysr_dma and ysr_gram are those recorded for the run in the table, those of ysr_pd are from its
+second run, and the others were not counted. ysr_jacobi is routed but misses timing (section Layouts that miss).
+Cells are standard cells after repair (port and hold buffers included, fillers, taps and decaps left out). Hold
+buffers are the cells that hold repair added, with their share of the cells, and the target for every unit is
+a share under 5%. Area is the standard-cell area and the die area in square micrometres. Slack is in
+picoseconds after extraction of the routed layout. The run time is that of the layout flow from floorplan to
 final report, on three or four cores of a shared machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 9 7 14 9 9 9 9 7 9 7
+   :widths: 14 9 9 6 13 8 8 8 8 5 8 6
 
    * - unit
      - cells
+     - hold buffers
      - macros
      - area (cells / die)
      - setup WC
@@ -526,62 +561,68 @@ final report, on three or four cores of a shared machine.
      - nets routed
      - minutes
    * - ysr_rf_ingress
-     - 9,806
+     - 8,530
+     - 512 (6.0%)
      - 0
-     - 930 / 1,671
-     - +141.7
-     - +15.6
-     - +585.8
-     - +28.6
+     - 818 / 1,671
+     - +141.4
+     - +12.7
+     - +609.0
+     - +10.7
      - 0
-     - 7,381
-     - 0.8
+     - 6,217
+     - 2.9
    * - ysr_fire_sched
-     - 6,858
+     - 6,711
+     - 8 (0.1%)
      - 0
-     - 687 / 1,598
-     - +100.2
-     - +9.3
-     - +583.8
-     - +33.5
+     - 676 / 1,598
+     - +96.5
+     - +10.1
+     - +592.9
+     - +16.0
      - 0
-     - 4,878
-     - 0.5
+     - 4,747
+     - 5.0
    * - ysr_svd_sched
-     - 7,831
+     - 7,569
+     - 0 (0.0%)
      - 0
-     - 709 / 1,568
-     - +154.6
-     - +17.6
-     - +526.8
-     - +24.9
+     - 692 / 1,568
+     - +155.1
+     - +16.4
+     - +539.8
+     - +35.4
      - 0
-     - 5,622
-     - 0.9
+     - 5,438
+     - 3.8
    * - ysr_regs
-     - 38,145
+     - 37,574
+     - 6 (0.0%)
      - 0
-     - 3,718 / 7,676
-     - +163.0
-     - +14.0
-     - +437.1
-     - +34.2
+     - 3,671 / 7,676
+     - +230.1
+     - +14.1
+     - +458.2
+     - +23.9
      - 0
-     - 25,239
-     - 1.2
+     - 24,853
+     - 4.2
    * - ysr_bf_datapath
-     - 200,081
+     - 191,637
+     - 3,879 (2.0%)
      - 0
-     - 19,523 / 38,746
-     - +127.2
-     - +8.2
-     - +888.8
-     - +38.5
+     - 18,956 / 38,746
+     - +119.3
+     - +6.9
+     - +891.1
+     - +18.3
      - 0
-     - 151,006
-     - 3.1
+     - 143,369
+     - 19.5
    * - ysr_dma
      - 167,043
+     - 16,224 (9.7%)*
      - 0
      - 16,614 / 31,034
      - +99.5
@@ -593,6 +634,7 @@ final report, on three or four cores of a shared machine.
      - 3.5
    * - ysr_delay_gen
      - 274,190
+     - not counted*
      - 0
      - 26,832 / 53,795
      - +132.6
@@ -604,6 +646,7 @@ final report, on three or four cores of a shared machine.
      - 5.3
    * - ysr_rf_store
      - 34,343
+     - not counted*
      - 96
      - 1,775 / 77,858
      - +224.7
@@ -615,6 +658,7 @@ final report, on three or four cores of a shared machine.
      - 1.6
    * - ysr_pd
      - 1,068,326
+     - 113,243 (10.6%)*
      - 96
      - 97,944 / 215,345
      - +33.8
@@ -625,18 +669,20 @@ final report, on three or four cores of a shared machine.
      - 749,176
      - 20.9
    * - ysr_compound
-     - 23,877
+     - 22,146
+     - 247 (1.1%)
      - 25
-     - 2,051 / 21,575
-     - +322.3
-     - +2.6
-     - +457.6
-     - +45.1
+     - 1,890 / 21,575
+     - +323.4
+     - +7.3
+     - +372.7
+     - +24.6
      - 0
-     - 15,090
-     - 2.2
+     - 13,224
+     - 3.9
    * - ysr_gram
      - 354,698
+     - 28,840 (8.1%)*
      - 32
      - 33,801 / 88,512
      - +31.8
@@ -647,14 +693,23 @@ final report, on three or four cores of a shared machine.
      - 275,200
      - 11.5
 
-``make pnr`` was run once on the RTL of this release, and was stopped after 23.5 minutes for lack of time, in the
-synthesis of ysr_gram, the eleventh unit. The nine units before ysr_pd (ysr_rf_ingress, ysr_fire_sched,
-ysr_svd_sched, ysr_compound, ysr_regs, ysr_bf_datapath, ysr_dma, ysr_delay_gen and ysr_rf_store) each passed
-routing, timing, the equivalence check and the reset check, and ysr_fire_sched, ysr_svd_sched, ysr_compound,
-ysr_dma and ysr_rf_store repeated the figures of their own targets. ysr_pd stopped in synthesis, as its own target
-then did, and ysr_jacobi was not reached. ysr_pd now passes its own target, but ``make pnr`` has not been run
-since. ysr_pd, ysr_gram and ysr_jacobi alone take 38, 15 and 33 minutes, so the whole command takes nearly two
-hours, and it fails on ysr_jacobi as long as that unit fails its own target.
+``make pnr LAYOUT_CORES=4`` was run once after the port change, with ``LAYOUT_UNITS`` set to every unit of the
+layout build but ysr_dma and ysr_jacobi, which are laid out by their own targets. Every unit of the run came from
+the RTL of commit 5ac4dc8. ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched, ysr_compound, ysr_regs and
+ysr_bf_datapath each passed routing, timing, the equivalence check and the reset check. The run was stopped after
+58 minutes in the placement of ysr_delay_gen, because the machine was shared by many other jobs and the layout flow
+ran several times slower than before (19.5 minutes for ysr_bf_datapath against 3.1), so ysr_pd could not have been
+finished in the time left. ysr_delay_gen, ysr_rf_store, ysr_gram and ysr_pd were therefore not reached. ysr_gram
+has not been laid out with the split Gram write-back and the new port constraints. The earlier run of ``make pnr``,
+under the earlier port constraints, was stopped after 23.5 minutes in the synthesis of ysr_gram, and ``make pnr``
+has not yet been run to its end.
+
+Of the six units of the run, only ysr_rf_ingress misses the target for hold buffers, with 512 (6.0%). Each of
+its buffers sits between a bit of ``beat_data`` and the same bit of ``wr_data``, two registers joined by one
+inverter, where the
+skew between two leaves of the tree and the 20 ps hold uncertainty exceed the delay of the flop and the
+inverter. None of them is on a port. The unit had 9,806 cells under the earlier port constraints and has 8,530
+now, and ysr_bf_datapath went from 200,081 to 191,637.
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
 (ysr_rf_ingress, ysr_fire_sched) to 38 minutes (ysr_pd), of which the equivalence check took 15. ysr_svd_sched
@@ -1000,6 +1055,9 @@ The synthesis step of the layout flow gives 2,494,188 cells, of which 449,631 ar
 (240 fakeram7_256x32 and 9 fakeregfile_128x64), in 448,418.0 square micrometres. It estimates that the netlist
 misses the clock by 89 ps, on the low half of a projection accumulator in ysr_mac_array (``s3_re`` to
 ``acc_low_re``), a path that meets with 7 ps to spare when ysr_gram is synthesized alone.
+The accumulators now take the products from registers of their own one stage later (section Changes for
+timing), and ``make pnr-top`` has not been run since, so the reduced top has not been checked with that
+change.
 
 These figures come from the RTL before the changes described above to the compound output FIFO, the RAM
 wrapper and the tile fetch, and ``make pnr-top`` has not been run since. Its nine fakeregfile_128x64 macros
