@@ -537,6 +537,26 @@ def test_fixed_chain_phase_at_ordinary_level(pixels, frames_count):
     assert phase <= np.pi / 256, phase / np.pi * 256
 
 
+# the scene of svd_filtered FilteredSmallGridTest (numpy seed 1, N = 8 drawn before N = 32) with exact eigenvectors
+# in place of the eigensolver's, which tells a miss of the formats from one of the solver
+@pytest.mark.parametrize("frames_count", [8, 32])
+def test_small_grid_scene_with_exact_vectors(frames_count):
+    rng = np.random.default_rng(1)
+    for count in (8, 32):
+        frames = svd.synthetic_ensemble(64, count, rng, full_scale=12000.0)
+        if count == frames_count:
+            break
+    lo, hi = 2, frames_count
+    shift = svd.blood_level_shift(frames, lo, hi)
+    fixed = svd.filtered_samples_fixed(frames, svd.ranked_vectors(frames, lo, hi), shift)
+    power = svd.filtered_power(svd.filtered_reference(frames, lo, hi))
+    strong = power >= power.max() * 10 ** (-20.0 / 10)
+    lag = svd.lag_one_reference(svd.complex_samples(svd.filtered_samples_reference(frames, lo, hi, shift)))
+    phase = float(np.sqrt(np.mean(svd.phase_error_radians(svd.velocity_codes(fixed)[strong], lag[strong]) ** 2)))
+    print(f"N = {frames_count}, shift {shift}, {int(strong.sum())} pixels: phase RMS {phase / np.pi * 256:.3f} x 2^-8 pi")
+    assert phase <= np.pi / 256, phase / np.pi * 256
+
+
 def test_reconstruction_bound():
     assert svd.reconstruction_extra_cycles(320, 200, 200) == 320 * (100 * 200 + 64)
     assert svd.reconstruction_extra_cycles(4, 9, 3) == 4 * (5 * 128 + 64)
