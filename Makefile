@@ -1,6 +1,6 @@
 PYTHON ?= python3
 BUILD ?= build
-TEST_JOBS ?= 4
+TEST_JOBS ?= $(shell nproc 2>/dev/null || echo 4)
 
 include tools/flow.mk
 

@@ -166,7 +166,7 @@ def run_one(row, python, wall, build_jobs):
     if not apply(row, work):
         return row, "line gone"
     command = [python, str(ROOT / "dv" / "run.py"), row["suite"], "--build-root", str(work / "build"),
-               "--seed", "1", "--build-jobs", str(build_jobs)]
+               "--seed", "1", "--build-jobs", str(build_jobs), "--jobs", str(build_jobs)]
     if row["test"]:
         command += ["--testcase", row["test"]]
     environment = dict(os.environ, YSR_RTL_ROOT=str(work))
