@@ -375,6 +375,10 @@ def run_scheduled(suites, args, durations):
                 result, answer, seconds = future.result()
                 process_time += seconds
                 if kind == "build":
+                    if answer and "discovery" in answer:
+                        for suite in groups[item]:
+                            outcomes[suite["name"]][f"<tests not found: {answer['discovery']}>"] = "fail"
+                        continue
                     if not answer or "tests" not in answer:
                         error = (answer or {}).get("error") or f"exit {result.returncode}: {result.stderr[-1500:]}"
                         for suite in groups[item]:
@@ -423,10 +427,14 @@ def prepare(names, args):
     first = suites[names[0]]
     try:
         build_suite(first, args.sim, args.coverage, Path(args.build_root).resolve(), args.build_jobs or build_share(1))
-        tests = {name: list_tests(suites[name], args.testcase) for name in names}
     except Exception as error:
         print(json.dumps({"error": str(error)[-1500:]}))
         return 3
+    try:
+        tests = {name: list_tests(suites[name], args.testcase) for name in names}
+    except Exception as error:
+        print(json.dumps({"discovery": f"{type(error).__name__}: {error}"[-1500:]}))
+        return 1
     print(json.dumps({"tests": tests}))
     return 0
 
