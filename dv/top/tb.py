@@ -15,6 +15,7 @@ import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import ClockCycles, Timer  # noqa: E402
+from cocotb.utils import get_sim_time  # noqa: E402
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db  # noqa: E402
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster  # noqa: E402
 from pyuvm import uvm_env, uvm_test  # noqa: E402
@@ -284,6 +285,7 @@ class TopTest(uvm_test):
             self.drop_objection()
 
     def check_phase(self):
+        self.watchdog_report()
         self.sample_coverage()
         problems = self.errors + self.board.log_errors + self.memory.violations
         if problems:
@@ -384,8 +386,14 @@ class TopTest(uvm_test):
         await ClockCycles(self.dut.clk, 4)
 
     async def _watchdog(self):
+        self.watchdog_start = get_sim_time("ns")
         await ClockCycles(self.dut.clk, self.cycle_limit)
         raise AssertionError(f"cycle watchdog: test still running after {self.cycle_limit} cycles")
+
+    def watchdog_report(self):
+        if getattr(self, "watchdog_start", None) is not None:
+            used = round((get_sim_time("ns") - self.watchdog_start) / CLOCK_NS)
+            self.logger.info(f"cycle watchdog: {used} cycles used of {self.cycle_limit}")
 
     async def _progress(self, every):
         # a gate-level run is slow enough that a run cut short must still tell how far it got
