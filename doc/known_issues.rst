@@ -21,9 +21,10 @@ Failing tests
      - At 64 pixels and N = 32 (shift 7 from the blood level) the phase is 1.01 x 2^-8 pi RMS against the
        float64 chain over the 47 pixels within 20 dB of the largest. The samples are within -59.2 dB of
        float64 and every phase is within 1 LSB of the exact R(1) of the written samples, and the grid at N = 8
-       passes at 0.49 x 2^-8 pi. The cause has not been analysed. The integer chain can miss the limit at this
-       size from the formats alone (phase limit on small grids below), and the eigenvectors of the solver add
-       their own error.
+       passes at 0.49 x 2^-8 pi. The miss comes from the eigenvectors of the solver and not from the formats.
+       With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
+       same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8 (``python -m pytest
+       dv/model/test_model.py -k small_grid_scene -s``).
    * - ``dma`` test_slow_w_channel_frame_image
      - A frame and an image are each cut after 259 refused cycles, so FRAMES_DROPPED and IMAGES_DROPPED count
        one each. Their context is at its write limit of 2 in these cycles, but no burst of theirs waits to be
@@ -205,9 +206,9 @@ Weaknesses found by reasoning
        (0.10), but one of 20 draws at 64 pixels and N = 32 reaches 1.47 x 2^-8 pi (clutter 3,000 RMS, blood
        50 dB below, shift 7 from the blood level). On a small grid few pixels lie within 20 dB of the largest,
        and one whose R(1) is small beside its power decides the figure, because the rounding of its 16-bit
-       samples can move its phase by several 2^-8 pi. The 64-pixel grids of ``svd_filtered``
-       FilteredSmallGridTest can therefore miss the limit from the formats alone. Measured by
-       ``python -m pytest dv/model`` (test_fixed_chain_phase_at_ordinary_level).
+       samples can move its phase by several 2^-8 pi. Measured by ``python -m pytest dv/model``
+       (test_fixed_chain_phase_at_ordinary_level). The scene of ``svd_filtered`` FilteredSmallGridTest is not
+       such a draw, and its miss comes from the eigensolver (failing tests above).
    * - top-level tests of the filtered ensemble
      - Every filtered test of ``top`` passes, FilteredAbortPoints and FilteredEnsembleOnly among them.
        FilteredKillPhases and FilteredIsolationBacklog of ``top_multi`` pass. FilteredSlowResponses and

@@ -1399,8 +1399,10 @@ The cover points below were not hit by the suites of ``make test`` and ``top_tar
 Status
 ------
 
-Of the 66 model tests (``python -m pytest dv/model/test_model.py``), 65 pass and the phase case at 64 pixels
-and N = 32 of test_fixed_chain_phase_at_ordinary_level is an expected failure. With exact eigenvectors, the
+Of the 68 model tests (``python -m pytest dv/model/test_model.py``), 67 pass and the phase case at 64 pixels
+and N = 32 of test_fixed_chain_phase_at_ordinary_level is an expected failure. test_small_grid_scene_with_exact_vectors
+runs the scene of ``svd_filtered`` FilteredSmallGridTest through the integer chain with exact eigenvectors, and
+keeps the phase within 0.16 x 2^-8 pi RMS at N = 32 and 0.03 x 2^-8 pi at N = 8. With exact eigenvectors, the
 clutter at 3,000 RMS and blood 50 dB below, the integer reconstruction reaches at worst -67.3 dB against the
 float64 chain over 20 draws at 64 pixels and N = 8, -67.5 dB at 64 pixels and N = 32, and -67.7 dB at
 256 pixels with either N (test_fixed_chain_nrmse_at_ordinary_level).
