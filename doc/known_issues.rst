@@ -234,10 +234,11 @@ Weaknesses found by reasoning
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in
        one cycle. The test plan lists them in its section Not covered.
    * - a simulation stopped by an assertion
-     - A design assertion that stops the simulator ends the run of that seed. ``dv/run.py`` reports the tests
-       that finished with their results, the running test as failed (stopped the simulation) and every later
-       test of the seed as failed (not run after the stop), so those tests are not checked until the assertion
-       is fixed. A missing or unreadable results file is one failure of the seed.
+     - A design assertion that stops the simulator ends the process of that test, which ``dv/run.py`` reports
+       as failed (stopped the simulation). Every other test runs in its own process and is checked as usual.
+       With ``--whole``, or with another simulator, a stop ends the run of the seed, and every later test of the
+       seed is reported as failed (not run after the stop). A missing or unreadable results file is a failure
+       of its test, or of the seed in a whole run.
    * - coverage of arms that end in return
      - Verilator counts no hit for an arm that leaves a function by ``return``, so ten such arms count as
        missed in ``make coverage``.

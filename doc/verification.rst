@@ -150,7 +150,8 @@ Rules checked in every test
   or of its retire. A context is not granted more groups than its ring allows, counting released frames at H
   per image and one per broken group.
 * While ``rst_n`` is low, fire_valid and every valid and ready of ``m_axi`` stay low.
-* A cycle watchdog fails every test that does not reach its goal.
+* A cycle watchdog fails every test that does not reach its goal, and every test logs the cycles it used
+  against its limit.
 
 Tests
 -----
@@ -1180,8 +1181,9 @@ Line and branch coverage
 ``build/cov_verilator``), clears the data of earlier runs first and records its exit status in
 ``build/cov_verilator/suites.status``. ``make coverage`` reports on that data, so each suite runs once in a CI
 run, and it runs the suites itself only when no status has been recorded in the build folder. Suites that build the same top level with the same
-parameters share one build, so the four top-level suites compile ``ysr_top_tb`` once. Every run writes its own
-data file, ``coverage_<suite>_<seed>.dat`` in the build folder of its suite. ``scripts/coverage.py`` then merges
+parameters share one build, so the four top-level suites compile ``ysr_top_tb`` once. Every test runs in its own
+simulator process and writes its own data file, and ``dv/run.py`` merges those of one suite and seed into
+``coverage_<suite>_<seed>.dat`` in the build folder of the suite (section Run time). ``scripts/coverage.py`` then merges
 the data files with ``verilator_coverage``, writes the report to ``build/coverage/report.txt`` and the annotated
 sources to ``build/coverage/annotated``, and prints the report.
 
