@@ -336,7 +336,7 @@ def run_scheduled(suites, args, durations):
     for suite in suites:
         groups.setdefault(suite["build_name"], []).append(suite)
     by_name = {suite["name"]: suite for suite in suites}
-    # the build with the most suites behind it starts first and takes half the cores, the others a quarter
+    # the build with the most suites behind it starts first and takes half the slots, the others a quarter
     order = sorted(groups, key=lambda build: (-len(groups[build]), build))
     common = ["--build-root", str(build_root), "--sim", args.sim]
     if args.coverage:
@@ -353,14 +353,16 @@ def run_scheduled(suites, args, durations):
     process_time = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=cores + len(groups)) as pool:
         while pending_builds or pending_runs or running:
-            # builds go first, because they hold back the runs
-            while pending_builds and free >= 1:
+            # builds go first, because they hold back the runs, but hold at most half the slots while tests wait
+            building = sum(tokens for kind, _, tokens in running.values() if kind == "build")
+            while pending_builds and free >= 1 and (not pending_runs or building < cores // 2):
                 build = pending_builds.pop(0)
                 jobs = args.build_jobs or min(free, max(1, cores // (2 if build == order[0] else 4)))
                 command = ["--prepare", *[suite["name"] for suite in groups[build]], *common, "--build-jobs", str(jobs)]
                 if args.testcase:
                     command += ["--testcase", args.testcase]
                 running[pool.submit(child, command)] = ("build", build, min(jobs, free))
+                building += min(jobs, free)
                 free -= min(jobs, free)
             pending_runs.sort(key=lambda item: -item[0])
             while pending_runs and free >= 1:
