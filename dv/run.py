@@ -199,9 +199,8 @@ def run_tests(suite, simulator, coverage, seed, build_dir, tests=None, tag=""):
     exit_error = None
     try:
         runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"], hdl_toplevel_lang="verilog",
-                    test_dir=suite["test_dir"],
-                    build_dir=build_dir, seed=seed, plusargs=plusargs, extra_env=env, results_xml=str(xml),
-                    log_file=build_dir / f"test_{name}_{seed}{suffix}.log", **selection)
+                    test_dir=suite["test_dir"], build_dir=build_dir, seed=seed, plusargs=plusargs, extra_env=env,
+                    results_xml=str(xml), log_file=build_dir / f"test_{name}_{seed}{suffix}.log", **selection)
     except (Exception, SystemExit) as error:
         # a simulator stopped by an assertion exits non-zero, but cocotb has written the results by then
         exit_error = f"exit code {error.code}" if isinstance(error, SystemExit) else str(error)
