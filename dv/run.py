@@ -449,6 +449,7 @@ def run_part(name, args):
 
 
 def report(suites, outcomes, durations):
+    # durations are a suite's wall time in a whole run, and the sum of its test processes otherwise
     failures = []
     expected = []
     build_failures = []
@@ -467,7 +468,7 @@ def report(suites, outcomes, durations):
             elif status == "pass" and base in suite["known_failures"]:
                 print(f"note: {tag} passes but is listed as a known failure")
         passed = sum(1 for status in outcome.values() if status == "pass")
-        timing = f" in {durations[suite['name']]:.0f} s of simulator runs" if suite["name"] in durations else ""
+        timing = f" in {durations[suite['name']]:.0f} s" if suite["name"] in durations else ""
         print(f"suite {suite['name']}: {passed}/{len(outcome)} passed{timing}")
 
     for tag in expected:
