@@ -266,5 +266,8 @@ Planted faults
 The 35 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, five later draws over the
 filtered stream, the reconstruction and the velocity unit, and replacements for rows whose lines were removed)
 are all of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``. Rows 9, 15 and 25 are proved
-equivalent and rows 21 and 30 are waived with their reasons. The reasoning of row 30 predates the
-reconstruction path and has not been checked again against it.
+equivalent and rows 21 and 30 are waived with their reasons. Since the reconstruction path was added, the start
+that row 30 moves clears the reconstruction and image units as well as the power unit. Its reasoning was checked
+again against that path by reading the RTL, and the SVD testbench now checks in every test that the three units
+are idle at each Gram start. No proof covers the row, because the equivalence rests on the job sequencing of
+the scheduler and the Gram unit, which a proof of ``ysr_pd`` alone does not see.

@@ -3,7 +3,7 @@ import random
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, First, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from pyuvm import uvm_component, uvm_env
 
@@ -15,6 +15,7 @@ CLOCK_NS = 10
 FP_TOLERANCE = 0x33D6BF95
 ACQ_ROWS_LSB = 102
 ACQ_COLS_LSB = 111
+MODE_GRAM = 0
 
 
 def svd_cfg_value(frames, hop, lo, hi, threshold=0, tolerance=FP_TOLERANCE, sweeps=12):
@@ -423,6 +424,22 @@ class SvdEnv(uvm_env):
         await FallingEdge(dut.clk)
         self.time_origin = get_sim_time("ns") + CLOCK_NS
         self.cycle = 0
+        cocotb.start_soon(self.check_gram_starts())
+
+    async def check_gram_starts(self):
+        # the power Doppler units take their start at the projection, and must already be idle at the Gram start
+        pd = self.dut.u_svd.u_pd
+        busy = {"reconstruction drain": pd.u_recon.drain_q, "reconstruction queue": pd.u_recon.count_q,
+                "reserved beats": pd.u_recon.reserved_q, "power banks": pd.u_power.bank_full_q,
+                "power drain": pd.u_power.draining_q, "power copy": pd.u_power.copy_pending_q,
+                "power output": pd.u_power.out_busy_q, "image group": pd.u_image.locked_q}
+        while True:
+            await RisingEdge(self.dut.u_svd.gram_start)
+            await ReadOnly()
+            if int(self.dut.u_svd.gram_mode.value) != MODE_GRAM:
+                continue
+            held = [name for name, handle in busy.items() if int(handle.value)]
+            assert not held, f"Gram start near cycle {self.cycle} with the power Doppler units busy: {', '.join(held)}"
 
     def idle_span(self):
         # cycles that can pass without the models: only the eigensolver works, nothing is due on any port
@@ -464,6 +481,7 @@ class SvdEnv(uvm_env):
                 watcher(self.cycle)
             self.cycle += 1
             if done():
+                self.dut._log.info(f"cycle watchdog: {name} took {self.cycle - start} of {limit} cycles")
                 return self.cycle - start
         sched = self.dut.u_svd.u_sched
         self.dut._log.info(f"watchdog state: phase {sched.phase_q.value} ctx {sched.job_ctx.value} "
