@@ -75,6 +75,18 @@ Targets not met
        which passes with no mismatch over 21,995 cycles (``make pnr-top``). It compares with the RTL at the
        ports only, and timing is not simulated. The synthesis of the reduced top estimates a miss of 89 ps on
        a projection accumulator of the Gram multiply array, which meets when the unit is synthesized alone.
+   * - run time of ``.ci/run``
+     - The limit is 60 minutes on 8 cores. The last measured run, before every test ran in its own process, took
+       98 minutes (``make test`` 60, ``make mutants`` 33). This version has not been timed, because ``make test``
+       could not run to its end on the loaded build machine. The estimate is about 40 minutes (test plan,
+       section Run time). The best measured figure is the ``svd`` suite, whose nine tests ran on its plain
+       build in 628 s with two processes (``dv/run.py svd --jobs 2``).
+   * - cycle watchdogs
+     - The waits of the tests of ``svd`` and ``svd_filtered`` stop at about three times the cycles they take,
+       and at no less than 2,000 cycles. Those of ``svd_fairness`` keep their limits of up to 3,000,000 cycles,
+       and so do the top-level tests (400,000 cycles unless a test sets its own), the Jacobi solves (3,000,000
+       cycles) and the other unit testbenches, because their cycles were not measured on this version. Every top-level test and every wait of the SVD testbench logs the cycles it used, so that a run
+       of ``make test`` gives the figures.
 
 Deviations from the plan
 ------------------------

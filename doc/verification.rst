@@ -1183,9 +1183,9 @@ Line and branch coverage
 run, and it runs the suites itself only when no status has been recorded in the build folder. Suites that build the same top level with the same
 parameters share one build, so the four top-level suites compile ``ysr_top_tb`` once. Every test runs in its own
 simulator process and writes its own data file, and ``dv/run.py`` merges those of one suite and seed into
-``coverage_<suite>_<seed>.dat`` in the build folder of the suite (section Run time). ``scripts/coverage.py`` then merges
-the data files with ``verilator_coverage``, writes the report to ``build/coverage/report.txt`` and the annotated
-sources to ``build/coverage/annotated``, and prints the report.
+``coverage_<suite>_<seed>.dat`` in the build folder of the suite (section Run time). ``scripts/coverage.py``
+then merges the data files with ``verilator_coverage``, writes the report to ``build/coverage/report.txt`` and
+the annotated sources to ``build/coverage/annotated``, and prints the report.
 
 Testbench harnesses under ``dv`` and the behavioral models of the SRAM macros (``rtl/ysr_sram_sp_tiles.sv`` and
 ``rtl/ysr_sram_1r1w_tiles.sv``) are not counted. Assertions carry no coverage points. Checker logic inside
@@ -1343,13 +1343,41 @@ all-zero ensemble.
 Run time
 ~~~~~~~~
 
-Before ``make coverage`` reused the data of ``make test``, a clean ``make coverage`` with ``TEST_JOBS=3`` took 21 minutes on the 8-core machine while other jobs kept
-its load between 11 and 21, and passed. A second run with the builds in place took 8 minutes, because
-Verilator's incremental build reuses the compiled models and only the simulations run again. The build of
-``ysr_top_tb`` sets the pace of a clean run: with the suite ``top`` it took 19 of the 21 minutes.
+``dv/run.py`` builds each build folder once and then runs every test of every seed in a simulator process of
+its own on that build, so the tests of the four top-level suites, and those of the three SVD suites, run side
+by side. ``--jobs`` sets how many processes run at once, and ``make test`` passes the number of cores
+(``TEST_JOBS``). A build takes as many of these slots as it has compile jobs: the build shared by the most
+suites (``ysr_top_tb``) takes half of them and every other build a quarter. Builds start ahead of tests, but
+hold at most half the slots while built tests wait. Tests start longest first by their time in the last
+results of the same build folder, and tests without such a time start first. The longest test then bounds the
+wall time of its suite, where the suite's total bounded it before.
 
-Suites that build the same top level share one instrumented build, so the four top-level suites compile
-``ysr_top_tb`` once and the two SVD suites compile their harness once. Instrumented modules are not inlined,
+Each process writes its own results and coverage data. When the last test of a suite and seed has run,
+``dv/run.py`` merges them into ``results_<suite>_<seed>.xml`` and ``coverage_<suite>_<seed>.dat``, the files
+that a whole-suite run writes, and removes the files of the single tests. The data of a seed is written only when
+every one of its tests left its own, and a test whose process left no results appears in the merged results
+as an error. A test that stops its simulator stops no other test. ``dv/run.py --whole`` runs each suite in one
+process, one simulator run per seed, as the other simulators do. Every process loads the test modules and the
+model again, which costs a few seconds per test.
+
+The last ``.ci/run`` measured before this scheme took 98 minutes on 8 cores. ``make test`` took 60 of them,
+mostly with one simulator running, because the four top-level suites ran one after another on their shared
+build and the ``svd`` suite ran for about 30 minutes. ``make mutants`` took 33 minutes, 25 of them on row 38,
+whose hang in FilteredEnsembleTest of ``svd`` ran to a wait limit of 400,000 cycles. That wait now stops at
+40,000 cycles, three times the 13,075 that the test takes.
+
+A clean ``make test`` of this version could not be timed, because other jobs kept the load of the 8-core
+machine between 20 and 35, and one compile of the instrumented ``ysr_top_tb`` with two jobs took over 25
+minutes. On its plain build the suite ``svd`` ran its nine tests in 628 s with two processes, 1,175 s summed
+over the processes, under a load of about 20 (``dv/run.py svd --jobs 2``). Its longest test, RestartTest, took
+332 s. With ``svd_filtered`` on the same build, the 15 tests took 1,206 s with two processes and 2,400 s summed
+(``dv/run.py svd svd_filtered --jobs 2``), the longest being FilteredSyntheticTest and FilteredTimingTest at
+about 420 s each. On 8 otherwise idle cores a clean ``.ci/run`` is estimated at about 40 minutes: about 5 for the setup,
+``make lint``, ``make elab``, ``make coverage`` and ``make formal``, about 20 for ``make test``, whose longest
+path is the build of ``ysr_top_tb`` (about 10 minutes with four jobs) followed by the longest top-level test,
+and about 12 for ``make mutants``, which no longer waits on row 38. This is an estimate, not a measurement.
+
+Suites that build the same top level share one instrumented build. Instrumented modules are not inlined,
 which makes the top-level build larger than the plain one. Built alone beside one suite
 (``top_targets_faults``), the plain build and run took 7 minutes and the instrumented one 13 minutes, or 12
 with ``--output-groups 0``, which lets the rotation units of the top level compile in parallel and is
@@ -1402,8 +1430,8 @@ Status
 ------
 
 Of the 68 model tests (``python -m pytest dv/model/test_model.py``), 67 pass and the phase case at 64 pixels
-and N = 32 of test_fixed_chain_phase_at_ordinary_level is an expected failure. test_small_grid_scene_with_exact_vectors
-runs the scene of ``svd_filtered`` FilteredSmallGridTest through the integer chain with exact eigenvectors, and
+and N = 32 of test_fixed_chain_phase_at_ordinary_level is an expected failure.
+test_small_grid_scene_with_exact_vectors runs the scene of ``svd_filtered`` FilteredSmallGridTest through the integer chain with exact eigenvectors, and
 keeps the phase within 0.16 x 2^-8 pi RMS at N = 32 and 0.03 x 2^-8 pi at N = 8. With exact eigenvectors, the
 clutter at 3,000 RMS and blood 50 dB below, the integer reconstruction reaches at worst -67.3 dB against the
 float64 chain over 20 draws at 64 pixels and N = 8, -67.5 dB at 64 pixels and N = 32, and -67.7 dB at
@@ -1417,6 +1445,12 @@ the written samples of ``svd_filtered`` are within -57.3 dB (N = 8), -60.9 dB (N
 of float64 at the ordinary clutter level, and within -56.7 and -59.2 dB on the 64-pixel grids. Every filtered
 test of ``top``, ``top_multi`` and ``top_targets_faults`` passes, FilteredIsolationBacklog with the setup
 described in section Filtered ensemble and velocity. All 22 proofs and cover runs of ``make formal`` pass.
+
+One simulator process per test in ``dv/run.py``, the wait limits of ``svd`` and ``svd_filtered`` and the
+check that the power Doppler units are idle at every Gram start came after that run. With them,
+``dv/run.py svd svd_filtered`` passes apart from the known failure FilteredSmallGridTest, and ``common_fifo``
+and ``common_skid`` pass. ``svd_fairness`` has run with the idle check only into its warm-up, and ``make test``,
+``make coverage`` and ``make mutants`` have not been run as a whole with these changes.
 
 The slow suites were run by name on earlier versions. FairnessSvd and FairnessSvdFiltered of ``top_targets``
 and the suite ``top_isolation_backlog`` passed on the design before the filter shift moved into the coefficient
