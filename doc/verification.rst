@@ -1371,8 +1371,8 @@ machine between 20 and 35, and one compile of the instrumented ``ysr_top_tb`` wi
 minutes. On its plain build the suite ``svd`` ran its nine tests in 628 s with two processes, 1,175 s summed
 over the processes, under a load of about 20 (``dv/run.py svd --jobs 2``). Its longest test, RestartTest, took
 332 s. With ``svd_filtered`` on the same build, the 15 tests took 1,206 s with two processes and 2,400 s summed
-(``dv/run.py svd svd_filtered --jobs 2``), the longest being FilteredSyntheticTest and FilteredTimingTest at
-about 420 s each. On 8 otherwise idle cores a clean ``.ci/run`` is estimated at about 40 minutes: about 5 for the setup,
+(``dv/run.py svd svd_filtered --jobs 2``), the longest being FilteredTimingTest at 525 s and
+FilteredSyntheticTest at 367 s. On 8 otherwise idle cores a clean ``.ci/run`` is estimated at about 40 minutes: about 5 for the setup,
 ``make lint``, ``make elab``, ``make coverage`` and ``make formal``, about 20 for ``make test``, whose longest
 path is the build of ``ysr_top_tb`` (about 10 minutes with four jobs) followed by the longest top-level test,
 and about 12 for ``make mutants``, which no longer waits on row 38. This is an estimate, not a measurement.
