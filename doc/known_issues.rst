@@ -23,8 +23,8 @@ Failing tests
        float64 and every phase is within 1 LSB of the exact R(1) of the written samples, and the grid at N = 8
        passes at 0.49 x 2^-8 pi. The miss comes from the eigenvectors of the solver and not from the formats.
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
-       same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8 (``python -m pytest
-       dv/model/test_model.py -k small_grid_scene -s``).
+       same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
+       ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
    * - ``dma`` test_slow_w_channel_frame_image
      - A frame and an image are each cut after 259 refused cycles, so FRAMES_DROPPED and IMAGES_DROPPED count
        one each. Their context is at its write limit of 2 in these cycles, but no burst of theirs waits to be
@@ -85,8 +85,9 @@ Targets not met
      - The waits of the tests of ``svd`` and ``svd_filtered`` stop at about three times the cycles they take,
        and at no less than 2,000 cycles. Those of ``svd_fairness`` keep their limits of up to 3,000,000 cycles,
        and so do the top-level tests (400,000 cycles unless a test sets its own), the Jacobi solves (3,000,000
-       cycles) and the other unit testbenches, because their cycles were not measured on this version. Every top-level test and every wait of the SVD testbench logs the cycles it used, so that a run
-       of ``make test`` gives the figures.
+       cycles) and the other unit testbenches, because their cycles were not measured on this version. Every
+       top-level test and every wait of the SVD testbench logs the cycles it used, so that a run of
+       ``make test`` gives the figures.
 
 Deviations from the plan
 ------------------------
