@@ -21,9 +21,10 @@ Failing tests
      - At 64 pixels and N = 32 (shift 7 from the blood level) the phase is 1.01 x 2^-8 pi RMS against the
        float64 chain over the 47 pixels within 20 dB of the largest. The samples are within -59.2 dB of
        float64 and every phase is within 1 LSB of the exact R(1) of the written samples, and the grid at N = 8
-       passes at 0.49 x 2^-8 pi. The cause has not been analysed. The integer chain can miss the limit at this
-       size from the formats alone (phase limit on small grids below), and the eigenvectors of the solver add
-       their own error.
+       passes at 0.49 x 2^-8 pi. The miss comes from the eigenvectors of the solver and not from the formats.
+       With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
+       same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
+       ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
 
 Targets not met
 ---------------
@@ -84,6 +85,19 @@ Targets not met
        which passes with no mismatch over 21,995 cycles (``make pnr-top``). It compares with the RTL at the
        ports only, and timing is not simulated. The synthesis of the reduced top estimates a miss of 89 ps on
        a projection accumulator of the Gram multiply array, which meets when the unit is synthesized alone.
+   * - run time of ``.ci/run``
+     - The limit is 60 minutes on 8 cores. The last measured run, before every test ran in its own process, took
+       98 minutes (``make test`` 60, ``make mutants`` 33). This version has not been timed, because ``make test``
+       could not run to its end on the loaded build machine. The estimate is about 40 minutes (test plan,
+       section Run time). The best measured figure is the ``svd`` suite, whose nine tests ran on its plain
+       build in 628 s with two processes (``dv/run.py svd --jobs 2``).
+   * - cycle watchdogs
+     - The waits of the tests of ``svd`` and ``svd_filtered`` stop at about three times the cycles they take,
+       and at no less than 2,000 cycles. Those of ``svd_fairness`` keep their limits of up to 3,000,000 cycles,
+       and so do the top-level tests (400,000 cycles unless a test sets its own), the Jacobi solves (3,000,000
+       cycles) and the other unit testbenches, because their cycles were not measured on this version. Every
+       top-level test and every wait of the SVD testbench logs the cycles it used, so that a run of
+       ``make test`` gives the figures.
 
 Deviations from the plan
 ------------------------
@@ -205,9 +219,9 @@ Weaknesses found by reasoning
        (0.10), but one of 20 draws at 64 pixels and N = 32 reaches 1.47 x 2^-8 pi (clutter 3,000 RMS, blood
        50 dB below, shift 7 from the blood level). On a small grid few pixels lie within 20 dB of the largest,
        and one whose R(1) is small beside its power decides the figure, because the rounding of its 16-bit
-       samples can move its phase by several 2^-8 pi. The 64-pixel grids of ``svd_filtered``
-       FilteredSmallGridTest can therefore miss the limit from the formats alone. Measured by
-       ``python -m pytest dv/model`` (test_fixed_chain_phase_at_ordinary_level).
+       samples can move its phase by several 2^-8 pi. Measured by ``python -m pytest dv/model``
+       (test_fixed_chain_phase_at_ordinary_level). The scene of ``svd_filtered`` FilteredSmallGridTest is not
+       such a draw, and its miss comes from the eigensolver (failing tests above).
    * - top-level tests of the filtered ensemble
      - Every filtered test of ``top`` passes, FilteredAbortPoints and FilteredEnsembleOnly among them.
        FilteredKillPhases and FilteredIsolationBacklog of ``top_multi`` pass. FilteredSlowResponses and
@@ -233,10 +247,11 @@ Weaknesses found by reasoning
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in
        one cycle. The test plan lists them in its section Not covered.
    * - a simulation stopped by an assertion
-     - A design assertion that stops the simulator ends the run of that seed. ``dv/run.py`` reports the tests
-       that finished with their results, the running test as failed (stopped the simulation) and every later
-       test of the seed as failed (not run after the stop), so those tests are not checked until the assertion
-       is fixed. A missing or unreadable results file is one failure of the seed.
+     - A design assertion that stops the simulator ends the process of that test, which ``dv/run.py`` reports
+       as failed (stopped the simulation). Every other test runs in its own process and is checked as usual.
+       With ``--whole``, or with another simulator, a stop ends the run of the seed, and every later test of the
+       seed is reported as failed (not run after the stop). A missing or unreadable results file is a failure
+       of its test, or of the seed in a whole run.
    * - coverage of arms that end in return
      - Verilator counts no hit for an arm that leaves a function by ``return``, so ten such arms count as
        missed in ``make coverage``.
@@ -266,5 +281,8 @@ Planted faults
 The 35 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, five later draws over the
 filtered stream, the reconstruction and the velocity unit, and replacements for rows whose lines were removed)
 are all of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``. Rows 9, 15 and 25 are proved
-equivalent and rows 21 and 30 are waived with their reasons. The reasoning of row 30 predates the
-reconstruction path and has not been checked again against it.
+equivalent and rows 21 and 30 are waived with their reasons. Since the reconstruction path was added, the start
+that row 30 moves clears the reconstruction and image units as well as the power unit. Its reasoning was checked
+again against that path by reading the RTL, and the SVD testbench now checks in every test that the three units
+are idle at each Gram start. No proof covers the row, because the equivalence rests on the job sequencing of
+the scheduler and the Gram unit, which a proof of ``ysr_pd`` alone does not see.
