@@ -58,6 +58,7 @@ class HostMemory(uvm_component):
         self.ram = None
         self.slow_reads = []
         self.slow_responses = []
+        self.slow_writes = []
         self.last_write = 0
         self.responses = {}
         self.delayed = {"read": 0, "response": 0}
@@ -76,6 +77,9 @@ class HostMemory(uvm_component):
         async def write(address, data):
             self.last_write = address
             await self._delay()
+            stall = self._slow(self.slow_writes, address)
+            if stall:
+                await ClockCycles(self.clock, stall)
             if self._error(address, len(data), "write"):
                 raise IOError("injected write error")
             self._mark(address, len(data))
@@ -108,11 +112,13 @@ class HostMemory(uvm_component):
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._release_responses())
 
-    def slow_down(self, reads=(), responses=()):
+    def slow_down(self, reads=(), responses=(), writes=()):
         # slow ranges are served out of order across IDs, as an interconnect with a slow target would, so a
-        # slow range delays only the IDs that use it
+        # slow range delays only the IDs that use it; a slow write range instead holds every write beat behind
+        # it, because the memory takes one write at a time
         self.slow_reads = list(reads)
         self.slow_responses = list(responses)
+        self.slow_writes = list(writes)
         if self.slow_reads:
             read_if = self.ram.read_if
             if read_if._process_read_cr is not None:
