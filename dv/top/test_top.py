@@ -13,6 +13,7 @@ from regmap import (DEAD_BIT, EVENT_DATA_WRITE, EVENT_DESCRIPTOR_READ, EVENT_PRO
                     IRQ_RUN_REFUSED, IRQ_STOPPED, REGMAP, RUN_BIT)
 from scene import ContextSetup, Scene, default_acq
 import test_top_filtered
+import test_top_filtered_drain
 from ysr_model import acq, memory, svd
 
 REFUSE_DEAD = REGMAP.field("REFUSE_CAUSE", "DEAD").mask
@@ -917,3 +918,5 @@ class ImageProgramEnded(SingleContextTest):
 
 # the filtered tests run in this suite; the test decorator leaves each test in the module that defines it
 globals().update({name: test for name, test in vars(test_top_filtered).items() if isinstance(test, (Test, TestGenerator))})
+globals().update({name: test for name, test in vars(test_top_filtered_drain).items()
+                  if isinstance(test, (Test, TestGenerator))})

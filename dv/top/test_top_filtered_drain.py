@@ -1,0 +1,147 @@
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+from filtered import TILE_READ_CLASS, scene_shift, with_filter
+from regmap import EVENT_DATA_READ, IRQ_DEAD
+from scene import ContextSetup, Scene, default_acq
+from test_top_filtered import FilteredTopTest
+from ysr_model import memory
+
+# cycles the memory takes for each 64-byte beat of the last burst of the first job
+BEAT_STALL = 1000
+
+
+class PreviousBlockDrains(FilteredTopTest):
+    # job 1 of context 0 reaches its projection while the last burst of job 0 still waits for a slow write
+    # channel, and is then stopped by a kill or a run clear
+    action = None
+
+    def drain_setup(self):
+        setup = ContextSetup(0, default_acq(cols=8, rows=16), frames=8, hop=1, lo=1, hi=8, ring_frames=16,
+                             sweeps=2)
+        shift = scene_shift(Scene(self.seed, setup), setup)
+        return with_filter(setup, ensemble=True, velocity=False, shift=shift, buffers=3, buffer_blocks=3, block=1)
+
+    async def scenario(self):
+        setup = self.drain_setup()
+        tiles = memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
+        block = memory.block_bytes(setup.frames)
+        first = setup.filtered[0].address
+        last_block = first + (tiles - 1) * block
+        last_burst = last_block + block - memory.TILE_BYTES
+        self.memory.slow_down(writes=[(last_burst, last_block + block, BEAT_STALL)])
+        groups = setup.frames + setup.hop
+        self.board.stop_after[0] = groups
+        await self.start_filtered(setup)
+
+        def reads():
+            return len(self.memory.requests_of(0, write=False, traffic_class=TILE_READ_CLASS))
+
+        # job 0 reads every tile twice and job 1 once before its projection
+        await self.wait_requests(lambda: reads() > 3 * setup.frames * tiles, "the projection of job 1", step=4)
+        armed = self.memory.cycle
+        job_start = self.memory.requests_of(0, write=False, traffic_class=TILE_READ_CLASS)[
+            2 * setup.frames * tiles].cycle
+        draining = not self.memory.region_written(last_block, block)
+        jobs_at_abort = await self.host.read_context(0, "JOBS_DONE")
+        if self.action == "clear":
+            await self.host.stop(0)
+        else:
+            ring = setup.ring[0].address
+            self.memory.error_ranges.append((ring, ring + len(setup.ring) * setup.ring[0].req_count, "read"))
+        if not draining:
+            self.errors.append("the last block of job 0 was written before job 1 reached its projection; the "
+                               "test needs it still in the write channel")
+        if jobs_at_abort != 1:
+            self.errors.append(f"JOBS_DONE {jobs_at_abort} when job 1 reached its projection, expected 1")
+
+        if self.action == "kill":
+            async def dead():
+                return (await self.host.control(0))["dead"]
+
+            await self.wait_for(dead, "context 0 dead", 50_000, step=16)
+            seen_at = self.memory.cycle
+            state = await self.host.control(0)
+            self.note_kill(0, state["event"], armed)
+            phase = self.note_filter_abort("kill", 0, self.kills[-1][2], job_start)
+            if state["event"] != EVENT_DATA_READ:
+                self.errors.append(f"event {state['event']:#x}, expected {EVENT_DATA_READ:#x}")
+            cause = await self.host.read_context(0, "IRQ_CAUSE")
+            if not cause & IRQ_DEAD:
+                self.errors.append(f"dead cause not raised: IRQ_CAUSE {cause:#x}")
+            await ClockCycles(self.dut.clk, 2000)
+            late = [r for r in self.memory.requests_of(0) if r.cycle > seen_at]
+            if late:
+                self.errors.append(f"{len(late)} bus requests of the dead context, first {late[0]}")
+        else:
+            phase = self.note_filter_abort("clear", 0, self.clears[-1][1], job_start)
+        reads = self.memory.requests_of(0, write=False, traffic_class=TILE_READ_CLASS)
+        bursts = [r.cycle for r in self.filtered_writes(0) if last_block <= r.address < last_block + block]
+        self.logger.info(f"{self.action} at cycle {armed} in the {phase} of job 1, which started at cycle "
+                         f"{reads[2 * setup.frames * tiles].cycle}; the last block of job 0 is "
+                         f"{'still' if draining else 'no longer'} in the write channel, its bursts issued at "
+                         f"cycles {bursts}")
+
+        await self.recover(setup, dead=self.action == "kill", reset_board=False)
+        pointer = await self.host.read_context(0, "FILTER_CMDPTR")
+        frames = self.check_frames(setup, required=groups)
+        program = memory.FilteredProgram(setup.filtered)
+        if self.action == "clear":
+            await self.check_cleared(setup, program, frames, tiles, pointer)
+        else:
+            await self.check_killed(setup, program, frames, tiles)
+        self.board.reset_state(clear_history=True)
+
+    async def check_cleared(self, setup, program, frames, tiles, pointer):
+        # job 0 retires its buffer with a status; job 1 starts the next buffer, is abandoned after the block of
+        # its tile 0, and leaves that buffer current and without status
+        results = [program.job(tiles, setup.frames), program.job(tiles, setup.frames, stop_after=1)]
+        self.check_filtered_jobs(setup, frames, program, results)
+        for index in range(len(setup.filtered)):
+            if index in program.statuses:
+                continue
+            seen = self.filtered_status(setup, index)
+            if seen:
+                self.errors.append(f"filtered buffer {index}: status {seen:#010x} for a buffer the abandoned job "
+                                   f"left incomplete")
+        first = setup.filtered[0]
+        if self.memory.region_rewritten(first.address, first.req_count):
+            self.errors.append("the blocks of job 0 were written over")
+        expected = memory.command_pointer(*setup.filtered_program.blocks[results[1]["placed"][-1].buffer])
+        if pointer != expected:
+            self.errors.append(f"FILTER_CMDPTR reads {pointer:#x} once inactive, expected {expected:#x}")
+        await self.check_filter_counters(setup, program)
+        await self.check_counters(0, jobs_done=1, images_written=1, images_dropped=0, frames_dropped=0)
+        if self.memory.read_word(setup.image_program.buffer_address(1) + 12):
+            self.errors.append("image status written for the abandoned job")
+
+    async def check_killed(self, setup, program, frames, tiles):
+        # the kill drops the bursts of job 0 not yet issued and the status words still waiting; the blocks
+        # before its last are in memory and right, and job 1 writes nothing
+        results = [program.job(tiles, setup.frames, stop_after=tiles - 1)]
+        self.check_filtered_jobs(setup, frames, program, results, check_statuses=False)
+        statuses = [self.filtered_status(setup, index) for index in range(len(setup.filtered))]
+        if any(statuses[1:]):
+            self.errors.append(f"filtered status written for a buffer after job 0: {statuses}")
+        complete = memory.FilteredProgram(setup.filtered)
+        complete.job(tiles, setup.frames)
+        if statuses[0] not in (0, complete.statuses[0]):
+            self.errors.append(f"filtered buffer 0: status {statuses[0]:#010x}, expected none or "
+                               f"{complete.statuses[0]:#010x}")
+        first = setup.filtered[0]
+        if self.memory.region_rewritten(first.address, first.req_count):
+            self.errors.append("the blocks of job 0 were written over")
+        for buffer in setup.filtered[1:]:
+            if self.memory.region_touched(buffer.address, buffer.req_count):
+                self.errors.append(f"filtered buffer at {buffer.address:#x} written by the killed job")
+        await self.check_counters(0, jobs_done=1, blocks_written=lambda count: tiles - 1 <= count <= tiles)
+
+
+@pyuvm.test()
+class FilteredClearWhilePreviousDrains(PreviousBlockDrains):
+    action = "clear"
+
+
+@pyuvm.test()
+class FilteredKillWhilePreviousDrains(PreviousBlockDrains):
+    action = "kill"
