@@ -16,6 +16,10 @@ PHASE_LSB_LIMIT = 2
 PHASE_RMS_LIMIT = np.pi / 256
 POWER_RANGE_DB = 20.0
 
+# the random-latency memory of the filtered tests: this share of beats is held for 1 to the given cycles
+LATENCY_PROBABILITY = 0.3
+LATENCY_CYCLES = 12
+
 IRQ_FILTER_DONE = REGMAP.field("IRQ_CAUSE", "FILTER_DONE").mask
 IRQ_BLOCK_DROPPED = REGMAP.field("IRQ_CAUSE", "BLOCK_DROPPED").mask
 IRQ_VELOCITY_SKIPPED = REGMAP.field("IRQ_CAUSE", "VELOCITY_SKIPPED").mask
@@ -279,6 +283,26 @@ class FilteredMixin:
                 raise AssertionError(f"watchdog: {what} not reached within {cycles} cycles")
             await ClockCycles(self.dut.clk, step)
             waited += step
+
+    async def wait_written(self, setup, images, program=None, cycles=100_000):
+        # JOBS_DONE counts a job when its image is handed over, so the buffers are read only once the image
+        # statuses have been answered (IMAGES_WRITTEN), every block is written or dropped and every filtered
+        # status word of the model is in memory; a written status word is never zero
+        await self.wait_counter(setup.ctx, "IMAGES_WRITTEN", images, cycles=cycles, step=64)
+        if program is None or not setup.filter_ensemble:
+            return
+        blocks = program.blocks_written + program.blocks_dropped
+
+        async def settled():
+            written = await self.host.read_context(setup.ctx, "BLOCKS_WRITTEN")
+            return written + await self.host.read_context(setup.ctx, "BLOCKS_DROPPED") >= blocks
+
+        await self.wait_for(settled, f"context {setup.ctx} {blocks} blocks written or dropped", cycles, step=64)
+
+        async def statuses_written():
+            return all(self.filtered_status(setup, index) for index in program.statuses)
+
+        await self.wait_for(statuses_written, f"context {setup.ctx} filtered statuses", cycles, step=64)
 
     def filter_phase(self, ctx, cycle, since=0):
         # from the job's own requests since it started: reconstruction once it has written a filtered burst,

@@ -3,8 +3,8 @@ import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from filtered import (FILTERED_CLASS, IRQ_VELOCITY_SKIPPED, FilteredMixin, cover_filter_drop, rebuild_images,
-                      scene_shift, with_filter)
+from filtered import (FILTERED_CLASS, IRQ_VELOCITY_SKIPPED, LATENCY_CYCLES, LATENCY_PROBABILITY, FilteredMixin,
+                      cover_filter_drop, rebuild_images, scene_shift, with_filter)
 from regmap import DEAD_BIT, EVENT_DATA_READ, EVENT_DATA_WRITE, EVENT_WINDOW, REGMAP
 from scene import ContextSetup, Scene
 from tb import NRMSE_LIMIT_DB, TopTest
@@ -24,22 +24,20 @@ class FilteredTopTest(FilteredMixin, TopTest):
     def tiles(self):
         return memory.frame_bytes(self.setups[0].pixels) // memory.TILE_BYTES
 
-    async def run_jobs(self, setup, jobs, settle=600):
-        # acquire exactly the groups of the given jobs and wait until every block has been written or dropped
+    async def run_jobs(self, setup, jobs):
+        # acquire exactly the groups of the given jobs on the random-latency memory, and wait until their images,
+        # blocks and filtered statuses are all in memory
         tiles = memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
         groups = setup.frames + (jobs - 1) * setup.hop
+        self.memory.set_latency(LATENCY_PROBABILITY, LATENCY_CYCLES)
         self.board.stop_after[setup.ctx] = groups
         await self.start_filtered(setup)
         await self.wait_frames(setup, groups)
         await self.wait_counter(setup.ctx, "JOBS_DONE", jobs)
-        if setup.filter_ensemble:
-            async def settled():
-                written = await self.host.read_context(setup.ctx, "BLOCKS_WRITTEN")
-                dropped = await self.host.read_context(setup.ctx, "BLOCKS_DROPPED")
-                return written + dropped >= jobs * tiles
-
-            await self.wait_for(settled, f"context {setup.ctx} blocks of {jobs} jobs", 100_000, step=128)
-        await ClockCycles(self.dut.clk, settle)
+        program = memory.FilteredProgram(setup.filtered)
+        for _ in range(jobs):
+            program.job(tiles, setup.frames)
+        await self.wait_written(setup, jobs, program)
         return self.check_frames(setup, required=groups)
 
     def check_power_images(self, setup, frames, outcomes):
@@ -116,6 +114,7 @@ class FilteredProgramEndsMidJob(FilteredTopTest):
     async def scenario(self):
         setup = self.filtered_setup(sizes=[2 * memory.block_bytes(8)], block=1)
         groups = setup.frames + 2 * setup.hop
+        self.memory.set_latency(LATENCY_PROBABILITY, LATENCY_CYCLES)
         self.board.stop_after[0] = groups
         await self.start_filtered(setup)
         await self.wait_counter(0, "BLOCKS_DROPPED", 1, step=16)
@@ -130,15 +129,15 @@ class FilteredProgramEndsMidJob(FilteredTopTest):
         if jobs_at_wake > 1:
             self.errors.append(f"the wake came after {jobs_at_wake} jobs, the test needs it before job 1")
 
-        await self.wait_frames(setup, groups)
-        await self.wait_counter(0, "JOBS_DONE", 3)
-        await ClockCycles(self.dut.clk, 600)
-        frames = self.check_frames(setup, required=groups)
-
         program = memory.FilteredProgram(setup.filtered)
         results = [program.job(self.tiles, setup.frames)]
         program.append(extra, dropping=True)
         results += [program.job(self.tiles, setup.frames) for _ in range(2)]
+        await self.wait_frames(setup, groups)
+        await self.wait_counter(0, "JOBS_DONE", 3)
+        await self.wait_written(setup, 3, program)
+        frames = self.check_frames(setup, required=groups)
+
         if [p.tile for p in results[1]["placed"]] != list(range(self.tiles)):
             self.errors.append("model placement of job 1 is not tiles 0 to 3 in the new buffer")
         self.check_filtered_jobs(setup, frames, program, results)
@@ -158,6 +157,7 @@ class FilteredStalePrefetchWake(FilteredTopTest):
     async def scenario(self):
         setup = self.filtered_setup(sizes=[4 * memory.block_bytes(8)], block=1)
         groups = setup.frames + setup.hop
+        self.memory.set_latency(LATENCY_PROBABILITY, LATENCY_CYCLES)
         self.board.stop_after[0] = groups
         await self.start_filtered(setup)
         await self.wait_requests(lambda: self.filtered_writes(0), "the first filtered write")
@@ -170,12 +170,12 @@ class FilteredStalePrefetchWake(FilteredTopTest):
         self.memory.write_bytes(branch_address, branch.to_bytes(4, "little"))
         await self.host.wake(0)
 
-        await self.wait_frames(setup, groups)
-        await self.wait_counter(0, "JOBS_DONE", 2)
-        await ClockCycles(self.dut.clk, 600)
-        frames = self.check_frames(setup, required=groups)
         program = memory.FilteredProgram(setup.filtered + extra)
         results = [program.job(self.tiles, setup.frames) for _ in range(2)]
+        await self.wait_frames(setup, groups)
+        await self.wait_counter(0, "JOBS_DONE", 2)
+        await self.wait_written(setup, 2, program)
+        frames = self.check_frames(setup, required=groups)
         self.check_filtered_jobs(setup, frames, program, results)
         self.check_velocities(setup, frames, 2, program, results)
         await self.check_filter_counters(setup, program)
