@@ -325,9 +325,12 @@ class TopTest(uvm_test):
         tiles = memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
         reads = 0
         image_bursts = 0
+        origin = self.job_origin(ctx, cycle)
         for request in self.memory.requests_of(ctx):
             if request.cycle > cycle:
                 break
+            if request.cycle < origin:
+                continue
             if not request.write and request.traffic_class == 3:
                 if image_bursts:
                     reads, image_bursts = 0, 0
@@ -345,6 +348,11 @@ class TopTest(uvm_test):
         if reads == setup.frames * tiles:
             return "solve"
         return "power"
+
+    def job_origin(self, ctx, cycle):
+        # first cycle whose requests count towards the job phase at cycle; a test that restarts a context
+        # after a kill gives the cycle of that run set
+        return 0
 
     def descriptor_kinds(self, request):
         setup = self.setups.get(request.ctx)
