@@ -2,7 +2,8 @@ import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from filtered import TILE_READ_CLASS, FilteredMixin, rebuild_images, scene_shift, with_filter
+from filtered import (LATENCY_CYCLES, LATENCY_PROBABILITY, TILE_READ_CLASS, FilteredMixin, rebuild_images, scene_shift,
+                      with_filter)
 from regmap import DEAD_BIT, EVENT_DATA_READ, EVENT_DATA_WRITE, IRQ_DEAD
 from scene import ContextSetup, Scene
 from tb import TopTest
@@ -262,6 +263,7 @@ class FilteredKillPhases(FilteredMixin, TopTest):
 
     async def scenario(self):
         self.cycle_limit = 800_000
+        self.memory.set_latency(LATENCY_PROBABILITY, LATENCY_CYCLES)
         neighbour = self.neighbour()
         tiles = memory.frame_bytes(neighbour.pixels) // memory.TILE_BYTES
         await self.start_filtered(neighbour)
@@ -278,17 +280,11 @@ class FilteredKillPhases(FilteredMixin, TopTest):
         self.board.stop_after[QUIET] = groups
         await self.wait_frames(neighbour, groups, cycles=400_000)
         await self.wait_counter(QUIET, "JOBS_DONE", jobs)
-
-        async def settled():
-            written = await self.host.read_context(QUIET, "BLOCKS_WRITTEN")
-            return written + await self.host.read_context(QUIET, "BLOCKS_DROPPED") >= jobs * tiles
-
-        await self.wait_for(settled, f"context {QUIET} blocks of {jobs} jobs", 100_000, step=128)
-        await ClockCycles(self.dut.clk, 600)
-
-        frames = self.check_frames(neighbour, required=groups)
         program = memory.FilteredProgram(neighbour.filtered)
         results = [program.job(tiles, neighbour.frames) for _ in range(jobs)]
+        await self.wait_written(neighbour, jobs, program)
+
+        frames = self.check_frames(neighbour, required=groups)
         figures = self.check_filtered_jobs(neighbour, frames, program, results)
         power = memory.image_bytes(neighbour.pixels)
         speed = memory.velocity_bytes(neighbour.pixels)
