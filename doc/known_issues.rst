@@ -186,8 +186,16 @@ Weaknesses found by reasoning
      - An abort of a job that started while its context's previous job still drains its last block clears
        the fill of the previous job's buffer before that drain marks the job's end. The previous job's buffer
        then gets no status word, and the next job writes over its blocks from the buffer's start instead of
-       starting a new buffer. This was found by reading the RTL, and no test or proof covers it. The
-       placement proofs allow it, because their model of the buffers clears the fill at every abort as well.
+       starting a new buffer. This was found by reading the RTL. The placement proofs allow it, because their
+       model of the buffers clears the fill at every abort as well. FilteredClearWhilePreviousDrains and
+       FilteredKillWhilePreviousDrains of ``top`` stop a job in its projection while the last burst of the
+       context's previous job still waits for a write channel that takes one beat in 1,000 cycles, and both
+       pass on this RTL, so they do not reach the fault. The SVD engine starts the next job only once the last
+       filtered beat has been taken, and the last burst's address was issued 16 cycles before the next job's
+       first tile read. A run clear aborts the job only after the block of its tile in use has been taken,
+       which waits for the previous block, and a kill drops the unissued bursts and the status word anyway. A
+       previous block that waits for its context's write limit could be in its drain at a kill, but the kill
+       discards its outcome as well, so no top-level test shows the fault.
    * - buffer retires under the hold limit
      - A cycle in which a block's decision retires a buffer that cannot hold it is not counted against the
        hold limit. A filtered program of many buffers smaller than one block therefore holds the stream one
@@ -218,16 +226,6 @@ Weaknesses found by reasoning
        the requirements. Its window is closed at 20 jobs of context 0 rather than at 300 jobs in all (section
        Performance and fairness of the test plan). No full-length test runs the extension on the contexts of
        weight 2, 4 or 8.
-   * - image reads after JOBS_DONE
-     - Several top-level filtered tests read the image buffers a fixed 600 cycles after JOBS_DONE and the
-       block counts rather than after IMAGES_WRITTEN: the tests that use ``run_jobs`` (FilteredEndToEnd,
-       FilteredSmallBuffer, FilteredSingleRank, FilteredEnsembleOnly, VelocitySkipped and the last job of
-       FilteredAbortPoints and FilteredResetInReconstruction), FilteredProgramEndsMidJob and
-       FilteredStalePrefetchWake of ``top``, and FilteredKillPhases of ``top_multi``. JOBS_DONE counts a job
-       when the SVD engine hands over its image, before the image's last bursts and status are answered.
-       These tests set no memory latency and pass. An image read too early shows as a wrong status word or
-       phase in their checks, so the settle time risks a spurious failure on a slower memory rather than a
-       missed fault.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in

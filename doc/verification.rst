@@ -124,7 +124,8 @@ specification.
        requests issued and not answered. Slow ranges delay the read data of one address range or the write
        responses of another by a set number of cycles. Responses are then returned in order per ID and out
        of order across IDs, as an interconnect with one slow target would, so only the IDs that use a slow
-       range wait.
+       range wait. A slow write range holds every write beat into it for a set number of cycles, and because
+       the memory takes one write at a time, the whole write channel waits behind it.
    * - scene
      - per context, RF for each (group, angle) from a few strong static targets and weak moving targets
        50 dB below them, optionally with added noise, so frames and ensembles are reproducible from the seed
@@ -161,7 +162,8 @@ design review are in ``dv/top/test_targets_faults.py`` (suite ``top_targets_faul
 ``make test`` includes are in ``dv/top/test_targets_ci.py`` (suite ``top_targets_ci``), and the full
 performance and fairness runs are in ``dv/top/test_targets.py`` (suite ``top_targets``). That suite is marked
 slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or by name, as is the slow suite
-``top_isolation_backlog`` of the one test SlowNeighbourBacklog. Their helpers
+``top_isolation_backlog`` of the one test SlowNeighbourBacklog. The random fault test is in
+``dv/top/test_random_faults.py`` (suite ``top_random_faults``, which ``make test`` runs). Their helpers
 (looped programs, counter windows, the round robin bound, the stream stall and the flood) are in
 ``dv/top/targets.py``. The fault numbers refer to the table in the design review document.
 
@@ -385,6 +387,10 @@ The replay of the synthesized netlist of the reduced top is run by ``make pnr-to
        writes frames more slowly than its share of groups produces them. The suite is slow and runs by
        name.
      -
+   * - RandomFaultSeed1 and 2 (random_faults)
+     - four contexts, each killed eight times over, beside four contexts compared with their solo runs (see
+       Random faults)
+     - 1, 2, 3
    * - BeamformerBusy (targets), BeamformerBusyShort (ci)
      - beamformer busy in steady state, with the GROUP_WAIT_MAX bound (see Performance and fairness)
      - 9, 13
@@ -518,6 +524,16 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
      - reset with filtered writes in flight, a register read in the first cycle after it, counters at reset
        values, then a clean job
      -
+   * - FilteredClearWhilePreviousDrains, FilteredKillWhilePreviousDrains
+     - context 0 on a 128-pixel grid with N = 8, H = 1 and filtered buffers of three blocks, with every write
+       beat into the last block of job 0 held 150 cycles by the memory. Job 1 reaches its projection while
+       that block is still in the write channel, and is then stopped by a run clear or killed by a tile read
+       error. After the run clear, buffer 0 holds both blocks of job 0 with its status, job 1's first block
+       opens buffer 1, which keeps no status and stays current (FILTER_CMDPTR), no block of job 0 is written
+       over, and BLOCKS_WRITTEN, JOBS_DONE and IMAGES_WRITTEN follow the program model. After the kill, event
+       2, no request of the dead context, the first block of job 0 exact and not written over, no status
+       after buffer 0 and no write of job 1.
+     -
    * - FilteredIsolationBacklog
      - context 1 with N = 16, K = 3 and BUS_LIMITS.WRITES = 2, alone and then beside three backlogged
        contexts, on a host memory that answers its writes within the frame pace: frames, images with
@@ -573,6 +589,12 @@ specification in three points.
   been reached. The test read them at JOBS_DONE before, when the last velocity burst of an image could
   still be unanswered.
 
+The other filtered tests of ``top`` that read their buffers after the last job (the tests that acquire a
+set number of jobs, the last job of FilteredAbortPoints and FilteredResetInReconstruction,
+FilteredProgramEndsMidJob and FilteredStalePrefetchWake) and FilteredKillPhases wait the same way, for
+IMAGES_WRITTEN, for BLOCKS_WRITTEN with BLOCKS_DROPPED and for every filtered status word that the program
+model expects, and run on a host memory that delays 30% of its beats by 1 to 12 cycles.
+
 In ``dv/run.py top_multi`` the filtered samples of both jobs are within -67.6 and -67.8 dB of float64 in
 both runs, the phase is within 0.004 x 2^-8 pi RMS of the float64 chain and within 1 LSB of the written
 samples, the longest write answer is 54 cycles alone and 57 beside the other contexts, and no block is
@@ -581,6 +603,42 @@ dropped.
 The model tests ``test_filtered_conjugate_one_pixel`` (fault 16), ``test_filtered_end_drops_rest_of_job``
 (fault 15), ``test_extension_load_figures`` (fault 17) and ``test_image_outcome_with_velocity`` (fault 18)
 check the same rules on the model itself.
+
+Random faults
+-------------
+
+Each seed of ``top_random_faults`` faults four contexts and compares the other four with their solo runs.
+Seeds 1 and 2 swap the two sets, so that every context is faulted in one seed and compared in the other.
+Every context has one angle, 16 channels, 48 samples and N = H = 8, and FIRE_TIMEOUT is 2,000 cycles.
+
+A faulty context has a 16x8 grid, so that its image and every tile pass take two requests and a failing
+one never completes the count by which the phase is found. It is run eight times in turn, each time in a
+fresh 64 KB area of its window, with one descriptor per ring block and one frame per ring buffer, and each
+run is ended by one fault. The seed draws
+the order of the eight faults and their job phases. Six are error responses, one for each bus class
+(descriptor, status, frame, tile, image and filtered), one is a window violation of a class drawn from
+descriptor, frame, image and filtered, and one is a malformed ring descriptor. Each is placed in a phase in
+which its class has requests: a tile read error in the Gram phase, an image or filtered fault in the power
+phase, and the others either before the first tile read or in the Jacobi sweeps, each at least once. A
+fault in the sweeps is armed once the Gram pass of the first job has been read, with a sweep limit of 31
+that the job always reaches. An error response is armed as an SLVERR range over the class's addresses of
+the run, and a window violation or malformed descriptor in the sweeps by rewriting ring descriptors that
+the program has not fetched yet. After each kill the test checks the event code and the dead cause, that no
+request of the context follows the read that found it dead, that the frames in memory are exact and counted
+in FRAMES_WRITTEN (one frame may still wait for its response), that IMAGES_WRITTEN follows the image statuses
+in memory with JOBS_DONE at most one above, that a killed image or filtered job completes no image and no
+block, and that no filtered status was written. The run is then cleared, ACTIVE must fall within 20,000
+cycles, and dead is cleared.
+
+The compared contexts have 8x8 grids, four broken firings of the seed each (short, overlong, misordered and
+never sent), one ring block of eight two-frame buffers and one image block of two buffers, so that both
+programs end. Their first 16 frames and two images must equal those of their solo runs, which are checked
+against the model, and FIRINGS_LOST and PACKETS_DISCARDED must equal the ingress model's in each run. The
+counts are not compared between the runs, because whether a newer grant or the timeout retires a broken
+firing depends on when the grants come. The phase in which each kill came is logged, and a kill
+outside its drawn phase is reported but not failed, because the test cannot force the scheduling of the
+other contexts' jobs. In seed 1 the two malformed descriptors drawn for the sweeps came before the first tile
+read of the next job, and every other fault of both seeds came in its drawn phase.
 
 Group counters
 --------------
@@ -1332,11 +1390,12 @@ Every missed line and branch of the registers, the firing scheduler, the compoun
 and the common cells is either one of the arms that end in ``return`` or the power-up arm of
 ``rtl/ysr_regs_tables.sv`` named above. ``build/coverage/report.txt`` lists the missed lines of every file.
 
-The top-level cover points have 377 bins, of which ``dv/coverage_exclusions.txt`` lists 152 as known gaps.
-Most gaps are crosses with the context: error responses, kills and run clears in contexts or job phases
-that the fault plans do not reach, program ends outside context 0, and firing faults of contexts without a
-fault plan. The others are error responses in contexts 1, 4, 6 and 7, kills in contexts 1, 6 and 7, and an
-all-zero ensemble.
+The top-level cover points have 377 bins, of which ``dv/coverage_exclusions.txt`` lists 8 as known gaps:
+a stalled packet in contexts 1 to 7 and an all-zero ensemble. The random fault test reaches the error
+responses, kills and run clears of every context in every class, event and job phase, and the program ends
+and the other firing faults of every context. These figures come from the cover point files that the
+suites ``top`` and ``top_random_faults`` wrote (section Status), and ``make coverage`` has not been run
+since the random fault test was added.
 
 Run time
 ~~~~~~~~
@@ -1386,15 +1445,9 @@ The cover points below were not hit by the suites of ``make test`` and ``top_tar
      - reason
    * - top.image.outcome zero
      - no top-level test sends an all-zero ensemble; the SVD unit tests cover it
-   * - top.firing.context_x_fault, overlong on contexts 1 and 3 to 7, stall on contexts 1 to 7
-     - overlong firings are sent for contexts 0 and 2 only, and a stalled packet for context 0 only
-   * - top.bus.context_x_error, top.kill.context_x_event and top.kill.context_x_phase beyond the hit pairs
-     - error responses are injected for contexts 0, 2, 3 and 5 and a window violation for contexts 0, 2 and
-       4, each in one phase
-   * - top.clear.context_x_phase beyond the hit pairs
-     - every context is stopped, but most in one phase only
-   * - top.descriptor.context_x_kind ring_end and image_end of contexts 1 to 7
-     - only the single-context tests let a program end, and they use context 0
+   * - top.firing.context_x_fault, stall on contexts 1 to 7
+     - a stalled packet holds the RF stream of every context until its timeout, so only StalledPacket sends
+       one, for context 0
 
 Status
 ------
@@ -1413,6 +1466,15 @@ the written samples of ``svd_filtered`` are within -57.3 dB (N = 8), -60.9 dB (N
 of float64 at the ordinary clutter level, and within -56.7 and -59.2 dB on the 64-pixel grids. Every filtered
 test of ``top``, ``top_multi`` and ``top_targets_faults`` passes, FilteredIsolationBacklog with the setup
 described in section Filtered ensemble and velocity. All 22 proofs and cover runs of ``make formal`` pass.
+
+The top-level tests were changed after that run: the filtered tests that read their buffers after the last
+job wait for IMAGES_WRITTEN and the status words on the random-latency memory, and
+FilteredClearWhilePreviousDrains, FilteredKillWhilePreviousDrains and the random fault test were added. On
+the changed tests, ``dv/run.py top`` passed all 39 tests in 1,109 s, the two drain tests taking 19 s and 18 s.
+``dv/run.py top_random_faults`` passed in 982 s, with RandomFaultSeed1 in 510 s and RandomFaultSeed2 in 461 s of
+wall-clock time (336,595 and 269,563 cycles) on the shared build machine. Of ``top_multi``, the nine tests
+before FilteredIsolationBacklog passed, FilteredIsolationBacklog was stopped during its second run, and
+FilteredKillPhases, run by name, passed in 165 s. ``make test`` and ``make coverage`` were not run on this version.
 
 The slow suites were run by name on earlier versions. FairnessSvd and FairnessSvdFiltered of ``top_targets``
 and the suite ``top_isolation_backlog`` passed on the design before the filter shift moved into the coefficient
