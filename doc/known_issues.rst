@@ -253,8 +253,8 @@ Weaknesses found by reasoning
        would time the ports at their own corner, and has not been tried.
    * - top-level cover points
      - The bins that ``make test`` does not reach are listed with their reasons in
-       ``dv/coverage_exclusions.txt``. Among them are faults of the contexts without a fault plan and an
-       all-zero image at the top level.
+       ``dv/coverage_exclusions.txt``. They are a stalled packet in contexts 1 to 7 and an all-zero image at
+       the top level. Both can be reached, and no test of ``make test`` does so.
 
 Planted faults
 --------------
