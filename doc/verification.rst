@@ -526,8 +526,8 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
      -
    * - FilteredClearWhilePreviousDrains, FilteredKillWhilePreviousDrains
      - context 0 on a 128-pixel grid with N = 8, H = 1 and filtered buffers of three blocks, with every write
-       beat into the last block of job 0 held 150 cycles by the memory. Job 1 reaches its projection while
-       that block is still in the write channel, and is then stopped by a run clear or killed by a tile read
+       beat of the last burst of job 0 held 1,000 cycles by the memory. Job 1 reaches its projection while
+       that burst is still in the write channel, and is then stopped by a run clear or killed by a tile read
        error. After the run clear, buffer 0 holds both blocks of job 0 with its status, job 1's first block
        opens buffer 1, which keeps no status and stays current (FILTER_CMDPTR), no block of job 0 is written
        over, and BLOCKS_WRITTEN, JOBS_DONE and IMAGES_WRITTEN follow the program model. After the kill, event
@@ -614,8 +614,7 @@ Every context has one angle, 16 channels, 48 samples and N = H = 8, and FIRE_TIM
 A faulty context has a 16x8 grid, so that its image and every tile pass take two requests and a failing
 one never completes the count by which the phase is found. It is run eight times in turn, each time in a
 fresh 64 KB area of its window, with one descriptor per ring block and one frame per ring buffer, and each
-run is ended by one fault. The seed draws
-the order of the eight faults and their job phases. Six are error responses, one for each bus class
+run is ended by one fault. The seed draws the order of the eight faults and their job phases. Six are error responses, one for each bus class
 (descriptor, status, frame, tile, image and filtered), one is a window violation of a class drawn from
 descriptor, frame, image and filtered, and one is a malformed ring descriptor. Each is placed in a phase in
 which its class has requests: a tile read error in the Gram phase, an image or filtered fault in the power
@@ -633,10 +632,9 @@ cycles, and dead is cleared.
 The compared contexts have 8x8 grids, four broken firings of the seed each (short, overlong, misordered and
 never sent), one ring block of eight two-frame buffers and one image block of two buffers, so that both
 programs end. Their first 16 frames and two images must equal those of their solo runs, which are checked
-against the model, and FIRINGS_LOST and PACKETS_DISCARDED must equal the ingress model's in each run. The
-counts are not compared between the runs, because whether a newer grant or the timeout retires a broken
-firing depends on when the grants come. The phase in which each kill came is logged, and a kill
-outside its drawn phase is reported but not failed, because the test cannot force the scheduling of the
+against the model, and FIRINGS_LOST and PACKETS_DISCARDED must equal the ingress model's in each run, read
+one timeout after the grant of the group behind the last broken one. The phase in which each kill came is
+logged, and a kill outside its drawn phase is reported but not failed, because the test cannot force the scheduling of the
 other contexts' jobs. In seed 1 the two malformed descriptors drawn for the sweeps came before the first tile
 read of the next job, and every other fault of both seeds came in its drawn phase.
 
