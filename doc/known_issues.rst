@@ -202,6 +202,18 @@ Weaknesses found by reasoning
        left out. The tile tag filter and the full-rate discard of a dead context's frames, images and
        filtered blocks have no proof. The compound bank proof assumes the delay generator's firing-start
        parity rule, which is proved only in simulation.
+   * - top-level test of an abort while the previous job's last block drains
+     - The DMA engine cleared the fill of the previous job's buffer when a job that started during that
+       buffer's last drain was aborted. This is fixed, and the dma unit test and the filtered placement proof
+       fail without the fix. FilteredClearWhilePreviousDrains and FilteredKillWhilePreviousDrains of ``top``
+       stop a job in its projection while the last burst of the context's previous job still waits for a
+       write channel that takes one beat in 1,000 cycles, but they pass with and without the fix, so they do
+       not reach the fault. The SVD engine starts the next job only once the last filtered beat has been
+       taken, and the last burst's address was issued 16 cycles before the next job's first tile read. A run
+       clear aborts the job only after the block of its tile in use has been taken, which waits for the
+       previous block, and a kill drops the unissued bursts and the status word anyway. A previous block that
+       waits for its context's write limit could be in its drain at a kill, but the kill discards its outcome
+       as well, so no top-level test shows the fault.
    * - buffer retires under the hold limit
      - A cycle in which a block's decision retires a buffer that cannot hold it is not counted against the
        hold limit. A filtered program of many buffers smaller than one block therefore holds the stream one
@@ -232,16 +244,6 @@ Weaknesses found by reasoning
        the requirements. Its window is closed at 20 jobs of context 0 rather than at 300 jobs in all (section
        Performance and fairness of the test plan). No full-length test runs the extension on the contexts of
        weight 2, 4 or 8.
-   * - image reads after JOBS_DONE
-     - Several top-level filtered tests read the image buffers a fixed 600 cycles after JOBS_DONE and the
-       block counts rather than after IMAGES_WRITTEN: the tests that use ``run_jobs`` (FilteredEndToEnd,
-       FilteredSmallBuffer, FilteredSingleRank, FilteredEnsembleOnly, VelocitySkipped and the last job of
-       FilteredAbortPoints and FilteredResetInReconstruction), FilteredProgramEndsMidJob and
-       FilteredStalePrefetchWake of ``top``, and FilteredKillPhases of ``top_multi``. JOBS_DONE counts a job
-       when the SVD engine hands over its image, before the image's last bursts and status are answered.
-       These tests set no memory latency and pass. An image read too early shows as a wrong status word or
-       phase in their checks, so the settle time risks a spurious failure on a slower memory rather than a
-       missed fault.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in
@@ -272,8 +274,8 @@ Weaknesses found by reasoning
        laid out with this constraint meet hold at both corners.
    * - top-level cover points
      - The bins that ``make test`` does not reach are listed with their reasons in
-       ``dv/coverage_exclusions.txt``. Among them are faults of the contexts without a fault plan and an
-       all-zero image at the top level.
+       ``dv/coverage_exclusions.txt``. They are a stalled packet in contexts 1 to 7 and an all-zero image at
+       the top level. Both can be reached, and no test of ``make test`` does so.
 
 Planted faults
 --------------
