@@ -97,6 +97,8 @@ as a whole. There is one clock domain, so no part of the block is reset alone.
 
 .. include:: interface/filtered.rst
 
+.. include:: interface/cutoff.rst
+
 Errors and isolation
 --------------------
 
@@ -127,6 +129,9 @@ read in every group and job.
        ring release go on.
    * - image buffer too small for the velocity image
      - velocity image skipped, flagged in the image status and counted in VELOCITIES_SKIPPED
+   * - image buffer too small for the cutoff record
+     - images and their status written, record skipped, flagged in the image status and counted in
+       RECORDS_SKIPPED
    * - window violation, program error, bus error response
      - context dead with its event code. Pending bus work is finished locally and discarded, its SVD job is
        aborted at once, and the remaining angles of its group are issued as empty tokens. Other contexts are

@@ -33,6 +33,9 @@ Ports
    * - ``filter_cfg[C]``
      - in
      - FILTER.ENSEMBLE, FILTER.VELOCITY and FILTER.SHIFT (``filter_cfg_t``)
+   * - ``adapt_cfg[C]``
+     - in
+     - CUTOFF_ADAPT, CUTOFF_CURVE and CUTOFF_LEVELS (``ysr_svd_pkg::adapt_cfg_t``)
    * - ``ring_frames[C]``
      - in
      - RING_FRAMES
@@ -60,6 +63,10 @@ Ports
    * - ``image_start_velocity``
      - out
      - with ``image_start_valid``, set when the image carries a velocity image
+   * - ``image_start_record``, ``image_start_record_beats``
+     - out
+     - with ``image_start_valid``, set when the image carries a cutoff record, and the record's beat count
+       (``RecordBeatsW`` bits)
    * - ``image_abort_valid``, ``image_abort_ctx``
      - out
      - one-cycle pulse when a started image will not be completed. No beat of that image is sent in that cycle or later
@@ -88,6 +95,9 @@ Ports
      - out
      - one-cycle pulse when a job of the context completes with its image and, with FILTER.ENSEMBLE set, its
        filtered ensemble (JOBS_DONE)
+   * - ``chosen_lo``, ``chosen_hi``
+     - out
+     - lo and hi used by the job that pulses ``job_completed`` (CUTOFF_CHOSEN), valid with that pulse
 
 Every output valid is low while ``rst_n`` is asserted.
 
@@ -103,7 +113,7 @@ Each context has a virtual time. A running job adds round(65536 / WEIGHT.SVD) to
 
 A context is backlogged while it has run set, is not dead, and has a ready ensemble or a running job. When a context becomes backlogged, or its run is set, its virtual time is raised to the least value among the other backlogged contexts if it is below it, and kept otherwise. A context that runs out of ready ensembles for a short time therefore keeps what it has used beyond its share. The least value among backlogged contexts is subtracted from every virtual time between jobs (values below it become 0), so values stay below 2^42 and are held in 48 bits.
 
-Within a job the phases are always, in order: Gram accumulation, conversion and Jacobi sweeps, eigenvalue ranking, projection and power with the image stream. With FILTER.ENSEMBLE or FILTER.VELOCITY set, each tile of the last phase is followed by its reconstruction (chapter Filtered ensemble and velocity). The job tag (JobTagW bits) increments with every job. A job does not start while returns of its tag from an earlier job are outstanding.
+Within a job the phases are always, in order: Gram accumulation, conversion and Jacobi sweeps, eigenvalue ranking, projection and power with the image stream. With FILTER.ENSEMBLE or FILTER.VELOCITY set, each tile of the last phase is followed by its reconstruction (chapter Filtered ensemble and velocity). With the adaptive cutoffs on, ranking is followed by the Doppler pass and the scan that choose lo and hi (chapter Adaptive cutoffs). The job tag (JobTagW bits) increments with every job. A job does not start while returns of its tag from an earlier job are outstanding.
 
 Tile reads
 ----------
@@ -121,7 +131,8 @@ With FILTER.VELOCITY set, the image stream also carries the velocity image of th
 and velocity, in beats with ``velocity`` set. Each velocity beat holds 32 phases, pixel k of the beat in bits
 16k+15:16k, and the velocity beats of an image are padded with zero beats to a multiple of four. Power beats
 and velocity beats each keep walk order and may interleave at four-beat boundaries. ``last`` is set on the
-final beat of the image, whichever kind it is.
+final beat of the image, whichever kind it is. A cutoff record (chapter Adaptive cutoffs) follows every
+power and velocity beat of its image in beats with ``record`` set, and then ``last`` is on its final beat.
 
 Filtered stream
 ---------------
@@ -174,6 +185,9 @@ Kill and run clear
    * - Jacobi or ranking
      - aborted at once
      - abandoned at once
+   * - Doppler pass or scan
+     - aborted at once
+     - abandoned at the end of the pass or of the scan
    * - projection and power
      - aborted at once, ``image_abort_valid`` for the started image and ``filt_abort_valid`` for the started
        filtered ensemble

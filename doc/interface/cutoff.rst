@@ -1,0 +1,282 @@
+Adaptive cutoffs
+================
+
+A context can let each SVD job choose its own blood subspace [lo, hi) from the eigenvalue curve and from the
+Doppler content of the temporal eigenvectors, instead of using CUTOFF.LO and CUTOFF.HI as they are. The
+extension is on for a job when any of the three test enables of CUTOFF_ADAPT is set. LO and HI then become
+bounds: lo is chosen in [LO, LO_MAX] and hi in (lo, HI]. The chosen lo and hi drive the projection, the power
+image, the reconstruction and the velocity image exactly as fixed cutoffs do, and the job writes a cutoff
+record behind its images from which the host can rerun the decision. With every enable clear a job, its image
+stream, its image buffer and every register behave exactly as without the extension, except that
+CUTOFF_CHOSEN reports LO and HI.
+
+Registers
+---------
+
+The settings are configuration registers. Like FILTER, they are written only while the context is stopped,
+and a write while the context is running or active is refused with SLVERR and has no effect. A running job
+therefore never changes mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - register
+     - offset
+     - access
+     - fields
+   * - CUTOFF_ADAPT
+     - 0x06C
+     - rw, cfg
+     - DEPTH [0], DOPPLER [1] and FLOOR [2], the enables of the clutter depth, Doppler and noise floor tests
+       (reset 0). LO_MAX [24:16], the largest lo the tests can choose (reset 1).
+   * - CUTOFF_CURVE
+     - 0x070
+     - rw, cfg
+     - CLUTTER_DEPTH [11:0] and FLOOR_DEPTH [27:16] in log2 code units (reset 0)
+   * - CUTOFF_LEVELS
+     - 0x074
+     - rw, cfg
+     - NOISE_MARGIN [11:0] in log2 code units and DOPPLER_THRESHOLD [31:16], an unsigned phase magnitude with
+       pi at 2^15 (reset 0)
+   * - CUTOFF_CHOSEN
+     - 0x078
+     - ro
+     - LO [8:0] and HI [24:16] of the context's last completed job (reset 0)
+   * - RECORDS_SKIPPED
+     - 0x0B8
+     - ro
+     - cutoff records skipped for lack of buffer space
+   * - IRQ_CAUSE, IRQ_ENABLE
+     - 0x050, 0x054
+     - w1c, rw
+     - RECORD_SKIPPED [11]
+
+Run set is refused, with REFUSE_CAUSE.CUTOFF, when any of the following holds. Note that the first condition
+is the rule without the extension, so a context with every enable clear is refused exactly as before.
+
+* LO < HI <= FRAMES does not hold.
+* A test is enabled and LO <= LO_MAX < HI does not hold.
+* FLOOR is enabled and FLOOR_DEPTH is above 320.
+
+CUTOFF_CHOSEN is written when a job of the context completes, in the cycle of its JOBS_DONE count, with the
+lo and hi that the job used. A job with every enable clear writes LO and HI. An aborted or abandoned job
+leaves it unchanged.
+
+Log2 code
+---------
+
+The curve tests compare eigenvalues through a 12-bit log2 code taken from the FP32 bits alone. For an
+eigenvalue x with sign bit 0 and exponent field e of at least 1, code(x) = x[30:19], which is the exponent
+field followed by the top four mantissa bits. By Mitchell's approximation this is 16 (log2 x + 127),
+truncated, so one code unit is 1/16 octave (0.19 dB of power). Zero, subnormal and negative values give
+code 0. The code of an infinite or NaN eigenvalue follows the same rule.
+
+Eigenvalues are taken in rank order, rank 0 the largest, exactly as the power image ranks them (section Image
+stream of the SVD engine chapter). lambda_k is the eigenvalue of rank k, and N = ENSEMBLE.FRAMES.
+
+Doppler content
+---------------
+
+For every candidate rank k in [LO, LO_MAX] the lag-one product of its eigenvector is accumulated exactly:
+
+.. code-block:: text
+
+   r_k = sum over t from 0 to N-2 of v_k[t+1] * conj(v_k[t])
+
+v_k[t] is the eigenvector entry of frame t and rank k, converted to 16-bit fixed point with 15 fraction bits
+as the reconstruction converts it (rounded to nearest even, saturated to -32767 to 32767, a subnormal entry
+gives zero). The phase phase_k is a signed 16-bit value with pi at 2^15. It lies within 2 LSB of
+round(atan2(Im r_k, Re r_k) * 2^15 / pi), taken modulo 2^16, and r_k = 0 gives exactly phase_k = 0. Ranks
+outside [LO, LO_MAX] have phase_k = 0.
+
+A column's unit phase factor cancels in r_k, so phase_k does not depend on the eigensolver's choice of it. The
+sign of phase_k follows the Gram convention, so the test uses its magnitude |phase_k|, which runs from 0 to
+32768 and is held in 17 bits. A phase of -32768 (a vector alternating in sign, blood at the aliasing
+velocity) has magnitude 32768.
+
+Tests and decision
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - rank k passes when
+   * - clutter depth (DEPTH)
+     - code(lambda_0) - code(lambda_k) >= CLUTTER_DEPTH
+   * - Doppler (DOPPLER)
+     - \|phase_k\| >= DOPPLER_THRESHOLD
+   * - noise floor (FLOOR)
+     - code(lambda_k) <= floor + NOISE_MARGIN, with floor = max(code(lambda_{N-1}), code(lambda_0) -
+       FLOOR_DEPTH)
+
+All differences and sums are taken as signed integers wide enough not to wrap, so a negative second term of
+the floor loses to the first.
+
+lo is the first rank k in [LO, LO_MAX] that passes every enabled clutter test (depth and Doppler). It is
+LO_MAX if no rank passes, and LO when neither clutter test is enabled. hi is the first rank k in [lo + 1,
+HI - 1] that passes the noise floor test when FLOOR is set. It is HI when no rank passes or FLOOR is clear.
+Since LO_MAX < HI, lo < hi always holds.
+
+Eigenvalue resolution
+---------------------
+
+The eigensolver resolves eigenvalues down to 2^-20 of lambda_0, which is 320 code units below code(lambda_0),
+and FLOOR_DEPTH is limited to that depth. Below 2^-20 lambda_0 the eigenvalues are not resolved. They scatter
+around zero and can be negative, and such eigenvalues map to code 0, so lambda_{N-1} alone would put the
+floor at code 0, no rank would pass the noise floor test, and hi would fall to HI. The second term of the
+floor keeps it within the resolved part of the curve.
+
+This resolution is the one for which the noise floor test is specified on a converged job. It is not
+implied by the eigenvalue bound of section Accuracy of the Eigensolver numerics chapter, which is a worst case
+that adds the error of every rotation in the same direction (about 2^-10 ||G||_2 at 10 sweeps and N' = 200).
+hi is therefore predicted from the scene only when the noise eigenvalues lie above 2^-20 lambda_0 (about
+30 dB between clutter and blood, with the noise 10 dB below the blood). At a larger clutter-to-blood ratio
+only lo is predicted from the scene, and hi is checked against the record.
+
+Phase accuracy
+--------------
+
+On a scene with distinct eigenvalues the record's phases are bounded against the phases of the float64
+eigenvectors of the same Gram matrix, taken with the same rank order. The bound follows from the accuracy of
+section Accuracy of the Eigensolver numerics chapter, with u = 2^-24, S the sweeps used, N' the padded size,
+E the eigenvalue bound and R = 16 S N' u ||G||_2 + N' JACOBI_OFFDIAG the residual bound of that section.
+
+For rank k let g_k be the distance from the float64 eigenvalue lambda_k to the nearest other float64
+eigenvalue, less 2E. When g_k > 0, the returned column lies within e_k = sqrt(2 N') R / g_k + 8 S N' u of
+the float64 unit eigenvector times some unit phase factor, in 2-norm (the residual over the gap bounds the
+sine of their angle, and the norm of the returned column is within 8 S N' u of one). The 16-bit conversion
+moves each entry by at most 2^-15 in each part, so the converted column lies within
+d_k = e_k + sqrt(2N) 2^-15 of it. The lag-one product of two vectors w and w' differs by at most
+||w - w'|| (||w|| + ||w'||), so with rho_k the lag-one product of the float64 eigenvector,
+
+.. code-block:: text
+
+   |r_k / 2^30 - rho_k| <= D_k = d_k (2 + d_k)
+   |phase_k - round(arg(rho_k) * 2^15 / pi)| <= 2 + (2^15 / pi) asin(D_k / |rho_k|)   modulo 2^16
+
+The bound holds for every rank k in [LO, LO_MAX] with g_k > 0 and D_k < |rho_k|. Other ranks, including
+ranks with equal or nearly equal eigenvalues, have no predicted phase. Their eigenvectors are fixed only up
+to the span they share, so their phases, and a decision that rests on them, can differ from float64 and still
+be correct. The bound is useful for ranks whose gap is a sizable fraction of ||G||_2. For the weak ranks of a
+full-size scene it exceeds pi, and their phases are checked only through the decision rerun on the record.
+
+Cutoff record
+-------------
+
+A job with the extension on writes a record into its image buffer behind the power image and, with
+FILTER.VELOCITY set, behind the velocity image as well. The record starts at record_offset = frame_bytes +
+velocity_bytes (velocity_bytes counted only with FILTER.VELOCITY set) and takes record_bytes = 256 *
+ceil((64 + 8N) / 256) bytes. It is made of little-endian 32-bit words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - byte offset
+     - content
+   * - 0
+     - lo
+   * - 4
+     - hi
+   * - 8
+     - N
+   * - 12 to 63
+     - zero
+   * - 64 + 8k, for k = 0 to N-1
+     - lambda_k, FP32 as the solver left it
+   * - 68 + 8k, for k = 0 to N-1
+     - phase_k, sign-extended to 32 bits
+   * - 64 + 8N to record_bytes - 1
+     - zero
+
+The record is written from arrays that the cutoff unit fills during its own pass and scan, so its
+eigenvalues are those the decision used even when the coefficient store of the filtered ensemble reuses the
+Gram store. The host can rerun the decision on the record with the job's settings and must find the recorded
+lo and hi.
+
+On the image stream the record follows every power and velocity beat of the image as record_bytes / 64
+beats with ``record`` set, byte b of the record in bits 8(b mod 64)+7:8(b mod 64) of beat floor(b / 64).
+``last`` is set on the final record beat and on no other beat of the image. ``image_start_record`` is set
+with ``image_start_valid`` when the image carries a record, and ``image_start_record_beats`` gives its beat
+count (at most 36 at N = 256).
+
+Image buffer with a record
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - buffer size (req_count)
+     - outcome
+   * - at least record_offset + record_bytes
+     - the images and the record are written. res_count = req_count - record_offset - record_bytes.
+   * - less than that, and at least frame_bytes + velocity_bytes
+     - the images and their status are written as without the record. Status bit 28 (record skipped) is
+       set, the skip is counted in RECORDS_SKIPPED and raises the record-skipped cause. res_count is as
+       without the record.
+   * - less than that, and at least frame_bytes, with FILTER.VELOCITY set
+     - the power image and its status are written. Status bits 27 (velocity skipped) and 28 (record
+       skipped) are both set and both skips are counted. res_count = req_count - frame_bytes.
+   * - less than frame_bytes
+     - the image is dropped as without the extension, and the velocity image and record with it
+
+A record skip is counted, and its cause raised, when the write response of the image's status arrives,
+together with IMAGES_WRITTEN. A buffer that does not take the record takes its beats and discards them.
+Status bit 28 is zero in every status word of a job without a record and in every status word of the ring
+and filtered programs.
+
+Job timing
+----------
+
+With the extension on, a job runs Gram accumulation, conversion and the Jacobi sweeps, ranking, the Doppler
+pass, the scan, and then the projection phase. The tile reads of the first projection tile overlap the pass
+and the scan. The image start is announced when the projection phase starts, after the scan.
+
+The pass reads the vectors of two ranks per cycle, frames 0 to N-1 in order for each pair of ranks, and the
+scan takes one eigenvalue per cycle in rank order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - phase
+     - cycles, from the end of ranking
+   * - Doppler pass
+     - ceil((LO_MAX - LO + 1) / 2) * N + Lp
+   * - scan
+     - N + Ls, after the pass
+
+Lp and Ls are the fixed latencies of the cutoff unit's pipelines, given in the cutoff section of the
+microarchitecture manual. At N = 200 and LO_MAX - LO = 50 the pass and scan take 5,400 cycles plus Lp and
+Ls, under 0.1% of a full-size job. The record adds record_bytes / 64 image beats. The pass and scan cycles
+are charged to the context's virtual time and counted in SVD_CYCLES like the rest of the job.
+
+Kill, run clear and reset
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - phase of the context's job
+     - kill event of the context
+     - run cleared
+   * - Doppler pass
+     - aborted at once
+     - abandoned at the end of the pass
+   * - scan
+     - aborted at once
+     - abandoned at the end of the scan
+   * - projection, power and record beats
+     - aborted at once, ``image_abort_valid`` for the started image
+     - as without the extension. A run clear that arrives after the last tile has ended lets the job complete
+       with its record.
+
+The image is announced only after the scan, so a job stopped in the pass or the scan has started no image and
+no filtered ensemble, writes no record, and pulses no abort. It does not update CUTOFF_CHOSEN. Its cycles are
+charged like those of any stopped job. Reset returns the cutoff registers to their reset values, clears
+CUTOFF_CHOSEN and RECORDS_SKIPPED, and stops any pass or scan in progress.
