@@ -400,10 +400,11 @@ package ysr_pkg;
     logic [AxiDataW-1:0] data;
   } tile_rsp_t;
 
-  // a velocity beat goes behind the power image; power and velocity beats keep their own order
+  // a velocity beat goes behind the power image; power and velocity beats keep their own order, and the beats of a cutoff record follow both
   typedef struct packed {
     ctx_t ctx;
     logic [AxiDataW-1:0] data;
+    logic record;
     logic velocity;
     logic last;
   } image_beat_t;

@@ -13,6 +13,26 @@ package ysr_svd_pkg;
     logic [4:0] sweeps;
   } svd_cfg_t;
 
+  // adaptive cutoffs: log2 codes in 1/16 octave, phases with pi at 2^15
+  localparam int unsigned LogCodeW = 12;
+  localparam int unsigned PhaseMagW = 17;
+  localparam int unsigned FloorDepthMax = 320;
+  localparam int unsigned RecordHeaderBytes = 64;
+  localparam int unsigned RecordEntryBytes = 8;
+  localparam int unsigned RecordBeatsW = 6;
+
+  // per-context adaptive cutoff settings as the registers present them
+  typedef struct packed {
+    logic depth_en;
+    logic doppler_en;
+    logic floor_en;
+    logic [FrameCountW-1:0] lo_max;
+    logic [LogCodeW-1:0] clutter_depth;
+    logic [LogCodeW-1:0] floor_depth;
+    logic [LogCodeW-1:0] noise_margin;
+    logic [15:0] doppler_threshold;
+  } adapt_cfg_t;
+
   localparam int unsigned TileCountW = TileW + 1;
   localparam int unsigned TagCount = 2 ** JobTagW;
   localparam int unsigned FrameNumberW = 32;
