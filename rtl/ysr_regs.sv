@@ -49,6 +49,10 @@ module ysr_regs #(
     output logic [31:0] jacobi_tolerance[NumCtx],
     output logic [4:0] jacobi_sweeps[NumCtx],
     output ysr_pkg::filter_cfg_t filter_cfg[NumCtx],
+    output ysr_svd_pkg::adapt_cfg_t adapt_cfg[NumCtx],
+    input logic [NumCtx-1:0] cutoff_chosen_valid,
+    input logic [ysr_pkg::FrameCountW-1:0] cutoff_chosen_lo,
+    input logic [ysr_pkg::FrameCountW-1:0] cutoff_chosen_hi,
     input logic jacobi_done_valid,
     input ysr_pkg::ctx_t jacobi_done_ctx,
     input logic [4:0] jacobi_done_sweeps,
@@ -63,6 +67,7 @@ module ysr_regs #(
     input logic bf_busy_inc,
     input logic svd_busy_inc,
     input logic [NumCtx-1:0][ysr_regs_pkg::CauseW-1:0] cause_set,
+    input logic [NumCtx-1:0] irq_record_skipped,
     // table port
     input logic tbl_rd_valid,
     input ysr_pkg::ctx_t tbl_rd_ctx,
@@ -169,7 +174,7 @@ module ysr_regs #(
         end else if (offset >= CtxRingCmdptrOffset && offset <= CtxJacobiSweepsOffset) begin
           result.select = SelCfg;
           result.cfg_index = 5'((offset - CtxRingCmdptrOffset) >> 2);
-        end else if (offset >= CtxFilterOffset && offset <= CtxFilterCmdptrOffset) begin
+        end else if (offset >= CtxFilterOffset && offset <= CtxCutoffLevelsOffset) begin
           result.select = SelCfg;
           result.cfg_index = 5'(IdxFilter) + 5'((offset - CtxFilterOffset) >> 2);
         end else if (offset == CtxIrqCauseOffset) begin
@@ -178,7 +183,9 @@ module ysr_regs #(
           result.select = SelIrqEnable;
         end else if (offset >= CtxRefuseCauseOffset && offset <= CtxJacobiOffdiagOffset) begin
           result.select = SelContextRo;
-        end else if (offset >= CtxFramesWrittenOffset && offset <= CtxVelocitiesSkippedOffset) begin
+        end else if (offset == CtxCutoffChosenOffset) begin
+          result.select = SelContextRo;
+        end else if (offset >= CtxFramesWrittenOffset && offset <= CtxRecordsSkippedOffset) begin
           result.select = SelContextRo;
         end else if (offset >= CtxAngleTableOffset
                      && offset < CtxAngleTableOffset + 12'(Cfg.max_angles) * CtxAngleTableStride) begin
@@ -221,7 +228,9 @@ module ysr_regs #(
   logic [NumCtx-1:0][4:0] sweeps_q;
   logic [NumCtx-1:0][31:0] offdiag_q;
   logic [CfgWords-1:0][31:0] cfg_q[NumCtx];
-  logic [CountPulses-1:0][31:0] count_q[NumCtx];
+  logic [CounterCount-1:0][31:0] count_q[NumCtx];
+  logic [NumCtx-1:0][FrameCountW-1:0] chosen_lo_q;
+  logic [NumCtx-1:0][FrameCountW-1:0] chosen_hi_q;
 
   // global state
   logic [23:0] quantum_q;
@@ -292,8 +301,16 @@ module ysr_regs #(
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     logic hit;
     logic [BusyPorts-1:0] busy;
+    logic [CounterCount-1:0] count_pulses;
+    logic [CauseW-1:0] cause_pulses;
 
     assign hit = wr_commit && (wr_decode.ctx == ctx_t'(c));
+    always_comb begin
+      count_pulses = CounterCount'(count_inc[c]);
+      count_pulses[CountRecordsSkipped] = irq_record_skipped[c];
+      cause_pulses = cause_set[c];
+      cause_pulses[CauseRecordSkipped] = cause_set[c][CauseRecordSkipped] || irq_record_skipped[c];
+    end
 
     for (genvar port = 0; port < BusyPorts; port++) begin : g_busy
       assign busy[port] = unit_busy[port][c];
@@ -322,8 +339,8 @@ module ysr_regs #(
         .kill_valid    (kill_valid),
         .kill_ctx      (kill_ctx),
         .kill_event    (kill_event),
-        .cause_set     (cause_set[c]),
-        .count_inc     (count_inc[c]),
+        .cause_set     (cause_pulses),
+        .count_inc     (count_pulses),
         .served        (served_valid && served_ctx == ctx_t'(c)),
         .served_pixels (served_pixels),
         .jacobi_done   (jacobi_done_valid && jacobi_done_ctx == ctx_t'(c)),
@@ -387,6 +404,27 @@ module ysr_regs #(
             velocity: cfg_q[c][IdxFilter][1],
             shift: cfg_q[c][IdxFilter][12:8]
         };
+    assign adapt_cfg[c] = '{
+            depth_en: cfg_q[c][IdxCutoffAdapt][0],
+            doppler_en: cfg_q[c][IdxCutoffAdapt][1],
+            floor_en: cfg_q[c][IdxCutoffAdapt][2],
+            lo_max: cfg_q[c][IdxCutoffAdapt][24:16],
+            clutter_depth: cfg_q[c][IdxCutoffCurve][11:0],
+            floor_depth: cfg_q[c][IdxCutoffCurve][27:16],
+            noise_margin: cfg_q[c][IdxCutoffLevels][11:0],
+            doppler_threshold: cfg_q[c][IdxCutoffLevels][31:16]
+        };
+
+    // cutoffs of the last completed job
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chosen_lo_q[c] <= '0;
+        chosen_hi_q[c] <= '0;
+      end else if (cutoff_chosen_valid[c]) begin
+        chosen_lo_q[c] <= cutoff_chosen_lo;
+        chosen_hi_q[c] <= cutoff_chosen_hi;
+      end
+    end
   end
 
   assign run = run_q;
@@ -503,6 +541,8 @@ module ysr_regs #(
           rd_data = 32'(sweeps_q[rd_index]);
         end else if (rd_offset == CtxJacobiOffdiagOffset) begin
           rd_data = offdiag_q[rd_index];
+        end else if (rd_offset == CtxCutoffChosenOffset) begin
+          rd_data = {7'd0, chosen_hi_q[rd_index], 7'd0, chosen_lo_q[rd_index]};
         end else if (rd_offset == CtxGroupWaitMaxOffset) begin
           rd_data = group_wait_max[rd_index];
         end else if (rd_offset > CtxGroupWaitMaxOffset) begin

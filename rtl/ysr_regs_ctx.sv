@@ -24,7 +24,7 @@ module ysr_regs_ctx #(
     input ysr_pkg::ctx_t kill_ctx[KillPorts],
     input ysr_pkg::event_e kill_event[KillPorts],
     input logic [ysr_regs_pkg::CauseW-1:0] cause_set,
-    input logic [ysr_regs_pkg::CountPulses-1:0] count_inc,
+    input logic [ysr_regs_pkg::CounterCount-1:0] count_inc,
     input logic served,
     input logic [ysr_pkg::PixelCountW-1:0] served_pixels,
     input logic jacobi_done,
@@ -44,7 +44,7 @@ module ysr_regs_ctx #(
     output logic [ysr_regs_pkg::CauseW-1:0] enable,
     output logic status_next,
     output logic [ysr_regs_pkg::CfgWords-1:0][31:0] cfg,
-    output logic [ysr_regs_pkg::CountPulses-1:0][31:0] count,
+    output logic [ysr_regs_pkg::CounterCount-1:0][31:0] count,
     output logic [4:0] sweeps,
     output logic [31:0] offdiag
 );
@@ -78,6 +78,8 @@ module ysr_regs_ctx #(
   logic [4:0] angles;
   logic [RingCountW-1:0] ring;
   logic [RingCountW-1:0] frames_plus_hop;
+  logic adapt_on;
+  logic [8:0] lo_max;
 
   assign run_attempt = set_run && !run;
   assign run_accepted = run_attempt && (refuse_now == '0);
@@ -95,6 +97,8 @@ module ysr_regs_ctx #(
   assign angles = cfg[IdxGridStep][20:16];
   assign ring = cfg[IdxRingFrames][9:0];
   assign frames_plus_hop = RingCountW'(frames) + RingCountW'(hop);
+  assign adapt_on = |cfg[IdxCutoffAdapt][2:0];
+  assign lo_max = cfg[IdxCutoffAdapt][24:16];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,7 +114,9 @@ module ysr_regs_ctx #(
           || (32'(samples) > Cfg.num_samples) || (samples < 10'd2)
           || (angles == '0) || (32'(angles) > Cfg.max_angles)
           || (32'(ring) > Cfg.ring_frames);
-      checks_q[RefuseCutoff] <= !((cut_lo < cut_hi) && (cut_hi <= frames));
+      checks_q[RefuseCutoff] <= !((cut_lo < cut_hi) && (cut_hi <= frames))
+          || (adapt_on && !((cut_lo <= lo_max) && (lo_max < cut_hi)))
+          || (cfg[IdxCutoffAdapt][2] && (cfg[IdxCutoffCurve][27:16] > 12'(ysr_svd_pkg::FloorDepthMax)));
       checks_q[RefuseWindow] <= cfg[IdxWindowBase][31:8] >= cfg[IdxWindowLimit][31:8];
       checks_q[RefuseGeometry] <= ((32'(cols) & (Cfg.column_interleave - 1)) != 0)
           || (cfg[IdxGridStep][4:0] == '0) || (cfg[IdxGridStep][12:8] == '0)
@@ -256,7 +262,7 @@ module ysr_regs_ctx #(
     if (!rst_n) begin
       count <= '0;
     end else begin
-      for (int index = 0; index < CountPulses; index++) begin
+      for (int index = 0; index < CounterCount; index++) begin
         count[index] <= (counter_clear ? 32'd0 : count[index]) + 32'(count_inc[index]);
       end
       if (served) begin

@@ -3,8 +3,8 @@ package ysr_regs_pkg;
   import ysr_pkg::*;
   import ysr_regmap_pkg::*;
 
-  // configuration words 0x008 to 0x04c, then 0x064 and 0x068, in offset order
-  localparam int unsigned CfgWords = 20;
+  // configuration words 0x008 to 0x04c, then 0x064 to 0x074, in offset order
+  localparam int unsigned CfgWords = 23;
   localparam int unsigned IdxRingCmdptr = 0;
   localparam int unsigned IdxImageCmdptr = 1;
   localparam int unsigned IdxWeight = 2;
@@ -25,6 +25,9 @@ package ysr_regs_pkg;
   localparam int unsigned IdxSweeps = 17;
   localparam int unsigned IdxFilter = 18;
   localparam int unsigned IdxFilterCmdptr = 19;
+  localparam int unsigned IdxCutoffAdapt = 20;
+  localparam int unsigned IdxCutoffCurve = 21;
+  localparam int unsigned IdxCutoffLevels = 22;
 
   localparam logic [31:0] CfgMask[CfgWords] = '{
       32'hffff_ffff,
@@ -46,7 +49,10 @@ package ysr_regs_pkg;
       32'hffff_ffff,
       32'h0000_001f,
       32'h0000_1f03,
-      32'hffff_ffff
+      32'hffff_ffff,
+      32'h01ff_0007,
+      32'h0fff_0fff,
+      32'hffff_0fff
   };
 
   localparam logic [31:0] CfgReset[CfgWords] = '{
@@ -69,7 +75,10 @@ package ysr_regs_pkg;
       CtxJacobiToleranceReset,
       CtxJacobiSweepsReset,
       CtxFilterReset,
-      CtxFilterCmdptrReset
+      CtxFilterCmdptrReset,
+      CtxCutoffAdaptReset,
+      CtxCutoffCurveReset,
+      CtxCutoffLevelsReset
   };
 
   // context control word
@@ -95,12 +104,14 @@ package ysr_regs_pkg;
   localparam int unsigned RefuseDead = 7;
   localparam int unsigned RefuseActive = 8;
 
-  // counters 0x080 to 0x0a4, GROUP_WAIT_MAX from the scheduler, then counters 0x0ac to 0x0b4
+  // counters 0x080 to 0x0a4, GROUP_WAIT_MAX from the scheduler, then counters 0x0ac to 0x0b8
   localparam int unsigned IdxPixelFirings = 7;
   localparam int unsigned IdxBlocksWritten = 10;
 
-  localparam int unsigned CauseW = 11;
+  // unit pulses from the top level, then the record skips that come on a port of their own
+  localparam int unsigned CauseW = 12;
   localparam int unsigned CountPulses = 13;
+  localparam int unsigned CounterCount = 14;
 
   // cause and counter positions of the unit events
   localparam int unsigned CountFramesWritten = 0;
@@ -115,6 +126,7 @@ package ysr_regs_pkg;
   localparam int unsigned CountBlocksWritten = 10;
   localparam int unsigned CountBlocksDropped = 11;
   localparam int unsigned CountVelocitiesSkipped = 12;
+  localparam int unsigned CountRecordsSkipped = 13;
   localparam int unsigned CauseImageDone = 0;
   localparam int unsigned CauseFrameDropped = 1;
   localparam int unsigned CauseImageDropped = 2;
@@ -123,6 +135,7 @@ package ysr_regs_pkg;
   localparam int unsigned CauseFilterDone = 8;
   localparam int unsigned CauseBlockDropped = 9;
   localparam int unsigned CauseVelocitySkipped = 10;
+  localparam int unsigned CauseRecordSkipped = 11;
   localparam int unsigned PixelProductW = 2 * GridDimW;
 
 endpackage

@@ -162,7 +162,8 @@ class Bench:
                      "jacobi_done_valid", "jacobi_done_ctx", "jacobi_done_sweeps", "jacobi_done_offdiag",
                      "count_inc", "served_valid", "served_ctx", "served_pixels", "group_wait_max", "bf_busy_inc",
                      "svd_busy_inc", "cause_set", "tbl_rd_valid", "tbl_rd_ctx", "tbl_rd_is_window",
-                     "tbl_rd_index"):
+                     "tbl_rd_index", "cutoff_chosen_valid", "cutoff_chosen_lo", "cutoff_chosen_hi",
+                     "irq_record_skipped"):
             getattr(dut, name).value = 0
 
     async def write(self, address, value, expect=OKAY):
@@ -317,7 +318,7 @@ class AccessTypes(RegsTest):
                 assert got == values[(entry, word)], "partial table write changed the entry"
         # unmapped addresses
         context_base = regmap.CONTEXT_BASE
-        for address in (0x024, 0x0FFC, context_base + 0x06C, context_base + 0x0B8, context_base + 0x10C,
+        for address in (0x024, 0x0FFC, context_base + 0x07C, context_base + 0x0BC, context_base + 0x10C,
                         context_base + 0x300, context_base + CONTEXTS * regmap.CONTEXT_STRIDE):
             assert await bench.read(address, expect=DECERR) == 0
             await bench.write(address, 0xFFFFFFFF, expect=DECERR)

@@ -5,6 +5,7 @@ module ysr_regs_tb #(
     localparam int unsigned KillPorts = 2,
     localparam int unsigned AcqW = $bits(ysr_pkg::acq_cfg_t),
     localparam int unsigned FilterW = $bits(ysr_pkg::filter_cfg_t),
+    localparam int unsigned AdaptW = $bits(ysr_svd_pkg::adapt_cfg_t),
     localparam int unsigned CountPulses = ysr_regs_pkg::CountPulses,
     localparam int unsigned CauseW = ysr_regs_pkg::CauseW
 ) (
@@ -53,6 +54,11 @@ module ysr_regs_tb #(
     input  logic [       NumCtx*32-1:0] dma_filter_cmdptr,
     output logic [       NumCtx*32-1:0] filter_cmdptr,
     output logic [  NumCtx*FilterW-1:0] filter_cfg,
+    output logic [   NumCtx*AdaptW-1:0] adapt_cfg,
+    input  logic [          NumCtx-1:0] cutoff_chosen_valid,
+    input  logic [                 8:0] cutoff_chosen_lo,
+    input  logic [                 8:0] cutoff_chosen_hi,
+    input  logic [          NumCtx-1:0] irq_record_skipped,
     input  logic                        jacobi_done_valid,
     input  logic [                 2:0] jacobi_done_ctx,
     input  logic [                 4:0] jacobi_done_sweeps,
@@ -97,6 +103,7 @@ module ysr_regs_tb #(
   logic [31:0] dma_filter_array[NumCtx];
   logic [31:0] filter_cmdptr_array[NumCtx];
   filter_cfg_t filter_cfg_array[NumCtx];
+  ysr_svd_pkg::adapt_cfg_t adapt_cfg_array[NumCtx];
   logic [FrameCountW-1:0] svd_frames_array[NumCtx];
   logic [FrameCountW-1:0] svd_hop_array[NumCtx];
   logic [FrameCountW-1:0] cut_lo_array[NumCtx];
@@ -148,6 +155,7 @@ module ysr_regs_tb #(
     assign dma_filter_array[c] = dma_filter_cmdptr[c*32+:32];
     assign filter_cmdptr[c*32+:32] = filter_cmdptr_array[c];
     assign filter_cfg[c*FilterW+:FilterW] = filter_cfg_array[c];
+    assign adapt_cfg[c*AdaptW+:AdaptW] = adapt_cfg_array[c];
     assign group_wait_max_array[c] = group_wait_max[c*32+:32];
   end
 
@@ -197,6 +205,10 @@ module ysr_regs_tb #(
       .jacobi_tolerance   (tolerance_array),
       .jacobi_sweeps      (sweeps_array),
       .filter_cfg         (filter_cfg_array),
+      .adapt_cfg          (adapt_cfg_array),
+      .cutoff_chosen_valid(cutoff_chosen_valid),
+      .cutoff_chosen_lo   (cutoff_chosen_lo),
+      .cutoff_chosen_hi   (cutoff_chosen_hi),
       .jacobi_done_valid  (jacobi_done_valid),
       .jacobi_done_ctx    (jacobi_done_ctx),
       .jacobi_done_sweeps (jacobi_done_sweeps),
@@ -210,6 +222,7 @@ module ysr_regs_tb #(
       .bf_busy_inc        (bf_busy_inc),
       .svd_busy_inc       (svd_busy_inc),
       .cause_set          (cause_set),
+      .irq_record_skipped (irq_record_skipped),
       .tbl_rd_valid       (tbl_rd_valid),
       .tbl_rd_ctx         (tbl_rd_ctx),
       .tbl_rd_is_window   (tbl_rd_is_window),
