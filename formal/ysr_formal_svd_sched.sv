@@ -24,6 +24,11 @@ module ysr_formal_svd_sched
     input logic rank_done,
     input logic image_done,
     input filter_cfg_t filter_cfg[YsrFormalCfg.num_contexts],
+    input adapt_cfg_t adapt_cfg[YsrFormalCfg.num_contexts],
+    input logic cutoff_pass_done,
+    input logic cutoff_done,
+    input logic [FrameCountW-1:0] cutoff_lo,
+    input logic [FrameCountW-1:0] cutoff_hi,
     input logic recon_idle,
     input logic filt_done,
     input logic [YsrFormalCfg.num_contexts-1:0] reads_pending,
@@ -71,6 +76,15 @@ module ysr_formal_svd_sched
   logic result_valid;
   ctx_t result_ctx;
   filter_cfg_t job_filter;
+  adapt_cfg_t job_adapt;
+  logic job_adaptive;
+  logic cutoff_start;
+  logic proj_hold;
+  logic record_start;
+  logic image_start_record;
+  logic [RecordBeatsW-1:0] image_start_record_beats;
+  logic [FrameCountW-1:0] chosen_lo;
+  logic [FrameCountW-1:0] chosen_hi;
   logic recon_hold;
   logic filt_start_valid;
   ctx_t filt_start_ctx;
@@ -92,6 +106,7 @@ module ysr_formal_svd_sched
       .svd_cfg(svd_cfg),
       .acq_cfg(acq_cfg),
       .filter_cfg(filter_cfg),
+      .adapt_cfg(adapt_cfg),
       .weight(weight),
       .ring_frames(ring_frames),
       .kill_valid(kill_valid),
@@ -112,6 +127,8 @@ module ysr_formal_svd_sched
       .job_tolerance(job_tolerance),
       .job_sweeps(job_sweeps),
       .job_filter(job_filter),
+      .job_adapt(job_adapt),
+      .job_adaptive(job_adaptive),
       .unit_abort(unit_abort),
       .gram_start(gram_start),
       .gram_mode(gram_mode),
@@ -124,6 +141,13 @@ module ysr_formal_svd_sched
       .jacobi_offdiag(jacobi_offdiag),
       .rank_start(rank_start),
       .rank_done(rank_done),
+      .cutoff_start(cutoff_start),
+      .cutoff_pass_done(cutoff_pass_done),
+      .cutoff_done(cutoff_done),
+      .cutoff_lo(cutoff_lo),
+      .cutoff_hi(cutoff_hi),
+      .proj_hold(proj_hold),
+      .record_start(record_start),
       .image_done(image_done),
       .recon_hold(recon_hold),
       .recon_idle(recon_idle),
@@ -133,6 +157,8 @@ module ysr_formal_svd_sched
       .image_start_valid(image_start_valid),
       .image_start_ctx(image_start_ctx),
       .image_start_frame(image_start_frame),
+      .image_start_record(image_start_record),
+      .image_start_record_beats(image_start_record_beats),
       .image_abort_valid(image_abort_valid),
       .image_abort_ctx(image_abort_ctx),
       .filt_start_valid(filt_start_valid),
@@ -144,6 +170,8 @@ module ysr_formal_svd_sched
       .engine_busy(engine_busy),
       .cycle_served(cycle_served),
       .job_completed(job_completed),
+      .chosen_lo(chosen_lo),
+      .chosen_hi(chosen_hi),
       .result_valid(result_valid),
       .result_ctx(result_ctx),
       .result_sweeps(result_sweeps),

@@ -6,3 +6,6 @@ lint_off -rule SYNCASYNCNET
 // the package carries widths and types for every unit, so any one build leaves some of them unused
 lint_off -rule UNUSEDPARAM -file "*/ysr_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/ysr_regmap_pkg.sv"
+
+// the image program reads no record flag, since it does not take cutoff records
+lint_off -rule UNUSEDSIGNAL -file "*/ysr_dma_image.sv" -match "*Bits of signal are not used: 'image_beat'*"

@@ -26,6 +26,7 @@ module ysr_gram
     input  logic       [     FrameW-1:0] pairs,
     input  logic                         reconstruct,
     input  logic       [FrameCountW-1:0] columns,
+    input  logic                         proj_hold,
     output logic                         done,
     output logic                         tile_done,
 
@@ -243,7 +244,8 @@ module ysr_gram
         unique case (state_q)
           StIdle: ;
           StWait: begin
-            if (half_full[half] && (mode_q == ModeProject || period_q == PeriodW'(MinTileCycles))) begin
+            // the first projection tile is fetched while the cutoffs are chosen, and held until they are
+            if (half_full[half] && (mode_q == ModeProject ? !proj_hold : period_q == PeriodW'(MinTileCycles))) begin
               outer_q  <= '0;
               inner_q  <= '0;
               period_q <= '0;

@@ -25,6 +25,16 @@ module ysr_pd
     input  filter_cfg_t                   filter,
     input  logic        [      TailW-1:0] tail_pixels,
 
+    // adaptive cutoffs
+    input  logic                          adaptive,
+    input  adapt_cfg_t                    adapt,
+    input  logic                          cutoff_start,
+    output logic                          cutoff_pass_done,
+    output logic                          cutoff_done,
+    output logic        [FrameCountW-1:0] cutoff_lo,
+    output logic        [FrameCountW-1:0] cutoff_hi,
+    input  logic                          record_start,
+
     // store projection port
     output logic                p_rd_valid,
     output logic   [IndexW-1:0] p_rd_row,
@@ -79,6 +89,34 @@ module ysr_pd
   localparam int unsigned ConvertLatency = 2;
   localparam int unsigned ValidDelay = GramReadLatency + ConvertLatency;
 
+  // cutoff unit requests, registered before the rank table and again after it
+  logic                   v_req_valid;
+  logic [     IndexW-1:0] v_req_rank       [2];
+  logic [     IndexW-1:0] v_req_frame;
+  logic                   v_rsp_valid;
+  iq16_t                  v_rsp            [2];
+  logic                   eig_req_valid;
+  logic [     IndexW-1:0] eig_req_rank;
+  logic                   eig_rsp_valid;
+  logic                   cutoff_done_unit;
+  logic                   record_valid;
+  logic                   record_ready;
+  logic [   AxiDataW-1:0] record_data;
+  logic                   record_last;
+  logic                   v_rank_valid_q;
+  logic [     IndexW-1:0] v_rank_q         [2];
+  logic [     IndexW-1:0] v_frame_q;
+  logic                   eig_rank_valid_q;
+  logic [     IndexW-1:0] eig_rank_q;
+  logic                   eig_read_valid_q;
+  logic [     IndexW-1:0] eig_column_q;
+  logic                   eig_valid_q      [GramReadLatency+1];
+  logic                   v_valid_q        [ValidDelay+1];
+  logic [     IndexW-1:0] rank_lookup      [3];
+  logic [     IndexW-1:0] rank_column      [3];
+  logic                   rank_diag_valid;
+  logic [     IndexW-1:0] rank_diag_index;
+
   // eigenvalue ranking and column selection
   logic [IndexW-1:0] column_a;
   logic [IndexW-1:0] column_b;
@@ -104,8 +142,8 @@ module ysr_pd
       .lo(lo),
       .hi(hi),
       .done(rank_done),
-      .diag_valid(p_diag_valid),
-      .diag_index(p_diag_index),
+      .diag_valid(rank_diag_valid),
+      .diag_index(rank_diag_index),
       .diag(p_diag),
       .selected(selected),
       .pairs(pairs),
@@ -113,8 +151,86 @@ module ysr_pd
       .column_a(column_a),
       .column_b(column_b),
       .column_a_valid(column_a_valid),
-      .column_b_valid(column_b_valid)
+      .column_b_valid(column_b_valid),
+      .rank_lookup(rank_lookup),
+      .rank_column(rank_column),
+      .reselect_start(cutoff_done_unit),
+      .reselect_lo(cutoff_lo),
+      .reselect_hi(cutoff_hi),
+      .reselect_done(cutoff_done)
   );
+
+  // Doppler pass and scan over the ranked eigenvectors and eigenvalues
+  ysr_pd_cutoff #(
+      .Cfg(Cfg)
+  ) u_cutoff (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cancel(cancel),
+      .start(cutoff_start),
+      .frames(frames),
+      .lo_bound(lo),
+      .hi_bound(hi),
+      .adapt(adapt),
+      .v_req_valid(v_req_valid),
+      .v_req_rank(v_req_rank),
+      .v_req_frame(v_req_frame),
+      .v_rsp_valid(v_rsp_valid),
+      .v_rsp(v_rsp),
+      .eig_req_valid(eig_req_valid),
+      .eig_req_rank(eig_req_rank),
+      .eig_rsp_valid(eig_rsp_valid),
+      .eig_rsp(p_diag),
+      .pass_done(cutoff_pass_done),
+      .done(cutoff_done_unit),
+      .lo(cutoff_lo),
+      .hi(cutoff_hi),
+      .record_start(record_start),
+      .record_valid(record_valid),
+      .record_ready(record_ready),
+      .record_data(record_data),
+      .record_last(record_last)
+  );
+
+  assign rank_lookup[0] = v_rank_q[0];
+  assign rank_lookup[1] = v_rank_q[1];
+  assign rank_lookup[2] = eig_rank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_rank_valid_q   <= 1'b0;
+      eig_rank_valid_q <= 1'b0;
+      eig_read_valid_q <= 1'b0;
+    end else begin
+      v_rank_valid_q   <= v_req_valid && !cancel;
+      eig_rank_valid_q <= eig_req_valid && !cancel;
+      eig_read_valid_q <= eig_rank_valid_q && !cancel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    v_rank_q     <= v_req_rank;
+    v_frame_q    <= v_req_frame;
+    eig_rank_q   <= eig_req_rank;
+    eig_column_q <= rank_column[2];
+  end
+
+  // eigenvalue reads share the diagonal port with ranking, which is idle by then
+  assign p_diag_valid = rank_diag_valid || eig_read_valid_q;
+  assign p_diag_index = eig_read_valid_q ? eig_column_q : rank_diag_index;
+
+  assign eig_valid_q[0] = eig_read_valid_q;
+  for (genvar k = 1; k <= GramReadLatency; k++) begin : g_eig_valid
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eig_valid_q[k] <= 1'b0;
+      end else begin
+        eig_valid_q[k] <= eig_valid_q[k-1] && !cancel;
+      end
+    end
+  end
+
+  assign eig_rsp_valid = eig_valid_q[GramReadLatency];
 
   // coefficient supply: column lookup, store read, conversion to 24-bit fixed
   logic       request_q;
@@ -124,7 +240,7 @@ module ysr_pd
     if (!rst_n) begin
       request_q <= 1'b0;
     end else begin
-      request_q <= (coef_req_valid || recon_req_valid) && !cancel;
+      request_q <= (coef_req_valid || recon_req_valid || v_rank_valid_q) && !cancel;
     end
   end
 
@@ -135,6 +251,12 @@ module ysr_pd
       p_rd_col_a <= column;
       p_rd_col_b <= column;
       use_q[0]   <= {column_valid, column_valid};
+    end else if (v_rank_valid_q) begin
+      p_rd_row   <= v_frame_q;
+      p_rd_row_b <= v_frame_q;
+      p_rd_col_a <= rank_column[0];
+      p_rd_col_b <= rank_column[1];
+      use_q[0]   <= 2'b00;
     end else begin
       p_rd_row   <= coef_req_row;
       p_rd_row_b <= coef_req_row;
@@ -148,6 +270,22 @@ module ysr_pd
   end
 
   assign p_rd_valid = request_q;
+
+  // V entries of the pass come back in the reconstruction's 16-bit form, ungated
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k <= ValidDelay; k++) begin
+        v_valid_q[k] <= 1'b0;
+      end
+    end else begin
+      v_valid_q[0] <= v_rank_valid_q && !recon_req_valid && !cancel;
+      for (int k = 1; k <= ValidDelay; k++) begin
+        v_valid_q[k] <= v_valid_q[k-1] && !cancel;
+      end
+    end
+  end
+
+  assign v_rsp_valid = v_valid_q[ValidDelay];
 
   coef_t  converted [2];
   iq16_t  entry     [2];
@@ -193,6 +331,9 @@ module ysr_pd
     assign coef[s]   = use_q[ValidDelay][s] ? converted[s] : '0;
     assign vector[s] = use_q[ValidDelay][s] ? entry[s] : '0;
   end
+
+  assign v_rsp[0] = entry[0];
+  assign v_rsp[1] = entry[1];
 
   // coefficient store, rounding and the filtered stream
   logic                sample_valid;
@@ -307,6 +448,7 @@ module ysr_pd
       .cancel(cancel),
       .job_ctx(job_ctx),
       .velocity_on(filter.velocity),
+      .record_on(adaptive),
       .power_valid(power_valid),
       .power_pending(power_pending),
       .power_ready(power_ready),
@@ -316,6 +458,10 @@ module ysr_pd
       .velocity_ready(velocity_ready),
       .velocity_data(velocity_data),
       .velocity_last(velocity_last),
+      .record_valid(record_valid),
+      .record_ready(record_ready),
+      .record_data(record_data),
+      .record_last(record_last),
       .image_valid(image_valid),
       .image_ready(image_ready),
       .image_beat(image_beat),
@@ -323,6 +469,10 @@ module ysr_pd
   );
 
 `ifndef SYNTHESIS
+  cutoff_reads_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(v_rank_valid_q && (coef_req_valid || recon_req_valid)) && !(eig_read_valid_q && rank_diag_valid));
+
   no_tile_while_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       recon_hold |-> !(recon_req_valid && recon_req_first && (recon_req_row == '0)));

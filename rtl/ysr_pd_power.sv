@@ -197,6 +197,7 @@ module ysr_pd_power
   always_comb begin
     image_beat.ctx      = job_ctx;
     image_beat.velocity = 1'b0;
+    image_beat.record   = 1'b0;
     image_beat.last     = out_last_tile_q && (beat_q == 2'(Beats - 1));
     for (int k = 0; k < BeatPixelsOut; k++) begin
       image_beat.data[Fp32W*k+:Fp32W] = out_q[BeatPixelsOut*beat_q+k];

@@ -29,7 +29,17 @@ module ysr_pd_rank
     output logic [     IndexW-1:0] column_a,
     output logic [     IndexW-1:0] column_b,
     output logic                   column_a_valid,
-    output logic                   column_b_valid
+    output logic                   column_b_valid,
+
+    // rank-to-column table for the cutoff unit
+    input  logic [IndexW-1:0] rank_lookup [3],
+    output logic [IndexW-1:0] rank_column [3],
+
+    // selection again at chosen cutoffs, in the same column order as at fixed ones
+    input  logic                   reselect_start,
+    input  logic [FrameCountW-1:0] reselect_lo,
+    input  logic [FrameCountW-1:0] reselect_hi,
+    output logic                   reselect_done
 );
 
   localparam int unsigned Group = 16;
@@ -41,10 +51,14 @@ module ysr_pd_rank
     RankLoad,
     RankScan,
     RankDrain,
-    RankSelect
+    RankSelect,
+    RankReselect,
+    RankReselectDrain
   } state_e;
 
   state_e                   state_q;
+  logic   [FrameCountW-1:0] sel_lo_q;
+  logic   [FrameCountW-1:0] sel_hi_q;
   logic   [FrameCountW-1:0] group_base_q;
   logic   [FrameCountW-1:0] step_q;
   logic   [FrameCountW-1:0] count_q;
@@ -125,11 +139,13 @@ module ysr_pd_rank
       group_base_q <= '0;
       step_q <= '0;
       done <= 1'b0;
+      reselect_done <= 1'b0;
       for (int c = 0; c < Group; c++) begin
         cand_rank_q[c] <= '0;
       end
     end else begin
       done <= 1'b0;
+      reselect_done <= 1'b0;
       if (greater_valid_q) begin
         for (int c = 0; c < Group; c++) begin
           cand_rank_q[c] <= cand_rank_q[c] + FrameCountW'(greater_q[c]);
@@ -145,7 +161,22 @@ module ysr_pd_rank
               group_base_q <= '0;
               step_q <= '0;
               state_q <= RankLoad;
+            end else if (reselect_start) begin
+              step_q  <= '0;
+              state_q <= RankReselect;
             end
+          end
+          RankReselect: begin
+            if (step_q + 1'b1 == frames) begin
+              step_q  <= '0;
+              state_q <= RankReselectDrain;
+            end else begin
+              step_q <= step_q + 1'b1;
+            end
+          end
+          RankReselectDrain: begin
+            reselect_done <= 1'b1;
+            state_q <= RankIdle;
           end
           RankLoad: begin
             if (step_q == FrameCountW'(Group - 1)) begin
@@ -207,12 +238,55 @@ module ysr_pd_rank
   assign select_take = (state_q == RankSelect) && (select_index < frames) &&
       (select_rank >= lo) && (select_rank < hi) && !cancel;
 
+  // rank of every column and column of every rank, written as the ranks are known
+  logic [     IndexW-1:0] rank_of_q    [Frames];
+  logic [     IndexW-1:0] column_of_q  [Frames];
+
+  always_ff @(posedge clk) begin
+    if ((state_q == RankSelect) && (select_index < frames)) begin
+      rank_of_q[ListW'(select_index)]  <= IndexW'(select_rank);
+      column_of_q[ListW'(select_rank)] <= IndexW'(select_index);
+    end
+  end
+
+  for (genvar port = 0; port < 3; port++) begin : g_lookup
+    assign rank_column[port] = column_of_q[ListW'(rank_lookup[port])];
+  end
+
+  // reselection reads one stored rank per cycle and appends a cycle later
+  logic                   again_valid_q;
+  logic [     IndexW-1:0] again_index_q;
+  logic [     IndexW-1:0] again_rank_q;
+  logic                   again_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      again_valid_q <= 1'b0;
+      sel_lo_q <= '0;
+      sel_hi_q <= '0;
+    end else begin
+      again_valid_q <= (state_q == RankReselect) && !cancel;
+      if (reselect_start && state_q == RankIdle) begin
+        sel_lo_q <= reselect_lo;
+        sel_hi_q <= reselect_hi;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    again_index_q <= IndexW'(step_q);
+    again_rank_q  <= rank_of_q[ListW'(step_q)];
+  end
+
+  assign again_take = again_valid_q && (FrameCountW'(again_rank_q) >= sel_lo_q) &&
+      (FrameCountW'(again_rank_q) < sel_hi_q) && !cancel;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (start && state_q == RankIdle) begin
+    end else if ((start || reselect_start) && state_q == RankIdle) begin
       count_q <= '0;
-    end else if (select_take) begin
+    end else if (select_take || again_take) begin
       count_q <= count_q + 1'b1;
     end
   end
@@ -220,6 +294,8 @@ module ysr_pd_rank
   always_ff @(posedge clk) begin
     if (select_take) begin
       column_q[ListW'(count_q)] <= IndexW'(select_index);
+    end else if (again_take) begin
+      column_q[ListW'(count_q)] <= again_index_q;
     end
   end
 
@@ -240,6 +316,9 @@ module ysr_pd_rank
   assign column_b_valid = (index_b < count_q);
 
 `ifndef SYNTHESIS
+  reselect_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) reselect_start |-> state_q == RankIdle && !start);
+
   rank_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == RankSelect && select_index < frames) |-> select_rank < frames);

@@ -21,6 +21,7 @@ module ysr_svd
     input acq_cfg_t                     acq_cfg    [Contexts],
     input logic        [   WeightW-1:0] weight     [Contexts],
     input filter_cfg_t                  filter_cfg [Contexts],
+    input adapt_cfg_t                   adapt_cfg  [Contexts],
     input logic        [RingCountW-1:0] ring_frames[Contexts],
     input logic                         kill_valid,
     input ctx_t                         kill_ctx,
@@ -43,6 +44,8 @@ module ysr_svd
     output ctx_t                             image_start_ctx,
     output logic          [FrameNumberW-1:0] image_start_frame,
     output logic                             image_start_velocity,
+    output logic                             image_start_record,
+    output logic          [RecordBeatsW-1:0] image_start_record_beats,
     output logic                             image_abort_valid,
     output ctx_t                             image_abort_ctx,
     output logic                             filt_valid,
@@ -62,7 +65,9 @@ module ysr_svd
     output logic [Contexts-1:0] busy,
     output logic                engine_busy,
     output logic [Contexts-1:0] cycle_served,
-    output logic [Contexts-1:0] job_completed
+    output logic [Contexts-1:0] job_completed,
+    output logic [FrameCountW-1:0] chosen_lo,
+    output logic [FrameCountW-1:0] chosen_hi
 );
 
   localparam int unsigned Pixels = Cfg.tile_pixels;
@@ -80,6 +85,8 @@ module ysr_svd
   logic        [                  Fp32W-1:0] job_tolerance;
   logic        [                        4:0] job_sweeps;
   filter_cfg_t                               job_filter;
+  adapt_cfg_t                                job_adapt;
+  logic                                      job_adaptive;
   logic        [$clog2(Cfg.tile_pixels)-1:0] job_tail;
 
   // phase control
@@ -97,6 +104,13 @@ module ysr_svd
   logic                                      rank_done;
   logic                                      recon_hold;
   logic                                      recon_idle;
+  logic                                      cutoff_start;
+  logic                                      cutoff_pass_done;
+  logic                                      cutoff_done;
+  logic        [            FrameCountW-1:0] cutoff_lo;
+  logic        [            FrameCountW-1:0] cutoff_hi;
+  logic                                      proj_hold;
+  logic                                      record_start;
   logic                                      image_done;
   logic                                      filt_done;
   logic        [               Contexts-1:0] reads_pending;
@@ -115,6 +129,7 @@ module ysr_svd
       .acq_cfg(acq_cfg),
       .weight(weight),
       .filter_cfg(filter_cfg),
+      .adapt_cfg(adapt_cfg),
       .ring_frames(ring_frames),
       .kill_valid(kill_valid),
       .kill_ctx(kill_ctx),
@@ -134,6 +149,8 @@ module ysr_svd
       .job_tolerance(job_tolerance),
       .job_sweeps(job_sweeps),
       .job_filter(job_filter),
+      .job_adapt(job_adapt),
+      .job_adaptive(job_adaptive),
       .job_tail(job_tail),
       .unit_abort(unit_abort),
       .gram_start(gram_start),
@@ -147,6 +164,13 @@ module ysr_svd
       .jacobi_offdiag(jacobi_offdiag),
       .rank_start(rank_start),
       .rank_done(rank_done),
+      .cutoff_start(cutoff_start),
+      .cutoff_pass_done(cutoff_pass_done),
+      .cutoff_done(cutoff_done),
+      .cutoff_lo(cutoff_lo),
+      .cutoff_hi(cutoff_hi),
+      .proj_hold(proj_hold),
+      .record_start(record_start),
       .recon_hold(recon_hold),
       .recon_idle(recon_idle),
       .image_done(image_done),
@@ -157,6 +181,8 @@ module ysr_svd
       .image_start_ctx(image_start_ctx),
       .image_start_frame(image_start_frame),
       .image_start_velocity(image_start_velocity),
+      .image_start_record(image_start_record),
+      .image_start_record_beats(image_start_record_beats),
       .image_abort_valid(image_abort_valid),
       .image_abort_ctx(image_abort_ctx),
       .filt_start_valid(filt_start_valid),
@@ -168,6 +194,8 @@ module ysr_svd
       .engine_busy(engine_busy),
       .cycle_served(cycle_served),
       .job_completed(job_completed),
+      .chosen_lo(chosen_lo),
+      .chosen_hi(chosen_hi),
       .result_valid(result_valid),
       .result_ctx(result_ctx),
       .result_sweeps(result_sweeps),
@@ -228,6 +256,7 @@ module ysr_svd
       .pairs(pairs),
       .reconstruct(job_filter.ensemble || job_filter.velocity),
       .columns(selected),
+      .proj_hold(proj_hold),
       .done(gram_done),
       .tile_done(gram_tile_done),
       .tile_req_valid(tile_req_valid),
@@ -354,6 +383,14 @@ module ysr_svd
       .selected(selected),
       .filter(job_filter),
       .tail_pixels(job_tail),
+      .adaptive(job_adaptive),
+      .adapt(job_adapt),
+      .cutoff_start(cutoff_start),
+      .cutoff_pass_done(cutoff_pass_done),
+      .cutoff_done(cutoff_done),
+      .cutoff_lo(cutoff_lo),
+      .cutoff_hi(cutoff_hi),
+      .record_start(record_start),
       .p_rd_valid(p_rd_valid),
       .p_rd_row(p_rd_row),
       .p_rd_row_b(p_rd_row_b),

@@ -18,6 +18,7 @@ module ysr_svd_sched
     input acq_cfg_t                     acq_cfg    [Contexts],
     input logic        [   WeightW-1:0] weight     [Contexts],
     input filter_cfg_t                  filter_cfg [Contexts],
+    input adapt_cfg_t                   adapt_cfg  [Contexts],
     input logic        [RingCountW-1:0] ring_frames[Contexts],
 
     // events
@@ -41,6 +42,8 @@ module ysr_svd_sched
     output logic        [                  Fp32W-1:0] job_tolerance,
     output logic        [                        4:0] job_sweeps,
     output filter_cfg_t                               job_filter,
+    output adapt_cfg_t                                job_adapt,
+    output logic                                      job_adaptive,
     output logic        [$clog2(Cfg.tile_pixels)-1:0] job_tail,
 
     // phase control
@@ -56,6 +59,13 @@ module ysr_svd_sched
     input  logic       [   Fp32W-1:0] jacobi_offdiag,
     output logic                      rank_start,
     input  logic                      rank_done,
+    output logic                      cutoff_start,
+    input  logic                      cutoff_pass_done,
+    input  logic                      cutoff_done,
+    input  logic       [FrameCountW-1:0] cutoff_lo,
+    input  logic       [FrameCountW-1:0] cutoff_hi,
+    output logic                      proj_hold,
+    output logic                      record_start,
     output logic                      recon_hold,
     input  logic                      recon_idle,
     input  logic                      image_done,
@@ -68,6 +78,8 @@ module ysr_svd_sched
     output ctx_t                    image_start_ctx,
     output logic [FrameNumberW-1:0] image_start_frame,
     output logic                    image_start_velocity,
+    output logic                    image_start_record,
+    output logic [RecordBeatsW-1:0] image_start_record_beats,
     output logic                    image_abort_valid,
     output ctx_t                    image_abort_ctx,
 
@@ -83,6 +95,8 @@ module ysr_svd_sched
     output logic                engine_busy,
     output logic [Contexts-1:0] cycle_served,
     output logic [Contexts-1:0] job_completed,
+    output logic [FrameCountW-1:0] chosen_lo,
+    output logic [FrameCountW-1:0] chosen_hi,
     output logic                result_valid,
     output ctx_t                result_ctx,
     output logic [         4:0] result_sweeps,
@@ -100,7 +114,8 @@ module ysr_svd_sched
     PhaseJacobi,
     PhaseRank,
     PhaseProject,
-    PhaseEnd
+    PhaseEnd,
+    PhaseCutoff
   } phase_e;
 
   phase_e                    phase_q;
@@ -134,6 +149,9 @@ module ysr_svd_sched
   logic   [    GridDimW-1:0] job_rows_q;
   logic   [FrameNumberW-1:0] job_first_frame_q;
   logic   [ FrameCountW-1:0] job_hop_q;
+  logic   [ FrameCountW-1:0] chosen_lo_q;
+  logic   [ FrameCountW-1:0] chosen_hi_q;
+  logic   [RecordBeatsW-1:0] record_beats_q;
 
   for (genvar w = 0; w < 256; w++) begin : g_stride
     assign stride_rom[w] = stride_of(w);
@@ -270,6 +288,7 @@ module ysr_svd_sched
     if (stopping_job) begin
       unique case (phase_q)
         PhaseLaunch, PhaseJacobi, PhaseRank: abandon_now = 1'b1;
+        PhaseCutoff: abandon_now = cutoff_pass_done || cutoff_done;
         PhaseGram: abandon_now = gram_tile_done;
         PhaseProject: abandon_now = recon_on ? (tile_ended_q && recon_idle) : gram_tile_done;
         default: abandon_now = 1'b0;
@@ -305,6 +324,8 @@ module ysr_svd_sched
       gram_start <= 1'b0;
       gram_mode <= ModeGram;
       rank_start <= 1'b0;
+      cutoff_start <= 1'b0;
+      record_start <= 1'b0;
       unit_abort <= 1'b0;
       image_start_valid <= 1'b0;
       image_abort_valid <= 1'b0;
@@ -314,6 +335,8 @@ module ysr_svd_sched
     end else begin
       gram_start <= 1'b0;
       rank_start <= 1'b0;
+      cutoff_start <= 1'b0;
+      record_start <= 1'b0;
       unit_abort <= 1'b0;
       image_start_valid <= 1'b0;
       image_abort_valid <= 1'b0;
@@ -371,6 +394,22 @@ module ysr_svd_sched
             if (rank_done) begin
               gram_start <= 1'b1;
               gram_mode <= ModeProject;
+              if (job_adaptive) begin
+                cutoff_start <= 1'b1;
+                phase_q <= PhaseCutoff;
+              end else begin
+                image_start_valid <= 1'b1;
+                image_open_q <= 1'b1;
+                filt_start_valid <= job_filter.ensemble;
+                filt_open_q <= job_filter.ensemble;
+                phase_q <= PhaseProject;
+              end
+            end
+          end
+          // the projection's first tile is fetched meanwhile and waits for the chosen cutoffs
+          PhaseCutoff: begin
+            if (cutoff_done) begin
+              record_start <= 1'b1;
               image_start_valid <= 1'b1;
               image_open_q <= 1'b1;
               filt_start_valid <= job_filter.ensemble;
@@ -400,15 +439,29 @@ module ysr_svd_sched
   end
 
   assign jacobi_start_valid = (phase_q == PhaseJacobi) && !jacobi_launched_q;
+  assign proj_hold = (phase_q == PhaseCutoff);
 
-  // the filter settings steer the stream starts and the tile handshake, so they are reset
+  // the filter and cutoff settings steer the stream starts and the tile handshake, so they are reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_filter <= '0;
+      job_adapt <= '0;
+      chosen_lo_q <= '0;
+      chosen_hi_q <= '0;
     end else if (do_select) begin
       job_filter <= filter_cfg[select_index];
+      job_adapt <= adapt_cfg[select_index];
+      chosen_lo_q <= svd_cfg[select_index].lo;
+      chosen_hi_q <= svd_cfg[select_index].hi;
+    end else if (phase_q == PhaseCutoff && cutoff_done) begin
+      chosen_lo_q <= cutoff_lo;
+      chosen_hi_q <= cutoff_hi;
     end
   end
+
+  assign job_adaptive = job_adapt.depth_en || job_adapt.doppler_en || job_adapt.floor_en;
+  assign chosen_lo = chosen_lo_q;
+  assign chosen_hi = chosen_hi_q;
 
   // job settings, captured at selection
   always_ff @(posedge clk) begin
@@ -427,6 +480,7 @@ module ysr_svd_sched
       job_rows_q <= acq_cfg[select_index].rows;
     end
     if (phase_q == PhaseLaunch) begin
+      record_beats_q <= RecordBeatsW'(((RecordHeaderBytes + RecordEntryBytes * 32'(job_frames) + 255) >> 8) << 2);
       job_tiles <= TileCountW'(((2 * GridDimW)'(job_cols_q) * (2 * GridDimW)'(job_rows_q) +
           (2 * GridDimW)'(Cfg.tile_pixels - 1)) >> $clog2(
           Cfg.tile_pixels
@@ -438,6 +492,8 @@ module ysr_svd_sched
   assign image_start_ctx      = job_ctx;
   assign image_start_frame    = job_first_frame_q;
   assign image_start_velocity = job_filter.velocity;
+  assign image_start_record = job_adaptive;
+  assign image_start_record_beats = record_beats_q;
   assign image_abort_ctx      = job_ctx;
   assign filt_start_ctx       = job_ctx;
   assign filt_start_frames    = job_frames;
@@ -636,10 +692,15 @@ module ysr_svd_sched
 
   unit_starts_inside_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!gram_start || phase_q == PhaseGram || phase_q == PhaseProject) &&
+      (!gram_start || phase_q inside {PhaseGram, PhaseProject, PhaseCutoff}) &&
       (!rank_start || phase_q == PhaseRank) && (!image_start_valid || phase_q == PhaseProject) &&
-      (!filt_start_valid || phase_q == PhaseProject))
+      (!filt_start_valid || phase_q == PhaseProject) && (!cutoff_start || phase_q == PhaseCutoff))
   else $error("ysr_svd_sched: unit started outside its phase");
+
+  cutoff_only_adaptive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (phase_q == PhaseCutoff) |-> job_adaptive)
+  else $error("ysr_svd_sched: cutoff phase in a job with every test off");
 
   filt_start_with_image :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -688,7 +749,7 @@ module ysr_svd_sched
               (phase_q == PhaseEnd && job_aborted_q));
       select_only_idle_proof : assert (!do_select || phase_q == PhaseIdle);
       unit_starts_inside_job_proof :
-      assert ((!gram_start || phase_q == PhaseGram || phase_q == PhaseProject) &&
+      assert ((!gram_start || phase_q == PhaseGram || phase_q == PhaseProject || phase_q == PhaseCutoff) &&
               (!rank_start || phase_q == PhaseRank) &&
               (!image_start_valid || phase_q == PhaseProject));
       job_frames_held_proof :

@@ -72,6 +72,8 @@ rtl/ysr_pd_recon.sv
 rtl/ysr_pd_image.sv
 rtl/ysr_cordic.sv
 rtl/ysr_pd_velocity.sv
+rtl/ysr_pd_cutoff_lag.sv
+rtl/ysr_pd_cutoff.sv
 rtl/ysr_pd.sv
 rtl/ysr_svd_sched.sv
 rtl/ysr_svd.sv

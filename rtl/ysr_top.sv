@@ -182,6 +182,9 @@ module ysr_top
   logic [31:0] dma_image_cmdptr[Contexts];
   logic [31:0] dma_filter_cmdptr[Contexts];
   filter_cfg_t filter_cfg[Contexts];
+  ysr_svd_pkg::adapt_cfg_t adapt_cfg[Contexts];
+  logic [FrameCountW-1:0] cutoff_chosen_lo;
+  logic [FrameCountW-1:0] cutoff_chosen_hi;
   logic [FrameCountW-1:0] svd_frames[Contexts];
   logic [FrameCountW-1:0] svd_hop[Contexts];
   logic [FrameCountW-1:0] svd_cut_lo[Contexts];
@@ -274,6 +277,8 @@ module ysr_top
   logic image_abort_valid;
   ctx_t image_abort_ctx;
   logic image_start_velocity;
+  logic image_start_record;
+  logic [ysr_svd_pkg::RecordBeatsW-1:0] image_start_record_beats;
   logic filt_valid;
   logic filt_ready;
   filt_beat_t filt_beat;
@@ -305,6 +310,7 @@ module ysr_top
   logic [Contexts-1:0] irq_filter_done;
   logic [Contexts-1:0] irq_block_dropped;
   logic [Contexts-1:0] irq_velocity_skipped;
+  logic [Contexts-1:0] irq_record_skipped;
   logic [Contexts-1:0] dma_busy;
 
   logic result_valid;
@@ -381,6 +387,10 @@ module ysr_top
       .jacobi_tolerance   (jacobi_tolerance),
       .jacobi_sweeps      (jacobi_sweeps),
       .filter_cfg         (filter_cfg),
+      .adapt_cfg          (adapt_cfg),
+      .cutoff_chosen_valid(svd_job_completed),
+      .cutoff_chosen_lo   (cutoff_chosen_lo),
+      .cutoff_chosen_hi   (cutoff_chosen_hi),
       .jacobi_done_valid  (result_valid),
       .jacobi_done_ctx    (result_ctx),
       .jacobi_done_sweeps (result_sweeps),
@@ -394,6 +404,7 @@ module ysr_top
       .bf_busy_inc        (bf_busy_inc),
       .svd_busy_inc       (svd_busy_inc),
       .cause_set          (cause_set),
+      .irq_record_skipped (irq_record_skipped),
       .tbl_rd_valid       (tbl_rd_valid),
       .tbl_rd_ctx         (tbl_rd_ctx),
       .tbl_rd_is_window   (tbl_rd_is_window),
@@ -632,6 +643,7 @@ module ysr_top
       .acq_cfg          (acq_cfg),
       .weight           (weight_svd),
       .filter_cfg       (filter_cfg),
+      .adapt_cfg        (adapt_cfg),
       .ring_frames      (ring_frames),
       .kill_valid       (kill_valid),
       .kill_ctx         (kill_ctx),
@@ -652,6 +664,8 @@ module ysr_top
       .image_start_ctx  (image_start_ctx),
       .image_start_frame(image_start_frame),
       .image_start_velocity(image_start_velocity),
+      .image_start_record(image_start_record),
+      .image_start_record_beats(image_start_record_beats),
       .image_abort_valid(image_abort_valid),
       .image_abort_ctx  (image_abort_ctx),
       .filt_valid       (filt_valid),
@@ -669,7 +683,9 @@ module ysr_top
       .busy             (svd_busy),
       .engine_busy      (svd_engine_busy),
       .cycle_served     (svd_cycle_served),
-      .job_completed    (svd_job_completed)
+      .job_completed    (svd_job_completed),
+      .chosen_lo        (cutoff_chosen_lo),
+      .chosen_hi        (cutoff_chosen_hi)
   );
 
   // groups between the token queue and the end of their compound frame, so that ACTIVE holds while the delay
@@ -751,7 +767,10 @@ module ysr_top
   assign svd_busy_inc = svd_engine_busy;
 
   logic unused_outputs;
-  assign unused_outputs = ^{active, image_start_frame};
+  assign unused_outputs = ^{active, image_start_frame, image_start_record, image_start_record_beats};
+
+  // the image program does not take the cutoff record, so no record skip is reported
+  assign irq_record_skipped = '0;
 
 `ifndef SYNTHESIS
   ports_quiet_in_reset :

@@ -236,7 +236,7 @@ module ysr_dma_tb
       .image_valid(image_valid),
       .image_ready(image_ready),
       .image_beat(
-      '{ctx: image_ctx, data: image_data, velocity: image_velocity, last: image_last}
+      '{ctx: image_ctx, data: image_data, record: 1'b0, velocity: image_velocity, last: image_last}
       ),
       .image_start_valid(image_start_valid),
       .image_start_ctx(image_start_ctx),

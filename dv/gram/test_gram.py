@@ -126,7 +126,7 @@ async def run_cycles(dut, models, until, limit):
 async def reset(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("start", "cancel", "tile_req_ready", "tile_rsp_valid", "proj_bank_free", "reconstruct", "columns",
-                 "recon_pass_ready", "recon_tile_ready"):
+                 "recon_pass_ready", "recon_tile_ready", "proj_hold"):
         getattr(dut, name).value = 0
     for s in range(2):
         dut.vector[s].value = 0

@@ -32,10 +32,20 @@ def filter_cfg_value(ensemble, velocity, shift):
     return (int(ensemble) << 6) | (int(velocity) << 5) | (shift & 0x1F)
 
 
+def adapt_cfg_value(depth=False, doppler=False, floor=False, lo_max=1, clutter_depth=0, floor_depth=0,
+                    noise_margin=0, doppler_threshold=0):
+    value = (int(depth) << 2) | (int(doppler) << 1) | int(floor)
+    for field, width in ((lo_max, 9), (clutter_depth, 12), (floor_depth, 12), (noise_margin, 12),
+                         (doppler_threshold, 16)):
+        value = (value << width) | (field & ((1 << width) - 1))
+    return value
+
+
 class ContextSetup:
     def __init__(self, ctx, frames=8, hop=4, lo=1, hi=8, cols=8, rows=8, ring=16, weight=1, sweeps=12,
-                 threshold=0, tolerance=FP_TOLERANCE, ensemble=False, velocity=False, shift=0):
+                 threshold=0, tolerance=FP_TOLERANCE, ensemble=False, velocity=False, shift=0, adapt=None):
         self.ctx = ctx
+        self.adapt = adapt or {}
         self.ensemble = ensemble
         self.velocity = velocity
         self.shift = shift
@@ -156,8 +166,10 @@ class ImageSink(uvm_component):
             ctx = int(self.dut.image_start_ctx.value)
             frame = int(self.dut.image_start_frame.value)
             assert ctx not in self.open, "image started while another of the context is open"
-            self.open[ctx] = dict(ctx=ctx, frame=frame, beats=[], velocity_beats=[], kinds=[], start=cycle,
-                                  with_velocity=int(self.dut.image_start_velocity.value))
+            self.open[ctx] = dict(ctx=ctx, frame=frame, beats=[], velocity_beats=[], record_beats=[], kinds=[],
+                                  start=cycle, with_velocity=int(self.dut.image_start_velocity.value),
+                                  with_record=int(self.dut.image_start_record.value),
+                                  record_length=int(self.dut.image_start_record_beats.value))
             self.starts.append((ctx, frame))
         if int(self.dut.image_abort_valid.value):
             ctx = int(self.dut.image_abort_ctx.value)
@@ -166,13 +178,19 @@ class ImageSink(uvm_component):
             value = int(self.dut.image_beat.value)
             last = value & 1
             velocity = (value >> 1) & 1
-            data = (value >> 2) & ((1 << 512) - 1)
-            ctx = value >> 514
+            record = (value >> 2) & 1
+            data = (value >> 3) & ((1 << 512) - 1)
+            ctx = value >> 515
             assert ctx in self.open, f"image beat of context {ctx} without a start"
             image = self.open[ctx]
             assert not velocity or image["with_velocity"], "velocity beat in an image without velocity"
-            image["kinds"].append(velocity)
-            image["velocity_beats" if velocity else "beats"].append(data)
+            assert not record or image["with_record"], "record beat in an image without a record"
+            if record:
+                image["record_beats"].append(data)
+            else:
+                assert not image["record_beats"], "image beat behind a record beat"
+                image["kinds"].append(velocity)
+                image["velocity_beats" if velocity else "beats"].append(data)
             if last:
                 words = []
                 for beat in image["beats"]:
@@ -299,6 +317,7 @@ class JobMonitor(uvm_component):
         self.results = []
         self.busy_cycles = 0
         self.order = []
+        self.chosen = []
 
     def drive(self, cycle):
         pass
@@ -319,6 +338,7 @@ class JobMonitor(uvm_component):
             if done >> ctx & 1:
                 self.jobs[ctx] += 1
                 self.order.append(ctx)
+                self.chosen.append((ctx, int(self.dut.chosen_lo.value), int(self.dut.chosen_hi.value)))
         self.busy_cycles += int(self.dut.engine_busy.value)
         if int(self.dut.result_valid.value):
             self.results.append((int(self.dut.result_ctx.value), int(self.dut.result_sweeps.value),
@@ -404,6 +424,7 @@ class SvdEnv(uvm_env):
         dut.weight[setup.ctx].value = setup.weight
         dut.ring_frames[setup.ctx].value = setup.ring
         dut.filter_cfg[setup.ctx].value = filter_cfg_value(setup.ensemble, setup.velocity, setup.shift)
+        dut.adapt_cfg[setup.ctx].value = adapt_cfg_value(**setup.adapt)
 
     async def reset(self):
         dut = self.dut

@@ -35,8 +35,8 @@ class VelocityImageSink(ImageSink):
         beat = None
         if int(self.dut.image_valid.value) and self.ready:
             value = int(self.dut.image_beat.value)
-            beat = dict(last=value & 1, velocity=(value >> 1) & 1, data=(value >> 2) & ((1 << DATA_BITS) - 1),
-                        ctx=value >> (DATA_BITS + 2))
+            beat = dict(last=value & 1, velocity=(value >> 1) & 1, record=(value >> 2) & 1,
+                        data=(value >> 3) & ((1 << DATA_BITS) - 1), ctx=value >> (DATA_BITS + 3))
         if int(self.dut.image_abort_valid.value):
             ctx = int(self.dut.image_abort_ctx.value)
             assert beat is None or beat["ctx"] != ctx, "image beat in the cycle of its abort"

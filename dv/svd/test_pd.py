@@ -166,10 +166,10 @@ class Bench:
 async def reset(dut):
     for name in ("cancel", "rank_start", "power_start", "coef_req_valid", "proj_valid", "proj_first_pass",
                  "proj_last_pass", "proj_last_tile", "image_ready", "recon_req_valid", "recon_req_first", "recon_valid",
-                 "recon_last_tile", "recon_hold", "filt_ready"):
+                 "recon_last_tile", "recon_hold", "filt_ready", "adaptive", "cutoff_start", "record_start"):
         getattr(dut, name).value = 0
     for name in ("job_ctx", "frames", "lo", "hi", "coef_req_pair", "coef_req_row", "p_rd_a", "p_rd_b", "p_diag",
-                 "filter", "tail_pixels", "recon_req_row", "recon_req_column", "recon_row", "proj_pair"):
+                 "filter", "tail_pixels", "recon_req_row", "recon_req_column", "recon_row", "proj_pair", "adapt"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     await Timer(1, unit="ns")

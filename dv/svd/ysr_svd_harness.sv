@@ -28,6 +28,7 @@ module ysr_svd_harness
     input  acq_cfg_t                         acq_cfg             [Contexts],
     input  logic          [     WeightW-1:0] weight              [Contexts],
     input  filter_cfg_t                      filter_cfg          [Contexts],
+    input  adapt_cfg_t                       adapt_cfg           [Contexts],
     input  logic          [  RingCountW-1:0] ring_frames         [Contexts],
     input  logic                             kill_valid,
     input  ctx_t                             kill_ctx,
@@ -48,6 +49,8 @@ module ysr_svd_harness
     output ctx_t                             image_start_ctx,
     output logic          [FrameNumberW-1:0] image_start_frame,
     output logic                             image_start_velocity,
+    output logic                             image_start_record,
+    output logic          [RecordBeatsW-1:0] image_start_record_beats,
     output logic                             image_abort_valid,
     output ctx_t                             image_abort_ctx,
     output logic                             filt_valid,
@@ -65,7 +68,9 @@ module ysr_svd_harness
     output logic          [    Contexts-1:0] busy,
     output logic                             engine_busy,
     output logic          [    Contexts-1:0] cycle_served,
-    output logic          [    Contexts-1:0] job_completed
+    output logic          [    Contexts-1:0] job_completed,
+    output logic          [ FrameCountW-1:0] chosen_lo,
+    output logic          [ FrameCountW-1:0] chosen_hi
 );
 
   // a reduced build (32 frames, 1,024 pixels) keeps the testbench fast, the datapath widths are those of the full size
@@ -82,6 +87,7 @@ module ysr_svd_harness
       .acq_cfg(acq_cfg),
       .weight(weight),
       .filter_cfg(filter_cfg),
+      .adapt_cfg(adapt_cfg),
       .ring_frames(ring_frames),
       .kill_valid(kill_valid),
       .kill_ctx(kill_ctx),
@@ -102,6 +108,8 @@ module ysr_svd_harness
       .image_start_ctx(image_start_ctx),
       .image_start_frame(image_start_frame),
       .image_start_velocity(image_start_velocity),
+      .image_start_record(image_start_record),
+      .image_start_record_beats(image_start_record_beats),
       .image_abort_valid(image_abort_valid),
       .image_abort_ctx(image_abort_ctx),
       .filt_valid(filt_valid),
@@ -119,7 +127,9 @@ module ysr_svd_harness
       .busy(busy),
       .engine_busy(engine_busy),
       .cycle_served(cycle_served),
-      .job_completed(job_completed)
+      .job_completed(job_completed),
+      .chosen_lo(chosen_lo),
+      .chosen_hi(chosen_hi)
   );
 
 endmodule
