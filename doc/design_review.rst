@@ -185,3 +185,51 @@ specification of the DMA and SVD interfaces as built. The rows continue the numb
      - A buffer that holds the power image but not the velocity image gets the power image and its status,
        with status bit 27 set and the skip counted in VELOCITIES_SKIPPED.
      - dma test_velocity_image; top VelocitySkipped; model test_image_outcome_with_velocity
+
+Adaptive cutoffs
+----------------
+
+The plan's section on the adaptive cutoffs was reviewed in the same way before its design work, by one
+reviewer who had no part in it and read the requirements and the whole plan. The rows continue the numbering
+above. The cutoff unit's own testbench is the suite svd_cutoff.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 23
+     - The noise floor was the log2 code of the smallest eigenvalue, which an FP32 eigensolver does not
+       resolve. With N = 200, P = 20,480, rank-3 clutter, blood 50 dB lower over 20 ranks and noise 10 dB
+       below the blood, the noise eigenvalues (about 0.02 against lambda_0 near 1.4e6) lie below the solver's
+       error and scatter around zero. lambda_{N-1} is negative and maps to code 0, no rank passes, hi falls
+       to HI = 100, and 77 noise ranks enter the image (about -28 dB against the -50 dB target, where float64
+       gives hi = 23).
+     - high
+     - The floor is the larger of code(lambda_{N-1}) and code(lambda_0) - FLOOR_DEPTH, taken signed. The
+       specification states the solver's resolution, 2^-20 of lambda_0, and run is refused with FLOOR_DEPTH
+       above 320. hi is predicted from the scene only where the noise lies above the resolution, and at 50 dB
+       it is checked against the record.
+     - top_cutoff CutoffScene30dB, CutoffScene50dB, CutoffRefused; svd_cutoff floor_below_resolution,
+       negative_and_subnormal; model test_floor_term_signed, test_floor_with_negative_smallest_eigenvalue,
+       test_hi_predicted_at_30db, test_noise_below_resolution_at_50db
+   * - 24
+     - The record's eigenvalues could be overwritten before the record was written. With the filtered
+       ensemble on and the coefficient store in the A half of the Gram store, K = 20 coefficient rows overwrite
+       A[0,0] to A[19,19] in the first tile, the record written after the last tile carries coefficient bits as
+       eigenvalues, and the host's rerun of the decision gives another lo.
+     - high
+     - The scan copies the ranked eigenvalues into an array of its own (256 x 32 bits), and the record is
+       written from it. The scan reads the diagonal before the first projection pass of the job.
+     - top_cutoff CutoffFilteredK20
+   * - 25
+     - The phase magnitude overflowed at -pi. A column alternating in sign (blood at the aliasing velocity)
+       gives a real negative r_k, the CORDIC returns -32768, and a 16-bit absolute value returns -32768, which
+       fails the Doppler test while the host's rerun passes it, so the fastest blood rank is taken as clutter.
+     - low
+     - The magnitude is 17 bits wide and runs from 0 to 32768, in the RTL and in the model.
+     - svd_cutoff alternating_column; model test_phase_of_alternating_column_is_minus_pi

@@ -129,6 +129,55 @@ Ranking and selection
 
 The eigenvalues are read through the store's diagonal port in groups of 16 candidates. For a group the 16 candidate values are loaded, then every diagonal entry m is read once and compared with all 16 candidates in parallel. The rank of candidate k counts the entries greater than it, and an equal entry with a lower index. FP32 values are compared as integers after mapping the sign (negative values inverted, positive values with the top bit set, zero and subnormals as +0). Afterwards the candidates whose rank is in [lo, hi) are appended to the selected-column list, one per cycle. A group takes N + 38 cycles, so the whole ranking takes ceil(N/16)(N + 38) cycles (4,400 at N = 256).
 
+While the candidates of a group are appended, every candidate's rank is also written into two tables of
+max_frames 8-bit entries held in registers: the rank of each column and the column of each rank. The
+rank-to-column table is read by the cutoff unit. The column-to-rank table serves the selection at chosen
+cutoffs (section Adaptive cutoffs). Both are written for every job, and nothing reads them with the extension
+off.
+
+Adaptive cutoffs
+----------------
+
+With any test enable of the context set, the scheduler follows the ranking with a cutoff phase (PhaseCutoff),
+in which ysr_pd runs its cutoff unit (ysr_pd_cutoff, described in the adaptive cutoff section of this manual)
+and then selects the columns at the chosen cutoffs. The scheduler starts the Gram unit in projection mode at
+the end of ranking as without the extension, so the first tile is fetched during the cutoff phase, and holds
+it in its wait state with ``proj_hold`` until the phase ends. The image and the filtered ensemble are
+announced at the end of the cutoff phase, and ``record_start`` is pulsed to the cutoff unit in the same cycle.
+
+V reads of the Doppler pass. A request names two ranks and a frame. It is registered, the two ranks are
+looked up in the rank-to-column table, and the columns and the frame are registered into the projection read
+port of the store, with both rows set to the frame, as the projection reads them. The entries go through the
+16-bit conversion of the reconstruction (ysr_coef_convert with 15 fraction bits and the symmetric limit) and
+reach the unit ungated, six cycles after the request. The coefficient and reconstruction requests never come
+during the pass, because the Gram unit is held, and an assertion checks this.
+
+Eigenvalue reads of the scan. A rank is registered, looked up in the rank-to-column table and registered
+again as the address of the store's diagonal port, which ranking no longer uses. The eigenvalue reaches the
+unit four cycles after the request. The eigenvalues are read before the first projection pass of the job, so
+the coefficient store, which may reuse the A half of the Gram store, has not yet overwritten any of them.
+
+Selection at the chosen cutoffs. When the unit is done, ysr_pd_rank walks the columns 0 to N-1 at one per
+cycle, reads each column's rank from the column-to-rank table and appends the column to the selected-column
+list when its rank lies in [lo, hi). The table read is registered, and the append is made a cycle later. The
+list then holds the same columns in the same order as ranking would have appended them at fixed cutoffs lo and
+hi, so the projection, power, reconstruction and velocity are exactly those of a job with these fixed
+cutoffs. The walk takes N + 2 cycles. The cutoff phase therefore lasts ceil((LO_MAX - LO + 1)/2) N + 33
+cycles for the pass and 2N + 12 for the scan and the selection, with the six- and four-cycle read latencies
+above.
+
+Record. ysr_pd_image takes a third source, the record beats of the cutoff unit, once the power image and, when
+on, the velocity image have both given their last beat. Record beats come in groups of four like the others,
+carry ``record``, and the final one carries ``last``. With the extension on, ``last`` is not set on a power or
+velocity beat. The scheduler gives ``image_start_record`` and the beat count 4 ceil((64 + 8N) / 256) with the
+image start.
+
+Kill and run clear. A kill in the cutoff phase aborts it at once like any other phase, and the Gram unit's
+fetch of the first tile is cancelled with it. A run clear is taken at the end of the pass (``pass_done``) or
+at the end of the selection. No image or filtered ensemble has been announced in the cutoff phase, so neither
+is aborted. The chosen lo and hi are kept with the job and given to the registers (CUTOFF_CHOSEN) with
+``job_completed``. A job with every enable clear gives its fixed LO and HI there.
+
 Projection and power
 --------------------
 
@@ -205,7 +254,7 @@ Actions 2 to 4 wait until the trees have settled on the current values, which ta
 
 Bound. A context is selected only while it has the least value, so after its job its value exceeds the least value by at most the charge of one job. A lifted value is never above the least value, and retained values only fall under the subtraction. After the subtraction every value is therefore at most the largest job charge. A full-size job (N = 256, P = 32,768, 31 sweeps) takes fewer than 2^26 cycles and the largest stride is 2^16, so every value is below 2^42. Values are kept in 48 bits and the charge saturates.
 
-Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the end of the tile in use in the Gram and projection phases, and at once in the other phases. With either filter enable set, a tile of the projection phase ends when the last beat of its reconstruction has left (section Reconstruction). The filter settings of the context are latched with the rest of the job at selection. The filtered ensemble is announced with the image at the start of the projection phase, and the job ends when both its image and its filtered ensemble have left. An abort pulses the abort of each stream that was announced and has not ended. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
+Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking, the cutoff phase when the extension is on, and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the end of the tile in use in the Gram and projection phases, and at once in the other phases. With either filter enable set, a tile of the projection phase ends when the last beat of its reconstruction has left (section Reconstruction). The filter settings of the context are latched with the rest of the job at selection. The filtered ensemble is announced with the image at the start of the projection phase, and the job ends when both its image and its filtered ensemble have left. An abort pulses the abort of each stream that was announced and has not ended. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
 
 Budget
 ------
@@ -227,6 +276,9 @@ The budget below counts cycles of the engine per job. Tile fetch latency is hidd
    * - ranking
      - ceil(N/16)(N + 38)
      - 3,100
+   * - cutoff phase (extension on, LO_MAX - LO = 50)
+     - ceil((LO_MAX - LO + 1)/2) N + 2N + 45
+     - 5,645
    * - projection
      - T ceil(K/2) N
      - 6.4 M

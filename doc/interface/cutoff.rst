@@ -236,24 +236,25 @@ With the extension on, a job runs Gram accumulation, conversion and the Jacobi s
 pass, the scan, and then the projection phase. The tile reads of the first projection tile overlap the pass
 and the scan. The image start is announced when the projection phase starts, after the scan.
 
-The pass reads the vectors of two ranks per cycle, frames 0 to N-1 in order for each pair of ranks, and the
-scan takes one eigenvalue per cycle in rank order.
+The pass reads the vectors of two ranks per cycle, frames 0 to N-1 in order for each pair of ranks. The scan
+then takes one eigenvalue per cycle in rank order, and the column selection at the chosen cutoffs takes one
+column per cycle, in the same column order as at fixed cutoffs.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - phase
-     - cycles, from the end of ranking
+     - cycles
    * - Doppler pass
-     - ceil((LO_MAX - LO + 1) / 2) * N + Lp
-   * - scan
-     - N + Ls, after the pass
+     - ceil((LO_MAX - LO + 1) / 2) * N + 33, from the cycle after ranking ends
+   * - scan and selection
+     - 2N + 12, from the end of the pass to the first cycle of the projection phase
 
-Lp and Ls are the fixed latencies of the cutoff unit's pipelines, given in the cutoff section of the
-microarchitecture manual. At N = 200 and LO_MAX - LO = 50 the pass and scan take 5,400 cycles plus Lp and
-Ls, under 0.1% of a full-size job. The record adds record_bytes / 64 image beats. The pass and scan cycles
-are charged to the context's virtual time and counted in SVD_CYCLES like the rest of the job.
+At N = 200 and LO_MAX - LO = 50 the pass, scan and selection take 5,645 cycles, under 0.1% of a full-size
+job. The record adds record_bytes / 64 image beats at the end of the image, one beat in 11 cycles or faster.
+The pass and scan cycles are charged to the context's virtual time and counted in SVD_CYCLES like the rest of
+the job.
 
 Kill, run clear and reset
 -------------------------
