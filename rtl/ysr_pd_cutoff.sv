@@ -48,6 +48,9 @@ module ysr_pd_cutoff
   localparam int unsigned EntryIndexW = $clog2(EntriesPerBeat);
   localparam int unsigned HeaderBeats = RecordHeaderBytes / AxiStrbW;
   localparam int unsigned ThresholdW = LogCodeW + 1;
+  localparam int unsigned RecordAlignBytes = 256;
+  localparam int unsigned RecordAlignShift = $clog2(RecordAlignBytes);
+  localparam int unsigned RecordAlignBeats = RecordAlignBytes / AxiStrbW;
 
   typedef enum logic [3:0] {
     CutIdle,
@@ -77,6 +80,13 @@ module ysr_pd_cutoff
     logic last_pair;
     logic [IndexW-1:0] rank;
   } phase_tag_t;
+
+  // header and entries, padded to 256 bytes
+  function automatic logic [RecordBeatsW-1:0] record_beats(logic [FrameCountW-1:0] count);
+    int unsigned bytes;
+    bytes = RecordHeaderBytes + RecordEntryBytes * 32'(count) + RecordAlignBytes - 1;
+    return RecordBeatsW'((bytes >> RecordAlignShift) * RecordAlignBeats);
+  endfunction
 
   function automatic logic [LogCodeW-1:0] log_code(logic [Fp32W-1:0] value);
     if (value[Fp32W-1] || value[30:23] == '0) begin
@@ -478,7 +488,7 @@ module ysr_pd_cutoff
             hi_found_q <= 1'b0;
             lo_q <= clutter_on ? adapt.lo_max : lo_bound;
             hi_q <= hi_bound;
-            final_beat_q <= RecordBeatsW'(((32'(frames) + 39) >> 5) << 2) - 1'b1;
+            final_beat_q <= record_beats(frames) - 1'b1;
             state_q <= (lo_bound <= adapt.lo_max) ? CutPass : CutPassEnd;
           end else if (record_start && state_q != CutIdle) begin
             beat_q  <= '0;
