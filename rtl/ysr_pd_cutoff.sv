@@ -201,8 +201,9 @@ module ysr_pd_cutoff
     floor_limit_q <= (ThresholdW + 1)'(floor_q) + (ThresholdW + 1)'(adapt.noise_margin);
   end
 
-  // test stream over the arrays
+  // test stream over ranks LO to HI-1, the only ranks that a test can pick
   logic [FrameCountW-1:0] test_rank_q;
+  logic [FrameCountW-1:0] test_end_q;
   logic                   test_read;
   logic                   read_valid_q;
   logic [FrameCountW-1:0] read_rank_q;
@@ -285,7 +286,7 @@ module ysr_pd_cutoff
   logic [ PhaseDataW-1:0] t1_phase;
 
   always_ff @(posedge clk) begin
-    t1_last  <= read_rank_q == last_frame_q;
+    t1_last  <= read_rank_q == test_end_q;
     t1_rank  <= read_rank_q;
     t1_value <= eig_rdata;
     t1_phase <= phase_rdata;
@@ -402,6 +403,7 @@ module ysr_pd_cutoff
       load_rsp_q <= '0;
       load_valid_q <= 1'b0;
       test_rank_q <= '0;
+      test_end_q <= '0;
       read_valid_q <= 1'b0;
       read_rank_q <= '0;
       t1_valid <= 1'b0;
@@ -483,7 +485,8 @@ module ysr_pd_cutoff
             rsp_frame_q <= '0;
             load_req_q <= '0;
             load_rsp_q <= '0;
-            test_rank_q <= '0;
+            test_rank_q <= lo_bound;
+            test_end_q <= hi_bound - 1'b1;
             lo_found_q <= 1'b0;
             hi_found_q <= 1'b0;
             lo_q <= clutter_on ? adapt.lo_max : lo_bound;
@@ -527,7 +530,7 @@ module ysr_pd_cutoff
         end
         CutTest: begin
           test_rank_q <= test_rank_q + 1'b1;
-          if (test_rank_q == last_frame_q) begin
+          if (test_rank_q == test_end_q) begin
             state_q <= CutTestDrain;
           end
         end
@@ -580,6 +583,9 @@ module ysr_pd_cutoff
   start_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> state_q == CutIdle || state_q == CutDone || state_q == CutHold);
+
+  start_with_ordered_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> lo_bound < hi_bound && hi_bound <= frames);
 
   start_with_legal_bounds :
   assert property (@(posedge clk) disable iff (!rst_n)
