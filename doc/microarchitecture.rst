@@ -53,6 +53,8 @@ the skid buffer ``ysr_skid`` and the round robin arbiter ``ysr_rr_arb``.
 
 .. include:: design/svd.rst
 
+.. include:: design/cutoff.rst
+
 .. include:: design/jacobi.rst
 
 .. include:: design/models.rst
