@@ -596,7 +596,7 @@ module ysr_pd_cutoff
 
   pass_requests_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      v_req_valid |-> req_base_q <= lo_max_q && 32'(v_req_rank[1]) < 32'(frames_q));
+      v_req_valid |-> state_q == CutPass && req_base_q <= lo_max_q && 32'(v_req_rank[1]) < 32'(frames_q));
 
   load_requests_in_scan :
   assert property (@(posedge clk) disable iff (!rst_n) eig_req_valid |-> state_q == CutLoad && load_req_q < frames_q);

@@ -177,4 +177,4 @@ Responses of a cancelled pass or scan that arrive after the cancel are ignored o
 Timing
 ------
 
-``make synth TOP=ysr_pd_cutoff LIST=rtl/svd.f`` synthesizes the unit alone at full size with a copy of the top-level constraints (syn/ysr_pd_cutoff.sdc). The estimate meets 600 MHz with 4 ps to spare in 26,094 cells, of which 7,138 are registers and one is the eigenvalue macro, in 4,192.0 square micrometres. The latest path is a 16x16 product of stage 2 (``s1_before`` to ``s2_bc``). Synthesis trades spare time for area, and by its own estimate a build for speed would have some 390 ps to spare, so the small margin is not a sign of a long path.
+``make synth TOP=ysr_pd_cutoff LIST=rtl/svd.f`` synthesizes the unit alone at full size with a copy of the top-level constraints (syn/ysr_pd_cutoff.sdc). The estimate meets 600 MHz with 4 ps to spare in 26,094 cells, of which 7,138 are registers and one is the eigenvalue macro, in 4,192.0 square micrometres. The latest path is a 16x16 product of stage 2 (``s1_before`` to ``s2_bc``). Synthesis trades spare time for area, and its guess without wire loads gives some 390 ps to spare for a build for speed, so the small margin does not point to a long path.
