@@ -57,10 +57,8 @@ module ysr_pd_cutoff
     CutPass,
     CutPassDrain,
     CutPassEnd,
-    CutLoad,
-    CutLoadDrain,
-    CutTest,
-    CutTestDrain,
+    CutScan,
+    CutScanDrain,
     CutDone,
     CutHold,
     CutRecord
@@ -96,6 +94,7 @@ module ysr_pd_cutoff
   endfunction
 
   state_e                   state_q;
+  logic                     pass_over_q;
   logic                     extension_on;
   logic                     clutter_on;
   logic   [FrameCountW-1:0] frames_q;
@@ -158,34 +157,58 @@ module ysr_pd_cutoff
 
   assign phase_we = phase_valid && phase_tag.keep;
 
-  // eigenvalue load, ranks 0 to N-1 into the array
-  logic [FrameCountW-1:0] load_req_q;
-  logic [FrameCountW-1:0] load_rsp_q;
+  // eigenvalue reads: lambda_0 and lambda_{N-1} during the pass, so that the floor is known before the scan,
+  // then the scan of ranks 0 to N-1
+  logic                   in_pass;
+  logic                   in_scan;
+  logic                   end_req;
+  logic [            1:0] end_req_q;
+  logic [            1:0] end_rsp_q;
+  logic                   end_known;
+  logic [FrameCountW-1:0] scan_req_q;
+  logic [FrameCountW-1:0] scan_rsp_q;
+  logic                   eig_take;
   logic                   load_valid_q;
+  logic                   load_end_q;
+  logic                   load_first_q;
+  logic                   load_last_q;
   logic [FrameCountW-1:0] load_index_q;
   logic [      Fp32W-1:0] load_value_q;
-  logic                   load_end;
   logic [   LogCodeW-1:0] code_first_q;
   logic [   LogCodeW-1:0] code_last_q;
 
-  assign eig_req_valid = (state_q == CutLoad) && !cancel;
-  assign eig_req_rank = IndexW'(load_req_q);
-  assign load_end = load_valid_q && (load_index_q == last_frame_q);
+  assign in_pass = (state_q == CutPass) || (state_q == CutPassDrain);
+  assign in_scan = (state_q == CutScan) || (state_q == CutScanDrain);
+  assign end_req = in_pass && (end_req_q != 2'd2);
+  assign end_known = end_rsp_q == 2'd2;
+  assign eig_take = eig_rsp_valid && (in_pass || in_scan) && !cancel;
+
+  assign eig_req_valid = (end_req || state_q == CutScan) && !cancel;
+  always_comb begin
+    if (in_pass) begin
+      eig_req_rank = (end_req_q == '0) ? '0 : IndexW'(last_frame_q);
+    end else begin
+      eig_req_rank = IndexW'(scan_req_q);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (eig_rsp_valid) begin
-      load_index_q <= load_rsp_q;
+      load_end_q   <= !end_known;
+      load_first_q <= end_rsp_q == '0;
+      load_last_q  <= scan_rsp_q == last_frame_q;
+      load_index_q <= scan_rsp_q;
       load_value_q <= eig_rsp;
     end
-    if (load_valid_q && load_index_q == '0) begin
+    if (load_valid_q && load_end_q && load_first_q) begin
       code_first_q <= log_code(load_value_q);
     end
-    if (load_end) begin
+    if (load_valid_q && load_end_q && !load_first_q) begin
       code_last_q <= log_code(load_value_q);
     end
   end
 
-  // noise floor and its threshold, settled two cycles after the last load
+  // noise floor and its threshold, settled three cycles after the read of lambda_{N-1}
   logic signed [ThresholdW-1:0] deep_floor;
   logic        [  LogCodeW-1:0] floor_q;
   logic        [  ThresholdW:0] floor_limit_q;
@@ -201,14 +224,12 @@ module ysr_pd_cutoff
     floor_limit_q <= (ThresholdW + 1)'(floor_q) + (ThresholdW + 1)'(adapt.noise_margin);
   end
 
-  // test stream over ranks LO to HI-1, the only ranks that a test can pick
-  logic [FrameCountW-1:0] test_rank_q;
-  logic [FrameCountW-1:0] test_end_q;
-  logic                   test_read;
-  logic                   read_valid_q;
-  logic [FrameCountW-1:0] read_rank_q;
+  // the scan writes each eigenvalue into the array and reads the phase of its rank beside it
+  logic scan_write;
+  logic scan_read;
 
-  assign test_read = (state_q == CutTest) && !cancel;
+  assign scan_write = load_valid_q && !load_end_q;
+  assign scan_read  = in_scan && !cancel;
 
   // record reads
   logic                   fill_q;
@@ -231,24 +252,16 @@ module ysr_pd_cutoff
   logic [     AddrW-1:0] phase_addr;
   logic [PhaseDataW-1:0] phase_rdata;
 
-  assign eig_we = load_valid_q;
-  assign eig_en = load_valid_q || test_read || (fill_read && fill_rank_q < frames_q);
-  always_comb begin
-    if (load_valid_q) begin
-      eig_addr = AddrW'(load_index_q);
-    end else if (test_read) begin
-      eig_addr = AddrW'(test_rank_q);
-    end else begin
-      eig_addr = AddrW'(fill_rank_q);
-    end
-  end
+  assign eig_we   = scan_write;
+  assign eig_en   = scan_write || (fill_read && fill_rank_q < frames_q);
+  assign eig_addr = scan_write ? AddrW'(load_index_q) : AddrW'(fill_rank_q);
 
-  assign phase_en = phase_we || test_read || (fill_read && fill_rank_q < frames_q);
+  assign phase_en = phase_we || scan_read || (fill_read && fill_rank_q < frames_q);
   always_comb begin
     if (phase_we) begin
       phase_addr = AddrW'(phase_tag.rank);
-    end else if (test_read) begin
-      phase_addr = AddrW'(test_rank_q);
+    end else if (scan_read) begin
+      phase_addr = AddrW'(scan_rsp_q);
     end else begin
       phase_addr = AddrW'(fill_rank_q);
     end
@@ -278,7 +291,7 @@ module ysr_pd_cutoff
       .rdata(phase_rdata)
   );
 
-  // test stage 1: array words
+  // test stage 1: eigenvalue and phase of one rank
   logic                   t1_valid;
   logic                   t1_last;
   logic [FrameCountW-1:0] t1_rank;
@@ -286,9 +299,9 @@ module ysr_pd_cutoff
   logic [ PhaseDataW-1:0] t1_phase;
 
   always_ff @(posedge clk) begin
-    t1_last  <= read_rank_q == test_end_q;
-    t1_rank  <= read_rank_q;
-    t1_value <= eig_rdata;
+    t1_last  <= load_last_q;
+    t1_rank  <= load_index_q;
+    t1_value <= load_value_q;
     t1_phase <= phase_rdata;
   end
 
@@ -391,6 +404,7 @@ module ysr_pd_cutoff
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= CutIdle;
+      pass_over_q <= 1'b0;
       frames_q <= '0;
       last_frame_q <= '0;
       lo_bound_q <= '0;
@@ -399,13 +413,11 @@ module ysr_pd_cutoff
       req_frame_q <= '0;
       rsp_base_q <= '0;
       rsp_frame_q <= '0;
-      load_req_q <= '0;
-      load_rsp_q <= '0;
+      end_req_q <= '0;
+      end_rsp_q <= '0;
+      scan_req_q <= '0;
+      scan_rsp_q <= '0;
       load_valid_q <= 1'b0;
-      test_rank_q <= '0;
-      test_end_q <= '0;
-      read_valid_q <= 1'b0;
-      read_rank_q <= '0;
       t1_valid <= 1'b0;
       t2_valid <= 1'b0;
       t3_valid <= 1'b0;
@@ -426,7 +438,6 @@ module ysr_pd_cutoff
     end else if (cancel) begin
       state_q <= CutIdle;
       load_valid_q <= 1'b0;
-      read_valid_q <= 1'b0;
       t1_valid <= 1'b0;
       t2_valid <= 1'b0;
       t3_valid <= 1'b0;
@@ -434,10 +445,8 @@ module ysr_pd_cutoff
       fill_q <= 1'b0;
       fill_valid_q <= 1'b0;
     end else begin
-      load_valid_q <= eig_rsp_valid && (state_q == CutLoad || state_q == CutLoadDrain);
-      read_valid_q <= test_read;
-      read_rank_q <= test_rank_q;
-      t1_valid <= read_valid_q;
+      load_valid_q <= eig_take;
+      t1_valid <= scan_write;
       t2_valid <= t1_valid;
       t3_valid <= t2_valid;
       fill_valid_q <= fill_read;
@@ -454,8 +463,15 @@ module ysr_pd_cutoff
         end
       end
 
-      if (eig_rsp_valid && (state_q == CutLoad || state_q == CutLoadDrain)) begin
-        load_rsp_q <= load_rsp_q + 1'b1;
+      if (end_req && !cancel) begin
+        end_req_q <= end_req_q + 1'b1;
+      end
+      if (eig_take) begin
+        if (!end_known) begin
+          end_rsp_q <= end_rsp_q + 1'b1;
+        end else begin
+          scan_rsp_q <= scan_rsp_q + 1'b1;
+        end
       end
 
       if (t3_valid) begin
@@ -483,16 +499,17 @@ module ysr_pd_cutoff
             req_frame_q <= '0;
             rsp_base_q <= lo_bound;
             rsp_frame_q <= '0;
-            load_req_q <= '0;
-            load_rsp_q <= '0;
-            test_rank_q <= lo_bound;
-            test_end_q <= hi_bound - 1'b1;
+            end_req_q <= '0;
+            end_rsp_q <= '0;
+            scan_req_q <= '0;
+            scan_rsp_q <= '0;
             lo_found_q <= 1'b0;
             hi_found_q <= 1'b0;
             lo_q <= clutter_on ? adapt.lo_max : lo_bound;
             hi_q <= hi_bound;
             final_beat_q <= record_beats(frames) - 1'b1;
-            state_q <= (lo_bound <= adapt.lo_max) ? CutPass : CutPassEnd;
+            pass_over_q <= lo_bound > adapt.lo_max;
+            state_q <= (lo_bound <= adapt.lo_max) ? CutPass : CutPassDrain;
           end else if (record_start && state_q != CutIdle) begin
             beat_q  <= '0;
             state_q <= CutRecord;
@@ -511,30 +528,22 @@ module ysr_pd_cutoff
         end
         CutPassDrain: begin
           if (phase_valid && phase_tag.last_pair) begin
+            pass_over_q <= 1'b1;
+          end
+          if ((pass_over_q || (phase_valid && phase_tag.last_pair)) && end_known) begin
             state_q <= CutPassEnd;
           end
         end
         CutPassEnd: begin
-          state_q <= CutLoad;
+          state_q <= CutScan;
         end
-        CutLoad: begin
-          load_req_q <= load_req_q + 1'b1;
-          if (load_req_q == last_frame_q) begin
-            state_q <= CutLoadDrain;
+        CutScan: begin
+          scan_req_q <= scan_req_q + 1'b1;
+          if (scan_req_q == last_frame_q) begin
+            state_q <= CutScanDrain;
           end
         end
-        CutLoadDrain: begin
-          if (load_end) begin
-            state_q <= CutTest;
-          end
-        end
-        CutTest: begin
-          test_rank_q <= test_rank_q + 1'b1;
-          if (test_rank_q == test_end_q) begin
-            state_q <= CutTestDrain;
-          end
-        end
-        CutTestDrain: begin
+        CutScanDrain: begin
           if (t3_valid && t3_last) begin
             state_q <= CutDone;
           end
@@ -598,8 +607,12 @@ module ysr_pd_cutoff
   assert property (@(posedge clk) disable iff (!rst_n)
       v_req_valid |-> state_q == CutPass && req_base_q <= lo_max_q && 32'(v_req_rank[1]) < 32'(frames_q));
 
-  load_requests_in_scan :
-  assert property (@(posedge clk) disable iff (!rst_n) eig_req_valid |-> state_q == CutLoad && load_req_q < frames_q);
+  eigenvalue_requests_in_pass_and_scan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eig_req_valid |-> (in_pass && end_req_q < 2'd2) || (state_q == CutScan && scan_req_q < frames_q));
+
+  floor_known_before_scan :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == CutScan |-> end_known);
 
   phase_write_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n) phase_valid |-> state_q == CutPass || state_q == CutPassDrain);
