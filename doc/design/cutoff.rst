@@ -1,7 +1,7 @@
 Adaptive cutoff unit
 ====================
 
-The adaptive cutoff unit (ysr_pd_cutoff) chooses the blood subspace [lo, hi) of a job from the ranked eigenvalues and the Doppler content of the candidate eigenvectors, and later streams the job's cutoff record. ysr_pd starts it after ranking. The unit first runs the Doppler pass, which reads the V columns of the ranks LO to LO_MAX and turns the lag-one sum of each into a phase. It then runs the scan, which copies the eigenvalues into an array of its own and applies the three tests of the specification in one stream. The chosen lo and hi are presented with ``done``, and the record leaves on request from the two arrays, so it does not depend on the Gram store after ranking.
+The adaptive cutoff unit (ysr_pd_cutoff) chooses the blood subspace [lo, hi) of a job from the ranked eigenvalues and the Doppler content of the candidate eigenvectors, and later streams the job's cutoff record. ysr_pd starts it after ranking. The unit first runs the Doppler pass, which reads the V columns of the ranks LO to LO_MAX and turns the lag-one sum of each into a phase. It then runs the scan, which copies the eigenvalues into an array of its own and applies the three tests of the specification in the same stream. The chosen lo and hi are presented with ``done``, and the record leaves on request from the two arrays, so it does not depend on the Gram store after ranking.
 
 .. list-table::
    :header-rows: 1
@@ -47,7 +47,7 @@ Widths come from ysr_pkg and ysr_svd_pkg. The unit has no type parameters, so it
      - the two 16-bit entries (``iq16_t``), in request order at a fixed latency
    * - ``eig_req_valid``, ``eig_req_rank``
      - out
-     - one eigenvalue read by rank per cycle
+     - one eigenvalue read by rank per cycle: ranks 0 and N - 1 in the first two cycles of the pass, then ranks 0 to N - 1 in the scan
    * - ``eig_rsp_valid``, ``eig_rsp``
      - in
      - the FP32 eigenvalue, in request order at a fixed latency
@@ -98,9 +98,9 @@ The CORDIC is the velocity unit's ysr_cordic at an input width of 40 bits, with 
 Scan
 ----
 
-The scan runs in two streams. The load stream requests eigenvalues by rank from 0 to N - 1, one per cycle. Each response is registered and then written into the eigenvalue array at the next rank in arrival order, and the log2 codes of rank 0 and rank N - 1 are kept as they are written. The floor, max(code(lambda_{N-1}), code(lambda_0) - FLOOR_DEPTH) with the second term signed, and the limit floor + NOISE_MARGIN are registered over the next two cycles, before the test stream needs them.
+The floor needs code(lambda_0) and code(lambda_{N-1}), and the last of them would arrive only at the end of a scan in rank order. The unit therefore reads these two eigenvalues in the first two cycles of the Doppler pass, while the eigenvalue port is otherwise idle, and registers the floor, max(code(lambda_{N-1}), code(lambda_0) - FLOOR_DEPTH) with the second term signed, and the limit floor + NOISE_MARGIN over the next three cycles. The pass does not end before both reads have returned. An empty pass, with LO above LO_MAX, is possible only with every test disabled, and then ends when they have.
 
-The test stream reads the eigenvalue and phase arrays together for the ranks LO to HI - 1, one rank per cycle, because no test can pick a rank outside that range. It needs no search over an array:
+The scan requests the eigenvalues of ranks 0 to N - 1, one per cycle, and numbers the responses in arrival order. Each response is registered, written into the eigenvalue array at its rank in the next cycle, and passed on with the phase of the same rank, which is read from the phase array in the cycle of the response. The tests are decided in a pipeline with no search over an array:
 
 .. list-table::
    :header-rows: 1
@@ -108,10 +108,10 @@ The test stream reads the eigenvalue and phase arrays together for the ranks LO 
 
    * - stage
      - work
-   * - read
-     - both arrays addressed by rank
+   * - response
+     - eigenvalue registered, phase array read at the rank
    * - 1
-     - array words registered
+     - eigenvalue and phase registered, eigenvalue written into the array
    * - 2
      - code(lambda_k) from bits 30 to 19 (0 for a negative, zero or subnormal value), the 17-bit phase magnitude (0 outside [LO, LO_MAX]), rank windows
    * - 3
@@ -136,13 +136,13 @@ Arrays
      - organization
      - implementation at full size
    * - eigenvalues
-     - 256 x 32, single port, written by the load stream, read by the test stream and the record
+     - 256 x 32, single port, written by the scan, read by the record
      - ysr_ram_sp, one fakeram7_256x32 macro
    * - phases
-     - 256 x 16, single port, written by the CORDIC, read by the test stream and the record
+     - 256 x 16, single port, written by the CORDIC, read by the scan and the record
      - ysr_ram_sp, flip-flops (4,096 bits)
 
-The depth is ``Cfg.max_frames``. No array is read and written in the same cycle, because the pass, the load stream, the test stream and the record follow each other.
+The depth is ``Cfg.max_frames``. No array is read and written in the same cycle, because the pass, the scan and the record follow each other and the scan only writes the eigenvalue array and only reads the phase array.
 
 Cycle counts
 ------------
@@ -158,11 +158,13 @@ The figures are in cycles of the clock, for record_ready held high. Lv is the la
    * - first V request
      - 1
    * - ``pass_done``
-     - ceil((LO_MAX - LO + 1) / 2) x N + Lv + 27, which is 27 cycles after the last V response
-   * - first eigenvalue request
+     - ceil((LO_MAX - LO + 1) / 2) x N + Lv + 27, which is 27 cycles after the last V response, and Le + 4 for an empty pass
+   * - reads of lambda_0 and lambda_{N-1}
+     - 1 and 2
+   * - first scan request
      - ``pass_done`` + 1
    * - ``done``
-     - ``pass_done`` + N + (HI - LO) + Le + 6
+     - ``pass_done`` + N + Le + 5
    * - first record beat offered
      - ``record_start`` + 2
    * - header and zero beats
@@ -170,11 +172,11 @@ The figures are in cycles of the clock, for record_ready held high. Lv is the la
    * - data beats
      - 11 cycles each, ceil(N / 8) of them
 
-For N = 200, LO = 3, LO_MAX = 53 and HI = 100 the pass takes 26 x 200 + Lv + 27 cycles and the scan 200 + 97 + Le + 6, 5,530 + Lv + Le cycles in all. The record of N = 256 (36 beats) takes 360 cycles. The stream hold limit of the DMA counts only beats that are offered and refused, so the gaps between record beats do not count against it.
+For N = 200, LO = 3 and LO_MAX = 53 the pass takes 26 x 200 + Lv + 27 cycles and the scan 200 + Le + 5, 5,432 + Lv + Le cycles in all. The record of N = 256 (36 beats) takes 360 cycles. The stream hold limit of the DMA counts only beats that are offered and refused, so the gaps between record beats do not count against it.
 
-Responses of a cancelled pass or scan that arrive after the cancel are ignored only while the unit is idle. ysr_pd must therefore not start a new job's pass while responses of a cancelled one are in flight, which holds because every job ranks its eigenvalues first.
+The unit takes V responses only during the pass and eigenvalue responses only during the pass and the scan, so responses that arrive after a cancel are dropped while it is idle. ysr_pd must not start a new job while responses of a cancelled one are in flight, which holds because every job ranks its eigenvalues first.
 
 Timing
 ------
 
-``make synth TOP=ysr_pd_cutoff LIST=rtl/svd.f`` synthesizes the unit alone at full size with a copy of the top-level constraints (syn/ysr_pd_cutoff.sdc). The estimate meets 600 MHz with 4 ps to spare in 26,094 cells, of which 7,138 are registers and one is the eigenvalue macro, in 4,192.0 square micrometres. The latest path is a 16x16 product of stage 2 (``s1_before`` to ``s2_bc``). Synthesis trades spare time for area, and its guess without wire loads gives some 390 ps to spare for a build for speed, so the small margin does not point to a long path.
+``make synth TOP=ysr_pd_cutoff LIST=rtl/svd.f`` synthesizes the unit alone at full size with a copy of the top-level constraints (syn/ysr_pd_cutoff.sdc). On the RTL with a second scan stream over the array, before the floor reads moved into the pass, the estimate met 600 MHz with 4 ps to spare in 26,094 cells, of which 7,138 are registers and one is the eigenvalue macro, in 4,192.0 square micrometres. The latest path was a 16x16 product of stage 2 (``s1_before`` to ``s2_bc``). Synthesis trades spare time for area, and its guess without wire loads gives some 390 ps to spare for a build for speed, so the small margin does not point to a long path.
