@@ -139,7 +139,7 @@ Adaptive cutoffs
 ----------------
 
 With any test enable of the context set, the scheduler follows the ranking with a cutoff phase (PhaseCutoff),
-in which ysr_pd runs its cutoff unit (ysr_pd_cutoff, described in the adaptive cutoff section of this manual)
+in which ysr_pd runs its cutoff unit (section Adaptive cutoff unit)
 and then selects the columns at the chosen cutoffs. The scheduler starts the Gram unit in projection mode at
 the end of ranking as without the extension, so the first tile is fetched during the cutoff phase, and holds
 it in its wait state with ``proj_hold`` until the phase ends. The image and the filtered ensemble are
