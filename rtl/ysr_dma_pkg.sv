@@ -23,8 +23,6 @@ package ysr_dma_pkg;
   localparam int unsigned StreamHoldMax = 256;
   localparam int unsigned StatusVelocitySkipped = 27;
   localparam int unsigned StatusRecordSkipped = 28;
-  // beats of a cutoff record, counted as the SVD engine announces them
-  localparam int unsigned RecordBeatsW = 6;
   localparam logic [2:0] BeatSize = 3'd6;
   localparam logic [2:0] WordSize = 3'd2;
 

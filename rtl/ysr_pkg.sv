@@ -400,6 +400,9 @@ package ysr_pkg;
     logic [AxiDataW-1:0] data;
   } tile_rsp_t;
 
+  // beats of a cutoff record on the image stream
+  localparam int unsigned RecordBeatsW = 6;
+
   // a velocity beat goes behind the power image; power and velocity beats keep their own order, and the beats of a cutoff record follow both
   typedef struct packed {
     ctx_t ctx;
