@@ -417,3 +417,18 @@ def test_quantized_phases_near_float64():
     reference = cutoff.float64_phases(vectors, 0, 8)
     for rank in range(9):
         assert cutoff.phase_distance(exact[rank], int(np.floor(reference[rank] + 0.5))) <= 2, rank
+
+
+def test_phase_bounds():
+    rng = np.random.default_rng(6)
+    ensemble = cutoff.scene(256, 16, rng, clutter_rank=2, blood_db=30.0, blood_rank=3)
+    values, vectors = cutoff.float64_curve(ensemble)
+    bounds = cutoff.phase_bounds(values, vectors, 0, 4, sweeps=6, offdiag=0.0)
+    # the clutter ranks are 6 dB apart and have a bound, the weaker blood ranks 2 dB apart have none
+    assert 2 < bounds[0] < bounds[1] < 100
+    assert bounds[3] is None
+    # equal eigenvalues have no bound
+    tied = cutoff.phase_bounds(np.array([4.0, 2.0, 2.0, 1.0]), np.eye(4, dtype=complex), 0, 3, 1, 0.0)
+    assert tied[1] is None and tied[2] is None
+    # an off-diagonal remainder as large as the gap leaves no bound
+    assert cutoff.phase_bounds(values, vectors, 0, 0, 6, offdiag=values[0])[0] is None

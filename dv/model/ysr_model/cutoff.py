@@ -309,6 +309,33 @@ def float64_phases(vectors, lo_bound, lo_max):
     return phases
 
 
+UNIT_ROUNDOFF = 2.0 ** -24
+
+
+def phase_bounds(values, vectors, lo_bound, lo_max, sweeps, offdiag):
+    # per candidate rank, the bound in LSB of the record's phase against the float64 phase, or None where the
+    # gap or the lag-one product is too small for one; values and vectors from float64_curve
+    frames = values.size
+    padded = frames + frames % 2
+    norm = float(np.max(np.abs(values)))
+    eigen_error = 8 * sweeps * padded * UNIT_ROUNDOFF * norm + padded * offdiag
+    residual = 16 * sweeps * padded * UNIT_ROUNDOFF * norm + padded * offdiag
+    bounds = {}
+    for rank in range(lo_bound, min(lo_max, frames - 1) + 1):
+        others = np.delete(values, rank)
+        gap = float(np.min(np.abs(others - values[rank]))) - 2 * eigen_error if others.size else float("inf")
+        column = vectors[:, rank]
+        rho = abs(np.sum(column[1:] * column[:-1].conj()))
+        if gap <= 0:
+            bounds[rank] = None
+            continue
+        error = np.sqrt(2 * padded) * residual / gap + 8 * sweeps * padded * UNIT_ROUNDOFF
+        distance = error + np.sqrt(2 * frames) * 2.0 ** -15
+        spread = distance * (2 + distance)
+        bounds[rank] = None if spread >= rho else 2 + PHASE_PI / np.pi * np.arcsin(spread / rho)
+    return bounds
+
+
 @dataclass
 class Prediction:
     lo: int
