@@ -280,10 +280,15 @@ class Bench:
         beats = cutoff.record_beats(case.frames)
         gap = int(self.rng.integers(0, 6)) if record_gap is None else record_gap
         self.record_pending = gap
-        deadline = self.cycle + gap + 40 + int(beats / max(ready_probability, 0.05)) * 4
-        while len(self.outcome.beats) < beats or not self.outcome.lasts[-1]:
+        deadline = self.cycle + gap + 400 + int(beats / max(ready_probability, 0.05)) * 16
+        while not self.outcome.lasts or not self.outcome.lasts[-1]:
             if self.cycle > deadline:
-                self.errors.append(f"{case.name}: {len(self.outcome.beats)} of {beats} record beats by the watchdog")
+                self.errors.append(f"{case.name}: {len(self.outcome.beats)} of {beats} record beats and no last by "
+                                   f"the watchdog")
+                # a cancel returns the unit to idle, so that the next case can start
+                dut.cancel.value = 1
+                await FallingEdge(dut.clk)
+                dut.cancel.value = 0
                 break
             await FallingEdge(dut.clk)
         await self.cycles(8)

@@ -273,21 +273,30 @@ async def record_backpressure(dut):
     bench.finish("record_backpressure")
 
 
-@cocotb.test()
-async def pass_and_scan_cycles(dut):
-    bench = await start(dut, 15)
+async def phase_cycles(dut, label, limit, seed):
+    bench = await start(dut, seed)
     rng = bench.rng
-    shapes = ((200, 0, 50), (200, 10, 10), (32, 0, 31), (8, 1, 1), (2, 0, 1), (256, 0, 255), (17, 4, 9))
-    for frames, lo, lo_max in shapes:
-        case = scene_case(rng, frames, lo, frames, full_adapt(lo_max), f"cycles N = {frames}, {lo} to {lo_max}",
-                          clutter_rank=1)
+    shapes = ((200, 0, 50, 200), (200, 10, 10, 200), (200, 0, 50, 100), (32, 0, 31, 32), (8, 1, 1, 8), (2, 0, 1, 2),
+              (256, 0, 255, 256), (17, 4, 9, 12))
+    for frames, lo, lo_max, hi in shapes:
+        case = scene_case(rng, frames, lo, hi, full_adapt(lo_max), f"cycles N = {frames}, LO {lo}, LO_MAX {lo_max}, "
+                          f"HI {hi}", clutter_rank=1)
         outcome = await run_and_check(bench, case)
         dut._log.info(f"{case.name}: pass {outcome.pass_cycles} cycles, scan {outcome.scan_cycles} cycles")
-    for label, limit in (("pass", PASS_LATENCY_LIMIT), ("scan", SCAN_LATENCY_LIMIT)):
-        values = bench.latencies.get(label, set())
-        dut._log.info(f"{label} latency beyond the specification's figure and the memory: {sorted(values)}")
-        if len(values) != 1:
-            bench.errors.append(f"{label} latency not fixed: {sorted(values)}")
-        elif limit is not None and max(values) > limit:
-            bench.errors.append(f"{label} latency {max(values)} above {limit}")
-    bench.finish("pass_and_scan_cycles")
+    values = bench.latencies.get(label, set())
+    dut._log.info(f"{label} cycles beyond the specification's count and the memory's latency: {sorted(values)}")
+    if len(values) != 1:
+        bench.errors.append(f"{label} latency not fixed: {sorted(values)}")
+    elif limit is not None and max(values) > limit:
+        bench.errors.append(f"{label} latency {max(values)} above {limit}")
+    bench.finish(f"{label}_cycles")
+
+
+@cocotb.test()
+async def pass_cycles(dut):
+    await phase_cycles(dut, "pass", PASS_LATENCY_LIMIT, 15)
+
+
+@cocotb.test()
+async def scan_cycles(dut):
+    await phase_cycles(dut, "scan", SCAN_LATENCY_LIMIT, 16)
