@@ -37,6 +37,14 @@ specification (section Fixed decisions) bit for bit and is vectorized with numpy
        branch words and command pointers, appending a block to a program, ring frame addresses, window test,
        velocity image and filtered block packing, image buffer outcome with velocity, filtered program fill
      - exact
+   * - ``cutoff``
+     - the 12-bit log2 code of FP32 bits, the 16-bit conversion of eigenvector columns, the exact lag-one
+       product and its ideal phase, the three tests and the decision, the set of decisions that phases within
+       2 LSB can give, the refusal rule, the register words, the cutoff record (build, parse and check), the
+       image buffer outcome with a record, the pass requests and cycle counts, and a float64 chain that
+       predicts lo and hi from the eigenvalues and eigenvectors of a scene with the margin of every deciding
+       test, with the phase bound of section Phase accuracy of the chapter Adaptive cutoffs
+     - decision, code, layout and outcome exact, phases and prediction float64
    * - ``ingress``
      - pairing of the packets seen on the RF stream with the grants seen on the fire port (section Channel
        data stream of the specification): packet ends, the grant a packet takes, the cycle in which every
@@ -581,6 +589,182 @@ dropped.
 The model tests ``test_filtered_conjugate_one_pixel`` (fault 16), ``test_filtered_end_drops_rest_of_job``
 (fault 15), ``test_extension_load_figures`` (fault 17) and ``test_image_outcome_with_velocity`` (fault 18)
 check the same rules on the model itself.
+
+Adaptive cutoffs
+~~~~~~~~~~~~~~~~
+
+The model module ``cutoff`` implements the chapter Adaptive cutoffs. The decision is an exact function of the
+eigenvalue bits and the phases, so a record written by the design is checked by rerunning the decision on it.
+The phases of the design come from a CORDIC that may be 2 LSB away from the ideal rounding, so a decision that
+rests on a phase within 2 LSB of the Doppler threshold can go either way. The unit tests therefore require the
+design's lo and hi to equal the decision rerun on its own record exactly, and to lie in the set of decisions
+that the ideal phases, each moved by up to 2 LSB, can give. Scenes with a predicted outcome are built so that
+every deciding test is clear of its threshold, and a test fails its setup when a scene is not.
+
+The scenes hold clutter of a known rank (groups of static targets, each group with its own slow cosine
+envelope over the ensemble and a common drift of 0.003 cycles per frame), blood tones of a known rank with
+distinct Doppler shifts of 0.12 to 0.42 cycles per frame, and noise. The clutter depth threshold is set
+halfway between the last clutter rank and the first blood rank of the float64 curve, and the Doppler
+threshold at 1,600 (0.05 pi).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - quantity
+     - limit
+   * - lo and hi of the ports or of CUTOFF_CHOSEN
+     - equal to the record's lo and hi
+   * - record's lo and hi
+     - equal to the decision rerun on the record's eigenvalues and phases with the job's settings
+   * - record's phases in the unit
+     - within 2 LSB of the ideal phase of the exact lag-one product, exactly 0 where that product is zero
+       and outside [LO, LO_MAX]
+   * - record's phases at the top level
+     - within the bound of section Phase accuracy for every rank that has one, with S the sweep limit and the
+       off-diagonal measure taken as JACOBI_TOLERANCE x trace
+   * - record's eigenvalues at the top level
+     - within 8 S N' u x ||G||_2 + N' x JACOBI_TOLERANCE x trace of the float64 eigenvalues
+   * - lo at 50 dB clutter-to-blood, lo and hi at 30 dB with the noise 10 dB below the blood
+     - equal to the float64 prediction, with margins of at least 16 code units (depth), 256 LSB (Doppler)
+       and 8 code units (floor)
+   * - power image
+     - NRMSE at most -50 dB against the float64 reference at the record's lo and hi
+   * - pass and scan cycles in the unit
+     - ceil((LO_MAX - LO + 1) / 2) x N and N, each plus one latency that is the same for every job
+   * - cycles a job gains with the extension
+     - at least the pass count and at most the pass and scan counts, the record's beats and 64 cycles for
+       the latencies, which the microarchitecture manual does not yet state
+
+The unit suite ``svd_cutoff`` (``dv/cutoff``) drives ``ysr_pd_cutoff`` alone. The testbench answers V requests
+with the 16-bit entries of a case and eigenvalue requests with its FP32 bits, each after a fixed latency (3 and
+2 cycles unless stated), and takes record beats with a random ready. Every job is checked for the request
+order (rank pairs from LO, frames 0 to N-1, one request per cycle), the eigenvalue requests 0 to N-1, the
+record against the model's layout byte for byte, the beat count and ``last``, a beat held while ready is low,
+and the limits above. Cases come from the float64 chain of synthetic scenes or from random unitary matrices
+with chosen eigenvalue bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - test
+     - what it checks
+     - design review faults
+   * - lo_at_lo_max
+     - LO = LO_MAX at 0, 3 and 7
+     -
+   * - lo_max_last_frame
+     - LO_MAX = N - 1 at N = 9, 16 and 64, with odd and even candidate counts, no rank passing and a scene
+     -
+   * - two_frames
+     - N = 2 with every enable combination
+     -
+   * - tied_and_repeated_eigenvalues
+     - codes tied at the depth threshold, and four ranks sharing each eigenvalue
+     -
+   * - negative_and_subnormal
+     - negative, subnormal, signed zero, infinite and NaN eigenvalue bits, a negative lambda_0
+     -
+   * - all_zero_ensemble
+     - zero eigenvalues and vectors: lo = LO_MAX with the Doppler test, lo = LO with the depth test at depth 0
+     -
+   * - rank_one_above_rank
+     - rank-one clutter with LO = 3
+     -
+   * - alternating_column
+     - a column alternating in sign at rank 2 and 3 (phase -pi) passes thresholds 32,767 and 32,768
+     - 21
+   * - each_test_alone_and_together
+     - the seven enable combinations on 30 dB scenes at N = 16 and 32
+     -
+   * - floor_below_resolution
+     - N = 200 with the noise eigenvalues scattered around zero and a negative lambda_{N-1}: hi = 23 from
+       lambda_0 - FLOOR_DEPTH
+     - 19
+   * - random_cases, random_cases_slow_memory
+     - 60 and 30 random cases over enables, bounds and thresholds, memory latency 1 and 6 cycles, ready at 1,
+       0.6, 0.5 or 0.2
+     -
+   * - cancel_in_pass_and_scan
+     - cancel at several points of the pass and of the scan, no request, pass_done or done after it, then a
+       clean job
+     -
+   * - record_backpressure
+     - N = 24, 25, 40 and 256 with ready probabilities down to 0.05
+     -
+   * - pass_cycles, scan_cycles
+     - cycle counts of eight shapes up to N = 256 against the figures above
+     -
+
+The top-level suite ``top_cutoff`` (``dv/top/test_top_cutoff.py``, helpers in ``dv/top/cutoff_top.py``) uses
+16x16 grids at N = 16 and 8x8 grids at N = 8 to 32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - test
+     - what it checks
+     - design review faults
+   * - CutoffScene50dB
+     - rank-3 clutter with blood 50 dB below, depth and Doppler tests, two jobs: lo as predicted from float64,
+       the record, phases within their bound, the power image, CUTOFF_CHOSEN, RECORDS_SKIPPED
+     -
+   * - CutoffScene30dB
+     - rank-2 clutter, blood 30 dB below and noise 10 dB below the blood, all three tests: lo and hi as
+       predicted
+     - 19
+   * - CutoffRerunFixed
+     - the extension with the filtered ensemble and velocity, then the same scene in another context with LO
+       and HI fixed at the recorded values: power image, velocity image and filtered blocks bit-identical,
+       filtered samples and velocity against float64 at the recorded cutoffs
+     -
+   * - CutoffOffIdentical
+     - every enable clear and the other cutoff registers set, beside a context with them at reset, both
+       with the filtered ensemble and velocity: image buffers, filtered blocks and statuses identical,
+       nothing behind the images, CUTOFF_CHOSEN equal to LO and HI
+     -
+   * - CutoffRecordSkipped
+     - buffers that take everything, the images but not the record, the power image alone and less: status
+       bits 27 and 28, RECORDS_SKIPPED 3, VELOCITIES_SKIPPED 1, the causes, nothing behind the images
+     -
+   * - CutoffRefused
+     - LO_MAX below LO, LO_MAX at or above HI and FLOOR_DEPTH 321 refused with REFUSE_CAUSE exactly CUTOFF,
+       and the same values accepted where the rule does not apply
+     -
+   * - CutoffClearInPass, CutoffClearInScan, CutoffKillInPass, CutoffKillInScan
+     - N = 32 with LO_MAX - LO = 31. The abort is placed from the first tile read of the projection, which
+       starts with the pass: a run clear a third of the pass count or the pass count and 40 cycles later, and
+       a kill by an error response to that read returned as late. No image write, no job done, CUTOFF_CHOSEN
+       unchanged, then a clean job of another context
+     -
+   * - CutoffResetInPass
+     - reset a third into the pass, CUTOFF_ADAPT read in the first cycle after it, every cutoff register at its
+       reset value, then a clean job of another context
+     -
+   * - CutoffRandom
+     - three rounds over enables, bounds, thresholds, velocity and the filtered ensemble: record, status,
+       power image where the selected ranks are resolved, CUTOFF_CHOSEN
+     -
+   * - CutoffCycles
+     - SVD_CYCLES of one job with the extension against the same job without it, N = 32, LO_MAX - LO = 15
+     -
+   * - CutoffFilteredK20
+     - N = 24 with K = 20 and the filtered ensemble: lo, hi, eigenvalues of the record against float64,
+       filtered samples and velocity
+     - 20
+   * - CutoffBesideOthers
+     - contexts 2 and 3 alone, then beside context 1 with all three tests: their image buffers unchanged, the
+       record and image of context 1
+     -
+
+Cover points ``top.cutoff.enable`` (the eight enable combinations), ``top.cutoff.outcome`` (predicted,
+consistent, skipped, refused, aborted, identical) and ``top.cutoff.abort`` (kill and run clear in the pass
+and in the scan, reset in the pass) are sampled by the top-level tests. The unit suite writes
+``cutoff.unit.enable``, ``cutoff.unit.lo`` (lo at LO, between, LO_MAX passing, LO_MAX with no rank
+passing, fixed), ``cutoff.unit.hi``, ``cutoff.unit.abort`` and the cross of enable and lo to its own files,
+which the coverage report does not merge. The model tests are ``dv/model/test_cutoff.py``.
 
 Group counters
 --------------

@@ -35,6 +35,8 @@ PROOFS = {
                unmatched=["*rd_decode", "*table_rd_valid", "*host_rd_valid", "*host_rd_is_window", "*host_rd_word",
                           "*host_issue", "*host_issued_q", "*host_is_window_q", "*host_word_q", "*rd_done", "*rd_data"]
                + [f"u_regs.{name}" for name in REGS_ALIASES], depth=2, fallback="abc pdr"),
+    # the floor is the larger of two codes, so the comparison decides nothing when they are equal
+    "43": dict(top="ysr_pd_cutoff", filelist="rtl/svd.f", blackbox=["ysr_ram*"], depth=2),
 }
 
 
