@@ -24,11 +24,6 @@ Failing tests
        passes at 0.49 x 2^-8 pi. The cause has not been analysed. The integer chain can miss the limit at this
        size from the formats alone (phase limit on small grids below), and the eigenvectors of the solver add
        their own error.
-   * - ``svd_cutoff`` scan_cycles
-     - The scan of the cutoff unit takes N + (HI - LO) cycles plus a fixed latency, where section Job timing of
-       the chapter Adaptive cutoffs gives N + Ls. At N = 200, LO = 0 and HI = 200 it takes 407 cycles from
-       pass_done to done with eigenvalues returned 2 cycles after their request (``dv/run.py svd_cutoff``).
-       The pass matches its figure with a fixed latency of 27 cycles beyond the memory's.
    * - ``dma`` test_slow_w_channel_frame_image
      - A frame and an image are each cut after 259 refused cycles, so FRAMES_DROPPED and IMAGES_DROPPED count
        one each. Their context is at its write limit of 2 in these cycles, but no burst of theirs waits to be

@@ -631,15 +631,18 @@ threshold at 1,600 (0.05 pi).
    * - power image
      - NRMSE at most -50 dB against the float64 reference at the record's lo and hi
    * - pass and scan cycles in the unit
-     - ceil((LO_MAX - LO + 1) / 2) x N and N, each plus one latency that is the same for every job
+     - ceil((LO_MAX - LO + 1) / 2) x N + Lv + 27 from start to pass_done and N + Le + 5 from pass_done to
+       done, the figures of the cutoff section of the microarchitecture manual, with Lv and Le the latencies
+       of the V and eigenvalue reads
    * - cycles a job gains with the extension
-     - at least the pass count and at most the pass and scan counts, the record's beats and 64 cycles for
-       the latencies, which the microarchitecture manual does not yet state
+     - at least ceil((LO_MAX - LO + 1) / 2) x N and at most the pass (that count and 33), the scan and
+       selection (2N + 12) and 11 cycles for each record beat
 
 The unit suite ``svd_cutoff`` (``dv/cutoff``) drives ``ysr_pd_cutoff`` alone. The testbench answers V requests
 with the 16-bit entries of a case and eigenvalue requests with its FP32 bits, each after a fixed latency (3 and
 2 cycles unless stated), and takes record beats with a random ready. Every job is checked for the request
-order (rank pairs from LO, frames 0 to N-1, one request per cycle), the eigenvalue requests 0 to N-1, the
+order (rank pairs from LO, frames 0 to N-1, one request per cycle), the eigenvalue requests (ranks 0 and
+N - 1 during the pass for the floor, then 0 to N-1 one per cycle after pass_done), the
 record against the model's layout byte for byte, the beat count and ``last``, a beat held while ready is low,
 and the limits above. Cases come from the float64 chain of synthetic scenes or from random unitary matrices
 with chosen eigenvalue bits.

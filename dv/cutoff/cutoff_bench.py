@@ -119,8 +119,9 @@ class Bench:
         self.cycle = 0
         self.errors = []
         self.ready_probability = 1.0
-        self.v_pipe = deque([None] * (v_latency - 1))
-        self.eig_pipe = deque([None] * (eig_latency - 1))
+        # a latency counts from the cycle of the request to the cycle of its response
+        self.v_pipe = deque([None] * v_latency)
+        self.eig_pipe = deque([None] * eig_latency)
         self.latencies = {}
         self.outcome = Outcome()
         self.start_cycle = None
@@ -128,6 +129,7 @@ class Bench:
         self.record_pending = None
         self.held = None
         self.stray_done = 0
+        self.start_request = False
 
     async def reset(self):
         dut = self.dut
@@ -153,6 +155,12 @@ class Bench:
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
+            # start is driven here, so that its cycle and every sampled event share one count
+            dut.start.value = 0
+            if self.start_request:
+                dut.start.value = 1
+                self.start_cycle = self.cycle
+                self.start_request = False
             self._serve_v()
             self._serve_eig()
             self._watch_events()
@@ -257,10 +265,10 @@ class Bench:
         dut.lo_bound.value = case.lo_bound
         dut.hi_bound.value = case.hi_bound
         dut.adapt.value = case.adapt.packed()
-        dut.start.value = 1
-        self.start_cycle = self.cycle
-        await FallingEdge(dut.clk)
-        dut.start.value = 0
+        self.start_cycle = None
+        self.start_request = True
+        while self.start_cycle is None:
+            await FallingEdge(dut.clk)
 
         limit = cutoff.pass_cycles(case.frames, case.lo_bound, case.adapt.lo_max) + case.frames + WATCHDOG_SLACK
         phase_start = self.start_cycle
@@ -325,9 +333,16 @@ class Bench:
         if len(outcome.v_requests) != len(expected_requests) or seen != expected_requests:
             problems.append(f"{name}: pass requests {outcome.v_requests[:6]}... ({len(outcome.v_requests)}), "
                             f"expected {expected_requests[:6]}... ({len(expected_requests)})")
-        if outcome.eig_requests != list(range(case.frames)):
-            problems.append(f"{name}: scan requests {outcome.eig_requests[:8]}... ({len(outcome.eig_requests)})")
-        for label, request_cycles in (("pass", outcome.v_request_cycles), ("scan", outcome.eig_request_cycles)):
+        # lambda_0 and lambda_{N-1} are read during the pass for the floor, then every rank in the scan
+        early = [rank for rank, cycle in zip(outcome.eig_requests, outcome.eig_request_cycles)
+                 if self.pass_done_cycle is None or cycle <= self.pass_done_cycle]
+        scan = [(rank, cycle) for rank, cycle in zip(outcome.eig_requests, outcome.eig_request_cycles)
+                if self.pass_done_cycle is not None and cycle > self.pass_done_cycle]
+        if early != [0, case.frames - 1]:
+            problems.append(f"{name}: eigenvalue requests during the pass {early[:8]}, expected [0, N - 1]")
+        if [rank for rank, _ in scan] != list(range(case.frames)):
+            problems.append(f"{name}: scan requests {[rank for rank, _ in scan][:8]}... ({len(scan)})")
+        for label, request_cycles in (("pass", outcome.v_request_cycles), ("scan", [cycle for _, cycle in scan])):
             if request_cycles and request_cycles[-1] - request_cycles[0] != len(request_cycles) - 1:
                 problems.append(f"{name}: {label} requests not one per cycle")
 
@@ -369,6 +384,11 @@ class Bench:
                 outcome.pass_cycles - cutoff.pass_cycles(case.frames, case.lo_bound, case.adapt.lo_max)
                 - self.v_latency)
             self.latencies.setdefault("scan", set()).add(outcome.scan_cycles - case.frames - self.eig_latency)
+            # the first V request, the two floor reads and the first scan request, counted from start
+            marks = (outcome.v_request_cycles[:1], outcome.eig_request_cycles[:2], [cycle for _, cycle in scan][:1])
+            self.latencies.setdefault("marks", set()).add(
+                (tuple(cycle - self.start_cycle for cycle in marks[0] + marks[1]),
+                 marks[2][0] - self.pass_done_cycle if marks[2] else None))
         cover_case(case, outcome.lo, outcome.hi, outcome.aborted)
         self.errors += problems
         return problems

@@ -5,9 +5,10 @@ from cutoff_bench import Bench, Case, cover_case, random_vectors, scene_case, ve
 from ysr_model import cutoff
 from ysr_model.cutoff import Adapt
 
-# the pass and scan latencies of the unit alone, without the memories' own latency
-PASS_LATENCY_LIMIT = None
-SCAN_LATENCY_LIMIT = None
+# cycles of the pass beyond ceil((LO_MAX - LO + 1) / 2) x N + Lv, and of the scan beyond N + Le, from the
+# cycle counts of the cutoff unit's design description
+PASS_LATENCY = 27
+SCAN_LATENCY = 5
 
 
 def full_adapt(lo_max, clutter_depth=96, threshold=3000, floor_depth=320, noise_margin=24):
@@ -230,7 +231,7 @@ async def floor_below_resolution(dut):
 
 @cocotb.test()
 async def random_cases(dut):
-    bench = await start(dut, 11, v_latency=1, eig_latency=1)
+    bench = await start(dut, 11, v_latency=0, eig_latency=0)
     for index in range(60):
         case = random_case(bench.rng, f"random {index}")
         await run_and_check(bench, case, ready_probability=float(bench.rng.choice([1.0, 0.6, 0.2])))
@@ -285,18 +286,21 @@ async def phase_cycles(dut, label, limit, seed):
         dut._log.info(f"{case.name}: pass {outcome.pass_cycles} cycles, scan {outcome.scan_cycles} cycles")
     values = bench.latencies.get(label, set())
     dut._log.info(f"{label} cycles beyond the specification's count and the memory's latency: {sorted(values)}")
-    if len(values) != 1:
-        bench.errors.append(f"{label} latency not fixed: {sorted(values)}")
-    elif limit is not None and max(values) > limit:
-        bench.errors.append(f"{label} latency {max(values)} above {limit}")
+    if values != {limit}:
+        bench.errors.append(f"{label} latency {sorted(values)}, expected {limit}")
+    marks = bench.latencies.get("marks", set())
+    dut._log.info(f"first V request and floor reads after start, first scan request after pass_done: {marks}")
+    if marks != {((1, 1, 2), 1)}:
+        bench.errors.append(f"request cycles {sorted(marks)}, expected V and lambda_0 at 1, lambda_(N-1) at 2 "
+                            f"and the scan from pass_done + 1")
     bench.finish(f"{label}_cycles")
 
 
 @cocotb.test()
 async def pass_cycles(dut):
-    await phase_cycles(dut, "pass", PASS_LATENCY_LIMIT, 15)
+    await phase_cycles(dut, "pass", PASS_LATENCY, 15)
 
 
 @cocotb.test()
 async def scan_cycles(dut):
-    await phase_cycles(dut, "scan", SCAN_LATENCY_LIMIT, 16)
+    await phase_cycles(dut, "scan", SCAN_LATENCY, 16)

@@ -14,8 +14,10 @@ from ysr_model.cutoff import Adapt
 DEPTH_MARGIN = 16
 DOPPLER_MARGIN = 256
 FLOOR_MARGIN = 8
-# cycles the pass and scan may take beyond the counts of the specification, for the pipeline latencies Lp and Ls
-PIPELINE_ALLOWANCE = 64
+# the pass takes its count and 33 cycles, the scan and selection 2N + 12, and a record beat at most 11 cycles
+PASS_EXTRA = 33
+SCAN_EXTRA = 12
+RECORD_BEAT_CYCLES = 11
 
 
 class CutoffTopTest(CutoffMixin, TopTest):
@@ -434,7 +436,8 @@ class CutoffCycles(CutoffTopTest):
             await self.recover(setup)
         extra = figures[0] - figures[1]
         least = cutoff.pass_cycles(32, 0, 15)
-        most = cutoff.pass_cycles(32, 0, 15) + cutoff.scan_cycles(32) + cutoff.record_beats(32) + PIPELINE_ALLOWANCE
+        most = (cutoff.pass_cycles(32, 0, 15, PASS_EXTRA) + 2 * 32 + SCAN_EXTRA
+                + RECORD_BEAT_CYCLES * cutoff.record_beats(32))
         self.logger.info(f"SVD_CYCLES {figures[0]} with the extension, {figures[1]} without, {extra} more; "
                          f"allowed {least} to {most}")
         if not least <= extra <= most:
