@@ -4,13 +4,15 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from cutoff_top import (IRQ_RECORD_SKIPPED, IRQ_RUN_REFUSED, REFUSE_CUTOFF, CutoffMixin, CutoffScene, adapt_for_scene,
-                        cover_cutoff_abort, cover_cutoff_outcome, cutoff_setup, predict_scene)
+                        cover_cutoff_abort, cover_cutoff_outcome, cutoff_setup, predict_scene, scene_ensemble)
 from filtered import IRQ_VELOCITY_SKIPPED, rebuild_images, with_filter
 from regmap import DEAD_BIT, EVENT_DATA_READ, REGMAP, RUN_BIT
 from tb import TopTest
-from ysr_model import cutoff, memory
+from ysr_model import cutoff, memory, svd
 from ysr_model.cutoff import Adapt
 
+# rank-2 clutter, blood 30 dB below and noise 10 dB below the blood, every rank above the solver's resolution
+RESOLVED_SCENE = dict(clutter_rank=2, clutter_to_blood_db=30.0, noise=100.0)
 DEPTH_MARGIN = 16
 DOPPLER_MARGIN = 256
 FLOOR_MARGIN = 8
@@ -18,6 +20,12 @@ FLOOR_MARGIN = 8
 PASS_EXTRA = 33
 SCAN_EXTRA = 12
 RECORD_BEAT_CYCLES = 11
+
+
+def scene_shift(scene, setup):
+    # filter shift from the blood level at the cutoffs that float64 predicts
+    prediction = predict_scene(scene, setup)
+    return svd.blood_level_shift(scene_ensemble(scene, setup, 0), prediction.lo, prediction.hi)
 
 
 class CutoffTopTest(CutoffMixin, TopTest):
@@ -116,9 +124,10 @@ class CutoffRerunFixed(CutoffTopTest):
     # recorded cutoffs in another context: every output bit-identical
     async def scenario(self):
         adaptive = cutoff_setup(0, frames=16, lo=0, hi=16, velocity=True)
-        scene = CutoffScene(self.seed, adaptive, clutter_rank=3)
-        adaptive.adapt = adapt_for_scene(scene, adaptive, 3, lo_max=8, floor=True, noise_margin=16)
-        with_filter(adaptive, shift=6)
+        scene = CutoffScene(self.seed, adaptive, **RESOLVED_SCENE)
+        adaptive.adapt = adapt_for_scene(scene, adaptive, 2, lo_max=8, floor=True, noise_margin=40)
+        shift = scene_shift(scene, adaptive)
+        with_filter(adaptive, shift=shift)
         frames = await self.run_cutoff_jobs(adaptive, 1, scene)
         chosen = self.check_cutoff_jobs(adaptive, frames, 1)[0]
         await self.recover(adaptive)
@@ -126,8 +135,8 @@ class CutoffRerunFixed(CutoffTopTest):
             return
 
         fixed = cutoff_setup(1, frames=16, lo=chosen[0], hi=chosen[1], velocity=True)
-        with_filter(fixed, shift=6)
-        same = CutoffScene(self.seed, adaptive, clutter_rank=3)
+        with_filter(fixed, shift=shift)
+        same = CutoffScene(self.seed, adaptive, **RESOLVED_SCENE)
         await self.run_cutoff_jobs(fixed, 1, same)
         image_bytes = memory.image_bytes(adaptive.pixels) + memory.velocity_bytes(adaptive.pixels)
         first = self.memory.read_bytes(adaptive.images[0].address, image_bytes)
@@ -333,7 +342,6 @@ class AbortTest(CutoffTopTest):
         await self.recover(setup, dead=self.kind == "kill")
         cover_cutoff_abort(f"{self.kind}_{self.phase}")
         cover_cutoff_outcome("aborted")
-        self.memory.windows.pop(0, None)
         self.setups.pop(0)
         await self.one_clean_job(1)
 
@@ -385,7 +393,6 @@ class CutoffResetInPass(AbortTest):
                 self.errors.append(f"{name} = {value:#x} after reset")
         cover_cutoff_abort("reset_pass")
         self.setups.pop(0)
-        self.memory.windows.pop(0, None)
         await self.one_clean_job(2)
 
 
@@ -452,8 +459,9 @@ class CutoffFilteredK20(CutoffTopTest):
     async def scenario(self):
         setup = cutoff_setup(0, frames=24, cols=8, rows=8, lo=2, hi=24, velocity=True,
                              adapt=Adapt(depth=True, lo_max=4, clutter_depth=4095))
-        with_filter(setup, shift=5)
-        scene = CutoffScene(self.seed, setup, clutter_rank=2)
+        scene = CutoffScene(self.seed, setup, **RESOLVED_SCENE)
+        ensemble = scene_ensemble(scene, setup, 0)
+        with_filter(setup, shift=svd.blood_level_shift(ensemble, 4, 24))
         frames = await self.run_cutoff_jobs(setup, 1, scene)
         chosen = self.check_cutoff_jobs(setup, frames, 1)[0]
         if chosen is not None:
