@@ -59,14 +59,15 @@ Targets not met
        ysr_bf_datapath). The run was stopped after 58 minutes in the placement of ysr_delay_gen, because the shared
        machine ran the layout flow several times slower than before (ysr_bf_datapath 19.5 minutes against 3.1) and
        ysr_pd could not have been finished in the time left. ysr_delay_gen, ysr_rf_store and ysr_pd keep their
-       layouts under the earlier port constraints. ysr_gram has not been laid out since the Gram write-back and the
-       accumulators were split. ``make pnr`` has not been run to its end, and ysr_svd and ``ysr_top`` are not laid
-       out whole.
+       layouts under the earlier port constraints. ysr_gram was laid out after the run by its own target on the
+       same RTL, and passes every check. ``make pnr`` has not been run to its end, and ysr_svd and ``ysr_top`` are not laid out
+       whole.
    * - hold buffers of the unit layouts
      - The target is a share under 5% of the cells of every unit. ysr_rf_ingress has 512 hold buffers (6.0%), each
        between two registers joined by one inverter, where the skew between leaves of the tree and the 20 ps hold
-       uncertainty exceed the delay of the flop (``make pnr``). ysr_dma (16,224, 9.7%), ysr_gram (28,840, 8.1%),
-       ysr_pd (113,243 in its second run) and ysr_jacobi (92,052, 12.2%) have not been laid out since the port change, and the hold buffers of
+       uncertainty exceed the delay of the flop (``make pnr``). ysr_gram has 1,819 (0.5%) against 28,840 before
+       (``make -f tools/pnr.mk pnr-unit-ysr_gram``). ysr_dma (16,224, 9.7%), ysr_pd (113,243 in its second run) and
+       ysr_jacobi (92,052, 12.2%) have not been laid out since the port change, and the hold buffers of
        ysr_delay_gen and ysr_rf_store have not been counted (timing chapter, section Layout results).
    * - layout of ysr_jacobi
      - At 4 lanes the unit is routed with no violation and is equal to its RTL, but setup misses by 152.3 ps

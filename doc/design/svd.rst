@@ -260,11 +260,11 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - 0
      - svd, CornerTest
    * - SVD cycles served, weights 1:2:4:8, 330 jobs (N = 8, H = 4, 8x8 grid, sweep limit 2)
-     - 0.0667, 0.1332, 0.2670, 0.5331
+     - 0.0667, 0.1332, 0.2667, 0.5334
      - 1/15, 2/15, 4/15, 8/15 within 5%
      - svd_fairness, FairnessTest
    * - share of a weight-1 context that runs dry after each job, against weight 8
-     - 0.1150
+     - 0.1108
      - 1/9 within 25%
      - svd_fairness, IntermittentTest
    * - jobs of two weight-1 contexts in the 20 jobs after one restarts

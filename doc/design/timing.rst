@@ -526,23 +526,21 @@ the cells, but a share above the target does not fail the unit.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives the last routed run of each unit that met every condition of routing and timing.
-ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched, ysr_regs, ysr_bf_datapath and ysr_compound come from the run of
-``make pnr`` described below, with the minimum port delays at the reference flop. The other rows
-were laid out before that change, each by its own target, and their hold buffers (marked with an asterisk) were
-added under the earlier port constraints. ysr_rf_store and ysr_pd were run by ``make -f tools/pnr.mk
-pnr-unit-UNIT LAYOUT_CORES=3``, ysr_pd on the RTL with the reconstruction and the velocity unit, and ysr_dma by
-``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4`` on the RTL with the filtered program and stream and the
-pipelined late paths of the DMA engine. ysr_gram was run by ``make -f tools/pnr.mk pnr-unit-ysr_gram
-LAYOUT_CORES=4`` on the RTL with the split multiply array and the reconstruction, before the Gram write-back
-and the accumulators were split. ysr_delay_gen comes from the earlier run of ``make pnr``. The hold
-buffers of ysr_dma and ysr_gram are those recorded for the run in the table, those of ysr_pd are from its
-second run, and the others were not counted. ysr_jacobi is routed but misses timing (section Layouts that miss).
-Cells are standard cells after repair (port and hold buffers included, fillers, taps and decaps left out). Hold
-buffers are the cells that hold repair added, with their share of the cells, and the target for every unit is
-a share under 5%. Area is the standard-cell area and the die area in square micrometres. Slack is in
-picoseconds after extraction of the routed layout. The run time is that of the layout flow from floorplan to
-final report, on three or four cores of a shared machine.
+The table gives the last routed run of each unit that met every condition of routing and timing. ysr_rf_ingress,
+ysr_fire_sched, ysr_svd_sched, ysr_regs, ysr_bf_datapath and ysr_compound come from the run of ``make pnr``
+described below, with the minimum port delays at the reference flop, and ysr_gram from its own target after that
+run (``make -f tools/pnr.mk pnr-unit-ysr_gram LAYOUT_CORES=4``) on the same RTL. The other rows were laid out
+before that change, each by its own target, and their hold buffers (marked with an asterisk) were added under the
+earlier port constraints. ysr_rf_store and ysr_pd were run by ``make -f tools/pnr.mk pnr-unit-UNIT
+LAYOUT_CORES=3``, ysr_pd on the RTL with the reconstruction and the velocity unit, and ysr_dma by ``make -f
+tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4`` on the RTL with the filtered program and stream and the pipelined
+late paths of the DMA engine. ysr_delay_gen comes from the earlier run of ``make pnr``. The hold buffers of ysr_dma
+are those recorded for the run in the table, those of ysr_pd are from its second run, and the others were not
+counted. ysr_jacobi is routed but misses timing (section Layouts that miss). Cells are standard cells after repair
+(port and hold buffers included, fillers, taps and decaps left out). Hold buffers are the cells that hold repair
+added, with their share of the cells, and the target for every unit is a share under 5%. Area is the standard-cell
+area and the die area in square micrometres. Slack is in picoseconds after extraction of the routed layout. The run
+time is that of the layout flow from floorplan to final report, on three or four cores of a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -681,17 +679,17 @@ final report, on three or four cores of a shared machine.
      - 13,224
      - 3.9
    * - ysr_gram
-     - 354,698
-     - 28,840 (8.1%)*
+     - 345,258
+     - 1,819 (0.5%)
      - 32
-     - 33,801 / 88,512
-     - +31.8
-     - +7.8
-     - +249.1
-     - +42.0
+     - 33,133 / 91,255
+     - +49.4
+     - +9.4
+     - +205.9
+     - +19.4
      - 0
-     - 275,200
-     - 11.5
+     - 256,832
+     - 31.8
 
 ``make pnr LAYOUT_CORES=4`` was run once after the port change, with ``LAYOUT_UNITS`` set to every unit of the
 layout build but ysr_dma and ysr_jacobi, which are laid out by their own targets. Every unit of the run came from
@@ -699,10 +697,10 @@ the RTL of commit 5ac4dc8. ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched, ysr_co
 ysr_bf_datapath each passed routing, timing, the equivalence check and the reset check. The run was stopped after
 58 minutes in the placement of ysr_delay_gen, because the machine was shared by many other jobs and the layout flow
 ran several times slower than before (19.5 minutes for ysr_bf_datapath against 3.1), so ysr_pd could not have been
-finished in the time left. ysr_delay_gen, ysr_rf_store, ysr_gram and ysr_pd were therefore not reached. ysr_gram
-has not been laid out with the split Gram write-back and the new port constraints. The earlier run of ``make pnr``,
-under the earlier port constraints, was stopped after 23.5 minutes in the synthesis of ysr_gram, and ``make pnr``
-has not yet been run to its end.
+finished in the time left. ysr_delay_gen, ysr_rf_store, ysr_gram and ysr_pd were therefore not reached in it.
+ysr_gram was then laid out alone by its own target on the same RTL (end of section Layouts that miss). The earlier
+run of ``make pnr``, under the earlier port constraints, was stopped after 23.5 minutes in the synthesis of
+ysr_gram, and ``make pnr`` has not yet been run to its end.
 
 Of the six units of the run, only ysr_rf_ingress misses the target for hold buffers, with 512 (6.0%). Each of
 its buffers sits between a bit of ``beat_data`` and the same bit of ``wr_data``, two registers joined by one
@@ -1031,16 +1029,26 @@ fakeram7_256x32 macros, in 37,560.2 square micrometres, against 742,166 cells at
 with 1 ps to spare by its estimate, and the latest path runs in the multiply array from ``s2_high_im`` into
 ``s3_im``.
 
-The layout of the 16-pixel build was run twice by ``make -f tools/pnr.mk pnr-unit-ysr_gram LAYOUT_CORES=4``.
-The first run, on the RTL before the split multiply array and the reconstruction, was routed with no
-violation, met setup with 10.9 ps to spare at WC (``acc_high_im`` of a projection accumulator) and hold with
-5.8 ps at BC, and was equal to its RTL, but failed the reset check on two data outputs (section Reset from an
-unknown state). The second run, on the RTL with both changes, passes and gives the figures of the layout
-results table. Its synthesis step gives 193,345 cells, of which 26,168 are registers, in 38,539.4 square
-micrometres, and meets the clock with 11 ps to spare by its estimate. The flow adds 28,840 hold buffers. The
-latest path at WC runs from the high half of a projection accumulator (``acc_high_re``) to the output
-``proj_acc``, and hold at BC is tightest into the write data of a tile buffer macro. The layout flow took 11.5
-minutes at a peak of 3.7 GB, and the whole target 15 minutes.
+The layout of the 16-pixel build was run twice by ``make -f tools/pnr.mk pnr-unit-ysr_gram LAYOUT_CORES=4``. The
+first run, on the RTL before the split multiply array and the reconstruction, was routed with no violation, met
+setup with 10.9 ps to spare at WC (``acc_high_im`` of a projection accumulator) and hold with 5.8 ps at BC, and was
+equal to its RTL, but failed the reset check on two data outputs (section Reset from an unknown state). The second
+run, on the RTL with both changes, passed every check. Its synthesis step gives 193,345 cells, of which 26,168 are
+registers, in 38,539.4 square micrometres, and meets the clock with 11 ps to spare by its estimate. The flow adds
+28,840 hold buffers. The latest path at WC runs from the high half of a projection accumulator (``acc_high_re``) to
+the output ``proj_acc``, and hold at BC is tightest into the write data of a tile buffer macro. The layout flow
+took 11.5 minutes at a peak of 3.7 GB, and the whole target 15 minutes.
+
+A third run, on the RTL with the split Gram write-back and the accumulator stage and with the minimum port delays
+at the reference flop, gives the figures of the layout results table. Its synthesis step gives 201,267 cells, of
+which 29,073 are registers, in 39,757.3 square micrometres, and meets the clock with 3 ps to spare by its estimate.
+The flow adds 1,819 hold buffers (0.5% of the cells), against 28,840 in the second run, and 351 of them at clock
+tree synthesis. The latest path at WC runs from a pixel operand into a low partial product of stage 1 (``s0_xr`` to
+``s1_low``), and hold at BC is tightest from the low half of the write-back into the Gram write data
+(``rmw_low_im`` to ``g_wr_data``). The layout flow took 31.8 minutes at a peak of 3.6 GB on a machine loaded well
+beyond its cores. The routed netlist is equal to its RTL and leaves reset with every output known but ``g_wr_data`` and
+``proj_acc``, which are listed as data. The whole target took 40 minutes, with
+6.3 GB in its largest step.
 
 Netlist of the reduced top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
