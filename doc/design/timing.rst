@@ -1046,9 +1046,8 @@ The flow adds 1,819 hold buffers (0.5% of the cells), against 28,840 in the seco
 tree synthesis. The latest path at WC runs from a pixel operand into a low partial product of stage 1 (``s0_xr`` to
 ``s1_low``), and hold at BC is tightest from the low half of the write-back into the Gram write data
 (``rmw_low_im`` to ``g_wr_data``). The layout flow took 31.8 minutes at a peak of 3.6 GB on a machine loaded well
-beyond its cores. The routed netlist is equal to its RTL and leaves reset with every output known but ``g_wr_data`` and
-``proj_acc``, which are listed as data. The whole target took 40 minutes, with
-6.3 GB in its largest step.
+beyond its cores. The routed netlist is equal to its RTL and leaves reset with every output known but ``g_wr_data``
+and ``proj_acc``, which are listed as data. The whole target took 40 minutes, with 6.3 GB in its largest step.
 
 Netlist of the reduced top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
