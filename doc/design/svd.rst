@@ -164,7 +164,7 @@ list then holds the same columns in the same order as ranking would have appende
 hi, so the projection, power, reconstruction and velocity are exactly those of a job with these fixed
 cutoffs. The walk takes N + 2 cycles. The cutoff phase therefore lasts ceil((LO_MAX - LO + 1)/2) N + 33
 cycles for the pass and 2N + 12 for the scan and the selection, with the six- and four-cycle read latencies
-above.
+above. Both figures are checked at N = 8, LO = 0 and LO_MAX = 3 by the suite svd_cutoff_smoke.
 
 Record. ysr_pd_image takes a third source, the record beats of the cutoff unit, once the power image and, when
 on, the velocity image have both given their last beat. Record beats come in groups of four like the others,
