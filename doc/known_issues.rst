@@ -130,12 +130,6 @@ Deviations from the plan
        is dropped or cut after 256 cycles, so one context cannot hold the shared frame and image streams. The
        rule was added after the plan review and has not been through a review of its own. The limit is a
        constant, not a register.
-   * - cutoff record at the top level
-     - ysr_top announces the record (``image_start_record`` and its beat count) and takes record skips on
-       ``irq_record_skipped``, but the image program of the DMA engine in this state neither reads the record
-       flag nor reports a skip, so ``irq_record_skipped`` is tied low and an image with a record is written as
-       if its record beats were power beats. With every cutoff test off no record is sent and the top is
-       unchanged. The DMA side of the record is a separate piece of work.
    * - column-to-rank table and selection walk
      - Besides the rank-to-column table of the plan, ranking keeps the rank of every column (max_frames x 8
        bits in registers), and a walk of N + 2 cycles after the scan appends the columns of ranks [lo, hi) in

@@ -7,5 +7,3 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule UNUSEDPARAM -file "*/ysr_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/ysr_regmap_pkg.sv"
 
-// the image program reads no record flag, since it does not take cutoff records
-lint_off -rule UNUSEDSIGNAL -file "*/ysr_dma_image.sv" -match "*Bits of signal are not used: 'image_beat'*"
