@@ -81,8 +81,9 @@ Targets not met
        could not run to its end on the loaded build machine. The estimate is about 40 minutes (test plan,
        section Run time). The best measured figure is the ``svd`` suite, whose nine tests ran on its plain
        build in 628 s with two processes (``dv/run.py svd --jobs 2``). The runner splits no further than one
-       test per process, and IntermittentTest of ``svd_fairness`` took 1,466 s alone under a load of about 20
-       (``dv/run.py svd_fairness``), well past ten minutes. The time of the top-level tests alone is unknown.
+       test per process, and FairnessTest and IntermittentTest of ``svd_fairness`` took 1,677 s and 1,466 s
+       under a load of about 20 (``dv/run.py svd_fairness --jobs 2``), well past ten minutes. The time of the
+       top-level tests alone is unknown.
    * - cycle watchdogs
      - The waits of the tests of ``svd`` and ``svd_filtered`` stop at about three times the cycles they take,
        and at no less than 2,000 cycles. Those of ``svd_fairness`` keep their limits of up to 3,000,000 cycles,

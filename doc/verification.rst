@@ -1449,8 +1449,9 @@ described in section Filtered ensemble and velocity. All 22 proofs and cover run
 One simulator process per test in ``dv/run.py``, the wait limits of ``svd`` and ``svd_filtered`` and the
 check that the power Doppler units are idle at every Gram start came after that run. With them,
 ``dv/run.py svd svd_filtered`` passes apart from the known failure FilteredSmallGridTest, and ``common_fifo``
-and ``common_skid`` pass. In ``svd_fairness`` IntermittentTest passes with the idle check (312,426 cycles in
-1,466 s under a load of about 20, the longest single test seen), and FairnessTest has not been run to its end.
+and ``common_skid`` pass, and so does ``svd_fairness`` (``dv/run.py svd_fairness --jobs 2``, 1,699 s). Its
+FairnessTest (408,840 cycles, 1,677 s under a load of about 20) and IntermittentTest (312,426 cycles, 1,466 s)
+are the longest single tests seen.
 ``make test``, ``make coverage`` and ``make mutants`` have not been run as a whole with these changes.
 
 The slow suites were run by name on earlier versions. FairnessSvd and FairnessSvdFiltered of ``top_targets``
