@@ -24,6 +24,27 @@ Failing tests
        passes at 0.49 x 2^-8 pi. The cause has not been analysed. The integer chain can miss the limit at this
        size from the formats alone (phase limit on small grids below), and the eigenvectors of the solver add
        their own error.
+   * - ``top_cutoff`` CutoffRerunFixed, CutoffRandom
+     - With FILTER.VELOCITY set the cutoff record is not found at record_offset = frame_bytes +
+       velocity_bytes. On a 16x16 grid at N = 16 with both FILTER enables and all three tests, in a buffer of
+       exactly frame_bytes + velocity_bytes + record_bytes, the status reads complete with res_count 0 but the
+       word N of the record (byte 1,544) reads 0. In CutoffRandom (8x8 grids, velocity on in all three rounds)
+       that word reads FP32-like data in the first image of each context and 0 in the second. The records of
+       CutoffScene50dB and CutoffScene30dB (velocity off) are correct. The cause has not been analysed.
+   * - ``top_cutoff`` CutoffOffIdentical
+     - Contexts 0 and 1 run the same scene on 8x8 grids with both FILTER enables. Context 0 writes its 16
+       frames, context 1 does not within 200,000 cycles after that. The cause has not been analysed, and it
+       may lie in the test.
+   * - ``top_cutoff`` CutoffRecordSkipped
+     - Five jobs into buffers that take everything, the images but not the record, the power image alone and
+       less: the cycle watchdog (400,000 cycles) stops the test before 40 frames and five jobs. The cause has
+       not been analysed. A buffer that does not take the record must still take its beats, and a stalled
+       record stream would hold the ring.
+   * - ``top_cutoff`` CutoffCycles
+     - One job at N = 32 with LO_MAX - LO = 15 counts 19,979 SVD_CYCLES with the extension and 20,182 in
+       another context without it on the same frames, 203 fewer, where the figures of section Job timing give
+       256 to 453 more. The two jobs must differ outside the pass and scan, so the comparison does not measure
+       them alone. The cause has not been analysed.
    * - ``dma`` test_slow_w_channel_frame_image
      - A frame and an image are each cut after 259 refused cycles, so FRAMES_DROPPED and IMAGES_DROPPED count
        one each. Their context is at its write limit of 2 in these cycles, but no burst of theirs waits to be
@@ -274,6 +295,10 @@ Planted faults
 
 The 35 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, five later draws over the
 filtered stream, the reconstruction and the velocity unit, and replacements for rows whose lines were removed)
-are all of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``. Rows 9, 15 and 25 are proved
+are all of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``. Rows 42 to 44 are drawn
+over the cutoff unit (unit cutoff, suite svd_cutoff), which is not yet listed there. Rows 42 and 44 were
+killed by ``svd_cutoff`` on the unit before its scan became one stream and have not been run again since.
+Row 43 changes a comparison that picks the larger of two codes, and it is proved equivalent on the present
+unit by ``scripts/eqy_mutant.py 43`` (2,013 s). Rows 9, 15 and 25 are proved
 equivalent and rows 21 and 30 are waived with their reasons. The reasoning of row 30 predates the
 reconstruction path and has not been checked again against it.

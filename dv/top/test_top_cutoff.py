@@ -321,6 +321,9 @@ class AbortTest(CutoffTopTest):
         if self.kind == "clear":
             await ClockCycles(self.dut.clk, max(0, delay - (self.memory.cycle - first)))
             await self.host.stop(0)
+            # a grant presented before the stop stays up until the board takes it
+            self.board.hold = False
+            self.board.stop_after.clear()
 
             async def inactive():
                 return not (await self.host.control(0))["active"]
