@@ -24,22 +24,30 @@ Failing tests
        passes at 0.49 x 2^-8 pi. The cause has not been analysed. The integer chain can miss the limit at this
        size from the formats alone (phase limit on small grids below), and the eigenvectors of the solver add
        their own error.
-   * - ``top_cutoff`` CutoffRerunFixed, CutoffRandom
+   * - ``top_cutoff`` CutoffRerunFixed, CutoffRandom, CutoffFilteredK20
      - With FILTER.VELOCITY set the cutoff record is not found at record_offset = frame_bytes +
        velocity_bytes. On a 16x16 grid at N = 16 with both FILTER enables and all three tests, in a buffer of
        exactly frame_bytes + velocity_bytes + record_bytes, the status reads complete with res_count 0 but the
        word N of the record (byte 1,544) reads 0. In CutoffRandom (8x8 grids, velocity on in all three rounds)
        that word reads FP32-like data in the first image of each context and 0 in the second. The records of
-       CutoffScene50dB and CutoffScene30dB (velocity off) are correct. The cause has not been analysed.
-   * - ``top_cutoff`` CutoffOffIdentical
+       CutoffScene50dB and CutoffScene30dB (velocity off) are correct. In CutoffFilteredK20 (N = 24, K = 20)
+       the word N reads 0 as well, so the check of review fault 20 did not get past the record. The cause has
+       not been analysed.
+   * - ``top_cutoff`` CutoffOffIdentical, CutoffBesideOthers
      - Contexts 0 and 1 run the same scene on 8x8 grids with both FILTER enables. Context 0 writes its 16
-       frames, context 1 does not within 200,000 cycles after that. The cause has not been analysed, and it
-       may lie in the test.
+       frames, context 1 does not within 200,000 cycles after that. In CutoffBesideOthers context 1 (N = 16,
+       all three tests) does not write its 32 frames within 200,000 cycles beside contexts 2 and 3, after
+       their solo runs passed. Context 1 alone completes its job in the abort tests. The cause has not been
+       analysed, and it may lie in the tests.
    * - ``top_cutoff`` CutoffRecordSkipped
      - Five jobs into buffers that take everything, the images but not the record, the power image alone and
        less: the cycle watchdog (400,000 cycles) stops the test before 40 frames and five jobs. The cause has
        not been analysed. A buffer that does not take the record must still take its beats, and a stalled
        record stream would hold the ring.
+   * - ``top_cutoff`` CutoffClearInPass, CutoffClearInScan
+     - Both failed in the one run of the suite because the test kept the board from taking a grant presented
+       before the run clear, so ACTIVE stayed set. The test now releases the board at the clear, as the other
+       run clear tests do. The corrected tests have not been run to the end.
    * - ``top_cutoff`` CutoffCycles
      - One job at N = 32 with LO_MAX - LO = 15 counts 19,979 SVD_CYCLES with the extension and 20,182 in
        another context without it on the same frames, 203 fewer, where the figures of section Job timing give

@@ -762,6 +762,16 @@ The top-level suite ``top_cutoff`` (``dv/top/test_top_cutoff.py``, helpers in ``
        record and image of context 1
      -
 
+In ``dv/run.py svd_cutoff`` all 16 tests pass in 256 s, with the pass at exactly its count + Lv + 27 and the
+scan at N + Le + 5 for every shape. In ``dv/run.py top_cutoff`` (1,827 s of simulation for the 15 tests, on
+the RTL with the cutoff phase in the SVD engine and the record path of the DMA engine) CutoffScene50dB and
+CutoffScene30dB, CutoffRefused, CutoffKillInPass, CutoffKillInScan and CutoffResetInPass pass. At 50 dB both
+jobs choose lo = 3 as predicted, with margins of 108 code units (depth) and 1,088 LSB (Doppler), and at 30 dB
+both choose lo = 2 and hi = 6 as predicted, with margins of at least 62, 1,074 and 20. Three ranks of each
+50 dB job and two of each 30 dB job have a phase bound, and their phases are within it. The other tests are
+listed in the known issues. The run clear tests failed in that run from a fault of the test (the board held a
+grant presented before the clear, which kept ACTIVE set), which has been corrected.
+
 Cover points ``top.cutoff.enable`` (the eight enable combinations), ``top.cutoff.outcome`` (predicted,
 consistent, skipped, refused, aborted, identical) and ``top.cutoff.abort`` (kill and run clear in the pass
 and in the scan, reset in the pass) are sampled by the top-level tests. The unit suite writes
