@@ -25,6 +25,35 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
+   * - ``top_cutoff`` CutoffRerunFixed, CutoffRandom, CutoffFilteredK20
+     - With FILTER.VELOCITY set the cutoff record is not found at record_offset = frame_bytes +
+       velocity_bytes. On a 16x16 grid at N = 16 with both FILTER enables and all three tests, in a buffer of
+       exactly frame_bytes + velocity_bytes + record_bytes, the status reads complete with res_count 0 but the
+       word N of the record (byte 1,544) reads 0. In CutoffRandom (8x8 grids, velocity on in all three rounds)
+       that word reads FP32-like data in the first image of each context and 0 in the second. The records of
+       CutoffScene50dB and CutoffScene30dB (velocity off) are correct. In CutoffFilteredK20 (N = 24, K = 20)
+       the word N reads 0 as well, so the check of review fault 20 did not get past the record. The cause has
+       not been analysed.
+   * - ``top_cutoff`` CutoffOffIdentical, CutoffBesideOthers
+     - Contexts 0 and 1 run the same scene on 8x8 grids with both FILTER enables. Context 0 writes its 16
+       frames, context 1 does not within 200,000 cycles after that. In CutoffBesideOthers context 1 (N = 16,
+       all three tests) does not write its 32 frames within 200,000 cycles beside contexts 2 and 3, after
+       their solo runs passed. Context 1 alone completes its job in the abort tests. The cause has not been
+       analysed, and it may lie in the tests.
+   * - ``top_cutoff`` CutoffRecordSkipped
+     - Five jobs into buffers that take everything, the images but not the record, the power image alone and
+       less: the cycle watchdog (400,000 cycles) stops the test before 40 frames and five jobs. The cause has
+       not been analysed. A buffer that does not take the record must still take its beats, and a stalled
+       record stream would hold the ring.
+   * - ``top_cutoff`` CutoffClearInPass, CutoffClearInScan
+     - Both failed in the one run of the suite because the test kept the board from taking a grant presented
+       before the run clear, so ACTIVE stayed set. The test now releases the board at the clear, as the other
+       run clear tests do. The corrected tests have not been run to the end.
+   * - ``top_cutoff`` CutoffCycles
+     - One job at N = 32 with LO_MAX - LO = 15 counts 19,979 SVD_CYCLES with the extension and 20,182 in
+       another context without it on the same frames, 203 fewer, where the figures of section Job timing give
+       256 to 453 more. The two jobs must differ outside the pass and scan, so the comparison does not measure
+       them alone. The cause has not been analysed.
 
 Targets not met
 ---------------
@@ -297,11 +326,17 @@ Weaknesses found by reasoning
 Planted faults
 --------------
 
-The 35 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, five later draws over the
-filtered stream, the reconstruction and the velocity unit, and replacements for rows whose lines were removed)
-are all of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``. Rows 9, 15 and 25 are proved
-equivalent and rows 21 and 30 are waived with their reasons. Since the reconstruction path was added, the start
-that row 30 moves clears the reconstruction and image units as well as the power unit. Its reasoning was checked
-again against that path by reading the RTL, and the SVD testbench now checks in every test that the three units
-are idle at each Gram start. No proof covers the row, because the equivalence rests on the job sequencing of
-the scheduler and the Gram unit, which a proof of ``ysr_pd`` alone does not see.
+The 38 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, later draws over the filtered
+stream, the reconstruction, the velocity unit and the cutoff unit, and replacements for rows whose lines were
+removed)
+are of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``, except rows 42 to 44. These are
+drawn over the cutoff unit (unit cutoff, suite svd_cutoff), which is not yet listed there. Rows 42 and 44 were
+killed by ``svd_cutoff`` on the unit before its scan became one stream and have not been run again since. Row 43
+changes a comparison that picks the larger of two codes, and it is proved equivalent on the present unit by
+``scripts/eqy_mutant.py 43`` (2,013 s). Rows 33 and 35 left the table when their lines moved out of the frame and
+image intakes into the shared intake, and rows 45 and 46 were drawn over the shared intake in their place. Rows 9,
+15 and 25 are proved equivalent and rows 21 and 30 are waived with their reasons. Since the reconstruction path
+was added, the start that row 30 moves clears the reconstruction and image units as well as the power unit. Its
+reasoning was checked again against that path by reading the RTL, and the SVD testbench now checks in every test
+that the three units are idle at each Gram start. No proof covers the row, because the equivalence rests on the
+job sequencing of the scheduler and the Gram unit, which a proof of ``ysr_pd`` alone does not see.
