@@ -179,4 +179,4 @@ The unit takes V responses only during the pass and eigenvalue responses only du
 Timing
 ------
 
-``make synth TOP=ysr_pd_cutoff LIST=rtl/svd.f`` synthesizes the unit alone at full size with a copy of the top-level constraints (syn/ysr_pd_cutoff.sdc). On the RTL with a second scan stream over the array, before the floor reads moved into the pass, the estimate met 600 MHz with 4 ps to spare in 26,094 cells, of which 7,138 are registers and one is the eigenvalue macro, in 4,192.0 square micrometres. The latest path was a 16x16 product of stage 2 (``s1_before`` to ``s2_bc``). Synthesis trades spare time for area, and its guess without wire loads gives some 390 ps to spare for a build for speed, so the small margin does not point to a long path.
+``make synth TOP=ysr_pd_cutoff LIST=rtl/svd.f`` synthesizes the unit alone at full size with a copy of the top-level constraints (syn/ysr_pd_cutoff.sdc). The estimate meets 600 MHz with 31 ps to spare in 26,095 cells, of which 7,120 are registers and one is the eigenvalue macro, in 4,196.2 square micrometres. The latest path is a 16x16 product of stage 2 of the Doppler pass (``s1_before`` to ``s2_ac``). Synthesis trades spare time for area, and its guess without wire loads gives some 390 ps to spare for a build for speed, so the small margin does not point to a long path.
