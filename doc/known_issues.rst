@@ -70,10 +70,12 @@ Targets not met
        copy, and the unit alone has not been laid out since. Its 27,726 port bits need a core utilization of
        30% with pins on every track, and its store ports are laid out as internal nets in ysr_eigensolver.
    * - layout of ysr_eigensolver
-     - The first run (``make -f tools/pnr.mk pnr-unit-ysr_eigensolver LAYOUT_CORES=4``) did not finish within
-       this release, so routing, the equivalence check and the reset check have no result. After placement
-       setup misses by 589.8 ps at WC from the projection port into the read registers of the store, and by
-       408.9 ps between registers from the column reversal flag into the same registers. The Gram and
+     - The first run (``make -f tools/pnr.mk pnr-unit-ysr_eigensolver LAYOUT_CORES=4``) was stopped for lack
+       of time during the repair after clock tree synthesis, so routing, hold repair, the equivalence check and
+       the reset check have no result. After placement setup misses by 589.8 ps at WC from the projection port
+       into the read registers of the store, and by 408.9 ps between registers from the column reversal flag
+       into the same registers. The best figure, during the repair after clock tree synthesis, is -526.4 ps
+       at WC with 46,182 endpoints that miss. The Gram and
        projection ports reach the 64 banks through the reversal and the bank decode in one cycle, and need a
        pipeline of their own, which adds to their read latency (timing chapter, section Layouts that miss).
        The second attempt has not been made.
