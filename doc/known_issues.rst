@@ -71,14 +71,13 @@ Targets not met
        30% with pins on every track, and its store ports are laid out as internal nets in ysr_eigensolver.
    * - layout of ysr_eigensolver
      - The first run (``make -f tools/pnr.mk pnr-unit-ysr_eigensolver LAYOUT_CORES=4``) was stopped for lack
-       of time during the repair after clock tree synthesis, so routing, hold repair, the equivalence check and
-       the reset check have no result. After placement setup misses by 589.8 ps at WC from the projection port
-       into the read registers of the store, and by 408.9 ps between registers from the column reversal flag
-       into the same registers. The best figure, during the repair after clock tree synthesis, is -526.4 ps
-       at WC with 46,182 endpoints that miss. The Gram and
-       projection ports reach the 64 banks through the reversal and the bank decode in one cycle, and need a
-       pipeline of their own, which adds to their read latency (timing chapter, section Layouts that miss).
-       The second attempt has not been made.
+       of time in global routing, so routing, the equivalence check and the reset check have no result. After
+       placement setup misses by 589.8 ps at WC from the projection port into the read registers of the store,
+       and by 408.9 ps between registers from the column reversal flag into the same registers. The best
+       figure, after clock tree synthesis, is -377.4 ps at WC with 21,297 endpoints that miss, and no hold
+       violation after 11,459 hold buffers. The Gram and projection ports reach the 64 banks through the
+       reversal and the bank decode in one cycle, and need a pipeline of their own, which adds to their read
+       latency (timing chapter, section Layouts that miss). The second attempt has not been made.
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The

@@ -505,7 +505,7 @@ to the 64-word register file macro. ysr_dma, ysr_gram and ysr_svd_sched were run
 pnr-unit-UNIT LAYOUT_CORES=4`` on the RTL with the filtered program and stream and the pipelined late paths of the
 DMA engine, the split multiply array and the reconstruction of the SVD engine. ysr_rf_ingress, ysr_regs,
 ysr_bf_datapath and ysr_delay_gen come from the run of ``make pnr`` described below. ysr_jacobi is routed but
-misses timing, and the first run of ysr_eigensolver was stopped before routing (section Layouts that miss). Cells are standard cells after repair (port and hold buffers included,
+misses timing, and the first run of ysr_eigensolver was stopped in global routing (section Layouts that miss). Cells are standard cells after repair (port and hold buffers included,
 fillers, taps and decaps left out). Area is the standard-cell area and the die area in square micrometres. Slack
 is in picoseconds after extraction of the routed layout. The run time is that of the layout flow from floorplan to
 final report, on three or four cores of a shared machine.
@@ -655,7 +655,7 @@ ysr_dma and ysr_rf_store repeated the figures of their own targets. ysr_pd stopp
 then did, and ysr_jacobi was not reached. ysr_pd now passes its own target, but ``make pnr`` has not been run
 since. ysr_pd, ysr_gram and ysr_jacobi alone take 38, 15 and 33 minutes, so the whole command takes nearly two
 hours, and it fails on ysr_jacobi as long as that unit fails its own target. ysr_eigensolver, now last in the
-list, took over 100 minutes without reaching routing on a shared machine (section Layouts that miss).
+list, took 118 minutes without finishing global routing on a shared machine (section Layouts that miss).
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
 (ysr_rf_ingress, ysr_fire_sched) to 38 minutes (ysr_pd), of which the equivalence check took 15. ysr_svd_sched
@@ -974,14 +974,16 @@ registers and the unit has no macro. The synthesis step gives 651,904 cells, of 
 second rank of a block unit (``s1_low_high`` to ``s2_product``). The RTL of the run has the registered read word
 and the reset copy described above.
 
-The first run was stopped for lack of time during the timing repair after clock tree synthesis, 90 minutes into
-the layout flow and 104 minutes into the whole target, so it has no routed result, equivalence check or reset
-check. The machine was shared with other runs throughout. The core is 223,129 square micrometres at 45%, global
-placement took 37.6 minutes at a peak of 5.3 GB, and the repair after clock tree synthesis had reached 6.4 GB.
-The clock tree has 8,715 buffers in 10 levels, with a latency of 482 to 491 ps at WC. The figures below are the
-flow's estimates after placement and repair (``3_resizer.rpt``), not sign-off figures. The repair after clock
-tree synthesis had brought the worst setup slack to -526.4 ps with 46,182 endpoints that miss, again at the read
-register of an A bank, when the run was stopped. No hold repair had run.
+The first run was stopped for lack of time in global routing, 106 minutes into the layout flow and 118 minutes
+into the whole target, so it has no routed result, equivalence check or reset check. The machine was shared with
+other runs throughout. The core is 223,129 square micrometres at 45%. Global placement took 37.6 minutes at a
+peak of 5.3 GB, and clock tree synthesis with its repair 41.0 minutes at a peak of 7.4 GB. The clock tree has
+8,715 buffers in 10 levels, with a latency of 482 to 491 ps at WC. The figures below are the flow's estimates
+after placement and repair (``3_resizer.rpt``), not sign-off figures. After clock tree synthesis
+(``4_cts_final.rpt``) setup misses by 377.4 ps at WC with 21,297 endpoints that miss, at the read register of an
+A bank (``u_store.g_bank[63].u_a.rdata[35]``). Hold repair inserted 11,459 buffers for 9,407 endpoints, did not
+reach its 10 ps margin everywhere, and left no hold violation by the flow's count. Global routing had overflow
+on 64,605 edges in its third extra iteration when the run was stopped.
 
 .. list-table::
    :header-rows: 1
