@@ -550,7 +550,7 @@ tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4`` on the RTL with the filtered prog
 late paths of the DMA engine. ysr_delay_gen comes from the earlier run of ``make pnr``. The hold buffers of ysr_dma
 are those recorded for the run in the table, those of ysr_pd are from its second run, and the others were not
 counted. ysr_jacobi is routed but misses timing, and
-ysr_eigensolver has not finished its first run (section Layouts that miss). Cells are standard cells after repair
+the first run of ysr_eigensolver was stopped in global routing (section Layouts that miss). Cells are standard cells after repair
 (port and hold buffers included, fillers, taps and decaps left out). Hold buffers are the cells that hold repair
 added, with their share of the cells, and the target for every unit is a share under 5%. Area is the standard-cell
 area and the die area in square micrometres. Slack is in picoseconds after extraction of the routed layout. The run
@@ -714,7 +714,8 @@ ran several times slower than before (19.5 minutes for ysr_bf_datapath against 3
 finished in the time left. ysr_delay_gen, ysr_rf_store, ysr_gram and ysr_pd were therefore not reached in it.
 ysr_gram was then laid out alone by its own target on the same RTL (end of section Layouts that miss). The earlier
 run of ``make pnr``, under the earlier port constraints, was stopped after 23.5 minutes in the synthesis of
-ysr_gram, and ``make pnr`` has not yet been run to its end.
+ysr_gram, and ``make pnr`` has not yet been run to its end. ysr_eigensolver, now last in the list, took 118
+minutes without finishing global routing on a shared machine (section Layouts that miss).
 
 Of the six units of the run, only ysr_rf_ingress misses the target for hold buffers, with 512 (6.0%). Each of
 its buffers sits between a bit of ``beat_data`` and the same bit of ``wr_data``, two registers joined by one
@@ -1040,9 +1041,16 @@ registers and the unit has no macro. The synthesis step gives 651,904 cells, of 
 second rank of a block unit (``s1_low_high`` to ``s2_product``). The RTL of the run has the registered read word
 and the reset copy described above.
 
-The first run did not finish within this release. The core is 223,129 square micrometres, global placement took
-37.6 minutes at a peak of 5.3 GB on a shared machine, and the run was still in the flow when the figures below
-were read. They are the flow's estimates at that step, not sign-off figures.
+The first run was stopped for lack of time in global routing, 106 minutes into the layout flow and 118 minutes
+into the whole target, so it has no routed result, equivalence check or reset check. The machine was shared with
+other runs throughout. The core is 223,129 square micrometres at 45%. Global placement took 37.6 minutes at a
+peak of 5.3 GB, and clock tree synthesis with its repair 41.0 minutes at a peak of 7.4 GB. The clock tree has
+8,715 buffers in 10 levels, with a latency of 482 to 491 ps at WC. The figures below are the flow's estimates
+after placement and repair (``3_resizer.rpt``), not sign-off figures. After clock tree synthesis
+(``4_cts_final.rpt``) setup misses by 377.4 ps at WC with 21,297 endpoints that miss, at the read register of an
+A bank (``u_store.g_bank[63].u_a.rdata[35]``). Hold repair inserted 11,459 buffers for 9,407 endpoints, did not
+reach its 10 ps margin everywhere, and left no hold violation by the flow's count. Global routing had overflow
+on 64,605 edges in its third extra iteration when the run was stopped.
 
 .. list-table::
    :header-rows: 1
