@@ -329,11 +329,9 @@ Planted faults
 
 The 38 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, later draws over the filtered
 stream, the reconstruction, the velocity unit and the cutoff unit, and replacements for rows whose lines were
-removed)
-are of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``, except rows 42 to 44. These are
-drawn over the cutoff unit (unit cutoff, suite svd_cutoff), which is not yet listed there. Rows 42 and 44 were
-killed by ``svd_cutoff`` on the unit before its scan became one stream and have not been run again since. Row 43
-changes a comparison that picks the larger of two codes, and it is proved equivalent on the present unit by
+removed) are all of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``. Rows 42 to 44 are drawn over
+the cutoff unit, whose unit suite ``svd_cutoff`` passes. Rows 42 and 44 are killed by it on the present unit. Row
+43 changes a comparison that picks the larger of two codes, and it is proved equivalent by
 ``scripts/eqy_mutant.py 43`` (2,013 s). Rows 33 and 35 left the table when their lines moved out of the frame and
 image intakes into the shared intake, and rows 45 and 46 were drawn over the shared intake in their place. Rows 9,
 15 and 25 are proved equivalent and rows 21 and 30 are waived with their reasons. Since the reconstruction path
