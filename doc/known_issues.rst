@@ -102,13 +102,13 @@ Weaknesses found by reasoning
      - A context whose descriptor reads or write responses are slower than the hold limit loses its own frames
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
-   * - timing and layout of the DMA engine
+   * - timing of the DMA engine
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` met the clock with 4 ps to spare (136,316 cells) on the RTL
        with the shared intake and the corrected hold rule. The registered status beat and the cutoff record
-       came after that run, and the synthesis of the final RTL and its layout (``make -f tools/pnr.mk
-       pnr-unit-ysr_dma LAYOUT_CORES=4``) waited for the shared slots for heavy jobs, which long layouts of
-       other units held, and had not started when the work was closed. Neither figure is known for the final
-       RTL, and the layout table still gives the run before the filtered stream's last changes.
+       came after that run, and the synthesis of the final RTL waited for the shared slots for heavy jobs and
+       had not started when the work was closed, so its figure is not known. The layout of the final RTL
+       (``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``) routes and meets timing, but its
+       equivalence and reset checks had not finished.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and

@@ -326,8 +326,15 @@ already added a cycle later (above). The status unit now registers the head word
 beside the one-hot pop of the write grant, so the lane of a status beat and the entry of the response queue
 are formed from registers a cycle after the grant, and the path from the image burst queue through the write
 turns ends at the pop register. The cutoff record of the image path adds a per-context register for the end
-of the record, summed from registers, so its decision only compares. The synthesis of this RTL and the
-layout of the unit have not been run (known issues, timing and layout of the DMA engine).
+of the record, summed from registers, so its decision only compares. The full-size synthesis of this RTL has
+not been run (known issues, timing of the DMA engine).
+
+ysr_dma was laid out on this RTL by ``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``, and the layout
+table gives the run. Its synthesis step meets the clock with 5 ps to spare at 88,353 cells, 24,124 of them
+registers, from the frame intake's context into the page of the frame packer. After routing, setup at WC has
+113.5 ps to spare, from ``rst_n`` to ``frame_ready``, and hold at BC 11.2 ps, with no DRC violation and every
+net routed. The equivalence check and the reset check of this run had not finished when these figures were
+recorded.
 
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
 one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with
@@ -594,16 +601,16 @@ final report, on three or four cores of a shared machine.
      - 151,006
      - 3.1
    * - ysr_dma
-     - 167,043
+     - 165,460
      - 0
-     - 16,614 / 31,034
-     - +99.5
-     - +10.9
-     - +297.8
-     - +27.9
+     - 16,499 / 30,822
+     - +113.5
+     - +11.2
+     - +309.8
+     - +28.5
      - 0
-     - 117,322
-     - 3.5
+     - 117,263
+     - 6.2
    * - ysr_delay_gen
      - 274,190
      - 0
