@@ -103,12 +103,12 @@ Weaknesses found by reasoning
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
    * - timing of the DMA engine
-     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` met the clock with 4 ps to spare (136,316 cells) on the RTL
-       with the shared intake and the corrected hold rule. The registered status beat and the cutoff record
-       came after that run, and the synthesis of the final RTL waited for the shared slots for heavy jobs and
-       had not started when the work was closed, so its figure is not known. The layout of the final RTL
-       (``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``) routes and meets timing, but its
-       equivalence and reset checks had not finished.
+     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` misses the clock by 17 ps on the final RTL (137,401 cells),
+       from the read pointer of the frame packer's request queue into its per-context queued count. The best
+       figure, 4 ps to spare at 136,316 cells, was reached on the RTL with the shared intake and the corrected
+       hold rule, before the registered status beat and the cutoff record. No further attempt was made for
+       lack of time. The layout of the final RTL (``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``)
+       meets setup at WC with 113.5 ps to spare.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and

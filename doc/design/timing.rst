@@ -57,9 +57,9 @@ conversion and a run clear was made to wait for the reconstruction of its tile.
      - +45
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 136,316
-     - 29,650.3
-     - +4
+     - 137,401
+     - 29,786.4
+     - -17
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
      - 67,879
@@ -326,15 +326,16 @@ already added a cycle later (above). The status unit now registers the head word
 beside the one-hot pop of the write grant, so the lane of a status beat and the entry of the response queue
 are formed from registers a cycle after the grant, and the path from the image burst queue through the write
 turns ends at the pop register. The cutoff record of the image path adds a per-context register for the end
-of the record, summed from registers, so its decision only compares. The full-size synthesis of this RTL has
-not been run (known issues, timing of the DMA engine).
+of the record, summed from registers, so its decision only compares. On this RTL the unit misses the clock by
+17 ps at 137,401 cells, from the read pointer of the frame packer's request queue into its per-context queued
+count (known issues, timing of the DMA engine).
 
 ysr_dma was laid out on this RTL by ``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``, and the layout
 table gives the run. Its synthesis step meets the clock with 5 ps to spare at 88,353 cells, 24,124 of them
 registers, from the frame intake's context into the page of the frame packer. After routing, setup at WC has
 113.5 ps to spare, from ``rst_n`` to ``frame_ready``, and hold at BC 11.2 ps, with no DRC violation and every
-net routed. The equivalence check and the reset check of this run had not finished when these figures were
-recorded.
+net routed. The equivalence check finds the routed netlist equal to the RTL, and the reset check passes with
+m_axi_req and tile_rsp unknown after reset.
 
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
 one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with
