@@ -59,9 +59,9 @@ Changes for timing).
      - +45
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 136,316
-     - 29,650.3
-     - +4
+     - 137,401
+     - 29,786.4
+     - -17
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
      - 67,879
@@ -343,8 +343,16 @@ already added a cycle later (above). The status unit now registers the head word
 beside the one-hot pop of the write grant, so the lane of a status beat and the entry of the response queue
 are formed from registers a cycle after the grant, and the path from the image burst queue through the write
 turns ends at the pop register. The cutoff record of the image path adds a per-context register for the end
-of the record, summed from registers, so its decision only compares. The synthesis of this RTL and the
-layout of the unit have not been run (known issues, timing and layout of the DMA engine).
+of the record, summed from registers, so its decision only compares. On this RTL the unit misses the clock by
+17 ps at 137,401 cells, from the read pointer of the frame packer's request queue into its per-context queued
+count (known issues, timing of the DMA engine).
+
+ysr_dma was laid out on this RTL by ``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``, and the layout
+table gives the run. Its synthesis step meets the clock with 5 ps to spare at 88,353 cells, 24,124 of them
+registers, from the frame intake's context into the page of the frame packer. After routing, setup at WC has
+113.5 ps to spare, from ``rst_n`` to ``frame_ready``, and hold at BC 11.2 ps, with no DRC violation and every
+net routed. The equivalence check finds the routed netlist equal to the RTL, and the reset check passes with
+m_axi_req and tile_rsp unknown after reset.
 
 In the delay generator's bank load, z0_square is now added to the low partial product of the lateral square
 one stage earlier, so the square is a two-operand add of about 36 bits. Synthesized with that change and with
@@ -546,10 +554,9 @@ run (``make -f tools/pnr.mk pnr-unit-ysr_gram LAYOUT_CORES=4``) on the same RTL.
 before that change, each by its own target, and their hold buffers (marked with an asterisk) were added under the
 earlier port constraints. ysr_rf_store and ysr_pd were run by ``make -f tools/pnr.mk pnr-unit-UNIT
 LAYOUT_CORES=3``, ysr_pd on the RTL with the reconstruction and the velocity unit, and ysr_dma by ``make -f
-tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4`` on the RTL with the filtered program and stream and the pipelined
-late paths of the DMA engine. ysr_delay_gen comes from the earlier run of ``make pnr``. The hold buffers of ysr_dma
-are those recorded for the run in the table, those of ysr_pd are from its second run, and the others were not
-counted. ysr_jacobi is routed but misses timing, and
+tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4`` on the RTL with the shared intake and the cutoff record, under the
+earlier port constraints. ysr_delay_gen comes from the earlier run of ``make pnr``. The hold buffers of ysr_pd are
+from its second run, and the others were not counted. ysr_jacobi is routed but misses timing, and
 the first run of ysr_eigensolver was stopped in global routing (section Layouts that miss). Cells are standard cells after repair
 (port and hold buffers included, fillers, taps and decaps left out). Hold buffers are the cells that hold repair
 added, with their share of the cells, and the target for every unit is a share under 5%. Area is the standard-cell
@@ -633,17 +640,17 @@ time is that of the layout flow from floorplan to final report, on three or four
      - 143,369
      - 19.5
    * - ysr_dma
-     - 167,043
-     - 16,224 (9.7%)*
+     - 165,460
+     - not counted*
      - 0
-     - 16,614 / 31,034
-     - +99.5
-     - +10.9
-     - +297.8
-     - +27.9
+     - 16,499 / 30,822
+     - +113.5
+     - +11.2
+     - +309.8
+     - +28.5
      - 0
-     - 117,322
-     - 3.5
+     - 117,263
+     - 6.2
    * - ysr_delay_gen
      - 274,190
      - not counted*
