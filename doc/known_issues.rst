@@ -178,6 +178,12 @@ Weaknesses found by reasoning
 
    * - item
      - reason
+   * - slow suites on the present RTL
+     - The slow suites ``top_targets`` (with FairnessSvdFiltered), ``top_isolation_backlog`` and ``jacobi_slow``
+       have not been run on the RTL with the shared DMA intake, the registered read word of the eigensolver, the
+       split Gram write-back and the adaptive cutoffs, so the README's figures from them come from earlier RTL.
+       No full-length fairness run has the filtered ensemble on the weight-8 context, and the full-size sweep
+       figure of the eigensolver (510 k cycles) was measured before its read word was registered.
    * - slow context under the stream hold limit
      - A context whose descriptor reads or write responses are slower than the hold limit loses its own frames
        and images. Frame records stay at four and image records at two per context, so a context whose write
