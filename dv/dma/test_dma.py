@@ -1494,3 +1494,117 @@ async def test_descriptor_fetch_beside_slow(dut):
     assert env.most_reads[slow] <= 1
     assert not env.kills
     env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_aw_stall_back_to_back(dut):
+    """Two two-tile frames, and then two two-tile images, of a context at a write limit of 8 are sent back to
+    back while AWREADY is low. The first bursts of a three-tile object of another context on the other stream
+    take the address register and the window stage, so the bursts of the first small object wait to be issued
+    while the next one's first beat is refused for longer than the hold limit. That wait is the bus's and
+    nothing is dropped. The small objects are two tiles because the packer holds eight beats, and a longer
+    object would stay in its write state with beats refused."""
+
+    class GatedReady:
+        def __init__(self, handle):
+            self.handle = handle
+            self.closed = False
+
+        @property
+        def value(self):
+            return self.handle.value
+
+        @value.setter
+        def value(self, level):
+            self.handle.value = 0 if self.closed else level
+
+    class GatedBus:
+        def __init__(self, dut):
+            self.dut = dut
+            self.m_axi_awready = GatedReady(dut.m_axi_awready)
+
+        def __getattr__(self, name):
+            return getattr(self.dut, name)
+
+    # the write responder drives AWREADY through this gate, so the address channel stalls while W is untouched
+    env = Environment(dut, 79, per_id_writes=True)
+    gate = GatedBus(dut)
+    env.writer.dut = gate
+    env.set_memory_latency(1.0, (2, 12))
+    await env.start()
+    large, small = 5, 6
+    small_rows = 8
+    small_tiles = frame_tiles(COLS, small_rows)
+    small_bytes = small_tiles * 256
+    rings, images = {}, {}
+    for ctx, rows, size in ((large, ROWS, FRAME_BYTES), (small, small_rows, small_bytes)):
+        lay = layout(ctx)
+        image_block = lay["blocks"] + 0x800
+        env.write_block(lay["blocks"], [(size, lay["ring"] + 0x1000 * i, 0) for i in range(4)])
+        env.write_block(image_block, [(size, lay["images"] + 0x1000 * i, 1) for i in range(4)])
+        env.configure(ctx, ring_cmdptr=lay["blocks"] | 4, image_cmdptr=image_block | 4, cols=COLS, rows=rows,
+                      ring_frames=8, write_limit=8)
+        await env.run_context(ctx)
+        rings[ctx] = RingModel(Program(env.read_word, lay["blocks"] | 4), size // 256, 8)
+        images[ctx] = ImageModel(Program(env.read_word, image_block | 4), size // 256)
+    await env.settle()
+
+    async def send(stream, ctx, beats):
+        if stream == "image":
+            await env.image_start(ctx)
+        return await env.send_timed(stream, ctx, beats)
+
+    async def stalled_pair(stream, other, traffic_class):
+        gate.m_axi_awready.closed = True
+        dut.m_axi_awready.value = 0
+        large_beats = env.random_beats(FRAME_BEATS)
+        blocker = cocotb.start_soon(send(other, large, large_beats))
+        valid, ready = getattr(dut, f"{other}_valid"), getattr(dut, f"{other}_ready")
+        taken = 0
+        while taken < 2 * TILE_BEATS:
+            await RisingEdge(dut.clk)
+            taken += int(valid.value) & int(ready.value)
+
+        small_beats = [env.random_beats(small_tiles * TILE_BEATS) for _ in range(2)]
+        await send(stream, small, small_beats[0])
+        first_end = env.cycle
+        second = cocotb.start_soon(send(stream, small, small_beats[1]))
+        await ClockCycles(dut.clk, 600)
+        gate.m_axi_awready.closed = False
+        refused = await second
+        await blocker
+        await env.settle()
+
+        # wait of the first small object's bursts after its last beat
+        bursts = [t.cycle for t in env.transfers_of(small, True, traffic_class) if t.cycle > first_end]
+        return large_beats, small_beats, bursts[0] - first_end, refused
+
+    large_image, small_frames, frame_wait, frame_refused = await stalled_pair("frame", "image", FRAME)
+    large_frame, small_images, image_wait, image_refused = await stalled_pair("image", "frame", IMAGE)
+    dut._log.info(f"second small frame and image refused {frame_refused} and {image_refused} cycles, bursts "
+                  f"of the first ones issued {frame_wait} and {image_wait} cycles after their last beat")
+    assert min(frame_wait, image_wait) > HOLD_LIMIT, (frame_wait, image_wait)
+    assert min(frame_refused, image_refused) > HOLD_LIMIT, (frame_refused, image_refused)
+
+    dropped = [env.pulses[name][ctx] for name in ("frames_dropped", "images_dropped") for ctx in (large, small)]
+    assert dropped == [0, 0, 0, 0], dropped
+    rings[large].frame()
+    Scoreboard("scoreboard", None, env).check_frames(large, rings[large], [large_frame])
+    events = [index for _, c, index in env.frame_events if c == small]
+    assert len(events) == len(small_frames), events
+    for beats, ring_index in zip(small_frames, events):
+        entry = rings[small].frame()
+        assert entry["ring_index"] == ring_index
+        assert env.ram.read(entry["address"], small_bytes) == beats_to_bytes(beats)
+    for ctx, sent in ((large, [large_image]), (small, small_images)):
+        for beats in sent:
+            address = images[ctx].image(False)
+            assert env.ram.read(address, len(beats) * 64) == beats_to_bytes(beats)
+        for model in (rings[ctx], images[ctx]):
+            for desc, word in model.statuses.items():
+                assert env.read_word(desc + 12) == word, (ctx, hex(desc), hex(env.read_word(desc + 12)), hex(word))
+        assert env.pulses["images_written"][ctx] == len(sent)
+    assert env.pulses["frames_written"][small] == 2
+    assert not env.kills
+    check_status_after_data(env)
+    env.check_clean()
