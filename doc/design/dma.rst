@@ -550,6 +550,14 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
      - a cutoff record behind the images with and without velocity, a record skipped with bit 28 and the
        record-skipped pulse, a record skipped with the velocity image (bits 27 and 28), a dropped image with
        its record, and an image without a record
+   * - test_cutoff_record_velocity
+     - with velocity on, two images in a row into buffers of exactly frame_bytes + velocity_bytes +
+       record_bytes, on a one-tile grid at N = 8 and on a 16x16 grid at N = 16: each record at
+       frame_bytes + velocity_bytes, res_count 0, no skip
+   * - test_cutoff_record_skipped_beats
+     - the buffer sizes of the top-level record skip test at N = 8 on a 16x16 grid (everything, the images
+       but not the record, the power image alone and less). Every record beat that is not written is taken
+       and discarded, and the statuses and counts follow the model.
    * - test_filtered_random_traffic
      - three contexts with frames, images with and without velocity and filtered jobs of random N, random
        latency and backpressure, checked against the model

@@ -912,6 +912,21 @@ async def test_velocity_image(dut):
     env.check_clean()
 
 
+def cutoff_image_beats(env, power, phases, entries):
+    """Power and velocity in four-beat groups of random order, each kind in its own order, then the record."""
+    groups = [(0, power[i:i + 4]) for i in range(0, len(power), 4)]
+    groups += [(1, phases[i:i + 4]) for i in range(0, len(phases), 4)]
+    order = sorted(range(len(groups)), key=lambda _: env.rng.random())
+    queues = {0: [g for g in groups if g[0] == 0], 1: [g for g in groups if g[0] == 1]}
+    beats, kinds = [], []
+    for index in order:
+        kind = groups[index][0]
+        chunk = queues[kind].pop(0)[1]
+        beats += chunk
+        kinds += [kind] * len(chunk)
+    return beats + entries, kinds + [2] * len(entries)
+
+
 @cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def test_cutoff_record(dut):
     """A cutoff record follows the power and velocity images in a buffer with room for it. A buffer without that
@@ -938,19 +953,7 @@ async def test_cutoff_record(dut):
         power = env.random_beats(FRAME_BEATS)
         phases = env.random_beats(velocity // 64) if with_velocity else []
         entries = env.random_beats(record // 64) if with_record else []
-        # power and velocity in four-beat groups of random order, then the record
-        groups = [(0, power[i:i + 4]) for i in range(0, len(power), 4)]
-        groups += [(1, phases[i:i + 4]) for i in range(0, len(phases), 4)]
-        order = sorted(range(len(groups)), key=lambda _: env.rng.random())
-        queues = {0: [g for g in groups if g[0] == 0], 1: [g for g in groups if g[0] == 1]}
-        beats, kinds = [], []
-        for index in order:
-            kind = groups[index][0]
-            chunk = queues[kind].pop(0)[1]
-            beats += chunk
-            kinds += [kind] * len(chunk)
-        beats += entries
-        kinds += [2] * len(entries)
+        beats, kinds = cutoff_image_beats(env, power, phases, entries)
         address = model.image(False, velocity=with_velocity, record=record if with_record else 0)
         placed.append((address, size, model.velocity_address, model.record_address, power, phases, entries))
         await env.image_start(ctx, velocity=with_velocity, record_beats=len(entries))
@@ -976,6 +979,86 @@ async def test_cutoff_record(dut):
     assert env.pulses["irq_velocity_skipped"][ctx] == model.skipped
     assert env.pulses["images_written"][ctx] == len(model.written)
     assert env.pulses["images_dropped"][ctx] == model.drops
+    check_status_after_data(env)
+    env.check_clean()
+
+
+async def run_cutoff_images(env, ctx, cols, rows, frames, sizes):
+    """Sends one image with velocity and a record of frames ranks into each buffer of sizes, and checks every
+    placement, status and count against the model. Returns the model."""
+    lay = layout(ctx)
+    pixels = cols * rows
+    tiles = frame_tiles(cols, rows)
+    frame_bytes = tiles * 256
+    velocity = velocity_bytes(pixels)
+    record = record_bytes(frames)
+    image_block = lay["blocks"] + 0x800
+    env.write_block(image_block, [(size, lay["images"] + 0x1000 * i, 1) for i, size in enumerate(sizes)])
+    env.configure(ctx, image_cmdptr=image_block | len(sizes), cols=cols, rows=rows)
+    await env.run_context(ctx)
+    model = ImageModel(Program(env.read_word, image_block | len(sizes)), tiles, pixels)
+    await env.settle(ctx)
+    placed = []
+    for size in sizes:
+        power = env.random_beats(tiles * TILE_BEATS)
+        phases = env.random_beats(velocity // 64)
+        entries = env.random_beats(record // 64)
+        beats, kinds = cutoff_image_beats(env, power, phases, entries)
+        address = model.image(False, velocity=True, record=record)
+        placed.append((address, size, model.velocity_address, model.record_address, power, phases, entries))
+        await env.image_start(ctx, velocity=True, record_beats=len(entries))
+        await env.send_image(ctx, beats, gaps=0.2, velocity=kinds)
+        await env.settle(ctx)
+    for address, size, velocity_address, record_address, power, phases, entries in placed:
+        if address is None:
+            continue
+        assert env.ram.read(address, frame_bytes) == beats_to_bytes(power)
+        end = frame_bytes
+        if velocity_address is not None:
+            assert env.ram.read(velocity_address, velocity) == beats_to_bytes(phases)
+            end += velocity
+        if record_address is not None:
+            assert record_address == address + frame_bytes + velocity
+            assert env.ram.read(record_address, record) == beats_to_bytes(entries), \
+                f"record of the buffer at {address:#x} not found at offset {end:#x}"
+            end += record
+        assert env.ram.read(address + end, size - end) == bytes(size - end), "beats written past the images"
+    for desc, word in model.statuses.items():
+        assert env.read_word(desc + 12) == word, (hex(desc), hex(env.read_word(desc + 12)), hex(word))
+    assert env.pulses["irq_record_skipped"][ctx] == model.records_skipped
+    assert env.pulses["irq_velocity_skipped"][ctx] == model.skipped
+    assert env.pulses["images_written"][ctx] == len(model.written)
+    assert env.pulses["images_dropped"][ctx] == model.drops
+    return model
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_cutoff_record_velocity(dut):
+    """With velocity on, the record lands at frame_bytes + velocity_bytes in buffers of exactly the images and
+    the record, for two images in a row on a one-tile grid and on a 16 x 16 grid."""
+    env = await setup(dut, seed=79)
+    for ctx, cols, rows, frames in ((3, 8, 8, 8), (4, 16, 16, 16)):
+        size = frame_tiles(cols, rows) * 256 + velocity_bytes(cols * rows) + record_bytes(frames)
+        model = await run_cutoff_images(env, ctx, cols, rows, frames, [size, size])
+        assert model.records_skipped == 0 and model.skipped == 0 and len(model.written) == 2
+    check_status_after_data(env)
+    env.check_clean()
+
+
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+async def test_cutoff_record_skipped_beats(dut):
+    """Buffers that take everything, the images but not the record, the power image alone and less, at N = 8
+    on a 16 x 16 grid: the beats of every record that is not written are taken and discarded, so each image
+    leaves the stream and the next one is placed."""
+    env = await setup(dut, seed=83)
+    ctx = 5
+    power = frame_tiles(16, 16) * 256
+    velocity = velocity_bytes(256)
+    record = record_bytes(8)
+    sizes = [power + velocity + record, power + velocity + record - 256, power + velocity, power + 256,
+             power - 256]
+    model = await run_cutoff_images(env, ctx, 16, 16, 8, sizes)
+    assert model.records_skipped == 3 and model.skipped == 1 and model.drops == 1 and len(model.written) == 4
     check_status_after_data(env)
     env.check_clean()
 
