@@ -127,7 +127,7 @@ class CutoffRerunFixed(CutoffTopTest):
         scene = CutoffScene(self.seed, adaptive, **RESOLVED_SCENE)
         adaptive.adapt = adapt_for_scene(scene, adaptive, 2, lo_max=8, floor=True, noise_margin=40)
         shift = scene_shift(scene, adaptive)
-        with_filter(adaptive, shift=shift)
+        with_filter(adaptive, shift=shift, velocity_room=False)
         frames = await self.run_cutoff_jobs(adaptive, 1, scene)
         chosen = self.check_cutoff_jobs(adaptive, frames, 1)[0]
         await self.recover(adaptive)
@@ -135,7 +135,7 @@ class CutoffRerunFixed(CutoffTopTest):
             return
 
         fixed = cutoff_setup(1, frames=16, lo=chosen[0], hi=chosen[1], velocity=True)
-        with_filter(fixed, shift=shift)
+        with_filter(fixed, shift=shift, velocity_room=False)
         same = CutoffScene(self.seed, adaptive, **RESOLVED_SCENE)
         await self.run_cutoff_jobs(fixed, 1, same)
         image_bytes = memory.image_bytes(adaptive.pixels) + memory.velocity_bytes(adaptive.pixels)
@@ -417,7 +417,7 @@ class CutoffRandom(CutoffTopTest):
             ensemble = bool(rng.integers(0, 2))
             setup = cutoff_setup(ctx, frames=frames, cols=8, rows=8, lo=lo, hi=hi, adapt=adapt, velocity=velocity)
             if velocity or ensemble:
-                with_filter(setup, ensemble=ensemble, velocity=velocity, shift=5)
+                with_filter(setup, ensemble=ensemble, velocity=velocity, shift=5, velocity_room=False)
             scene = CutoffScene(self.seed + round_number, setup, clutter_rank=int(rng.integers(1, 4)),
                                 clutter_to_blood_db=float(rng.choice([30.0, 50.0])))
             frames_written = await self.run_cutoff_jobs(setup, 2, scene)
@@ -464,7 +464,7 @@ class CutoffFilteredK20(CutoffTopTest):
                              adapt=Adapt(depth=True, lo_max=4, clutter_depth=4095))
         scene = CutoffScene(self.seed, setup, **RESOLVED_SCENE)
         ensemble = scene_ensemble(scene, setup, 0)
-        with_filter(setup, shift=svd.blood_level_shift(ensemble, 4, 24))
+        with_filter(setup, shift=svd.blood_level_shift(ensemble, 4, 24), velocity_room=False)
         frames = await self.run_cutoff_jobs(setup, 1, scene)
         chosen = self.check_cutoff_jobs(setup, frames, 1)[0]
         if chosen is not None:
