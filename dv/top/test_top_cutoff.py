@@ -216,9 +216,11 @@ class CutoffOffIdentical(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffRecordSkipped(CutoffTopTest):
-    # buffers that take everything, the images but not the record, and the power image alone
+    # buffers that take everything, the images but not the record, the power image alone and less. The grid is
+    # 16 x 16 because on a one-tile grid the last size would be zero, a program error, and power + 256 would
+    # still hold the velocity image.
     async def scenario(self):
-        setup = cutoff_setup(0, frames=8, cols=8, rows=8, lo=0, hi=8, velocity=True,
+        setup = cutoff_setup(0, frames=8, lo=0, hi=8, velocity=True,
                              adapt=Adapt(depth=True, lo_max=4, clutter_depth=60))
         with_filter(setup, ensemble=False, velocity=True, shift=5)
         power = memory.image_bytes(setup.pixels)
