@@ -49,6 +49,10 @@ class Board(uvm_component):
         self.max_start_delay = 40
         self.ready_probability = 1.0
         self.stop_after = {}
+        # with stop_together the grants stop once every limited context has its groups, so that a context
+        # that fires ahead does not starve the others of theirs
+        self.stop_together = False
+        self.stopped = set()
         self.hold = False
         self.grants = []
         self.pending = []
@@ -80,6 +84,7 @@ class Board(uvm_component):
         self.pending.clear()
         self.angle_expected.clear()
         self.hold = False
+        self.stopped.clear()
         self.offer_cycle = -1
         if clear_history:
             self.history.extend(self.grants)
@@ -140,7 +145,9 @@ class Board(uvm_component):
         self.pending.append(grant)
         limit = self.stop_after.get(ctx)
         if limit is not None and group + 1 >= limit and angle == angles - 1:
-            self.hold = True
+            self.stopped.add(ctx)
+            if not self.stop_together or self.stopped >= set(self.stop_after):
+                self.hold = True
 
     def _choose_fault(self, grant):
         if (grant.ctx, grant.group, grant.angle) in self.plan.fixed:

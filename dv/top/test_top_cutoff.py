@@ -173,6 +173,7 @@ class CutoffOffIdentical(CutoffTopTest):
                                 doppler_threshold=0x8000)
         scene = CutoffScene(self.seed, setups[0], clutter_rank=2)
         twin = CutoffScene(self.seed, setups[0], clutter_rank=2)
+        self.board.stop_together = True
         for setup, source in zip(setups, (scene, twin)):
             self.board.stop_after[setup.ctx] = 16
             self.add_context(setup, source)
@@ -500,6 +501,7 @@ class CutoffBesideOthers(CutoffTopTest):
                             adapt=Adapt(depth=True, doppler=True, floor=True, lo_max=6, clutter_depth=100,
                                         floor_depth=320, noise_margin=24, doppler_threshold=1600))
         setups = [user, neighbour(2), neighbour(3)]
+        self.board.stop_together = True
         for setup in setups:
             self.board.stop_after[setup.ctx] = setup.frames * 2
             scene = CutoffScene(self.seed + setup.ctx, setup, clutter_rank=2 if setup.ctx == 1 else 3)
