@@ -435,18 +435,25 @@ class CutoffRandom(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffCycles(CutoffTopTest):
-    # SVD_CYCLES of one job with the extension against the same job in another context without it
+    # SVD_CYCLES of one job with the extension against the same frames in another context at LO and HI fixed
+    # at the chosen cutoffs, so that the two jobs select the same columns and differ only in the pass, the
+    # scan and the record beats
     async def scenario(self):
         figures = {}
-        for ctx, adapt in ((0, Adapt(depth=True, doppler=True, floor=True, lo_max=15, clutter_depth=100,
-                                     floor_depth=320, noise_margin=20, doppler_threshold=1600)), (1, Adapt())):
-            setup = cutoff_setup(ctx, frames=32, cols=8, rows=8, lo=0, hi=32, sweeps=6, adapt=adapt)
-            scene = CutoffScene(self.seed, setup, clutter_rank=2)
-            if ctx == 1:
-                scene = CutoffScene(self.seed, self.setups[0], clutter_rank=2)
-            await self.run_cutoff_jobs(setup, 1, scene)
-            figures[ctx] = await self.host.read_context(ctx, "SVD_CYCLES")
-            await self.recover(setup)
+        adaptive = cutoff_setup(0, frames=32, cols=8, rows=8, lo=0, hi=32, sweeps=6,
+                                adapt=Adapt(depth=True, doppler=True, floor=True, lo_max=15, clutter_depth=100,
+                                            floor_depth=320, noise_margin=20, doppler_threshold=1600))
+        frames = await self.run_cutoff_jobs(adaptive, 1, CutoffScene(self.seed, adaptive, clutter_rank=2))
+        chosen = self.check_cutoff_jobs(adaptive, frames, 1)[0]
+        figures[0] = await self.host.read_context(0, "SVD_CYCLES")
+        await self.recover(adaptive)
+        if chosen is None:
+            return
+
+        fixed = cutoff_setup(1, frames=32, cols=8, rows=8, lo=chosen[0], hi=chosen[1], sweeps=6)
+        await self.run_cutoff_jobs(fixed, 1, CutoffScene(self.seed, adaptive, clutter_rank=2))
+        figures[1] = await self.host.read_context(1, "SVD_CYCLES")
+        await self.recover(fixed)
         extra = figures[0] - figures[1]
         least = cutoff.pass_cycles(32, 0, 15)
         most = (cutoff.pass_cycles(32, 0, 15, PASS_EXTRA) + 2 * 32 + SCAN_EXTRA
