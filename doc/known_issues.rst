@@ -25,35 +25,21 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
-   * - ``top_cutoff`` CutoffRerunFixed, CutoffRandom, CutoffFilteredK20
-     - With FILTER.VELOCITY set the cutoff record is not found at record_offset = frame_bytes +
-       velocity_bytes. On a 16x16 grid at N = 16 with both FILTER enables and all three tests, in a buffer of
-       exactly frame_bytes + velocity_bytes + record_bytes, the status reads complete with res_count 0 but the
-       word N of the record (byte 1,544) reads 0. In CutoffRandom (8x8 grids, velocity on in all three rounds)
-       that word reads FP32-like data in the first image of each context and 0 in the second. The records of
-       CutoffScene50dB and CutoffScene30dB (velocity off) are correct. In CutoffFilteredK20 (N = 24, K = 20)
-       the word N reads 0 as well, so the check of review fault 20 did not get past the record. The cause has
-       not been analysed.
-   * - ``top_cutoff`` CutoffOffIdentical, CutoffBesideOthers
-     - Contexts 0 and 1 run the same scene on 8x8 grids with both FILTER enables. Context 0 writes its 16
-       frames, context 1 does not within 200,000 cycles after that. In CutoffBesideOthers context 1 (N = 16,
-       all three tests) does not write its 32 frames within 200,000 cycles beside contexts 2 and 3, after
-       their solo runs passed. Context 1 alone completes its job in the abort tests. The cause has not been
-       analysed, and it may lie in the tests.
-   * - ``top_cutoff`` CutoffRecordSkipped
-     - Five jobs into buffers that take everything, the images but not the record, the power image alone and
-       less: the cycle watchdog (400,000 cycles) stops the test before 40 frames and five jobs. The cause has
-       not been analysed. A buffer that does not take the record must still take its beats, and a stalled
-       record stream would hold the ring.
-   * - ``top_cutoff`` CutoffClearInPass, CutoffClearInScan
-     - Both failed in the one run of the suite because the test kept the board from taking a grant presented
-       before the run clear, so ACTIVE stayed set. The test now releases the board at the clear, as the other
-       run clear tests do. The corrected tests have not been run to the end.
-   * - ``top_cutoff`` CutoffCycles
-     - One job at N = 32 with LO_MAX - LO = 15 counts 19,979 SVD_CYCLES with the extension and 20,182 in
-       another context without it on the same frames, 203 fewer, where the figures of section Job timing give
-       256 to 453 more. The two jobs must differ outside the pass and scan, so the comparison does not measure
-       them alone. The cause has not been analysed.
+   * - ``top_cutoff`` CutoffRandom, CutoffBesideOthers
+     - The power image misses the -50 dB NRMSE limit at a selection of one rank whose eigenvalue lies close to
+       the next one. Every other check of both tests passes. In CutoffRandom (seed 1) the second job of round
+       0 (N = 8, 8x8 grid) records lo = 3 and hi = 4 and its image reaches -40.9 dB. In the scene's float64
+       curve lambda_3 and lambda_4 are 3.8e-6 and 2.2e-6 of lambda_0, a gap of 1.6e-6 lambda_0, which is less
+       than twice the solver's resolution of 2^-20 lambda_0. In CutoffBesideOthers the first job of context 1
+       records lo = 2 and hi = 3 and reaches -48.1 dB, with a gap of 2.1e-6 lambda_0 between lambda_2 and
+       lambda_3. A run of
+       context 1 alone on the same scene gives the same -48.1 dB, so the neighbours play no part. A
+       float32 eigendecomposition (numpy ``eigh``) of the same Gram matrices gives -48.7 dB and -66.1 dB.
+       The specification bounds an eigenvector only through the residual over its gap (section Phase
+       accuracy of the adaptive cutoffs chapter), and at these gaps it gives no bound, so the image of such a
+       selection has no stated accuracy. The check applies the limit to every selection above the
+       resolution. Which selections the limit must cover (a gap condition at lo and hi) is open in the
+       specification, and the check is kept until that is decided.
 
 Targets not met
 ---------------

@@ -724,7 +724,7 @@ with chosen eigenvalue bits.
      -
 
 The top-level suite ``top_cutoff`` (``dv/top/test_top_cutoff.py``, helpers in ``dv/top/cutoff_top.py``) uses
-16x16 grids at N = 16 and 8x8 grids at N = 8 to 32.
+16x16 grids at N = 8 and 16 and 8x8 grids at N = 8 to 32.
 
 .. list-table::
    :header-rows: 1
@@ -752,8 +752,9 @@ The top-level suite ``top_cutoff`` (``dv/top/test_top_cutoff.py``, helpers in ``
        nothing behind the images, CUTOFF_CHOSEN equal to LO and HI
      -
    * - CutoffRecordSkipped
-     - buffers that take everything, the images but not the record, the power image alone and less: status
-       bits 27 and 28, RECORDS_SKIPPED 3, VELOCITIES_SKIPPED 1, the causes, nothing behind the images
+     - 16x16 grid at N = 8, buffers that take everything, the images but not the record, the power image alone
+       and less: status bits 27 and 28, RECORDS_SKIPPED 3, VELOCITIES_SKIPPED 1, the causes, nothing behind
+       the images
      -
    * - CutoffRefused
      - LO_MAX below LO, LO_MAX at or above HI and FLOOR_DEPTH 321 refused with REFUSE_CAUSE exactly CUTOFF,
@@ -774,7 +775,8 @@ The top-level suite ``top_cutoff`` (``dv/top/test_top_cutoff.py``, helpers in ``
        power image where the selected ranks are resolved, CUTOFF_CHOSEN
      -
    * - CutoffCycles
-     - SVD_CYCLES of one job with the extension against the same job without it, N = 32, LO_MAX - LO = 15
+     - SVD_CYCLES of one job with the extension, N = 32 and LO_MAX - LO = 15, against a job on the same frames
+       in another context with LO and HI fixed at the recorded cutoffs
      -
    * - CutoffFilteredK20
      - N = 24 with K = 20 and the filtered ensemble: lo, hi, eigenvalues of the record against float64,
@@ -786,14 +788,14 @@ The top-level suite ``top_cutoff`` (``dv/top/test_top_cutoff.py``, helpers in ``
      -
 
 In ``dv/run.py svd_cutoff`` all 16 tests pass in 256 s, with the pass at exactly its count + Lv + 27 and the
-scan at N + Le + 5 for every shape. In ``dv/run.py top_cutoff`` (1,827 s of simulation for the 15 tests, on
-the RTL with the cutoff phase in the SVD engine and the record path of the DMA engine) CutoffScene50dB and
-CutoffScene30dB, CutoffRefused, CutoffKillInPass, CutoffKillInScan and CutoffResetInPass pass. At 50 dB both
-jobs choose lo = 3 as predicted, with margins of 108 code units (depth) and 1,088 LSB (Doppler), and at 30 dB
-both choose lo = 2 and hi = 6 as predicted, with margins of at least 62, 1,074 and 20. Three ranks of each
-50 dB job and two of each 30 dB job have a phase bound, and their phases are within it. The other tests are
-listed in the known issues. The run clear tests failed in that run from a fault of the test (the board held a
-grant presented before the clear, which kept ACTIVE set), which has been corrected.
+scan at N + Le + 5 for every shape. In ``dv/run.py top_cutoff`` (572 s of simulation for the 15 tests, 5 min
+14 s wall time with two simulators) 13 tests pass. At 50 dB both jobs choose lo = 3 as predicted, with margins
+of 108 code units (depth) and 1,088 LSB (Doppler), and at 30 dB both choose lo = 2 and hi = 6 as predicted,
+with margins of at least 62, 1,074 and 20. Three ranks of each 50 dB job and two of each 30 dB job have a
+phase bound, and their phases are within it. In CutoffCycles the job with the extension counts 19,993
+SVD_CYCLES and the job at the recorded cutoffs 19,716, 277 more, within the 256 to 453 of section Job timing.
+CutoffRandom and CutoffBesideOthers miss the NRMSE limit at a one-rank selection and are listed in the known
+issues.
 
 Cover points ``top.cutoff.enable`` (the eight enable combinations), ``top.cutoff.outcome`` (predicted,
 consistent, skipped, refused, aborted, identical) and ``top.cutoff.abort`` (kill and run clear in the pass
