@@ -127,7 +127,7 @@ class CutoffRerunFixed(CutoffTopTest):
         scene = CutoffScene(self.seed, adaptive, **RESOLVED_SCENE)
         adaptive.adapt = adapt_for_scene(scene, adaptive, 2, lo_max=8, floor=True, noise_margin=40)
         shift = scene_shift(scene, adaptive)
-        with_filter(adaptive, shift=shift)
+        with_filter(adaptive, shift=shift, velocity_room=False)
         frames = await self.run_cutoff_jobs(adaptive, 1, scene)
         chosen = self.check_cutoff_jobs(adaptive, frames, 1)[0]
         await self.recover(adaptive)
@@ -135,7 +135,7 @@ class CutoffRerunFixed(CutoffTopTest):
             return
 
         fixed = cutoff_setup(1, frames=16, lo=chosen[0], hi=chosen[1], velocity=True)
-        with_filter(fixed, shift=shift)
+        with_filter(fixed, shift=shift, velocity_room=False)
         same = CutoffScene(self.seed, adaptive, **RESOLVED_SCENE)
         await self.run_cutoff_jobs(fixed, 1, same)
         image_bytes = memory.image_bytes(adaptive.pixels) + memory.velocity_bytes(adaptive.pixels)
@@ -173,6 +173,7 @@ class CutoffOffIdentical(CutoffTopTest):
                                 doppler_threshold=0x8000)
         scene = CutoffScene(self.seed, setups[0], clutter_rank=2)
         twin = CutoffScene(self.seed, setups[0], clutter_rank=2)
+        self.board.stop_together = True
         for setup, source in zip(setups, (scene, twin)):
             self.board.stop_after[setup.ctx] = 16
             self.add_context(setup, source)
@@ -216,9 +217,11 @@ class CutoffOffIdentical(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffRecordSkipped(CutoffTopTest):
-    # buffers that take everything, the images but not the record, and the power image alone
+    # buffers that take everything, the images but not the record, the power image alone and less. The grid is
+    # 16 x 16 because on a one-tile grid the last size would be zero, a program error, and power + 256 would
+    # still hold the velocity image.
     async def scenario(self):
-        setup = cutoff_setup(0, frames=8, cols=8, rows=8, lo=0, hi=8, velocity=True,
+        setup = cutoff_setup(0, frames=8, lo=0, hi=8, velocity=True,
                              adapt=Adapt(depth=True, lo_max=4, clutter_depth=60))
         with_filter(setup, ensemble=False, velocity=True, shift=5)
         power = memory.image_bytes(setup.pixels)
@@ -417,7 +420,7 @@ class CutoffRandom(CutoffTopTest):
             ensemble = bool(rng.integers(0, 2))
             setup = cutoff_setup(ctx, frames=frames, cols=8, rows=8, lo=lo, hi=hi, adapt=adapt, velocity=velocity)
             if velocity or ensemble:
-                with_filter(setup, ensemble=ensemble, velocity=velocity, shift=5)
+                with_filter(setup, ensemble=ensemble, velocity=velocity, shift=5, velocity_room=False)
             scene = CutoffScene(self.seed + round_number, setup, clutter_rank=int(rng.integers(1, 4)),
                                 clutter_to_blood_db=float(rng.choice([30.0, 50.0])))
             frames_written = await self.run_cutoff_jobs(setup, 2, scene)
@@ -432,18 +435,25 @@ class CutoffRandom(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffCycles(CutoffTopTest):
-    # SVD_CYCLES of one job with the extension against the same job in another context without it
+    # SVD_CYCLES of one job with the extension against the same frames in another context at LO and HI fixed
+    # at the chosen cutoffs, so that the two jobs select the same columns and differ only in the pass, the
+    # scan and the record beats
     async def scenario(self):
         figures = {}
-        for ctx, adapt in ((0, Adapt(depth=True, doppler=True, floor=True, lo_max=15, clutter_depth=100,
-                                     floor_depth=320, noise_margin=20, doppler_threshold=1600)), (1, Adapt())):
-            setup = cutoff_setup(ctx, frames=32, cols=8, rows=8, lo=0, hi=32, sweeps=6, adapt=adapt)
-            scene = CutoffScene(self.seed, setup, clutter_rank=2)
-            if ctx == 1:
-                scene = CutoffScene(self.seed, self.setups[0], clutter_rank=2)
-            await self.run_cutoff_jobs(setup, 1, scene)
-            figures[ctx] = await self.host.read_context(ctx, "SVD_CYCLES")
-            await self.recover(setup)
+        adaptive = cutoff_setup(0, frames=32, cols=8, rows=8, lo=0, hi=32, sweeps=6,
+                                adapt=Adapt(depth=True, doppler=True, floor=True, lo_max=15, clutter_depth=100,
+                                            floor_depth=320, noise_margin=20, doppler_threshold=1600))
+        frames = await self.run_cutoff_jobs(adaptive, 1, CutoffScene(self.seed, adaptive, clutter_rank=2))
+        chosen = self.check_cutoff_jobs(adaptive, frames, 1)[0]
+        figures[0] = await self.host.read_context(0, "SVD_CYCLES")
+        await self.recover(adaptive)
+        if chosen is None:
+            return
+
+        fixed = cutoff_setup(1, frames=32, cols=8, rows=8, lo=chosen[0], hi=chosen[1], sweeps=6)
+        await self.run_cutoff_jobs(fixed, 1, CutoffScene(self.seed, adaptive, clutter_rank=2))
+        figures[1] = await self.host.read_context(1, "SVD_CYCLES")
+        await self.recover(fixed)
         extra = figures[0] - figures[1]
         least = cutoff.pass_cycles(32, 0, 15)
         most = (cutoff.pass_cycles(32, 0, 15, PASS_EXTRA) + 2 * 32 + SCAN_EXTRA
@@ -464,7 +474,7 @@ class CutoffFilteredK20(CutoffTopTest):
                              adapt=Adapt(depth=True, lo_max=4, clutter_depth=4095))
         scene = CutoffScene(self.seed, setup, **RESOLVED_SCENE)
         ensemble = scene_ensemble(scene, setup, 0)
-        with_filter(setup, shift=svd.blood_level_shift(ensemble, 4, 24))
+        with_filter(setup, shift=svd.blood_level_shift(ensemble, 4, 24), velocity_room=False)
         frames = await self.run_cutoff_jobs(setup, 1, scene)
         chosen = self.check_cutoff_jobs(setup, frames, 1)[0]
         if chosen is not None:
@@ -498,6 +508,7 @@ class CutoffBesideOthers(CutoffTopTest):
                             adapt=Adapt(depth=True, doppler=True, floor=True, lo_max=6, clutter_depth=100,
                                         floor_depth=320, noise_margin=24, doppler_threshold=1600))
         setups = [user, neighbour(2), neighbour(3)]
+        self.board.stop_together = True
         for setup in setups:
             self.board.stop_after[setup.ctx] = setup.frames * 2
             scene = CutoffScene(self.seed + setup.ctx, setup, clutter_rank=2 if setup.ctx == 1 else 3)
