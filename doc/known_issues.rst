@@ -50,14 +50,6 @@ Targets not met
 
    * - item
      - reason and best figure
-   * - timing of ysr_pd and ysr_svd_sched with the adaptive cutoffs
-     - Not measured. Their synthesis alone (``make -f tools/synth.mk synth TOP=ysr_pd LIST=rtl/svd.f``, and
-       likewise for ysr_svd_sched) waited for the shared synthesis slots and did not start. The figures of the
-       timing chapter are those of the RTL without the extension. The new paths are a 256-to-1 register table
-       read between two registers in ysr_pd_rank and ysr_pd, and a 9-bit compare before the selected-column
-       write. ysr_regs with the new registers meets the clock alone with 2 ps to spare, its latest path from
-       ``served_ctx`` into a context counter as before (``make -f tools/synth.mk synth TOP=ysr_regs
-       LIST=rtl/regs.f``).
    * - full-size Jacobi sweep
      - A steady sweep at N = 200 took about 510 k cycles (521,232 for the first, with conversion and copies)
        against a budget of 497.5 k, measured by the slow ``jacobi_slow`` suite (``dv/run.py jacobi_slow``)

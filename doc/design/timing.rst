@@ -109,8 +109,17 @@ wrapper; the whole design is (section Full-size synthesis below).
 Full-size synthesis
 -------------------
 
-``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the RTL of this
-release, the whole design has 4,736,836 cells, of which 794,262 are registers and 2,657 are macros (64
+``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the present RTL,
+with the shared DMA intake, the registered read word of the eigensolver, the split Gram write-back and the
+adaptive cutoffs, the whole design has 4,785,373 cells, of which 823,728 are registers and 2,658 are macros (the
+cutoff unit's eigenvalue array adds one fakeram7_256x32). The estimate meets the clock with 5 ps to spare. The
+latest path runs in a multiplier of an eigensolver rotation lane, from the low partial product into the product
+register. The run took 24.6 minutes with three threads at a peak of 14.7 GB on a shared machine. ysr_pd and
+ysr_svd_sched with the adaptive cutoffs meet the clock alone with 3 ps (487,486 cells, latest path in the
+velocity unit's accumulator) and 1 ps (13,114 cells, from the floor tree into a virtual time) to spare, and
+ysr_dma alone misses by 17 ps (section Paths that miss).
+
+On the RTL of release 1.0 with the filtered ensemble, the whole design had 4,736,836 cells, of which 794,262 are registers and 2,657 are macros (64
 fakeram7_2048x39, 896 fakeram7_256x32, 1,688 fakeregfile_128x64 and 9 fakeregfile_64x64), in 1,596,313.1 square
 micrometres. The estimate meets the clock with 39 ps to spare. The latest path runs in the beamforming adder
 tree, from a node of level 3 into a node of level 4. The run took 12.9 minutes with three threads on a shared
