@@ -84,7 +84,8 @@ frames and 32,768 pixels.
        above the build, ANGLES zero or above the build, R above the build, or P above the build
    * - 3
      - CUTOFF
-     - not LO < HI <= N
+     - not LO < HI <= N, or a check of the adaptive cutoffs fails (chapter Adaptive cutoffs, section
+       Registers)
    * - 4
      - WINDOW
      - WINDOW_BASE >= WINDOW_LIMIT
@@ -121,7 +122,7 @@ and may change from one read to the next.
 Interrupts
 ----------
 
-IRQ_CAUSE holds eleven sticky causes per context. Bits 0, 1, 2, 4, 5 and 8 to 10 are set by pulses from the
+IRQ_CAUSE holds twelve sticky causes per context. Bits 0, 1, 2, 4, 5 and 8 to 11 are set by pulses from the
 DMA engine and the ingress, bit 3 when a kill sets DEAD, bit 6 on a refused run set and bit 7 when ACTIVE falls. A one
 written to IRQ_CAUSE clears that bit. IRQ_STATUS bit c is the OR of context c's causes under its IRQ_ENABLE
 mask, and the irq output is the OR of IRQ_STATUS. irq is driven from a register that is updated with the
@@ -139,7 +140,7 @@ other counter adds 1 per event. GROUPS_DONE counts the context's compound groups
 they gave a frame or were broken. PACKETS_DISCARDED, FIRINGS_LOST and GROUPS_DONE take at most one count per
 cycle, so events of a context that come faster are counted over the following cycles. The causes of discarded
 packets and lost firings are set at once. JACOBI_RESULT and JACOBI_OFFDIAG hold the result of the context's
-last job whose eigensolver finished, even if the job was then stopped in its projection phase, and are not
+last job whose eigensolver finished, even if the job was then stopped in a later phase, and are not
 cleared by COUNTER_CLEAR.
 
 Simultaneous requests

@@ -13,49 +13,51 @@ CUTOFF_CHOSEN reports LO and HI.
 Registers
 ---------
 
-The settings are configuration registers. Like FILTER, they are written only while the context is stopped,
-and a write while the context is running or active is refused with SLVERR and has no effect. A running job
-therefore never changes mode.
+The settings are configuration registers (cfg in the register tables), so they are written only while the
+context is stopped, and a write while the context is running or active is refused with SLVERR and has no
+effect. A running job therefore never changes mode. Offsets and reset values are given in the register
+tables. Every level is an unsigned integer.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 10 62
+   :widths: 22 24 54
 
    * - register
-     - offset
-     - access
-     - fields
+     - field
+     - meaning
    * - CUTOFF_ADAPT
-     - 0x06C
-     - rw, cfg
-     - DEPTH [0], DOPPLER [1] and FLOOR [2], the enables of the clutter depth, Doppler and noise floor tests
-       (reset 0). LO_MAX [24:16], the largest lo the tests can choose (reset 1).
+     - DEPTH [0], DOPPLER [1], FLOOR [2]
+     - enables of the clutter depth, Doppler and noise floor tests
+   * - CUTOFF_ADAPT
+     - LO_MAX [24:16]
+     - largest lo that the clutter tests can choose
    * - CUTOFF_CURVE
-     - 0x070
-     - rw, cfg
-     - CLUTTER_DEPTH [11:0] and FLOOR_DEPTH [27:16] in log2 code units (reset 0)
+     - CLUTTER_DEPTH [11:0]
+     - depth below code(lambda_0) that ends the clutter, in log2 code units
+   * - CUTOFF_CURVE
+     - FLOOR_DEPTH [27:16]
+     - deepest floor below code(lambda_0), in log2 code units
    * - CUTOFF_LEVELS
-     - 0x074
-     - rw, cfg
-     - NOISE_MARGIN [11:0] in log2 code units and DOPPLER_THRESHOLD [31:16], an unsigned phase magnitude with
-       pi at 2^15 (reset 0)
-   * - CUTOFF_CHOSEN
-     - 0x078
-     - ro
-     - LO [8:0] and HI [24:16] of the context's last completed job (reset 0)
-   * - RECORDS_SKIPPED
-     - 0x0B8
-     - ro
+     - NOISE_MARGIN [11:0]
+     - margin above the floor, in log2 code units
+   * - CUTOFF_LEVELS
+     - DOPPLER_THRESHOLD [31:16]
+     - phase magnitude with pi at 2^15
+   * - CUTOFF_CHOSEN (ro)
+     - LO [8:0], HI [24:16]
+     - lo and hi of the context's last completed job
+   * - RECORDS_SKIPPED (ro)
+     - [31:0]
      - cutoff records skipped for lack of buffer space
    * - IRQ_CAUSE, IRQ_ENABLE
-     - 0x050, 0x054
-     - w1c, rw
      - RECORD_SKIPPED [11]
+     - record-skipped cause and its enable
 
 Run set is refused, with REFUSE_CAUSE.CUTOFF, when any of the following holds. Note that the first condition
-is the rule without the extension, so a context with every enable clear is refused exactly as before.
+is the rule without the extension, so a context with every enable clear is refused exactly as before, whatever
+LO_MAX and the levels hold.
 
-* LO < HI <= FRAMES does not hold.
+* LO < HI <= ENSEMBLE.FRAMES does not hold.
 * A test is enabled and LO <= LO_MAX < HI does not hold.
 * FLOOR is enabled and FLOOR_DEPTH is above 320.
 
@@ -69,8 +71,10 @@ Log2 code
 The curve tests compare eigenvalues through a 12-bit log2 code taken from the FP32 bits alone. For an
 eigenvalue x with sign bit 0 and exponent field e of at least 1, code(x) = x[30:19], which is the exponent
 field followed by the top four mantissa bits. By Mitchell's approximation this is 16 (log2 x + 127),
-truncated, so one code unit is 1/16 octave (0.19 dB of power). Zero, subnormal and negative values give
-code 0. The code of an infinite or NaN eigenvalue follows the same rule.
+truncated, so one code unit is 1/16 octave (0.19 dB of power). Every other value, that is zero, a subnormal
+value or any value with sign bit 1 (negative zero included), gives code 0, the smallest code. The rule looks
+at the bits alone, so a positive infinity gives 4080, a NaN with sign bit 0 gives its bits 30 to 19, and a
+negative infinity or NaN gives 0.
 
 Eigenvalues are taken in rank order, rank 0 the largest, exactly as the power image ranks them (section Image
 stream of the SVD engine chapter). lambda_k is the eigenvalue of rank k, and N = ENSEMBLE.FRAMES.
@@ -84,16 +88,16 @@ For every candidate rank k in [LO, LO_MAX] the lag-one product of its eigenvecto
 
    r_k = sum over t from 0 to N-2 of v_k[t+1] * conj(v_k[t])
 
-v_k[t] is the eigenvector entry of frame t and rank k, converted to 16-bit fixed point with 15 fraction bits
-as the reconstruction converts it (rounded to nearest even, saturated to -32767 to 32767, a subnormal entry
-gives zero). The phase phase_k is a signed 16-bit value with pi at 2^15. It lies within 2 LSB of
-round(atan2(Im r_k, Re r_k) * 2^15 / pi), taken modulo 2^16, and r_k = 0 gives exactly phase_k = 0. Ranks
-outside [LO, LO_MAX] have phase_k = 0.
+v_k[t] is the eigenvector entry of frame t and rank k in the 16-bit form V16 of the reconstruction (section
+Reconstruction of the Filtered ensemble and velocity chapter), so r_k is an exact integer whose LSB is
+2^-30. phase_k is taken from r_k as the velocity phase is taken from R[p] (section Lag-one velocity of that
+chapter): a signed 16-bit value with pi at 2^15, within 2 LSB of round(atan2(Im r_k, Re r_k) * 2^15 / pi)
+modulo 2^16, and exactly 0 when r_k = 0. Ranks outside [LO, LO_MAX] have phase_k = 0.
 
 A column's unit phase factor cancels in r_k, so phase_k does not depend on the eigensolver's choice of it. The
-sign of phase_k follows the Gram convention, so the test uses its magnitude |phase_k|, which runs from 0 to
-32768 and is held in 17 bits. A phase of -32768 (a vector alternating in sign, blood at the aliasing
-velocity) has magnitude 32768.
+direction of flow that gives a positive phase_k depends on the conjugation in the Gram matrix, so the test
+uses the magnitude |phase_k|, which runs from 0 to 32768 and is held in 17 bits. A phase of -32768 (a vector
+alternating in sign, blood at the aliasing velocity) has magnitude 32768.
 
 Tests and decision
 ------------------
@@ -125,9 +129,9 @@ Eigenvalue resolution
 
 The eigensolver resolves eigenvalues down to 2^-20 of lambda_0, which is 320 code units below code(lambda_0),
 and FLOOR_DEPTH is limited to that depth. Below 2^-20 lambda_0 the eigenvalues are not resolved. They scatter
-around zero and can be negative, and such eigenvalues map to code 0, so lambda_{N-1} alone would put the
-floor at code 0, no rank would pass the noise floor test, and hi would fall to HI. The second term of the
-floor keeps it within the resolved part of the curve.
+around zero and can be negative, and such eigenvalues map to code 0. lambda_{N-1} alone would then put the
+floor at code 0, so that only unresolved ranks could pass the noise floor test and hi would fall among them
+or to HI. The second term of the floor keeps it within the resolved part of the curve.
 
 This resolution is the one for which the noise floor test is specified on a converged job. It is not
 implied by the eigenvalue bound of section Accuracy of the Eigensolver numerics chapter, which is a worst case
@@ -206,6 +210,9 @@ count (at most 36 at N = 256).
 Image buffer with a record
 --------------------------
 
+The DMA engine places the record from the image start alone, at record_offset and over 64 bytes per beat
+announced in ``image_start_record_beats``. The buffer decides the outcome.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 66
@@ -222,19 +229,22 @@ Image buffer with a record
      - the power image and its status are written. Status bits 27 (velocity skipped) and 28 (record
        skipped) are both set and both skips are counted. res_count = req_count - frame_bytes.
    * - less than frame_bytes
-     - the image is dropped as without the extension, and the velocity image and record with it
+     - the image is dropped as without the extension, and the velocity image and record with it. Bit 28 is
+       not set and no record skip is counted.
 
 A record skip is counted, and its cause raised, when the write response of the image's status arrives,
-together with IMAGES_WRITTEN. A buffer that does not take the record takes its beats and discards them.
-Status bit 28 is zero in every status word of a job without a record and in every status word of the ring
-and filtered programs.
+together with IMAGES_WRITTEN (and with VELOCITIES_SKIPPED when the velocity image is skipped as well). A
+buffer that does not take the record takes its beats at full rate and discards them. An image without a
+record is placed exactly as without the extension. Status bit 28 is zero in every status word of an image
+without a record and in every status word of the ring and filtered programs.
 
 Job timing
 ----------
 
 With the extension on, a job runs Gram accumulation, conversion and the Jacobi sweeps, ranking, the Doppler
-pass, the scan, and then the projection phase. The tile reads of the first projection tile overlap the pass
-and the scan. The image start is announced when the projection phase starts, after the scan.
+pass, the scan and the selection, and then the projection phase. The tile reads of the first projection
+tile overlap the pass, the scan and the selection. The image and, with FILTER.ENSEMBLE set, the filtered
+ensemble are announced in the first cycle of the projection phase, after the selection.
 
 The pass reads the vectors of two ranks per cycle, frames 0 to N-1 in order for each pair of ranks. The scan
 then takes one eigenvalue per cycle in rank order, and the column selection at the chosen cutoffs takes one
@@ -247,37 +257,53 @@ column per cycle, in the same column order as at fixed cutoffs.
    * - phase
      - cycles
    * - Doppler pass
-     - ceil((LO_MAX - LO + 1) / 2) * N + 33, from the cycle after ranking ends
+     - ceil((LO_MAX - LO + 1) / 2) * N + 33, starting in the cycle after ranking ends
    * - scan and selection
-     - 2N + 12, from the end of the pass to the first cycle of the projection phase
+     - 2N + 12, starting in the cycle after the pass and ending before the first cycle of the projection
+       phase
 
-At N = 200 and LO_MAX - LO = 50 the pass, scan and selection take 5,645 cycles, under 0.1% of a full-size
-job. The record adds record_bytes / 64 image beats at the end of the image, one beat in 11 cycles or faster.
-The pass and scan cycles are charged to the context's virtual time and counted in SVD_CYCLES like the rest of
-the job.
+Both figures are exact. At N = 200 and LO_MAX - LO = 50 the pass, scan and selection take 5,645 cycles,
+under 0.1% of a full-size job. The record adds record_bytes / 64 image beats at the end of the image, one
+beat in 11 cycles or faster while the image stream takes them. The cycles of the pass, the scan, the
+selection and the record beats are charged to the context's virtual time and counted in SVD_CYCLES like the
+rest of the job.
 
 Kill, run clear and reset
 -------------------------
 
+A kill of the context aborts the job at once in the pass, the scan and the selection. A run clear that
+arrives in the pass abandons the job at the end of the pass, and one that arrives in the scan or the
+selection abandons it at the end of the selection (section Kill and run clear of the SVD engine chapter).
+Neither the image nor the filtered ensemble has been announced then, so a job stopped in these phases
+writes no image, no filtered block and no record, pulses no abort and leaves CUTOFF_CHOSEN unchanged.
+JACOBI_RESULT and JACOBI_OFFDIAG have already been written. Its cycles are charged like those of any stopped
+job.
+
+Once the image is announced, the job is stopped as without the extension. The record beats belong to the
+image, so a kill during them aborts the image with ``image_abort_valid``, and no status and no record skip
+are written for it. A run clear that arrives after the last tile, and its reconstruction when there is one,
+has ended lets the job complete with its record.
+
+Reset stops the job in progress in whatever phase, the pass and the scan included, and returns the cutoff
+registers, CUTOFF_CHOSEN and RECORDS_SKIPPED to their reset values.
+
+Where requests meet
+-------------------
+
 .. list-table::
    :header-rows: 1
-   :widths: 24 38 38
+   :widths: 36 64
 
-   * - phase of the context's job
-     - kill event of the context
-     - run cleared
-   * - Doppler pass
-     - aborted at once
-     - abandoned at the end of the pass
-   * - scan
-     - aborted at once
-     - abandoned at the end of the scan
-   * - projection, power and record beats
-     - aborted at once, ``image_abort_valid`` for the started image
-     - as without the extension. A run clear that arrives after the last tile has ended lets the job complete
-       with its record.
-
-The image is announced only after the scan, so a job stopped in the pass or the scan has started no image and
-no filtered ensemble, writes no record, and pulses no abort. It does not update CUTOFF_CHOSEN. Its cycles are
-charged like those of any stopped job. Reset returns the cutoff registers to their reset values, clears
-CUTOFF_CHOSEN and RECORDS_SKIPPED, and stops any pass or scan in progress.
+   * - case
+     - outcome
+   * - kill and run clear of the context in the same cycle, during the pass, the scan or the selection
+     - the kill aborts the job at once
+   * - record skip and velocity skip on one image
+     - status bits 27 and 28 are both set, and VELOCITIES_SKIPPED, RECORDS_SKIPPED, IMAGES_WRITTEN and both
+       causes are updated in the same cycle
+   * - RECORDS_SKIPPED increment and COUNTER_CLEAR, or the record-skipped cause and its clear in IRQ_CAUSE
+     - as for every counter and cause (section Simultaneous requests of the Context control and interrupts
+       chapter)
+   * - jobs of two contexts
+     - the engine runs one job at a time and jobs are never preempted, so the pass, the scan and the record
+       of one job never meet those of another

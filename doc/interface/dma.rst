@@ -66,8 +66,8 @@ The error is raised when the descriptor becomes the program's current buffer, or
    * - 27
      - velocity skipped (images only), set when the buffer held the power image but not the velocity image
    * - 28
-     - record skipped (images only), set when the image announced a cutoff record and the buffer held its
-       images but not the record
+     - record skipped (images only), set when the image announced a cutoff record and the buffer held the
+       power image but not the record
    * - 31:29
      - zero
 
@@ -114,32 +114,10 @@ no current buffer and has ended or run is clear, the image is dropped. A dropped
 IMAGES_DROPPED and raises the image-dropped cause. An image is counted in IMAGES_WRITTEN, and raises
 image-done if w0.irq is set, when the write response of its status has arrived.
 
-An image whose start announces a cutoff record (image_start_record, with the record's length in beats) carries
-the record's beats after all its power and velocity beats. The record is written at record_offset =
-frame_bytes, plus velocity_bytes when the image carries a velocity image, and takes record_bytes = 64 times its
-beats, a whole number of 256-byte units. The buffer decides the outcome:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - buffer (req_count)
-     - outcome
-   * - at least record_offset + record_bytes
-     - the images and the record are written. res_count = req_count - record_offset - record_bytes.
-   * - smaller, but holding the images as without a record
-     - the images are written as without a record, and status bit 28 is set. The skip is counted in
-       RECORDS_SKIPPED and raises the record-skipped cause (irq_record_skipped) when the write response of the
-       status arrives, with IMAGES_WRITTEN.
-   * - holding the power image but not the velocity image
-     - the velocity image is skipped and the record with it. Bits 27 and 28 are both set and both skips are
-       counted.
-   * - smaller than frame_bytes
-     - the image is dropped as without a record, and the record with it. Bit 28 is not set and no record skip
-       is counted.
-
-The beats of a record that is not written are accepted and discarded. An image without a record is placed
-exactly as before.
+An image whose start announces a cutoff record (``image_start_record``, with its length in
+``image_start_record_beats``) carries the record's beats after all its power and velocity beats. Where the
+record is placed, and what a buffer too small for it writes, counts and flags, is given in section Image
+buffer with a record of the Adaptive cutoffs chapter.
 
 The gap bit of an image is set when any tile read of that context with a row other than 0, issued after the
 image start of the job, found gap-before set in the frame table. Row 0 is the ensemble's first frame, so a

@@ -113,7 +113,7 @@ Each context has a virtual time. A running job adds round(65536 / WEIGHT.SVD) to
 
 A context is backlogged while it has run set, is not dead, and has a ready ensemble or a running job. When a context becomes backlogged, or its run is set, its virtual time is raised to the least value among the other backlogged contexts if it is below it, and kept otherwise. A context that runs out of ready ensembles for a short time therefore keeps what it has used beyond its share. The least value among backlogged contexts is subtracted from every virtual time between jobs (values below it become 0), so values stay below 2^42 and are held in 48 bits.
 
-Within a job the phases are always, in order: Gram accumulation, conversion and Jacobi sweeps, eigenvalue ranking, projection and power with the image stream. With FILTER.ENSEMBLE or FILTER.VELOCITY set, each tile of the last phase is followed by its reconstruction (chapter Filtered ensemble and velocity). With the adaptive cutoffs on, ranking is followed by the Doppler pass and the scan that choose lo and hi (chapter Adaptive cutoffs). The job tag (JobTagW bits) increments with every job. A job does not start while returns of its tag from an earlier job are outstanding.
+Within a job the phases are always, in order: Gram accumulation, conversion and Jacobi sweeps, eigenvalue ranking, projection and power with the image stream. With FILTER.ENSEMBLE or FILTER.VELOCITY set, each tile of the last phase is followed by its reconstruction (chapter Filtered ensemble and velocity). With the adaptive cutoffs on, ranking is followed by the Doppler pass and the scan that choose lo and hi, and by the selection of the columns at lo and hi (chapter Adaptive cutoffs). The job tag (JobTagW bits) increments with every job. A job does not start while returns of its tag from an earlier job are outstanding.
 
 Tile reads
 ----------
@@ -185,9 +185,12 @@ Kill and run clear
    * - Jacobi or ranking
      - aborted at once
      - abandoned at once
-   * - Doppler pass or scan
+   * - Doppler pass
      - aborted at once
-     - abandoned at the end of the pass or of the scan
+     - abandoned at the end of the pass
+   * - scan and selection
+     - aborted at once
+     - abandoned at the end of the selection
    * - projection and power
      - aborted at once, ``image_abort_valid`` for the started image and ``filt_abort_valid`` for the started
        filtered ensemble

@@ -66,7 +66,7 @@ Results
    * - JACOBI_OFFDIAG
      - FP32 largest r of the last sweep of the last job
 
-Both registers are written when the eigensolver of a job finishes. A job stopped by a kill or by clearing run before that point gives no result, so both registers keep the values of the job before. A job stopped later, during projection and power, has already written its result.
+Both registers are written when the eigensolver of a job finishes. A job stopped by a kill or by clearing run before that point gives no result, so both registers keep the values of the job before. A job stopped later, in the phases of the adaptive cutoffs or during projection and power, has already written its result.
 
 Accuracy
 --------
