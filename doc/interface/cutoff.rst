@@ -63,7 +63,8 @@ LO_MAX and the levels hold.
 
 CUTOFF_CHOSEN is written when a job of the context completes, in the cycle of its JOBS_DONE count, with the
 lo and hi that the job used. A job with every enable clear writes LO and HI. An aborted or abandoned job
-leaves it unchanged.
+leaves it unchanged, and so does COUNTER_CLEAR, which clears RECORDS_SKIPPED with the other counters of the
+context.
 
 Log2 code
 ---------
