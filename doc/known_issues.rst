@@ -170,9 +170,10 @@ Weaknesses found by reasoning
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` misses the clock by 17 ps on the final RTL (137,401 cells),
        from the read pointer of the frame packer's request queue into its per-context queued count. The best
        figure, 4 ps to spare at 136,316 cells, was reached on the RTL with the shared intake and the corrected
-       hold rule, before the registered status beat and the cutoff record. No further attempt was made for
-       lack of time. The layout of the final RTL (``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``)
-       meets setup at WC with 113.5 ps to spare.
+       hold rule, before the registered status beat and the cutoff record. Three later changes to the queued
+       count and the page counters of the burst packer missed by 27 to 58 ps, each on another path, and were
+       not kept (timing chapter, section Changes for timing). The layout of the final RTL (``make -f
+       tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``) meets setup at WC with 113.5 ps to spare.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and

@@ -144,10 +144,10 @@ has not been run, is needed to judge it.
 Paths that miss
 ---------------
 
-No unit and not the whole design misses the clock in its latest full-size synthesis (results table and section
-Full-size synthesis). The margins are small, from 1 to 45 ps, and the estimate moved by tens of picoseconds
-between runs of the same unit, so the layouts of the reduced build (section Layout results) remain the better
-judge of a path.
+Of the units, only ysr_dma misses the clock in its latest full-size synthesis, by 17 ps (section Changes for
+timing), and the whole design meets it (section Full-size synthesis). The margins of the other units are small,
+from 1 to 45 ps, and the estimate moved by tens of picoseconds between runs of the same unit, so the layouts of
+the reduced build (section Layout results) remain the better judge of a path.
 
 Changes for timing
 ------------------
@@ -355,6 +355,38 @@ turns ends at the pop register. The cutoff record of the image path adds a per-c
 of the record, summed from registers, so its decision only compares. On this RTL the unit misses the clock by
 17 ps at 137,401 cells, from the read pointer of the frame packer's request queue into its per-context queued
 count (known issues, timing of the DMA engine).
+
+Three changes to the burst packer were then tried on this RTL, each synthesized by ``make synth TOP=ysr_dma
+LIST=rtl/dma.f``. None met the clock, so none was kept:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 12 28
+
+   * - change
+     - cells
+     - slack (ps)
+     - latest path
+   * - the per-context queued count takes the push and the pop of the previous cycle from registers and adds
+       them back where it is read, so the write grant ends at a one-bit pop register and the readers see the
+       same count as before
+     - 137,921
+     - -54
+     - image packer, ``page[0]`` to ``page[23]``
+   * - as above, and each page counter's increment is formed a cycle ahead, because a counter steps at most
+       once in four beats
+     - 137,415
+     - -27
+     - filtered packer, ``page[0]`` to its increment register
+   * - as above, with the increment formed in two halves over two cycles
+     - 137,390
+     - -58
+     - frame packer, request queue read pointer through the write select to a context's outstanding write
+       count
+
+As in the earlier runs, each change moved the latest path to one that it does not touch, by more than the
+17 ps that it set out to gain. The dma suite and the DMA formal proofs that read the packer passed on the
+first and the third variant.
 
 ysr_dma was laid out on this RTL by ``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``, and the layout
 table gives the run. Its synthesis step meets the clock with 5 ps to spare at 88,353 cells, 24,124 of them
