@@ -1,11 +1,14 @@
+import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
 
-from filtered import FilteredMixin, loop_filtered, with_filter
+from cutoff_top import CutoffMixin
+from filtered import FilteredMixin, loop_filtered, rebuild_images, with_filter
 from targets import (BUSY_TARGET, SHARE_TOLERANCE, START_LIMIT, TargetTest, group_cost, looped, shares,
                      small_acq, snapshot, steady_setup)
 from tb import cover_scenario
-from ysr_model import memory
+from ysr_model import cutoff, memory
+from ysr_model.cutoff import Adapt
 
 ACQ_WEIGHTS = {0: 1, 1: 2, 2: 4, 3: 8}
 QUICK_START = 8
@@ -189,12 +192,10 @@ class FairnessSvd(TargetTest):
         await self.check_window(seen)
 
 
-@pyuvm.test()
-class FairnessSvdFiltered(FilteredMixin, FairnessSvd):
-    # context 0 writes its filtered ensemble and velocity. Of the four it has the smallest share, so its longer
-    # jobs put it furthest off that share when the window cuts one of them.
-    filtered_ctx = 0
-    filtered_jobs = round(1 / SHARE_TOLERANCE)
+class ExtendedWindow:
+    # the window of FairnessSvd, held open until the context with an extension has enough jobs of its own
+    extended_ctx = 0
+    extended_jobs = round(1 / SHARE_TOLERANCE)
     run_cycles = 1_500_000
     window_cycles = 1_300_000
 
@@ -202,26 +203,17 @@ class FairnessSvdFiltered(FilteredMixin, FairnessSvd):
         super().build_phase()
         self.common_window = None
 
-    async def start_all(self, setups):
-        setups = list(setups)
-        for setup in setups:
-            if setup.ctx == self.filtered_ctx:
-                with_filter(setup, shift=4, buffers=8, buffer_blocks=1, block=4)
-                looped(setup)
-                loop_filtered(setup)
-        await self.start_all_filtered(setups)
+    def enough_jobs(self, jobs):
+        return jobs[self.extended_ctx] >= self.extended_jobs
 
     async def window_closed(self, jobs):
-        # The window runs on until the filtered context has 20 jobs of its own, so that one job is at most 5%
-        # of its share. Its longer jobs leave it about 14 of the 300 jobs of FairnessSvd, whose figure there is
-        # recorded as well.
         if not await super().window_closed(jobs):
             return False
         if self.common_window is None:
             self.common_window = await snapshot(self.host, jobs)
-        return jobs[self.filtered_ctx] >= self.filtered_jobs
+        return self.enough_jobs(jobs)
 
-    async def check_window(self, seen):
+    def record_windows(self, seen):
         early = self.common_window
         served = {ctx: values["SVD_CYCLES"] for ctx, values in early.contexts.items()}
         jobs = {ctx: values["JOBS_DONE"] for ctx, values in early.contexts.items()}
@@ -232,8 +224,29 @@ class FairnessSvdFiltered(FilteredMixin, FairnessSvd):
         per_job = {ctx: values["SVD_CYCLES"] / values["JOBS_DONE"] for ctx, values in seen.contexts.items()}
         self.record("SVD cycles per job " + ", ".join(f"{ctx}: {cycles:.0f}" for ctx, cycles in per_job.items()))
 
+
+@pyuvm.test()
+class FairnessSvdFiltered(FilteredMixin, ExtendedWindow, FairnessSvd):
+    # context 0 writes its filtered ensemble and velocity. Of the four it has the smallest share, so its longer
+    # jobs put it furthest off that share when the window cuts one of them. The window runs on until it has 20
+    # jobs of its own, so that one job is at most 5% of its share. Its longer jobs leave it about 14 of the 300
+    # jobs of FairnessSvd, whose figure there is recorded as well.
+    extended_ctx = 0
+
+    async def start_all(self, setups):
+        setups = list(setups)
+        for setup in setups:
+            if setup.ctx == self.extended_ctx:
+                with_filter(setup, shift=4, buffers=8, buffer_blocks=1, block=4)
+                looped(setup)
+                loop_filtered(setup)
+        await self.start_all_filtered(setups)
+
+    async def check_window(self, seen):
+        self.record_windows(seen)
+
         # read after the window, when the last job's block may still wait for its write responses
-        ctx = self.filtered_ctx
+        ctx = self.extended_ctx
         setup = self.setups[ctx]
         tiles = memory.frame_bytes(setup.pixels) // memory.TILE_BYTES
         done = seen.contexts[ctx]["JOBS_DONE"]
@@ -247,3 +260,109 @@ class FairnessSvdFiltered(FilteredMixin, FairnessSvd):
         for name in ("BLOCKS_DROPPED", "VELOCITIES_SKIPPED", "IMAGES_DROPPED"):
             if counts[name]:
                 self.errors.append(f"context {ctx} {name} = {counts[name]} with its filtered program looped")
+
+
+@pyuvm.test()
+class FairnessSvdFilteredHeavy(FairnessSvdFiltered):
+    # The extension on the weight-8 context, which takes 8/15 of the engine and so has about 135 of the 300
+    # jobs. One of its jobs is then under 1% of its share, and its own count never holds the window open. The
+    # weight-1 context is the one a cut job moves most, so the window closes once every context has 20 jobs.
+    extended_ctx = 3
+
+    def enough_jobs(self, jobs):
+        return min(jobs.values()) >= self.extended_jobs
+
+
+# LO, LO_MAX and HI of the context with the adaptive cutoffs: lo is 1 or 2 and hi 2 to 4
+CUTOFF_BOUNDS = (1, 2, 4)
+RECORD_POLL_CYCLES = 1024
+
+
+@pyuvm.test()
+class FairnessSvdCutoff(CutoffMixin, ExtendedWindow, FairnessSvd):
+    # context 0 chooses its cutoffs with every test enabled. Its pass, scan and record lengthen its jobs, and
+    # as in FairnessSvdFiltered the window runs on until it has 20 jobs of its own.
+    extended_ctx = 0
+
+    def build_phase(self):
+        super().build_phase()
+        self.decisions = []
+        self.jobs_before = 0
+
+    async def clear_counters(self):
+        # a job done between this read and the clear is counted in neither, which only loosens the record count
+        self.jobs_before = await self.host.read_context(self.extended_ctx, "JOBS_DONE")
+        await super().clear_counters()
+
+    async def start_all(self, setups):
+        setups = list(setups)
+        for setup in setups:
+            if setup.ctx == self.extended_ctx:
+                setup.lo, lo_max, setup.hi = CUTOFF_BOUNDS
+                setup.adapt = Adapt(depth=True, doppler=True, floor=True, lo_max=lo_max, clutter_depth=100,
+                                    floor_depth=cutoff.FLOOR_DEPTH_MAX, noise_margin=24, doppler_threshold=1600)
+                rebuild_images(setup, cutoff.record_bytes(setup.frames))
+                looped(setup)
+        for setup in setups:
+            self.add_context(setup)
+            self.load_images(setup)
+            await self.host.program(setup)
+            if setup.ctx == self.extended_ctx:
+                await self.program_cutoff(setup)
+        for setup in setups:
+            await self.host.run(setup.ctx)
+        cocotb.start_soon(self.collect_records(self.setups[self.extended_ctx]))
+
+    async def collect_records(self, setup):
+        # The image program is looped, so each record is checked once its status word is written and then
+        # cleared with the status, before the program comes round to the buffer again. A written status word is
+        # never zero.
+        buffers = len(setup.images)
+        while True:
+            await ClockCycles(self.dut.clk, RECORD_POLL_CYCLES)
+            while True:
+                index = len(self.decisions) % buffers
+                status = setup.image_program.buffer_address(index) + 12
+                if not self.memory.read_word(status):
+                    break
+                self.check_collected(setup, index)
+                offset = cutoff.record_offset(setup.pixels, False)
+                self.memory.write_bytes(setup.images[index].address + offset,
+                                        bytes(cutoff.record_bytes(setup.frames)))
+                self.memory.write_bytes(status, bytes(4))
+
+    def check_collected(self, setup, index):
+        number = len(self.decisions)
+        record = self.read_record(setup, index)
+        if record.frames != setup.frames:
+            self.errors.append(f"context {setup.ctx} job {number}: record N = {record.frames}, expected "
+                               f"{setup.frames}")
+        for problem in cutoff.check_record(record, setup.lo, setup.hi, setup.adapt):
+            self.errors.append(f"context {setup.ctx} job {number}: {problem}")
+        self.check_status(setup, index)
+        self.decisions.append((record.lo, record.hi))
+
+    async def check_window(self, seen):
+        self.record_windows(seen)
+        setup = self.setups[self.extended_ctx]
+        jobs = self.jobs_before + seen.contexts[setup.ctx]["JOBS_DONE"]
+
+        async def every_record():
+            return len(self.decisions) >= jobs
+
+        await self.wait_for(every_record, f"the records of the {jobs} jobs of context {setup.ctx}", 20_000, step=256)
+        chosen = {}
+        for pair in self.decisions:
+            chosen[pair] = chosen.get(pair, 0) + 1
+        self.record(f"context {setup.ctx}: {len(self.decisions)} records checked, lo and hi chosen "
+                    + ", ".join(f"{pair} {count} times" for pair, count in sorted(chosen.items())))
+
+        # drops and skips in every context, read after the window, and the cutoffs of the others
+        for ctx, other in self.setups.items():
+            counts = {name: await self.host.read_context(ctx, name) for name in ("IMAGES_DROPPED", "RECORDS_SKIPPED")}
+            self.record(f"context {ctx}: " + ", ".join(f"{name} {value}" for name, value in counts.items()))
+            for name, value in counts.items():
+                if value:
+                    self.errors.append(f"context {ctx} {name} = {value}")
+            if ctx != setup.ctx:
+                await self.check_chosen(other, (other.lo, other.hi))
