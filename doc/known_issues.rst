@@ -157,11 +157,20 @@ Weaknesses found by reasoning
    * - item
      - reason
    * - slow suites on the present RTL
-     - The slow suites ``top_targets`` (with FairnessSvdFiltered), ``top_isolation_backlog`` and ``jacobi_slow``
-       have not been run on the RTL with the shared DMA intake, the registered read word of the eigensolver, the
-       split Gram write-back and the adaptive cutoffs, so the README's figures from them come from earlier RTL.
-       No full-length fairness run has the filtered ensemble on the weight-8 context, and the full-size sweep
-       figure of the eigensolver (510 k cycles) was measured before its read word was registered.
+     - The slow suites ``top_targets`` and ``top_isolation_backlog`` pass on the present RTL. The slow suites
+       ``jacobi_slow`` and ``top_layout_record`` have not been run on the RTL with the shared DMA intake, the
+       registered read word of the eigensolver, the split Gram write-back and the adaptive cutoffs, and the
+       full-size sweep figure of the eigensolver (510 k cycles) was measured before its read word was
+       registered.
+   * - fairness run with the adaptive cutoffs
+     - FairnessSvdCutoff checks the shares with the pass, the scan and the record on, but its context 0 jobs
+       are hardly longer than the others (1,185 SVD cycles against 1,174 to 1,180). By section Job timing of
+       the chapter Adaptive cutoffs the pass and the scan take 69 cycles at N = 8 and LO_MAX - LO = 1, which
+       suggests that the selection of three ranks in place of seven shortens the projection by about as much
+       (the design's projection timing was not examined). A design that left the pass and the scan out of
+       the virtual time would move context 0 by about +6%, close to the limit, so the run does not reliably
+       catch it. The cycles themselves are measured by ``top_cutoff`` CutoffCycles. The run's jobs stop after
+       one sweep, so its records are checked by the decision rerun and not against float64.
    * - slow context under the stream hold limit
      - A context whose descriptor reads or write responses are slower than the hold limit loses its own frames
        and images. Frame records stay at four and image records at two per context, so a context whose write
@@ -270,11 +279,12 @@ Weaknesses found by reasoning
        FilteredKillPhases and FilteredIsolationBacklog of ``top_multi`` pass. FilteredSlowResponses and
        FairnessSvdFilteredShort of ``top_targets_faults`` pass. The short fairness run, with context 2 using the
        extension, gives a worst deviation of -5.80% from the share, inside the allowance of the short run. The
-       full-length run FairnessSvdFiltered of the slow suite ``top_targets`` passes with context 0, the
-       weight-1 context, using the extension. Its worst deviation is +2.01% over 393 jobs, within the 5% of
-       the requirements. Its window is closed at 20 jobs of context 0 rather than at 300 jobs in all (section
-       Performance and fairness of the test plan). No full-length test runs the extension on the contexts of
-       weight 2, 4 or 8.
+       full-length runs of the slow suite ``top_targets`` pass on the present RTL, FairnessSvdFiltered with
+       context 0 (weight 1) using the extension and a worst deviation of +2.13% over 394 jobs, and
+       FairnessSvdFilteredHeavy with context 3 (weight 8) and a worst deviation of -1.16% over 302 jobs, both
+       within the 5% of the requirements. The window of FairnessSvdFiltered is closed at 20 jobs of context 0
+       rather than at 300 jobs in all (section Performance and fairness of the test plan). No full-length test
+       runs the extension on the contexts of weight 2 or 4.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in

@@ -484,8 +484,9 @@ The suite ``svd_filtered`` (``dv/svd/test_svd_filtered.py``) runs these checks o
 
 The top-level tests are in ``dv/top/test_top_filtered.py`` (run by suite ``top``),
 ``dv/top/test_top_multi_filtered.py`` (suite ``top_multi``) and ``dv/top/test_targets_faults_filtered.py``
-(suite ``top_targets_faults``), with their helpers in ``dv/top/filtered.py``. The full fairness run with the
-extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``top_targets``).
+(suite ``top_targets_faults``), with their helpers in ``dv/top/filtered.py``. The full fairness runs with the
+extension, FairnessSvdFiltered and FairnessSvdFilteredHeavy, are in ``dv/top/test_targets.py`` (slow suite
+``top_targets``).
 
 .. list-table::
    :header-rows: 1
@@ -567,6 +568,9 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
    * - FairnessSvdFiltered
      - FairnessSvd with context 0 (weight 1) using both enables: SVD_CYCLES shares within 5%, every job of
        the window wrote its blocks, and no block, velocity image or image was dropped
+     -
+   * - FairnessSvdFilteredHeavy
+     - as FairnessSvdFiltered with context 3 (weight 8) using both enables
      -
 
 FilteredIsolationBacklog checks that a context using the extension with a small K and a low write limit
@@ -786,6 +790,11 @@ The top-level suite ``top_cutoff`` (``dv/top/test_top_cutoff.py``, helpers in ``
      - contexts 2 and 3 alone, then beside context 1 with all three tests: their image buffers unchanged, the
        record and image of context 1
      -
+   * - FairnessSvdCutoff (slow suite ``top_targets``)
+     - FairnessSvd with context 0 (weight 1) using all three tests: SVD_CYCLES shares within 5%, every record
+       of the run rerun by the model's decision with its bounds, header and status word, no image dropped or
+       record skipped in any context, and CUTOFF_CHOSEN of the other contexts equal to their LO and HI
+     -
 
 In ``dv/run.py svd_cutoff`` all 16 tests pass in 256 s, with the pass at exactly its count + Lv + 27 and the
 scan at N + Le + 5 for every shape. In ``dv/run.py top_cutoff`` (572 s of simulation for the 15 tests, 5 min
@@ -795,7 +804,10 @@ with margins of at least 62, 1,074 and 20. Three ranks of each 50 dB job and two
 phase bound, and their phases are within it. In CutoffCycles the job with the extension counts 19,993
 SVD_CYCLES and the job at the recorded cutoffs 19,716, 277 more, within the 256 to 453 of section Job timing.
 CutoffRandom and CutoffBesideOthers miss the NRMSE limit at a one-rank selection and are listed in the known
-issues.
+issues. The jobs of FairnessSvdCutoff stop after one sweep, before the eigensolver converges, so its records
+are rerun through the decision and not compared with float64. Each record is read once its image status is
+written and then cleared with the status, because the looped image program reuses the buffer eight jobs
+later.
 
 Cover points ``top.cutoff.enable`` (the eight enable combinations), ``top.cutoff.outcome`` (predicted,
 consistent, skipped, refused, aborted, identical) and ``top.cutoff.abort`` (kill and run clear in the pass
@@ -905,6 +917,14 @@ quick board of the other runs starts within 8 cycles of the grant when the strea
      - as FairnessSvd, with context 0 using FILTER.ENSEMBLE and FILTER.VELOCITY at FILTER.SHIFT 4, a looped
        filtered program of eight one-block buffers and image buffers with room for the velocity image
      - 300 jobs after 24, and at least 20 jobs of context 0
+   * - FairnessSvdFilteredHeavy
+     - as FairnessSvdFiltered, with context 3 (weight 8) using the extension in place of context 0
+     - 300 jobs after 24, and at least 20 jobs of every context
+   * - FairnessSvdCutoff
+     - as FairnessSvd, with context 0 using the adaptive cutoffs: every test enabled, LO 1, LO_MAX 2, HI 4,
+       CLUTTER_DEPTH 100, FLOOR_DEPTH 320, NOISE_MARGIN 24, DOPPLER_THRESHOLD 1,600, and image buffers with
+       room for the record
+     - 300 jobs after 24, and at least 20 jobs of context 0
    * - BeamformerBusyShort
      - as BeamformerBusy with RING_FRAMES 12
      - 30,000 cycles, opened as for BeamformerBusy
@@ -946,7 +966,10 @@ need many scheduling rounds are shortened there, and their full runs are in the 
      - FairnessSvd
    * - SVD time shares within 5% with one context using the filtered ensemble and velocity
      - FairnessSvdFilteredShort (top_targets_faults)
-     - FairnessSvdFiltered
+     - FairnessSvdFiltered (weight 1), FairnessSvdFilteredHeavy (weight 8)
+   * - SVD time shares within 5% with one context using the adaptive cutoffs
+     - none
+     - FairnessSvdCutoff
    * - no group wait beyond the register bound
      - BeamformerBusyShort, FairnessBeamformerShort (top_targets_ci), SlowNeighbourTiming
        (top_targets_faults)
@@ -965,7 +988,12 @@ the window. A short window of n units is therefore allowed 5% times the full win
 and 15% for 100 jobs. A context that uses the filtered extension has longer jobs, so it completes fewer of
 them in the same number of jobs (about 14 instead of 20 for weight 1 at N = 8). FairnessSvdFiltered therefore
 keeps its window open until context 0 has completed 20 jobs, which keeps one job within 5% of its share. The
-deviations at the 300th job are recorded as well but not checked. A 30,000-cycle busy window can also cut one
+deviations at the 300th job are recorded as well but not checked. FairnessSvdCutoff closes its window the same
+way, because the pass, the scan and the record lengthen the jobs of its weight-1 context as well. In
+FairnessSvdFilteredHeavy the weight-8 context uses the extension. It takes 8/15 of the engine and completes
+about 135 of the 300 jobs, so one of its jobs is below 1% of its share and its own count never decides the
+window. The weight-1 context, which a cut job moves most, still completes about 24 of the 300 jobs, and that
+window closes at 300 jobs once every context has 20. A 30,000-cycle busy window can also cut one
 gap between groups at an edge, and that gap is limited by the 64-cycle switch allowance, so
 BeamformerBusyShort requires at least 90% - 64 / 30,000 (89.8%). The GROUP_WAIT_MAX bound and the switch limit
 do not depend on the window and are asserted unchanged. These allowances follow from the requirements' figures
@@ -1022,11 +1050,14 @@ Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below were measured with the simulation build (32 lanes), random initial register values and
-testbench seed 41, by ``python dv/run.py top_targets`` (full runs, 291 s of simulation for the suite before
-FairnessSvdFiltered, which takes 331 s), ``python dv/run.py top_targets_ci`` (154 s),
-``python dv/run.py top_targets_faults`` and ``python dv/run.py top_isolation_backlog``. FairnessSvd,
-FairnessSvdFiltered and SlowNeighbourBacklog were run on the present RTL. The other figures of the slow suites
-are from the RTL of release 1.0.
+testbench seed 41, by ``python dv/run.py top_targets --build-root build --jobs 2`` (full runs),
+``python dv/run.py top_targets_ci`` (154 s), ``python dv/run.py top_targets_faults`` and
+``python dv/run.py top_isolation_backlog --build-root build``. The rows of ``top_targets`` and
+``top_isolation_backlog`` were measured on the present RTL, and both suites pass. Under a load of about 20 on
+the 8-core machine the six tests of ``top_targets`` took 812 s with two simulators (1,560 s summed), the
+longest being FairnessSvdFiltered at 361 s, FairnessSvdFilteredHeavy at 324 s, FairnessSvd at 279 s and
+FairnessSvdCutoff at 260 s of simulation. SlowNeighbourBacklog took 55 s. The rows of ``top_targets_ci`` and
+``top_targets_faults`` were not run again with them.
 
 .. list-table::
    :header-rows: 1
@@ -1036,7 +1067,7 @@ are from the RTL of release 1.0.
      - figure
      - result
    * - BeamformerBusy (top_targets)
-     - BF_BUSY 49,978 of CYCLES 50,332, 99.3% busy, 5.4 idle cycles per group, SVD_BUSY 76.8%, rings filled
+     - BF_BUSY 49,978 of CYCLES 50,332, 99.3% busy, 5.4 idle cycles per group, SVD_BUSY 77.2%, rings filled
        after 105,672 cycles, GROUP_WAIT_MAX 6,153 to 6,157 cycles against the bound 8,288
      - pass (90%, bound)
    * - BeamformerBusyShort (top_targets_ci)
@@ -1048,7 +1079,7 @@ are from the RTL of release 1.0.
      - pass (limit 64)
    * - FairnessBeamformer (top_targets)
      - PIXEL_FIRINGS 10,496, 20,928, 40,960 and 82,048 over 603 groups, deviations +1.95%, +1.64%, -0.54% and
-       -0.38%, BF_BUSY 83.3%, SVD_BUSY 47.8%, at least 55 ring frames free; GROUP_WAIT_MAX 4,613, 4,304,
+       -0.38%, BF_BUSY 83.3%, SVD_BUSY 48.1%, at least 55 ring frames free; GROUP_WAIT_MAX 4,613, 4,304,
        3,692 and 2,464 cycles against bounds 5,344, 5,024, 4,384 and 3,104
      - pass (±5%, bounds)
    * - FairnessBeamformerShort (top_targets_ci)
@@ -1056,15 +1087,29 @@ are from the RTL of release 1.0.
        -0.20%, GROUP_WAIT_MAX 4,609, 4,304, 3,692 and 2,464 cycles against the same bounds
      - pass (±10%, bounds)
    * - FairnessSvd (top_targets)
-     - SVD_CYCLES 23,460, 47,957, 95,013 and 189,146 over 303 jobs (20, 41, 81 and 161, 357,932 cycles),
-       deviations -1.03%, +1.15%, +0.20% and -0.26%, SVD_BUSY 99.3%, BF_BUSY 21.7%
+     - SVD_CYCLES 23,600, 47,200, 95,281 and 188,865 over 301 jobs (20, 40, 80 and 161, 357,932 cycles),
+       deviations -0.27%, -0.27%, +0.66% and -0.23%, SVD_BUSY 99.1%, BF_BUSY 21.5%
      - pass (±5%)
    * - FairnessSvdFiltered (top_targets)
-     - SVD_CYCLES 31,970, 63,342, 125,511 and 249,256 over 393 jobs (20, 54, 107 and 212, 473,240 cycles),
-       deviations +2.01%, +1.06%, +0.12% and -0.58%, SVD_BUSY 99.3%, BF_BUSY 21.2%. Context 0 took 1,598
-       SVD cycles per job against 1,173 to 1,176 for the others, and wrote 20 blocks with none dropped, no
-       velocity image skipped and no image dropped. At the 301st job (15, 41, 82 and 163 jobs, 362,044
-       cycles) the deviations were -0.87%, +0.30%, +0.30% and -0.12%.
+     - SVD_CYCLES 32,285, 63,720, 126,260 and 251,916 over 394 jobs (20, 54, 107 and 213, 477,352 cycles),
+       deviations +2.13%, +0.78%, -0.15% and -0.39%, SVD_BUSY 99.3%, BF_BUSY 21.1%. Context 0 took 1,614
+       SVD cycles per job against 1,180 to 1,183 for the others, and wrote 20 blocks with none dropped, no
+       velocity image skipped and no image dropped. At the 302nd job (15, 41, 82 and 164 jobs, 366,156
+       cycles) the deviations were -0.81%, +1.70%, -0.22% and -0.22%.
+     - pass (±5%)
+   * - FairnessSvdFilteredHeavy (top_targets)
+     - SVD_CYCLES 28,320, 55,460, 112,100 and 224,960 over 302 jobs (24, 47, 95 and 136, 423,896 cycles),
+       deviations +0.94%, -1.16%, -0.11% and +0.23%, SVD_BUSY 99.2%, BF_BUSY 18.3%. Context 3 took 1,654
+       SVD cycles per job against 1,180 for the others, and wrote 136 blocks with none dropped, no velocity
+       image skipped and no image dropped. Every context had 20 jobs by the 300th job, so the window closed
+       there.
+     - pass (±5%)
+   * - FairnessSvdCutoff (top_targets)
+     - SVD_CYCLES 23,700, 47,200, 95,580 and 188,973 over 302 jobs (20, 40, 81 and 161, 358,104 cycles),
+       deviations +0.01%, -0.41%, +0.84% and -0.32%, SVD_BUSY 99.2%, BF_BUSY 21.5%. Context 0 took 1,185
+       SVD cycles per job against 1,174 to 1,180 for the others. Its 22 records (warm-up and window) agree
+       with the decision rerun, and each chose lo = 1 and hi = 4. No context dropped an image or skipped a
+       record, and CUTOFF_CHOSEN of contexts 1 to 3 read their LO and HI (1 and 8).
      - pass (±5%)
    * - FairnessSvdShort (top_targets_ci)
      - SVD_CYCLES 8,211, 16,286, 31,671 and 62,462 over 101 jobs (119,436 cycles), deviations +3.82%,
@@ -1076,7 +1121,7 @@ are from the RTL of release 1.0.
        dropped under the stream hold limit
      - pass
    * - SlowNeighbourBacklog (top_isolation_backlog)
-     - the same figures over the longer run of 111,000 cycles
+     - the same figures over the longer run of 111,400 cycles, with SVD_BUSY 72.7% and 10 jobs in the window
      - pass
    * - StalledPacket (top_targets_faults)
      - ACTIVE low 5,264 cycles after run clear with FIRE_TIMEOUT 2,000 (read every 32 cycles)
@@ -1713,9 +1758,7 @@ wall-clock time (336,595 and 269,563 cycles) on the shared build machine. Of ``t
 before FilteredIsolationBacklog passed, FilteredIsolationBacklog was stopped during its second run, and
 FilteredKillPhases, run by name, passed in 165 s. ``make test`` and ``make coverage`` were not run on this version.
 
-The slow suites were run by name on earlier versions. FairnessSvd and FairnessSvdFiltered of ``top_targets``
-and the suite ``top_isolation_backlog`` passed on the design before the filter shift moved into the coefficient
-conversion and before the changes to the DMA stream units, BeamformerBusy and FairnessBeamformer of
-``top_targets`` and ``top_layout_record`` on the first release, and ``jacobi_slow`` has not been run on the RTL
-of this release. No other seed was run. The cover points that no test reaches are listed with their reasons
-in ``dv/coverage_exclusions.txt``.
+The slow suites ``top_targets`` (six tests, with FairnessSvdFilteredHeavy and FairnessSvdCutoff) and
+``top_isolation_backlog`` pass on the present RTL (section Measured figures). ``top_layout_record`` was last
+run on the first release, and ``jacobi_slow`` has not been run on the RTL of this release. No other seed was
+run. The cover points that no test reaches are listed with their reasons in ``dv/coverage_exclusions.txt``.
