@@ -235,16 +235,26 @@ Weaknesses found by reasoning
        parity rule, which is proved only in simulation.
    * - top-level test of an abort while the previous job's last block drains
      - The DMA engine cleared the fill of the previous job's buffer when a job that started during that
-       buffer's last drain was aborted. This is fixed, and the dma unit test and the filtered placement proof
-       fail without the fix. FilteredClearWhilePreviousDrains and FilteredKillWhilePreviousDrains of ``top``
-       stop a job in its projection while the last burst of the context's previous job still waits for a
-       write channel that takes one beat in 1,000 cycles, but they pass with and without the fix, so they do
-       not reach the fault. The SVD engine starts the next job only once the last filtered beat has been
-       taken, and the last burst's address was issued 16 cycles before the next job's first tile read. A run
-       clear aborts the job only after the block of its tile in use has been taken, which waits for the
-       previous block, and a kill drops the unissued bursts and the status word anyway. A previous block that
-       waits for its context's write limit could be in its drain at a kill, but the kill discards its outcome
-       as well, so no top-level test shows the fault.
+       buffer's last drain was aborted. This is fixed, and the dma unit test
+       test_filtered_abort_after_last_block and the filtered placement proof fail without the fix. No test of
+       ``top`` shows the fault, because at the top level only a kill can place the abort inside that drain,
+       and a kill discards the state that the fault changes.
+
+       A run clear aborts a job in its projection two cycles after the block of its tile in use has been
+       taken. The filtered stream takes that block only after the previous block has left its drain, with its
+       last burst issued or cut at the stream hold limit, so the abort always comes after the drain. A run
+       clear in the Gram phase abandons the job before its filtered start, and no abort reaches the DMA engine.
+       A kill aborts at once and can fall inside the drain, but it drops the queued burst and the previous
+       buffer's status word, which waits for the write responses that hold the drain. FILTER_CMDPTR then
+       reads the block of the buffer that was current at the kill, and run set restarts the program from the
+       command pointer that software writes.
+
+       FilteredKillWhilePreviousWaitsForLimit, FilteredGramClearWhilePreviousWaitsForLimit and
+       FilteredClearWhilePreviousWaitsForLimit of ``top`` hold the write response of the burst before the last
+       one of job 0 at BUS_LIMITS.WRITES = 1, so that the last burst of job 0 is still queued when job 1 is
+       killed in its projection or stopped by a run clear in its Gram phase or its projection. They pass with
+       and without the fix, as do FilteredClearWhilePreviousDrains and FilteredKillWhilePreviousDrains,
+       which slow the W channel of the last burst instead, so that its drain ends before the next job starts.
    * - buffer retires under the hold limit
      - A cycle in which a block's decision retires a buffer that cannot hold it is not counted against the
        hold limit. A filtered program of many buffers smaller than one block therefore holds the stream one

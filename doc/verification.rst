@@ -482,10 +482,11 @@ The suite ``svd_filtered`` (``dv/svd/test_svd_filtered.py``) runs these checks o
        or after the abort cycle, a run clear ends on a block boundary with correct blocks, the next job clean
      -
 
-The top-level tests are in ``dv/top/test_top_filtered.py`` (run by suite ``top``),
-``dv/top/test_top_multi_filtered.py`` (suite ``top_multi``) and ``dv/top/test_targets_faults_filtered.py``
-(suite ``top_targets_faults``), with their helpers in ``dv/top/filtered.py``. The full fairness run with the
-extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``top_targets``).
+The top-level tests are in ``dv/top/test_top_filtered.py`` and ``dv/top/test_top_filtered_drain.py`` (run
+by suite ``top``), ``dv/top/test_top_multi_filtered.py`` (suite ``top_multi``) and
+``dv/top/test_targets_faults_filtered.py`` (suite ``top_targets_faults``), with their helpers in
+``dv/top/filtered.py``. The full fairness run with the extension, FairnessSvdFiltered, is in
+``dv/top/test_targets.py`` (slow suite ``top_targets``).
 
 .. list-table::
    :header-rows: 1
@@ -542,6 +543,20 @@ extension, FairnessSvdFiltered, is in ``dv/top/test_targets.py`` (slow suite ``t
        over, and BLOCKS_WRITTEN, JOBS_DONE and IMAGES_WRITTEN follow the program model. After the kill, event
        2, no request of the dead context, the first block of job 0 exact and not written over, no status
        after buffer 0 and no write of job 1.
+     -
+   * - FilteredKillWhilePreviousWaitsForLimit, FilteredGramClearWhilePreviousWaitsForLimit,
+       FilteredClearWhilePreviousWaitsForLimit
+     - the setup above at BUS_LIMITS.WRITES = 1, with the write response of the burst before the last one of
+       job 0 held for 20,000 cycles, so that the last burst of job 0 waits in the DMA engine while job 1
+       starts. Job 1 is killed by a tile read error in its projection, or stopped by a run clear in its Gram
+       phase or in its projection, where the hold limit cuts the last block of job 0 and the first block of
+       job 1 is dropped. Each test checks that the held burst was still unanswered at the stop, the written blocks
+       against the float64 chain, and the status words, counters and FILTER_CMDPTR against the program
+       model. It then writes the read-back FILTER_CMDPTR back, sets run on new ring and image programs, and
+       checks the next job: in buffer 1 after a run clear, and in buffer 0 from its start after the kill.
+       The three tests also pass with the fix of the abort in the previous job's last drain reverted, so they
+       do not show that fault (Known issues, top-level test of an abort while the previous job's last block
+       drains).
      -
    * - FilteredIsolationBacklog
      - context 1 with N = 16, K = 3 and BUS_LIMITS.WRITES = 2, alone and then beside three backlogged
