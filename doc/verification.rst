@@ -1728,6 +1728,14 @@ wall-clock time (336,595 and 269,563 cycles) on the shared build machine. Of ``t
 before FilteredIsolationBacklog passed, FilteredIsolationBacklog was stopped during its second run, and
 FilteredKillPhases, run by name, passed in 165 s. ``make test`` and ``make coverage`` were not run on this version.
 
+FilteredKillWhilePreviousWaitsForLimit, FilteredGramClearWhilePreviousWaitsForLimit and
+FilteredClearWhilePreviousWaitsForLimit were added after that. ``dv/run.py top --jobs 2`` then passed all 42
+tests in 271 s of wall-clock time (539 s summed over its test processes), the three new tests taking 14 to 15 s
+of simulation each. On a copy of the checkout with the fix of the abort in the previous job's last drain
+reverted, the three tests passed as well (``dv/run.py top --testcase`` with their names), while the dma unit
+test test_filtered_abort_after_last_block failed on both seeds at the testbench's check that a job's first
+block starts a buffer.
+
 The slow suites were run by name on earlier versions. FairnessSvd and FairnessSvdFiltered of ``top_targets``
 and the suite ``top_isolation_backlog`` passed on the design before the filter shift moved into the coefficient
 conversion and before the changes to the DMA stream units, BeamformerBusy and FairnessBeamformer of
