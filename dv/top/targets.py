@@ -131,6 +131,13 @@ class StreamStall:
     def release(self):
         self.source.pause = False
 
+    def arm(self, user, armed):
+        # watch for the next packet to stop, after an earlier stall has been released
+        self.user = user
+        self.armed = armed
+        self.seen = 0
+        self.stall_cycle = None
+
 
 class Flood:
     # unsolicited packets queued on the board's stream between its own packets

@@ -222,6 +222,104 @@ class StalledPacket(FaultTest):
             self.errors.append(f"context 0 control {state['raw']:#x} after the stalled packet's tail")
 
 
+@pyuvm.test()
+class StalledPacketEachContext(FaultTest):
+    # contexts 1 to 7 in turn each stop a packet part way and are stopped, while context 0 runs throughout
+    timeout = 1000
+    stall_beats = 30
+    quantum = 256
+
+    def stall_started(self, ctx):
+        # the board sends in grant order with three slots, so the stalled grant is among the last few
+        return any(g.ctx == ctx and g.fault == "stall" and g.start_cycle >= 0 for g in self.board.grants[-8:])
+
+    async def drain_stream(self):
+        async def idle():
+            return not self.board.pending and self.board.source.empty() and self.board.source.idle()
+
+        await self.wait_for(idle, "the board's queued packets sent", 50_000, step=32)
+        await ClockCycles(self.dut.clk, 2 * self.timeout)
+
+    async def wait_inactive(self, ctx):
+        async def inactive():
+            return not (await self.host.control(ctx))["active"]
+
+        await self.wait_for(inactive, f"context {ctx} inactive", 50_000, step=32)
+
+    async def scenario(self):
+        self.cycle_limit = 250_000
+        cover_scenario("run_clear")
+        await self.host.write_global("FIRE_TIMEOUT", self.timeout)
+        await self.host.write_global("QUANTUM", self.quantum)
+        self.board.fire_timeout = self.timeout
+        neighbour = ContextSetup(0, small_acq(16, 8, 2, channels=32), frames=8, hop=8, hi=8, ring_frames=16)
+        await self.start_context(neighbour)
+        stall = StreamStall(self.dut, self.board.source, 0, self.stall_beats, armed=lambda: False)
+        stall.start()
+
+        # the open packet closes one timeout after the stalled grant is retired, as in StalledPacket
+        allowance = 2 * self.timeout + 2000
+        stalled = {}
+        for ctx in range(1, 8):
+            setup = ContextSetup(ctx, small_acq(8, 8, 3), frames=8, hop=8, hi=8, ring_frames=16)
+            stalled[ctx] = setup
+            self.board.plan.fixed[(ctx, 2, 1)] = "stall"
+            stall.arm(user_of(ctx, 1), lambda ctx=ctx: self.stall_started(ctx))
+            await self.start_context(setup)
+
+            async def stopped():
+                return stall.stall_cycle is not None
+
+            await self.wait_for(stopped, f"the stream stalled part way through a packet of context {ctx}", 50_000,
+                                step=32)
+            await ClockCycles(self.dut.clk, self.timeout // 2)
+            started = self.groups_granted(ctx)
+            await self.stop_within(ctx, allowance)
+            late = self.groups_granted(ctx) - started
+            if late > 2:
+                self.errors.append(f"context {ctx}: {late} groups granted after run was cleared")
+            cause = await self.host.read_context(ctx, "IRQ_CAUSE")
+            if not cause & IRQ_STOPPED:
+                self.errors.append(f"context {ctx} stopped cause not raised: IRQ_CAUSE {cause:#x}")
+            state = await self.host.control(0)
+            if state["dead"] or not state["run"]:
+                self.errors.append(f"context 0 control {state['raw']:#x} after the stall of context {ctx}")
+
+            # the board takes no grant while it sends the packets queued behind the stall
+            self.board.hold = True
+            stall.release()
+            await self.drain_stream()
+            self.board.hold = False
+
+        # context 0 goes on after the last stall, then stops
+        before = self.frames_written(neighbour)
+        await self.wait_frames(neighbour, before + 2, cycles=50_000)
+        await self.host.stop(0)
+        await self.wait_inactive(0)
+        await self.drain_stream()
+
+        result = self.check_credits(list(range(8)))
+        for ctx, setup in [(0, neighbour)] + list(stalled.items()):
+            frames = self.check_model_frames(setup, result)
+            if ctx == 0:
+                self.check_images(setup, frames, required=1)
+            elif len(frames) != 2:
+                self.errors.append(f"context {ctx}: {len(frames)} frames, expected the 2 groups before the stall")
+            await self.check_counters(ctx, firings_lost=result.lost.get(ctx, 0),
+                                      packets_discarded=result.discarded.get(ctx, 0), frames_written=len(frames),
+                                      frames_dropped=0)
+            await self.check_group_counters(ctx)
+        for ctx in stalled:
+            outcomes = [(r.outcome, result.packets[r.packet].outcome if r.packet >= 0 else "")
+                        for r in result.grants if r.ctx == ctx and r.key.fault == "stall"]
+            if outcomes != [("lost", "stalled")]:
+                self.errors.append(f"context {ctx}: the stalled firing ended {outcomes} in the ingress model, "
+                                   f"expected one grant lost to a stalled packet")
+        self.record(f"FIRINGS_LOST by context {dict(sorted(result.lost.items()))}, PACKETS_DISCARDED "
+                    f"{dict(sorted(result.discarded.items()))}, context 0 wrote {self.frames_written(neighbour)} "
+                    f"frames and {self.images_done(neighbour)} images")
+
+
 class NeighbourKill(FaultTest):
     async def kill_beside(self, doomed, event, images_before):
         self.cycle_limit = 600_000

@@ -769,6 +769,43 @@ class ImageLargerThanBuffer(SingleContextTest):
         await self.check_group_counters(0)
 
 
+class SilentScene(Scene):
+    def rf(self, group, angle):
+        cfg = self.setup.acq
+        return np.zeros((cfg.channels, cfg.samples, 2), dtype=np.int64)
+
+
+@pyuvm.test()
+class ZeroEnsemble(SingleContextTest):
+    # every channel sample is zero, so the frames, the Gram matrix and the power image are all zero
+    async def scenario(self):
+        cover_scenario("end_to_end")
+        setup = ContextSetup(3)
+        scene = SilentScene(self.seed, setup)
+        if any(np.any(scene.frame(group)) for group in range(setup.frames)):
+            raise AssertionError("the model gives a nonzero frame for the silent scene")
+        await self.end_to_end(setup, groups=setup.frames, images=1, scene=scene)
+
+        # a zero trace stops the solver after its first sweep with every pair skipped
+        image_bytes = memory.image_bytes(setup.pixels)
+        data = self.memory.read_bytes(setup.images[0].address, image_bytes)
+        if any(data):
+            self.errors.append(f"image of the zero ensemble has {sum(1 for b in data if b)} nonzero bytes")
+        word = self.memory.read_word(setup.image_program.buffer_address(0) + 12)
+        expected = (setup.images[0].req_count - image_bytes) | memory.STATUS_COMPLETE
+        if word != expected:
+            self.errors.append(f"image status {word:#010x}, expected {expected:#010x}")
+        if self.image_status(setup, 1).complete:
+            self.errors.append("a second image written from one ensemble")
+        await self.check_counters(3, frames_written=setup.frames, images_written=1, jobs_done=1, frames_dropped=0,
+                                  images_dropped=0, firings_lost=0, packets_discarded=0, jacobi_result=1,
+                                  jacobi_offdiag=0,
+                                  cutoff_chosen=REGMAP.context["CUTOFF_CHOSEN"].pack(lo=setup.lo, hi=setup.hi))
+        cause = await self.host.read_context(3, "IRQ_CAUSE")
+        if cause != IRQ_IMAGE_DONE:
+            self.errors.append(f"IRQ_CAUSE {cause:#x}, expected image done alone")
+
+
 @pyuvm.test()
 class RunSetWhileRunning(SingleContextTest):
     counters = ("FRAMES_WRITTEN", "FRAMES_DROPPED", "IMAGES_WRITTEN", "IMAGES_DROPPED", "PACKETS_DISCARDED",
