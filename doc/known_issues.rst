@@ -304,9 +304,11 @@ Weaknesses found by reasoning
        hold checks of every port by that skew, which the 50 ps minimum delay is meant to cover. The units
        laid out with this constraint meet hold at both corners.
    * - top-level cover points
-     - The bins that ``make test`` does not reach are listed with their reasons in
-       ``dv/coverage_exclusions.txt``. They are a stalled packet in contexts 1 to 7 and an all-zero image at
-       the top level. Both can be reached, and no test of ``make test`` does so.
+     - ``dv/coverage_exclusions.txt`` lists no cover point bin as a known gap. The last eight, a stalled packet
+       in contexts 1 to 7 and an all-zero image, are hit by StalledPacketEachContext of
+       ``top_targets_faults`` and ZeroEnsemble of ``top``, as read from the cover point files of their runs.
+       ``make coverage``, which merges the files of every top-level test and fails on a bin that is neither
+       hit nor a known gap, has not been run with these tests.
 
 Planted faults
 --------------

@@ -304,6 +304,13 @@ The replay of the synthesized netlist of the reduced top is run by ``make pnr-to
        and ACTIVE low, RING_CMDPTR reads the block of the current ring buffer and IMAGE_CMDPTR the end branch
        word, which carries an address with Z = 0.
      -
+   * - ZeroEnsemble
+     - context 3 receives channel data that is zero in every sample, so the model's frames are zero. The eight
+       frames are exact, and the one image is zero in every byte with the status word res_count and complete
+       alone. FRAMES_WRITTEN 8, IMAGES_WRITTEN 1 and JOBS_DONE 1, no drop, loss or discard, JACOBI_RESULT 1
+       and JACOBI_OFFDIAG 0 (a zero trace ends the first sweep), CUTOFF_CHOSEN equal to CUTOFF, and IRQ_CAUSE
+       holds image done alone.
+     -
    * - TwoContextEndToEnd (multi)
      - two contexts with weights 1 and 2, hop 4 and 8, with bus backpressure, both bit exact
      -
@@ -357,6 +364,17 @@ The replay of the synthesized netlist of the reduced top is run by ``make pnr-to
      - the stream stops after 60 of 192 beats of a packet without TLAST (FIRE_TIMEOUT 2,000). Run is cleared
        half a timeout later, and ACTIVE must clear within the allowance given below. FIRINGS_LOST counts the
        firing, the stopped cause is raised and the two frames before the stall are exact.
+     - 15
+   * - StalledPacketEachContext (faults)
+     - contexts 1 to 7 in turn (8x8, 3 angles, 16 channels) beside context 0, which runs throughout. The stream
+       stops after 30 of 96 beats of group 2, angle 1 (FIRE_TIMEOUT 1,000), run is cleared half a timeout
+       later, and ACTIVE must clear within the allowance given below. The stopped cause is raised and at most
+       two groups follow the clear. The held stream also holds the packets of context 0, whose grants then
+       time out, and the board takes no grant while it sends the packets queued behind the stall. Context 0
+       stays running and goes on writing frames after the last stall. At the end, frames, FIRINGS_LOST and
+       PACKETS_DISCARDED of all eight contexts equal the ingress model's, the stalled firing of each context
+       is lost to its stalled packet in the model, contexts 1 to 7 wrote the two frames before the stall, and
+       context 0's images are within the NRMSE limit.
      - 15
    * - KillDuringTileRead (faults)
      - SLVERR on tile reads of one ring buffer of context 2 beside context 1: dead with event 2, no bus request
@@ -1015,7 +1033,8 @@ runs check contexts 0 to 6 and record context 7.
 The specification bounds the stop of a context with a stalled packet only through FIRE_TIMEOUT. StalledPacket
 allows 2 x FIRE_TIMEOUT + 2,000 cycles from run clear to ACTIVE low: the remaining grants of the group and of
 one admitted group time out in parallel in the three slots, and the open packet closes one further timeout
-after its last beat. For a dead context the specification gives no figure, and the kill tests allow 20,000
+after its last beat. StalledPacketEachContext applies the same allowance with FIRE_TIMEOUT 1,000 to each of
+contexts 1 to 7. For a dead context the specification gives no figure, and the kill tests allow 20,000
 cycles.
 
 Measured figures
@@ -1081,6 +1100,11 @@ are from the RTL of release 1.0.
    * - StalledPacket (top_targets_faults)
      - ACTIVE low 5,264 cycles after run clear with FIRE_TIMEOUT 2,000 (read every 32 cycles)
      - pass (allowance 6,000)
+   * - StalledPacketEachContext (top_targets_faults)
+     - ACTIVE low 1,592 to 1,628 cycles after run clear in contexts 1 to 7 with FIRE_TIMEOUT 1,000 (read
+       every 32 cycles). FIRINGS_LOST and PACKETS_DISCARDED 5 each in contexts 1 to 7 and 14 each in context
+       0, as the ingress model gives. Context 0 wrote 46 frames and 5 images in 61,156 cycles.
+     - pass (allowance 4,000)
    * - KillDuringTileRead, KillDuringImageWrite (top_targets_faults)
      - ACTIVE low 44 cycles after run clear of the dead context, neighbour exact
      - pass
@@ -1509,9 +1533,9 @@ For every test of the top-level suites that ``make test`` runs, the report reads
 ``coverage_<test>.tsv`` that the test wrote to its build folder (see Cover points). Every line must hold a
 point, a bin and a count of zero or more, separated by tabs, and a file must hold at least one line. A bin is
 hit when any file counts it. A bin that no file counts must be listed in ``dv/coverage_exclusions.txt`` as a
-known gap with its reason, for example::
+known gap with its reason, on a line of the form::
 
-    gap top.image.outcome:zero no top-level test that make test runs filters an all-zero ensemble
+    gap POINT:BIN REASON
 
 The bin of a cross joins its parts with ``/``, as in ``top.firing.context_x_fault:2/skip``.
 
@@ -1589,12 +1613,13 @@ Every missed line and branch of the registers, the firing scheduler, the compoun
 and the common cells is either one of the arms that end in ``return`` or the power-up arm of
 ``rtl/ysr_regs_tables.sv`` named above. ``build/coverage/report.txt`` lists the missed lines of every file.
 
-The top-level cover points have 377 bins, of which ``dv/coverage_exclusions.txt`` lists 8 as known gaps:
-a stalled packet in contexts 1 to 7 and an all-zero ensemble. The random fault test reaches the error
-responses, kills and run clears of every context in every class, event and job phase, and the program ends
-and the other firing faults of every context. These figures come from the cover point files that the
-suites ``top`` and ``top_random_faults`` wrote (section Status), and ``make coverage`` has not been run
-since the random fault test was added.
+The top-level cover points have 377 bins, and ``dv/coverage_exclusions.txt`` lists none of them as a known
+gap. StalledPacketEachContext hits the stalled packet in contexts 1 to 7 and ZeroEnsemble the all-zero
+ensemble, the eight bins that were the last gaps, as the cover point files of their runs show (section
+Status). The random fault test reaches the error responses, kills and run clears of every context in every
+class, event and job phase, and the program ends and the other firing faults of every context. These
+figures come from the cover point files that the suites ``top``, ``top_targets_faults`` and
+``top_random_faults`` wrote, and ``make coverage`` has not been run since the random fault test was added.
 
 Run time
 ~~~~~~~~
@@ -1662,19 +1687,9 @@ the register unit tests), GROUP_WAIT_MAX saturation and counter wrap, and a wake
 started with Z = 0. The performance figures are those of the
 simulation build and one seed.
 
-The cover points below were not hit by the suites of ``make test`` and ``top_targets`` together.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - cover point or bins
-     - reason
-   * - top.image.outcome zero
-     - no top-level test sends an all-zero ensemble; the SVD unit tests cover it
-   * - top.firing.context_x_fault, stall on contexts 1 to 7
-     - a stalled packet holds the RF stream of every context until its timeout, so only StalledPacket sends
-       one, for context 0
+Every bin of the top-level cover points has a test in ``make test``. The stalled packet in contexts 1 to 7
+and the all-zero ensemble, the last bins without one, are reached by StalledPacketEachContext and
+ZeroEnsemble.
 
 Status
 ------
@@ -1712,6 +1727,12 @@ the changed tests, ``dv/run.py top`` passed all 39 tests in 1,109 s, the two dra
 wall-clock time (336,595 and 269,563 cycles) on the shared build machine. Of ``top_multi``, the nine tests
 before FilteredIsolationBacklog passed, FilteredIsolationBacklog was stopped during its second run, and
 FilteredKillPhases, run by name, passed in 165 s. ``make test`` and ``make coverage`` were not run on this version.
+
+StalledPacketEachContext and ZeroEnsemble were added after that. ``python dv/run.py top top_targets_faults
+--jobs 2`` then passed all 40 tests of ``top`` and all 10 of ``top_targets_faults`` in 625 s of wall-clock
+time (1,223 s summed over the processes). StalledPacketEachContext took 46 s (61,156 cycles) and ZeroEnsemble
+8 s (8,960 cycles). Their cover point files hit the stalled packet of contexts 1 to 7 and the zero ensemble
+of top.image.outcome. The other suites of ``make test`` and ``make coverage`` were not run with these tests.
 
 The slow suites were run by name on earlier versions. FairnessSvd and FairnessSvdFiltered of ``top_targets``
 and the suite ``top_isolation_backlog`` passed on the design before the filter shift moved into the coefficient
