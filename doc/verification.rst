@@ -1613,13 +1613,15 @@ Every missed line and branch of the registers, the firing scheduler, the compoun
 and the common cells is either one of the arms that end in ``return`` or the power-up arm of
 ``rtl/ysr_regs_tables.sv`` named above. ``build/coverage/report.txt`` lists the missed lines of every file.
 
-The top-level cover points have 377 bins, and ``dv/coverage_exclusions.txt`` lists none of them as a known
-gap. StalledPacketEachContext hits the stalled packet in contexts 1 to 7 and ZeroEnsemble the all-zero
-ensemble, the eight bins that were the last gaps, as the cover point files of their runs show (section
-Status). The random fault test reaches the error responses, kills and run clears of every context in every
-class, event and job phase, and the program ends and the other firing faults of every context. These
-figures come from the cover point files that the suites ``top``, ``top_targets_faults`` and
-``top_random_faults`` wrote, and ``make coverage`` has not been run since the random fault test was added.
+The top-level cover points have 396 bins, of which 19 belong to the cutoff points that only ``top_cutoff``
+writes. ``dv/coverage_exclusions.txt`` lists one of them as a known gap, top.cutoff.enable doppler_floor,
+which can be reached but which only a random draw of CutoffRandom would set. StalledPacketEachContext hits
+the stalled packet in contexts 1 to 7 and ZeroEnsemble the all-zero ensemble, the eight bins that were gaps
+before them (section Status). The random fault test reaches the error responses, kills and run clears of
+every context in every class, event and job phase, and the program ends and the other firing faults of
+every context. These figures were read from the cover point files of every top-level test of ``make test``
+in a run of the design before the two tests were added, and from the files of the two tests.
+``make coverage`` has not been run with them.
 
 Run time
 ~~~~~~~~
@@ -1687,9 +1689,9 @@ the register unit tests), GROUP_WAIT_MAX saturation and counter wrap, and a wake
 started with Z = 0. The performance figures are those of the
 simulation build and one seed.
 
-Every bin of the top-level cover points has a test in ``make test``. The stalled packet in contexts 1 to 7
-and the all-zero ensemble, the last bins without one, are reached by StalledPacketEachContext and
-ZeroEnsemble.
+One bin of the top-level cover points has no test in ``make test``: top.cutoff.enable doppler_floor, the
+DOPPLER and FLOOR enables without DEPTH. Only CutoffRandom sets that pair, by a random draw of its enables,
+and the draws of its one seed do not include it.
 
 Status
 ------
