@@ -73,6 +73,7 @@ class SceneTest(CutoffTopTest):
     floor = False
     noise_margin = 24
     jobs = 2
+    depth = True
 
     async def scenario(self):
         setup = cutoff_setup(0, frames=16, lo=0, hi=16)
@@ -80,6 +81,7 @@ class SceneTest(CutoffTopTest):
                             clutter_to_blood_db=self.clutter_to_blood_db, noise=self.noise)
         setup.adapt = adapt_for_scene(scene, setup, self.clutter_rank, lo_max=8, floor=self.floor,
                                       noise_margin=self.noise_margin)
+        setup.adapt.depth = self.depth
         predictions = [predict_scene(scene, setup, job) for job in range(self.jobs)]
         for prediction in predictions:
             self.require_margins(prediction, setup.adapt)
@@ -116,6 +118,11 @@ class CutoffScene30dB(SceneTest):
     noise = 100.0
     floor = True
     noise_margin = 40
+
+
+@pyuvm.test()
+class CutoffDopplerFloor(CutoffScene30dB):
+    depth = False
 
 
 @pyuvm.test()
