@@ -304,13 +304,12 @@ Weaknesses found by reasoning
        hold checks of every port by that skew, which the 50 ps minimum delay is meant to cover. The units
        laid out with this constraint meet hold at both corners.
    * - top-level cover points
-     - ``dv/coverage_exclusions.txt`` lists one bin as a known gap. top.cutoff.enable doppler_floor (DOPPLER
-       and FLOOR without DEPTH) can be reached, but only CutoffRandom sets that pair, by a random draw of its
-       enables, and the draws of its one seed do not include it. A stalled packet in contexts 1 to 7 and an
-       all-zero image, the earlier gaps, are hit by StalledPacketEachContext of ``top_targets_faults`` and
-       ZeroEnsemble of ``top``, as read from the cover point files of their runs. ``make coverage``, which
-       merges the files of every top-level test and fails on a bin that is neither hit nor a known gap, has
-       not been run with these tests.
+     - ``dv/coverage_exclusions.txt`` lists no cover point bin as a known gap. The bins that no test of
+       ``make test`` hit, a stalled packet in contexts 1 to 7, an all-zero image and the Doppler and floor
+       cutoff enables without depth, are hit by StalledPacketEachContext of ``top_targets_faults``,
+       ZeroEnsemble of ``top`` and CutoffDopplerFloor of ``top_cutoff``, as read from the cover point files
+       of their runs. ``make coverage``, which merges the files of every top-level test and fails on a bin
+       that is neither hit nor a known gap, has not been run with these tests.
 
 Planted faults
 --------------

@@ -759,6 +759,10 @@ The top-level suite ``top_cutoff`` (``dv/top/test_top_cutoff.py``, helpers in ``
      - rank-2 clutter, blood 30 dB below and noise 10 dB below the blood, all three tests: lo and hi as
        predicted
      - 19
+   * - CutoffDopplerFloor
+     - the scene of CutoffScene30dB with the Doppler and floor tests and the depth test off: lo and hi as
+       predicted
+     -
    * - CutoffRerunFixed
      - the extension with the filtered ensemble and velocity, then the same scene in another context with LO
        and HI fixed at the recorded values: power image, velocity image and filtered blocks bit-identical,
@@ -1614,14 +1618,14 @@ and the common cells is either one of the arms that end in ``return`` or the pow
 ``rtl/ysr_regs_tables.sv`` named above. ``build/coverage/report.txt`` lists the missed lines of every file.
 
 The top-level cover points have 396 bins, of which 19 belong to the cutoff points that only ``top_cutoff``
-writes. ``dv/coverage_exclusions.txt`` lists one of them as a known gap, top.cutoff.enable doppler_floor,
-which can be reached but which only a random draw of CutoffRandom would set. StalledPacketEachContext hits
-the stalled packet in contexts 1 to 7 and ZeroEnsemble the all-zero ensemble, the eight bins that were gaps
-before them (section Status). The random fault test reaches the error responses, kills and run clears of
-every context in every class, event and job phase, and the program ends and the other firing faults of
-every context. These figures were read from the cover point files of every top-level test of ``make test``
-in a run of the design before the two tests were added, and from the files of the two tests.
-``make coverage`` has not been run with them.
+writes, and ``dv/coverage_exclusions.txt`` lists none of them as a known gap. StalledPacketEachContext hits
+the stalled packet in contexts 1 to 7, ZeroEnsemble the all-zero ensemble and CutoffDopplerFloor the
+Doppler and floor enables without depth (top.cutoff.enable doppler_floor), the nine bins that no test of
+``make test`` hit before them (section Status). The random fault test reaches the error responses, kills
+and run clears of every context in every class, event and job phase, and the program ends and the other
+firing faults of every context. These figures were read from the cover point files of every top-level test
+of ``make test`` in a run of the design before the three tests were added, and from the files of the three
+tests. ``make coverage`` has not been run with them.
 
 Run time
 ~~~~~~~~
@@ -1689,9 +1693,8 @@ the register unit tests), GROUP_WAIT_MAX saturation and counter wrap, and a wake
 started with Z = 0. The performance figures are those of the
 simulation build and one seed.
 
-One bin of the top-level cover points has no test in ``make test``: top.cutoff.enable doppler_floor, the
-DOPPLER and FLOOR enables without DEPTH. Only CutoffRandom sets that pair, by a random draw of its enables,
-and the draws of its one seed do not include it.
+Every bin of the top-level cover points is hit by a test of ``make test``, as read from the cover point
+files (section Cover points of the top-level tests).
 
 Status
 ------
@@ -1734,7 +1737,11 @@ StalledPacketEachContext and ZeroEnsemble were added after that. ``python dv/run
 --jobs 2`` then passed all 40 tests of ``top`` and all 10 of ``top_targets_faults`` in 625 s of wall-clock
 time (1,223 s summed over the processes). StalledPacketEachContext took 46 s (61,156 cycles) and ZeroEnsemble
 8 s (8,960 cycles). Their cover point files hit the stalled packet of contexts 1 to 7 and the zero ensemble
-of top.image.outcome. The other suites of ``make test`` and ``make coverage`` were not run with these tests.
+of top.image.outcome. CutoffDopplerFloor of ``top_cutoff`` was added last. Run by name
+(``python dv/run.py top_cutoff --testcase CutoffDopplerFloor``), it passed in 23 s (43,308 cycles) with lo
+and hi (2, 6) as predicted in both jobs, and its cover point file hits top.cutoff.enable doppler_floor. The
+other tests of ``top_cutoff``, the other suites of ``make test`` and ``make coverage`` were not run with these
+tests.
 
 The slow suites were run by name on earlier versions. FairnessSvd and FairnessSvdFiltered of ``top_targets``
 and the suite ``top_isolation_backlog`` passed on the design before the filter shift moved into the coefficient
