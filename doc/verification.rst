@@ -304,6 +304,13 @@ The replay of the synthesized netlist of the reduced top is run by ``make pnr-to
        and ACTIVE low, RING_CMDPTR reads the block of the current ring buffer and IMAGE_CMDPTR the end branch
        word, which carries an address with Z = 0.
      -
+   * - ZeroEnsemble
+     - context 3 receives channel data that is zero in every sample, so the model's frames are zero. The eight
+       frames are exact, and the one image is zero in every byte with the status word res_count and complete
+       alone. FRAMES_WRITTEN 8, IMAGES_WRITTEN 1 and JOBS_DONE 1, no drop, loss or discard, JACOBI_RESULT 1
+       and JACOBI_OFFDIAG 0 (a zero trace ends the first sweep), CUTOFF_CHOSEN equal to CUTOFF, and IRQ_CAUSE
+       holds image done alone.
+     -
    * - TwoContextEndToEnd (multi)
      - two contexts with weights 1 and 2, hop 4 and 8, with bus backpressure, both bit exact
      -
@@ -357,6 +364,17 @@ The replay of the synthesized netlist of the reduced top is run by ``make pnr-to
      - the stream stops after 60 of 192 beats of a packet without TLAST (FIRE_TIMEOUT 2,000). Run is cleared
        half a timeout later, and ACTIVE must clear within the allowance given below. FIRINGS_LOST counts the
        firing, the stopped cause is raised and the two frames before the stall are exact.
+     - 15
+   * - StalledPacketEachContext (faults)
+     - contexts 1 to 7 in turn (8x8, 3 angles, 16 channels) beside context 0, which runs throughout. The stream
+       stops after 30 of 96 beats of group 2, angle 1 (FIRE_TIMEOUT 1,000), run is cleared half a timeout
+       later, and ACTIVE must clear within the allowance given below. The stopped cause is raised and at most
+       two groups follow the clear. The held stream also holds the packets of context 0, whose grants then
+       time out, and the board takes no grant while it sends the packets queued behind the stall. Context 0
+       stays running and goes on writing frames after the last stall. At the end, frames, FIRINGS_LOST and
+       PACKETS_DISCARDED of all eight contexts equal the ingress model's, the stalled firing of each context
+       is lost to its stalled packet in the model, contexts 1 to 7 wrote the two frames before the stall, and
+       context 0's images are within the NRMSE limit.
      - 15
    * - KillDuringTileRead (faults)
      - SLVERR on tile reads of one ring buffer of context 2 beside context 1: dead with event 2, no bus request
@@ -759,6 +777,10 @@ The top-level suite ``top_cutoff`` (``dv/top/test_top_cutoff.py``, helpers in ``
      - rank-2 clutter, blood 30 dB below and noise 10 dB below the blood, all three tests: lo and hi as
        predicted
      - 19
+   * - CutoffDopplerFloor
+     - the scene of CutoffScene30dB with the Doppler and floor tests and the depth test off: lo and hi as
+       predicted
+     -
    * - CutoffRerunFixed
      - the extension with the filtered ensemble and velocity, then the same scene in another context with LO
        and HI fixed at the recorded values: power image, velocity image and filtered blocks bit-identical,
@@ -1057,7 +1079,8 @@ runs check contexts 0 to 6 and record context 7.
 The specification bounds the stop of a context with a stalled packet only through FIRE_TIMEOUT. StalledPacket
 allows 2 x FIRE_TIMEOUT + 2,000 cycles from run clear to ACTIVE low: the remaining grants of the group and of
 one admitted group time out in parallel in the three slots, and the open packet closes one further timeout
-after its last beat. For a dead context the specification gives no figure, and the kill tests allow 20,000
+after its last beat. StalledPacketEachContext applies the same allowance with FIRE_TIMEOUT 1,000 to each of
+contexts 1 to 7. For a dead context the specification gives no figure, and the kill tests allow 20,000
 cycles.
 
 Measured figures
@@ -1140,6 +1163,11 @@ FairnessSvdCutoff at 260 s of simulation. SlowNeighbourBacklog took 55 s. The ro
    * - StalledPacket (top_targets_faults)
      - ACTIVE low 5,264 cycles after run clear with FIRE_TIMEOUT 2,000 (read every 32 cycles)
      - pass (allowance 6,000)
+   * - StalledPacketEachContext (top_targets_faults)
+     - ACTIVE low 1,592 to 1,628 cycles after run clear in contexts 1 to 7 with FIRE_TIMEOUT 1,000 (read
+       every 32 cycles). FIRINGS_LOST and PACKETS_DISCARDED 5 each in contexts 1 to 7 and 14 each in context
+       0, as the ingress model gives. Context 0 wrote 46 frames and 5 images in 61,156 cycles.
+     - pass (allowance 4,000)
    * - KillDuringTileRead, KillDuringImageWrite (top_targets_faults)
      - ACTIVE low 44 cycles after run clear of the dead context, neighbour exact
      - pass
@@ -1568,9 +1596,9 @@ For every test of the top-level suites that ``make test`` runs, the report reads
 ``coverage_<test>.tsv`` that the test wrote to its build folder (see Cover points). Every line must hold a
 point, a bin and a count of zero or more, separated by tabs, and a file must hold at least one line. A bin is
 hit when any file counts it. A bin that no file counts must be listed in ``dv/coverage_exclusions.txt`` as a
-known gap with its reason, for example::
+known gap with its reason, on a line of the form::
 
-    gap top.image.outcome:zero no top-level test that make test runs filters an all-zero ensemble
+    gap POINT:BIN REASON
 
 The bin of a cross joins its parts with ``/``, as in ``top.firing.context_x_fault:2/skip``.
 
@@ -1648,12 +1676,15 @@ Every missed line and branch of the registers, the firing scheduler, the compoun
 and the common cells is either one of the arms that end in ``return`` or the power-up arm of
 ``rtl/ysr_regs_tables.sv`` named above. ``build/coverage/report.txt`` lists the missed lines of every file.
 
-The top-level cover points have 377 bins, of which ``dv/coverage_exclusions.txt`` lists 8 as known gaps:
-a stalled packet in contexts 1 to 7 and an all-zero ensemble. The random fault test reaches the error
-responses, kills and run clears of every context in every class, event and job phase, and the program ends
-and the other firing faults of every context. These figures come from the cover point files that the
-suites ``top`` and ``top_random_faults`` wrote (section Status), and ``make coverage`` has not been run
-since the random fault test was added.
+The top-level cover points have 396 bins, of which 19 belong to the cutoff points that only ``top_cutoff``
+writes, and ``dv/coverage_exclusions.txt`` lists none of them as a known gap. StalledPacketEachContext hits
+the stalled packet in contexts 1 to 7, ZeroEnsemble the all-zero ensemble and CutoffDopplerFloor the
+Doppler and floor enables without depth (top.cutoff.enable doppler_floor), the nine bins that no test of
+``make test`` hit before them (section Status). The random fault test reaches the error responses, kills
+and run clears of every context in every class, event and job phase, and the program ends and the other
+firing faults of every context. These figures were read from the cover point files of every top-level test
+of ``make test`` in a run of the design before the three tests were added, and from the files of the three
+tests. ``make coverage`` has not been run with them.
 
 Run time
 ~~~~~~~~
@@ -1721,19 +1752,8 @@ the register unit tests), GROUP_WAIT_MAX saturation and counter wrap, and a wake
 started with Z = 0. The performance figures are those of the
 simulation build and one seed.
 
-The cover points below were not hit by the suites of ``make test`` and ``top_targets`` together.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
-
-   * - cover point or bins
-     - reason
-   * - top.image.outcome zero
-     - no top-level test sends an all-zero ensemble; the SVD unit tests cover it
-   * - top.firing.context_x_fault, stall on contexts 1 to 7
-     - a stalled packet holds the RF stream of every context until its timeout, so only StalledPacket sends
-       one, for context 0
+Every bin of the top-level cover points is hit by a test of ``make test``, as read from the cover point
+files (section Cover points of the top-level tests).
 
 Status
 ------
@@ -1779,6 +1799,16 @@ of simulation each. On a copy of the checkout with the fix of the abort in the p
 reverted, the three tests passed as well (``dv/run.py top --testcase`` with their names), while the dma unit
 test test_filtered_abort_after_last_block failed on both seeds at the testbench's check that a job's first
 block starts a buffer.
+
+StalledPacketEachContext and ZeroEnsemble were added after that. ``python dv/run.py top top_targets_faults
+--jobs 2`` then passed all 40 tests of ``top`` and all 10 of ``top_targets_faults`` in 625 s of wall-clock
+time (1,223 s summed over the processes). StalledPacketEachContext took 46 s (61,156 cycles) and ZeroEnsemble
+8 s (8,960 cycles). Their cover point files hit the stalled packet of contexts 1 to 7 and the zero ensemble
+of top.image.outcome. CutoffDopplerFloor of ``top_cutoff`` was added last. Run by name
+(``python dv/run.py top_cutoff --testcase CutoffDopplerFloor``), it passed in 23 s (43,308 cycles) with lo
+and hi (2, 6) as predicted in both jobs, and its cover point file hits top.cutoff.enable doppler_floor. The
+other tests of ``top_cutoff``, the other suites of ``make test`` and ``make coverage`` were not run with these
+tests.
 
 The slow suites ``top_targets`` (six tests, with FairnessSvdFilteredHeavy and FairnessSvdCutoff) and
 ``top_isolation_backlog`` pass on the present RTL (section Measured figures). ``top_layout_record`` was last
