@@ -262,7 +262,9 @@ Errors and kill
 The first of these events kills the context. Dead is set with the event code, and the kill is reported once
 to the register block and to the SVD scheduler. Later events of a dead context are not reported. From then
 on the engine issues no request for the context, absorbs the responses still due, and finishes its pending
-work locally:
+work locally. A request of the context already presented on the address channel of either direction when it
+dies stays there until it is accepted, as the bus protocol requires, and its response is absorbed as well.
+No request of a dead context is presented later. Pending work ends as follows:
 
 * Every tile read of the context that has not delivered all four beats completes with one tile response
   with flushed = 1, beat = 3, zero data and the read's tag and row. A read that had delivered some beats

@@ -25,6 +25,8 @@ class BusRequest:
     data: bytes = b""
     cache: int = 0
     prot: int = 0
+    # cycle in which the request's valid rose; the bus holds it there until ready
+    presented: int = 0
 
     @property
     def ctx(self):
@@ -65,6 +67,7 @@ class HostMemory(uvm_component):
         self.outstanding = {}
         self.most_outstanding = {}
         self.write_responses = []
+        self.presented = {"aw": None, "ar": None}
 
     def build_phase(self):
         bus = AxiBus.from_prefix(self.dut, "m_axi")
@@ -212,10 +215,14 @@ class HostMemory(uvm_component):
             self.cycle += 1
             if not int(dut.rst_n.value):
                 self.outstanding.clear()
+                self.presented = {"aw": None, "ar": None}
                 for name in ("m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid", "m_axi_bready", "m_axi_rready"):
                     if str(getattr(dut, name).value) != "0":
                         self.violations.append(f"{name} not low in reset at cycle {self.cycle}")
                 continue
+            for channel in ("aw", "ar"):
+                if int(getattr(dut, f"m_axi_{channel}valid").value) and self.presented[channel] is None:
+                    self.presented[channel] = self.cycle
             if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
                 self._record(True, dut.m_axi_awid, dut.m_axi_awaddr, dut.m_axi_awlen, dut.m_axi_awsize,
                              dut.m_axi_awburst, dut.m_axi_awcache, dut.m_axi_awprot)
@@ -237,8 +244,11 @@ class HostMemory(uvm_component):
         self.most_outstanding[key] = max(self.most_outstanding.get(key, 0), self.outstanding[key])
 
     def _record(self, write, ident, address, length, size, burst, cache, prot):
+        channel = "aw" if write else "ar"
         request = BusRequest(self.cycle, write, int(ident.value), int(address.value), int(length.value),
-                             int(size.value), cache=int(cache.value), prot=int(prot.value))
+                             int(size.value), cache=int(cache.value), prot=int(prot.value),
+                             presented=self.presented[channel])
+        self.presented[channel] = None
         self.requests.append(request)
         if not write and request.traffic_class == 0:
             request.data = self.ram.read(request.address, request.bytes)
@@ -294,6 +304,11 @@ class HostMemory(uvm_component):
         # write responses of one ID, which come back in the order of its requests
         ident = (ctx << 3) | traffic_class
         return [(cycle, resp) for cycle, number, resp in self.write_responses if number == ident and cycle >= since]
+
+    def presented_after(self, ctx, cycle):
+        # A request whose valid rose before the context died stays on the bus until it is accepted, so only
+        # requests presented after the cycle count against a dead context.
+        return [r for r in self.requests if r.ctx == ctx and r.presented > cycle]
 
     def requests_of(self, ctx, write=None, traffic_class=None):
         return [r for r in self.requests if r.ctx == ctx and (write is None or r.write == write)

@@ -344,9 +344,9 @@ class RandomFaultTest(TargetTest):
         if self.memory.cycle - start > STOP_ALLOWANCE:
             self.errors.append(f"context {ctx} {fault}: ACTIVE low {self.memory.cycle - start} cycles after run "
                                f"clear, allowance {STOP_ALLOWANCE}")
-        late = [r for r in self.memory.requests_of(ctx) if r.cycle > seen_at]
+        late = self.memory.presented_after(ctx, seen_at)
         if late:
-            self.errors.append(f"context {ctx} {fault}: {len(late)} bus requests after it was seen dead, first "
+            self.errors.append(f"context {ctx} {fault}: {len(late)} bus requests presented after it was seen dead, first "
                                f"{late[0]}")
         await self.check_faulty_output(setup, fault, since, before)
         await self.host.write_context(ctx, "CONTROL_CLEAR", DEAD_BIT)

@@ -47,9 +47,9 @@ class FaultTest(TargetTest):
             self.errors.append(f"context {ctx} control {state['raw']:#x}, expected dead with event {event:#x}")
 
     def check_quiet_after(self, ctx, cycle):
-        late = [r for r in self.memory.requests_of(ctx) if r.cycle > cycle]
+        late = self.memory.presented_after(ctx, cycle)
         if late:
-            self.errors.append(f"context {ctx} issued {len(late)} bus requests after it was seen dead, "
+            self.errors.append(f"context {ctx} presented {len(late)} bus requests after it was seen dead, "
                                f"first {late[0]}")
 
     async def stop_within(self, ctx, allowance):

@@ -278,9 +278,9 @@ class FilteredFault(FilteredTopTest):
         if state["event"] != event:
             self.errors.append(f"event {state['event']:#x}, expected {event:#x}")
         await ClockCycles(self.dut.clk, 2000)
-        late = [r for r in self.memory.requests_of(0) if r.cycle > seen_at]
+        late = self.memory.presented_after(0, seen_at)
         if late:
-            self.errors.append(f"{len(late)} bus requests of the dead context, first {late[0]}")
+            self.errors.append(f"{len(late)} bus requests presented by the dead context, first {late[0]}")
         await self.recover(setup, dead=True)
         if (await self.host.control(0))["dead"]:
             self.errors.append("dead not cleared")

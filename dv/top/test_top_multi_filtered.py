@@ -239,9 +239,9 @@ class FilteredKillPhases(FilteredMixin, TopTest):
 
         # streams cut and nothing more on the bus
         await ClockCycles(self.dut.clk, 2000)
-        late = [r for r in self.memory.requests_of(ctx) if r.cycle > seen_at]
+        late = self.memory.presented_after(ctx, seen_at)
         if late:
-            self.errors.append(f"kill in the {where}: {len(late)} bus requests of the dead context, first {late[0]}")
+            self.errors.append(f"kill in the {where}: {len(late)} bus requests presented by the dead context, first {late[0]}")
         statuses = [self.filtered_status(setup, index) for index in range(len(setup.filtered))]
         if any(statuses):
             self.errors.append(f"kill in the {where}: filtered status written {statuses}")
