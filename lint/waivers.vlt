@@ -3,7 +3,8 @@
 // the reset also gates valid and ready at the ports and disables the assertions, which Verilator reads as a synchronous use
 lint_off -rule SYNCASYNCNET
 
-// the package carries widths and types for every unit, so any one build leaves some of them unused
+// the packages carry widths and types for every unit, so any one build leaves some of them unused
 lint_off -rule UNUSEDPARAM -file "*/ysr_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/ysr_svd_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/ysr_regmap_pkg.sv"
 

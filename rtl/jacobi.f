@@ -1,4 +1,5 @@
 rtl/ysr_pkg.sv
+rtl/ysr_svd_pkg.sv
 rtl/ysr_fp_seed_pkg.sv
 rtl/ysr_jacobi_pkg.sv
 rtl/ysr_ram_1r1w.sv

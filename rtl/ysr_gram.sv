@@ -487,10 +487,15 @@ module ysr_gram
 
   // the 48-bit add is split at the middle bit over two stages, with the carry of the low half registered,
   // because the root sum of the adder tree and the store read data miss the clock through one 48-bit carry
-  // chain. Consecutive entries of a stream differ and a tile takes at least MinTileCycles, so the extra
-  // stage cannot meet a read of the same entry.
+  // chain. An entry is written RmwWindow cycles after its read. Consecutive entries of a stream differ and a
+  // tile takes at least MinTileCycles, so no read of the same entry comes before that write.
   localparam int unsigned RmwLowW = GramW / 2;
   localparam int unsigned RmwHighW = GramW - RmwLowW;
+  localparam int unsigned RmwWindow = SumTap + 2 - StoreReadTap;
+
+  if (GramReadLatency > MacSumLatency || RmwWindow >= MinTileCycles) begin : g_rmw_unsupported
+    $error("ysr_gram: store read latency %0d leaves no room for the read-modify-write", GramReadLatency);
+  end
 
   logic [  FrameW-1:0] rmw_row;
   logic [  FrameW-1:0] rmw_col;
@@ -603,6 +608,17 @@ module ysr_gram
 
   gram_upper_triangle :
   assert property (@(posedge clk) disable iff (!rst_n) g_wr_valid |-> g_wr_col >= g_wr_row);
+
+  // reads and writes pass the same store stages, so a read must come after the write of the same entry
+  rmw_read_beside_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      g_wr_valid && g_rd_valid |-> {g_wr_row, g_wr_col} != {g_rd_row, g_rd_col});
+
+  for (genvar k = 1; k < RmwWindow; k++) begin : g_rmw_order
+    rmw_read_before_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_wr_valid && $past(g_rd_valid, k) |-> {g_wr_row, g_wr_col} != $past({g_rd_row, g_rd_col}, k));
+  end
 `endif
 
 endmodule

@@ -86,8 +86,7 @@ module ysr_pd
     output logic                     filt_done
 );
 
-  localparam int unsigned ConvertLatency = 2;
-  localparam int unsigned ValidDelay = GramReadLatency + ConvertLatency;
+  localparam int unsigned ValidDelay = GramReadLatency + CoefConvertLatency;
 
   // cutoff unit requests, registered before the rank table and again after it
   logic                   v_req_valid;

@@ -37,7 +37,11 @@ package ysr_svd_pkg;
   localparam int unsigned FrameNumberW = 32;
   localparam int unsigned VirtualTimeW = 48;
   localparam int unsigned StrideW = 17;
-  localparam int unsigned GramReadLatency = 2;
+
+  // store ports: two request stages, the bank read and the output register
+  localparam int unsigned StorePortStages = 2;
+  localparam int unsigned GramReadLatency = StorePortStages + 2;
+  localparam int unsigned GramWriteLatency = StorePortStages;
 
   // multiplier operand and product widths of the MAC array
   localparam int unsigned PixelCompW = SampleDataW;
@@ -47,8 +51,10 @@ package ysr_svd_pkg;
   localparam int unsigned ProjTermW = ProductW + 1;
   localparam int unsigned ProjAccW = GramW;
 
-  // cycles from a coefficient request to its converted coefficients
-  localparam int unsigned CoefLatency = 5;
+  // cycles from a coefficient request to its converted coefficients: the request register, the store read
+  // and the conversion
+  localparam int unsigned CoefConvertLatency = 2;
+  localparam int unsigned CoefLatency = 1 + GramReadLatency + CoefConvertLatency;
 
   // power lanes that drain one projection bank
   localparam int unsigned PowerLanes = 4;

@@ -41,6 +41,9 @@ module ysr_svd_store #(
 
   import ysr_pkg::*;
   import ysr_jacobi_pkg::*;
+  import ysr_svd_pkg::StorePortStages;
+  import ysr_svd_pkg::GramReadLatency;
+  import ysr_svd_pkg::GramWriteLatency;
 
   localparam int unsigned BlocksMax = Cfg.max_frames / 2;
   localparam int unsigned ColGroups = (BlocksMax + BankGroups - 1) / BankGroups;
@@ -59,16 +62,30 @@ module ysr_svd_store #(
     return addr_of(BlockW'(row >> 1), BlockW'(col >> 1), ColGroups);
   endfunction
 
+  // reversal flag and size, copied next to the port decode
+  logic map_reverse_q;
+  logic [SizeW-1:0] map_size_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_reverse_q <= 1'b0;
+      map_size_q <= '0;
+    end else begin
+      map_reverse_q <= map_reverse;
+      map_size_q <= map_size;
+    end
+  end
+
   // projection columns in the solver's final layout
   logic [FrameW-1:0] col_a_phys;
   logic [FrameW-1:0] col_b_phys;
   logic [FrameW-1:0] diag_phys;
 
-  assign col_a_phys = map_reverse ? FrameW'(map_size - SizeW'(1) - SizeW'(p_rd_col_a)) : p_rd_col_a;
-  assign col_b_phys = map_reverse ? FrameW'(map_size - SizeW'(1) - SizeW'(p_rd_col_b)) : p_rd_col_b;
-  assign diag_phys = map_reverse ? FrameW'(map_size - SizeW'(1) - SizeW'(p_diag_index)) : p_diag_index;
+  assign col_a_phys = map_reverse_q ? FrameW'(map_size_q - SizeW'(1) - SizeW'(p_rd_col_a)) : p_rd_col_a;
+  assign col_b_phys = map_reverse_q ? FrameW'(map_size_q - SizeW'(1) - SizeW'(p_rd_col_b)) : p_rd_col_b;
+  assign diag_phys = map_reverse_q ? FrameW'(map_size_q - SizeW'(1) - SizeW'(p_diag_index)) : p_diag_index;
 
-  // bank requests
+  // port entries
   bank_index_t gram_rd_bank[2];
   bank_index_t gram_wr_bank[2];
   bank_index_t proj_bank_a;
@@ -81,48 +98,114 @@ module ysr_svd_store #(
   assign proj_bank_a = bank_of(p_rd_row[4:0], col_a_phys[4:0]);
   assign proj_bank_b = bank_of(p_rd_row_b[4:0], col_b_phys[4:0]);
 
+  // first port stage: bank and address of each entry
+  logic gram_rd_q;
+  logic [1:0] gram_wr_q;
+  logic proj_rd_q;
+  logic diag_rd_q;
+  bank_index_t gram_rd_bank_q[2];
+  bank_index_t gram_wr_bank_q[2];
+  bank_index_t proj_bank_q[2];
+  logic [AddrW-1:0] gram_rd_addr_q;
+  logic [AddrW-1:0] gram_wr_addr_q;
+  logic [AddrW-1:0] proj_addr_q[2];
+  gram_entry_t gram_wr_data_q[2];
+  logic [FrameW-1:0] diag_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_rd_q <= 1'b0;
+      gram_wr_q <= '0;
+      proj_rd_q <= 1'b0;
+      diag_rd_q <= 1'b0;
+    end else begin
+      gram_rd_q <= g_rd_valid;
+      gram_wr_q <= g_wr_valid ? g_wr_mask : 2'b00;
+      proj_rd_q <= p_rd_valid;
+      diag_rd_q <= p_diag_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gram_rd_bank_q <= gram_rd_bank;
+    gram_wr_bank_q <= gram_wr_bank;
+    proj_bank_q[0] <= proj_bank_a;
+    proj_bank_q[1] <= proj_bank_b;
+    gram_rd_addr_q <= AddrW'(entry_addr(g_rd_row, g_rd_col));
+    gram_wr_addr_q <= AddrW'(entry_addr(g_wr_row, g_wr_col));
+    proj_addr_q[0] <= AddrW'(entry_addr(p_rd_row, col_a_phys));
+    proj_addr_q[1] <= AddrW'(entry_addr(p_rd_row_b, col_b_phys));
+    gram_wr_data_q <= g_wr_data;
+    diag_index_q <= diag_phys;
+  end
+
+  // second port stage: one request per bank, registered at the bank; the addresses that every bank takes alike
+  // are kept apart, because one register would drive the word selects of all banks
+  logic [Banks-1:0] port_a_rd_q;
+  logic [AddrW-1:0] port_a_rd_addr_q[Banks];
+  logic [Banks-1:0] port_a_wr_q;
+  (* keep *) logic [AddrW-1:0] port_a_wr_addr_q[Banks];
+  store_word_t port_a_wr_data_q[Banks];
+  logic [Banks-1:0] port_v_rd_q;
+  (* keep *) logic [AddrW-1:0] port_v_rd_addr_q[Banks];
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_port
+    localparam bank_index_t Index = bank_index_t'(bank);
+    // the row bit of the bank picks the half of a Gram write
+    localparam int unsigned Half = bank / (Banks / 2);
+
+    logic gram_rd_hit;
+    logic proj_a_hit;
+    logic proj_v_hit;
+
+    assign gram_rd_hit = gram_rd_q && (gram_rd_bank_q[0] == Index || gram_rd_bank_q[1] == Index);
+    assign proj_a_hit = proj_rd_q && (proj_bank_q[1] == Index);
+    assign proj_v_hit = proj_rd_q && (proj_bank_q[0] == Index);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_a_rd_q[bank] <= 1'b0;
+        port_a_wr_q[bank] <= 1'b0;
+        port_v_rd_q[bank] <= 1'b0;
+      end else begin
+        port_a_rd_q[bank] <= gram_rd_hit || proj_a_hit;
+        port_a_wr_q[bank] <= gram_wr_q[Half] && (gram_wr_bank_q[Half] == Index);
+        port_v_rd_q[bank] <= proj_v_hit;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      port_a_rd_addr_q[bank] <= proj_a_hit ? proj_addr_q[1] : gram_rd_addr_q;
+      port_a_wr_addr_q[bank] <= gram_wr_addr_q;
+      port_a_wr_data_q[bank] <= gram_wr_data_q[Half];
+      port_v_rd_addr_q[bank] <= proj_addr_q[0];
+    end
+  end
+
+  // bank requests, the port stage in front of the solver
   logic [Banks-1:0] a_rd_en;
-  bank_addr_t a_rd_addr[Banks];
+  logic [AddrW-1:0] a_rd_addr[Banks];
   logic [Banks-1:0] a_wr_en;
-  bank_addr_t a_wr_addr[Banks];
+  logic [AddrW-1:0] a_wr_addr[Banks];
   store_word_t a_wr_data[Banks];
   logic [Banks-1:0] v_rd_en;
-  bank_addr_t v_rd_addr[Banks];
+  logic [AddrW-1:0] v_rd_addr[Banks];
   logic [Banks-1:0] v_wr_en;
-  bank_addr_t v_wr_addr[Banks];
+  logic [AddrW-1:0] v_wr_addr[Banks];
   store_word_t v_wr_data[Banks];
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
-      a_rd_en[bank] = solver_active && a_req.rd_en[bank];
-      a_rd_addr[bank] = a_req.rd_addr[bank];
-      a_wr_en[bank] = solver_active && a_req.wr_en[bank];
-      a_wr_addr[bank] = a_req.wr_addr[bank];
-      a_wr_data[bank] = a_req.wr_data[bank];
-      v_rd_en[bank] = solver_active && v_req.rd_en[bank];
-      v_rd_addr[bank] = v_req.rd_addr[bank];
+      a_rd_en[bank] = (solver_active && a_req.rd_en[bank]) || port_a_rd_q[bank];
+      a_rd_addr[bank] = port_a_rd_q[bank] ? port_a_rd_addr_q[bank] : AddrW'(a_req.rd_addr[bank]);
+      a_wr_en[bank] = (solver_active && a_req.wr_en[bank]) || port_a_wr_q[bank];
+      a_wr_addr[bank] = port_a_wr_q[bank] ? port_a_wr_addr_q[bank] : AddrW'(a_req.wr_addr[bank]);
+      a_wr_data[bank] = port_a_wr_q[bank] ? port_a_wr_data_q[bank] : a_req.wr_data[bank];
+      v_rd_en[bank] = (solver_active && v_req.rd_en[bank]) || port_v_rd_q[bank];
+      v_rd_addr[bank] = port_v_rd_q[bank] ? port_v_rd_addr_q[bank] : AddrW'(v_req.rd_addr[bank]);
       v_wr_en[bank] = solver_active && v_req.wr_en[bank];
-      v_wr_addr[bank] = v_req.wr_addr[bank];
+      v_wr_addr[bank] = AddrW'(v_req.wr_addr[bank]);
       v_wr_data[bank] = v_req.wr_data[bank];
-    end
-    if (!solver_active) begin
-      for (int half = 0; half < 2; half++) begin
-        if (g_rd_valid) begin
-          a_rd_en[gram_rd_bank[half]] = 1'b1;
-          a_rd_addr[gram_rd_bank[half]] = entry_addr(g_rd_row, g_rd_col);
-        end
-        if (g_wr_valid && g_wr_mask[half]) begin
-          a_wr_en[gram_wr_bank[half]] = 1'b1;
-          a_wr_addr[gram_wr_bank[half]] = entry_addr(g_wr_row, g_wr_col);
-          a_wr_data[gram_wr_bank[half]] = g_wr_data[half];
-        end
-      end
-      if (p_rd_valid) begin
-        v_rd_en[proj_bank_a] = 1'b1;
-        v_rd_addr[proj_bank_a] = entry_addr(p_rd_row, col_a_phys);
-        a_rd_en[proj_bank_b] = 1'b1;
-        a_rd_addr[proj_bank_b] = entry_addr(p_rd_row_b, col_b_phys);
-      end
     end
   end
 
@@ -139,10 +222,10 @@ module ysr_svd_store #(
     ) u_a (
         .clk  (clk),
         .re   (a_rd_en[bank]),
-        .raddr(AddrW'(a_rd_addr[bank])),
+        .raddr(a_rd_addr[bank]),
         .rdata(a_rd_data[bank]),
         .we   (a_wr_en[bank]),
-        .waddr(AddrW'(a_wr_addr[bank])),
+        .waddr(a_wr_addr[bank]),
         .wdata(a_wr_data[bank])
     );
 
@@ -152,10 +235,10 @@ module ysr_svd_store #(
     ) u_v (
         .clk  (clk),
         .re   (v_rd_en[bank]),
-        .raddr(AddrW'(v_rd_addr[bank])),
+        .raddr(v_rd_addr[bank]),
         .rdata(v_word),
         .we   (v_wr_en[bank]),
-        .waddr(AddrW'(v_wr_addr[bank])),
+        .waddr(v_wr_addr[bank]),
         .wdata(v_wr_data[bank][2*Fp32W-1:0])
     );
 
@@ -165,8 +248,22 @@ module ysr_svd_store #(
   end
 
   // eigenvalues, even and odd index
+  logic [1:0] diag_rd_en_q;
+  logic [DiagAddrW-1:0] diag_addr_q;
   logic [31:0] diag_word[2];
-  logic diag_odd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diag_rd_en_q <= '0;
+    end else begin
+      diag_rd_en_q[0] <= diag_rd_q && !diag_index_q[0];
+      diag_rd_en_q[1] <= diag_rd_q && diag_index_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    diag_addr_q <= DiagAddrW'(diag_index_q >> 1);
+  end
 
   for (genvar half = 0; half < 2; half++) begin : g_diag
     ysr_ram_1r1w #(
@@ -174,8 +271,8 @@ module ysr_svd_store #(
         .Width(32)
     ) u_diag (
         .clk  (clk),
-        .re   (p_diag_valid && (diag_phys[0] == 1'(half))),
-        .raddr(DiagAddrW'(diag_phys >> 1)),
+        .re   (diag_rd_en_q[half]),
+        .raddr(diag_addr_q),
         .rdata(diag_word[half]),
         .we   (d_wr_valid),
         .waddr(DiagAddrW'(d_wr_block)),
@@ -184,20 +281,27 @@ module ysr_svd_store #(
   end
 
   // return path, registered
-  bank_index_t gram_bank_held[2];
-  bank_index_t proj_bank_held[2];
+  bank_index_t gram_bank_held[2][2];
+  bank_index_t proj_bank_held[2][2];
+  logic diag_odd_held[2];
 
   always_ff @(posedge clk) begin
-    gram_bank_held <= gram_rd_bank;
-    proj_bank_held[0] <= proj_bank_a;
-    proj_bank_held[1] <= proj_bank_b;
-    diag_odd <= diag_phys[0];
+    gram_bank_held[0] <= gram_rd_bank_q;
+    gram_bank_held[1] <= gram_bank_held[0];
+    proj_bank_held[0] <= proj_bank_q;
+    proj_bank_held[1] <= proj_bank_held[0];
+    diag_odd_held[0] <= diag_index_q[0];
+    diag_odd_held[1] <= diag_odd_held[0];
     for (int half = 0; half < 2; half++) begin
-      g_rd_data[half] <= a_rd_data[gram_bank_held[half]];
+      g_rd_data[half] <= a_rd_data[gram_bank_held[1][half]];
     end
-    p_rd_a <= v_rd_data[proj_bank_held[0]][2*Fp32W-1:0];
-    p_rd_b <= a_rd_data[proj_bank_held[1]][2*Fp32W-1:0];
-    p_diag <= diag_word[diag_odd];
+    p_rd_a <= v_rd_data[proj_bank_held[1][0]][2*Fp32W-1:0];
+    p_rd_b <= a_rd_data[proj_bank_held[1][1]][2*Fp32W-1:0];
+    p_diag <= diag_word[diag_odd_held[1]];
+  end
+
+  if (GramReadLatency != StorePortStages + 2 || GramWriteLatency != StorePortStages) begin : g_latency_mismatch
+    $error("ysr_svd_store: port latencies do not match the port stages");
   end
 
   // each bank serves one read and one write per cycle
@@ -213,5 +317,29 @@ module ysr_svd_store #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (g_rd_valid |-> gram_rd_bank[0] != gram_rd_bank[1])
       and (g_wr_valid |-> gram_wr_bank[0] != gram_wr_bank[1]));
+
+  // the solver starts only once the port stages have written their last entry
+  port_stages_empty_for_solver :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solver_active |-> !(gram_rd_q || gram_wr_q != '0 || proj_rd_q || diag_rd_q)
+                        && port_a_rd_q == '0 && port_a_wr_q == '0 && port_v_rd_q == '0
+                        && diag_rd_en_q == '0);
+
+  // the port decode takes the copies, which must hold the solver's final layout
+  reversal_copy_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p_rd_valid || p_diag_valid) |-> map_reverse_q == map_reverse && map_size_q == map_size);
+
+  port_requests_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(port_a_rd_q) <= 2 && $countones(port_a_wr_q) <= 2 && $countones(port_v_rd_q) <= 1
+      && $countones(diag_rd_en_q) <= 1);
+
+  port_requests_follow_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (g_rd_valid |=> ##1 $countones(port_a_rd_q) == 2)
+      and (p_rd_valid |=> ##1 port_v_rd_q != '0 && port_a_rd_q != '0)
+      and (g_wr_valid |=> ##1 $countones(port_a_wr_q) == $countones($past(g_wr_mask, 2)))
+      and (p_diag_valid |=> ##1 diag_rd_en_q != '0));
 
 endmodule
