@@ -15,45 +15,65 @@ from svd_models import (COEF_BITS, GRAM_BITS, TilePort, gram_exact, pack_pair, s
 
 MODE_GRAM = 0
 MODE_PROJECT = 1
-COEF_LATENCY = 5
-STORE_LATENCY = 2
+COEF_LATENCY = 7
+# the store registers a request twice before its bank, then reads the bank and registers the word
+STORE_STAGES = 2
+STORE_LATENCY = STORE_STAGES + 2
 
 
 class GramStore:
-    """Gram port of the store: two entries per read, two masked entries per write."""
+    """Gram port of the store: two entries per read, two masked entries per write, both reaching the banks
+    STORE_STAGES cycles after the port; a read returns the contents of its bank cycle."""
 
     def __init__(self, dut, rng):
         self.dut = dut
         self.rng = rng
-        self.entries = {}
+        self.committed = {}
+        self.pending = []
         self.reads = []
         self.writes = []
 
+    @property
+    def entries(self):
+        merged = dict(self.committed)
+        for _, key, value in self.pending:
+            merged[key] = value
+        return merged
+
     def value(self, row, col):
-        if (row, col) not in self.entries:
+        if (row, col) not in self.committed:
             # stale contents of an earlier job
             return (self.rng.getrandbits(40) - (1 << 39), self.rng.getrandbits(40) - (1 << 39))
-        return self.entries[(row, col)]
+        return self.committed[(row, col)]
 
     def drive(self, cycle):
-        while self.reads and self.reads[0][0] < cycle:
+        while self.reads and self.reads[0]["due"] < cycle:
             self.reads.pop(0)
-        if self.reads and self.reads[0][0] == cycle:
-            _, row, col = self.reads.pop(0)
+        if self.reads and self.reads[0]["due"] == cycle:
+            read = self.reads.pop(0)
             for k in range(2):
-                re, im = self.value(row + k, col)
+                re, im = read["words"][k]
                 self.dut.g_rd_data[k].value = pack_pair(re, im, GRAM_BITS)
 
     def sample(self, cycle):
+        # a write landing in the cycle of a read is not seen by it
+        while self.pending and self.pending[0][0] < cycle:
+            _, key, value = self.pending.pop(0)
+            self.committed[key] = value
+        for read in self.reads:
+            if read["bank"] == cycle:
+                read["words"] = [self.value(read["row"] + k, read["col"]) for k in range(2)]
         if int(self.dut.g_rd_valid.value):
-            self.reads.append((cycle + STORE_LATENCY, int(self.dut.g_rd_row.value), int(self.dut.g_rd_col.value)))
+            self.reads.append(dict(bank=cycle + STORE_STAGES, due=cycle + STORE_LATENCY,
+                                   row=int(self.dut.g_rd_row.value), col=int(self.dut.g_rd_col.value)))
         if int(self.dut.g_wr_valid.value):
             row = int(self.dut.g_wr_row.value)
             col = int(self.dut.g_wr_col.value)
             mask = int(self.dut.g_wr_mask.value)
             for k in range(2):
                 if mask >> k & 1:
-                    self.entries[(row + k, col)] = unpack_pair(int(self.dut.g_wr_data[k].value), GRAM_BITS)
+                    value = unpack_pair(int(self.dut.g_wr_data[k].value), GRAM_BITS)
+                    self.pending.append((cycle + STORE_STAGES, (row + k, col), value))
                     self.writes.append((row + k, col))
 
 

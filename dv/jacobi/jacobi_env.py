@@ -13,8 +13,10 @@ import jacobi_ref
 
 MASK48 = (1 << 48) - 1
 WATCHDOG_CYCLES = 3_000_000
-# data of a request driven in cycle t is present in cycle t + 2, seen after the next edge
-STORE_READ_LATENCY = 2
+# data of a request driven in cycle t is present in cycle t + 4, seen after the next edge
+STORE_READ_LATENCY = 4
+# a write driven in cycle t reaches its bank in cycle t + 2, and the solver must not start before
+STORE_WRITE_LATENCY = 2
 DEFAULT_TOLERANCE = 0x33D6BF95
 
 
@@ -92,6 +94,8 @@ class EigenBench:
                 dut.g_wr_data[1].value = words[1]
                 await FallingEdge(dut.clk)
         dut.g_wr_valid.value = 0
+        for _ in range(STORE_WRITE_LATENCY):
+            await FallingEdge(dut.clk)
 
     async def read_gram(self, requests):
         """Back-to-back reads; the words of each request are checked at exactly the port latency."""

@@ -7,8 +7,9 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from svd_models import COEF_BITS, signed
 
-STORE_LATENCY = 2
-COEF_LATENCY = 5
+# two request stages, the bank read and the output register of the store
+STORE_LATENCY = 4
+COEF_LATENCY = 7
 FRACTION_BITS = 22
 
 
@@ -60,7 +61,7 @@ def random_fp32(rng):
 
 
 class Bench:
-    """Store ports behind ysr_pd: diagonal reads and V reads answered two cycles after the request."""
+    """Store ports behind ysr_pd: diagonal reads and V reads answered STORE_LATENCY cycles after the request."""
 
     def __init__(self, dut, rng):
         self.dut = dut

@@ -18,8 +18,10 @@ UNIT_ROUNDOFF = 2.0 ** -24
 PHASE_ONE = 1 << 15
 PHASE_PROJECT = 5
 PHASE_CUTOFF = 7
-PASS_LATENCY = 33
-SCAN_LATENCY = 12
+# both phases wait for store reads, V in the pass and eigenvalues in the scan
+STORE_READ_LATENCY = 4
+PASS_LATENCY = 31 + STORE_READ_LATENCY
+SCAN_LATENCY = 10 + STORE_READ_LATENCY
 
 
 def log_code(bits):

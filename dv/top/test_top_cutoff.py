@@ -16,9 +16,9 @@ RESOLVED_SCENE = dict(clutter_rank=2, clutter_to_blood_db=30.0, noise=100.0)
 DEPTH_MARGIN = 16
 DOPPLER_MARGIN = 256
 FLOOR_MARGIN = 8
-# the pass takes its count and 33 cycles, the scan and selection 2N + 12, and a record beat at most 11 cycles
-PASS_EXTRA = 33
-SCAN_EXTRA = 12
+# the pass takes its count and 35 cycles, the scan and selection 2N + 14, and a record beat at most 11 cycles
+PASS_EXTRA = 35
+SCAN_EXTRA = 14
 RECORD_BEAT_CYCLES = 11
 
 
