@@ -120,14 +120,14 @@ The products go into the projection accumulators, with in_first starting a new s
 Gram phase
 ----------
 
-For every tile and every even i, rows i and i+1 are read into the held registers (two cycles), then rows j = i to N-1 are streamed, one per cycle. The two tree sums are the contributions of the tile to entries (i, j) and (i+1, j). The store read is issued eleven cycles after the tile buffer read, its data arrives with the tree sums two cycles later, and the sum is written back two cycles after that. The 48-bit add of the write-back is split at bit 24, the low half with its carry in the first cycle and the high half in the second. The Gram phase ends one cycle after its last write. The first tile writes without reading. Entry (i+1, i) lies below the diagonal and is masked, as is row i+1 when N is odd. Consecutive entries of a stream differ, and a tile takes at least 16 cycles, so no read can meet a write of the same entry still in flight. The accumulation is exact: with 16-bit pixels a tile contributes less than 2^38 and a frame of 32,768 pixels less than 2^47.
+For every tile and every even i, rows i and i+1 are read into the held registers (two cycles), then rows j = i to N-1 are streamed, one per cycle. The two tree sums are the contributions of the tile to entries (i, j) and (i+1, j). The store read is issued nine cycles after the tile buffer read, its data arrives with the tree sums four cycles later (GramReadLatency), and the sum is written back two cycles after that. The 48-bit add of the write-back is split at bit 24, the low half with its carry in the first cycle and the high half in the second. The Gram phase ends one cycle after its last write. The first tile writes without reading. Entry (i+1, i) lies below the diagonal and is masked, as is row i+1 when N is odd. The store registers reads and writes twice before its banks, so a write reaches its bank two cycles after the port (GramWriteLatency) and the banks see the port's order. An entry is written six cycles after its read. Consecutive entries of a stream differ, and a tile takes at least 16 cycles, so no read can meet a write of the same entry still in flight. The assertions rmw_read_beside_write and rmw_read_before_write in ysr_gram check that no read of an entry comes within six cycles before its write, and ysr_gram refuses to elaborate with a store latency that leaves less than a tile between the two. The accumulation is exact: with 16-bit pixels a tile contributes less than 2^38 and a frame of 32,768 pixels less than 2^47.
 
 A tile takes N(N+2)/4 + N cycles for even N, about N^2/4, which is the N(N+1)/2 entries over 128 complex MACs per cycle, times 2 for the two operand sets.
 
 Ranking and selection
 ---------------------
 
-The eigenvalues are read through the store's diagonal port in groups of 16 candidates. For a group the 16 candidate values are loaded, then every diagonal entry m is read once and compared with all 16 candidates in parallel. The rank of candidate k counts the entries greater than it, and an equal entry with a lower index. FP32 values are compared as integers after mapping the sign (negative values inverted, positive values with the top bit set, zero and subnormals as +0). Afterwards the candidates whose rank is in [lo, hi) are appended to the selected-column list, one per cycle. A group takes N + 38 cycles, so the whole ranking takes ceil(N/16)(N + 38) cycles (4,400 at N = 256).
+The eigenvalues are read through the store's diagonal port in groups of 16 candidates. For a group the 16 candidate values are loaded, then every diagonal entry m is read once and compared with all 16 candidates in parallel. The rank of candidate k counts the entries greater than it, and an equal entry with a lower index. FP32 values are compared as integers after mapping the sign (negative values inverted, positive values with the top bit set, zero and subnormals as +0). Afterwards the candidates whose rank is in [lo, hi) are appended to the selected-column list, one per cycle. A group takes N + 40 cycles, so the whole ranking takes ceil(N/16)(N + 40) cycles (4,736 at N = 256).
 
 While the candidates of a group are appended, every candidate's rank is also written into two tables of
 max_frames 8-bit entries held in registers: the rank of each column and the column of each rank. The
@@ -149,12 +149,12 @@ V reads of the Doppler pass. A request names two ranks and a frame. It is regist
 looked up in the rank-to-column table, and the columns and the frame are registered into the projection read
 port of the store, with both rows set to the frame, as the projection reads them. The entries go through the
 16-bit conversion of the reconstruction (ysr_coef_convert with 15 fraction bits and the symmetric limit) and
-reach the unit ungated, six cycles after the request. The coefficient and reconstruction requests never come
+reach the unit ungated, eight cycles after the request. The coefficient and reconstruction requests never come
 during the pass, because the Gram unit is held, and an assertion checks this.
 
 Eigenvalue reads of the scan. A rank is registered, looked up in the rank-to-column table and registered
 again as the address of the store's diagonal port, which ranking no longer uses. The eigenvalue reaches the
-unit four cycles after the request. The eigenvalues are read before the first projection pass of the job, so
+unit six cycles after the request. The eigenvalues are read before the first projection pass of the job, so
 the coefficient store, which may reuse the A half of the Gram store, has not yet overwritten any of them.
 
 Selection at the chosen cutoffs. When the unit is done, ysr_pd_rank walks the columns 0 to N-1 at one per
@@ -162,8 +162,8 @@ cycle, reads each column's rank from the column-to-rank table and appends the co
 list when its rank lies in [lo, hi). The table read is registered, and the append is made a cycle later. The
 list then holds the same columns in the same order as ranking would have appended them at fixed cutoffs lo and
 hi, so the projection, power, reconstruction and velocity are exactly those of a job with these fixed
-cutoffs. The walk takes N + 2 cycles. The cutoff phase therefore lasts ceil((LO_MAX - LO + 1)/2) N + 33
-cycles for the pass and 2N + 12 for the scan and the selection, with the six- and four-cycle read latencies
+cutoffs. The walk takes N + 2 cycles. The cutoff phase therefore lasts ceil((LO_MAX - LO + 1)/2) N + 35
+cycles for the pass and 2N + 14 for the scan and the selection, with the eight- and six-cycle read latencies
 above. Both figures are checked at N = 8, LO = 0 and LO_MAX = 3 by the suite svd_cutoff_smoke.
 
 Record. ysr_pd_image takes a third source, the record beats of the cutoff unit, once the power image and, when
@@ -181,7 +181,7 @@ is aborted. The chosen lo and hi are kept with the job and given to the register
 Projection and power
 --------------------
 
-For every tile, the selected columns are taken in pairs, and each pair is one pass over the frames t = 0 to N-1. The Gram unit requests the coefficients of (pair, t) and reads tile row t four cycles later. The coefficient supply looks up the two columns in the selected list, reads V[t][a] and V[t][b] from the store, converts them to 24-bit fixed point and zeroes a column past the end of the list. The coefficients arrive five cycles after the request, together with the tile row. An empty selection makes one pass with zero coefficients.
+For every tile, the selected columns are taken in pairs, and each pair is one pass over the frames t = 0 to N-1. The Gram unit requests the coefficients of (pair, t) and reads tile row t six cycles later. The coefficient supply looks up the two columns in the selected list, reads V[t][a] and V[t][b] from the store, converts them to 24-bit fixed point and zeroes a column past the end of the list. The coefficients arrive seven cycles after the request, together with the tile row: one cycle for the request register, four for the store read and two for the conversion. An empty selection makes one pass with zero coefficients.
 
 At the end of a pass the 128 accumulators are copied into one of two projection banks in the power unit, and the next pass starts at once. The Gram unit holds a credit per bank. Four power lanes drain a bank in 16 cycles. Each lane converts the four 48-bit parts of one pixel to FP32 (with the exponent lowered by 22), squares them, adds the four squares and adds the result into the pixel's FP32 power. The first pass of a tile adds into zero. The accumulator add of a pixel happens every 16 cycles at most, well beyond the three-cycle add latency. When the last pass of a tile has been written, the 64 powers move to the output registers, which stream four beats, and the next tile's first pass cannot start draining before that move.
 
@@ -193,7 +193,7 @@ The two projection banks are held in 16 instances of ysr_ram_1r1w, one per drain
    * - path
      - latency (cycles)
    * - coefficient request to coefficient
-     - 5 (CoefLatency)
+     - 7 (CoefLatency)
    * - tile row read to tree sums
      - 13
    * - tile row read to accumulators complete
@@ -218,11 +218,11 @@ A run clear lets the tile in use finish its block. When that tile ends, the sche
    * - path
      - latency (cycles)
    * - column issue to coefficient row and V16 pair at the array
-     - 5 (CoefLatency, as for the projection)
+     - 7 (CoefLatency, as for the projection)
    * - column issue to coefficient store read
-     - 4
+     - 6
    * - issue of the last column of a pair to accumulators complete
-     - 10
+     - 12
    * - accumulators complete to first beat in the queue
      - 4
 
@@ -274,11 +274,11 @@ The budget below counts cycles of the engine per job. Tile fetch latency is hidd
      - see the Jacobi unit
      - 5.1 M (10 sweeps)
    * - ranking
-     - ceil(N/16)(N + 38)
-     - 3,100
+     - ceil(N/16)(N + 40)
+     - 3,120
    * - cutoff phase (extension on, LO_MAX - LO = 50)
-     - ceil((LO_MAX - LO + 1)/2) N + 2N + 45
-     - 5,645
+     - ceil((LO_MAX - LO + 1)/2) N + 2N + 49
+     - 5,649
    * - projection
      - T ceil(K/2) N
      - 6.4 M
