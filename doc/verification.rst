@@ -658,8 +658,8 @@ threshold at 1,600 (0.05 pi).
        done, the figures of the cutoff section of the microarchitecture manual, with Lv and Le the latencies
        of the V and eigenvalue reads
    * - cycles a job gains with the extension
-     - at least ceil((LO_MAX - LO + 1) / 2) x N and at most the pass (that count and 33), the scan and
-       selection (2N + 12) and 11 cycles for each record beat
+     - at least ceil((LO_MAX - LO + 1) / 2) x N and at most the pass (that count and 35), the scan and
+       selection (2N + 14) and 11 cycles for each record beat
 
 The unit suite ``svd_cutoff`` (``dv/cutoff``) drives ``ysr_pd_cutoff`` alone. The testbench answers V requests
 with the 16-bit entries of a case and eigenvalue requests with its FP32 bits, each after a fixed latency (3 and

@@ -247,11 +247,11 @@ column per cycle, in the same column order as at fixed cutoffs.
    * - phase
      - cycles
    * - Doppler pass
-     - ceil((LO_MAX - LO + 1) / 2) * N + 33, from the cycle after ranking ends
+     - ceil((LO_MAX - LO + 1) / 2) * N + 35, from the cycle after ranking ends
    * - scan and selection
-     - 2N + 12, from the end of the pass to the first cycle of the projection phase
+     - 2N + 14, from the end of the pass to the first cycle of the projection phase
 
-At N = 200 and LO_MAX - LO = 50 the pass, scan and selection take 5,645 cycles, under 0.1% of a full-size
+At N = 200 and LO_MAX - LO = 50 the pass, scan and selection take 5,649 cycles, under 0.1% of a full-size
 job. The record adds record_bytes / 64 image beats at the end of the image, one beat in 11 cycles or faster.
 The pass and scan cycles are charged to the context's virtual time and counted in SVD_CYCLES like the rest of
 the job.
