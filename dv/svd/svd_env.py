@@ -10,6 +10,9 @@ from pyuvm import uvm_component, uvm_env
 from svd_models import GRAM_BITS, TilePort, unpack_pair
 from ysr_model import svd as svd_model
 
+# cycles from a projection port request to its words
+STORE_READ_LATENCY = 4
+
 CONTEXTS = 8
 CLOCK_NS = 10
 FP_TOLERANCE = 0x33D6BF95
@@ -272,7 +275,7 @@ class VectorMonitor(uvm_component):
         if int(pd.p_rd_valid.value) and self.jobs:
             keys = ((int(pd.p_rd_row.value), int(pd.p_rd_col_a.value)),
                     (int(pd.p_rd_row_b.value), int(pd.p_rd_col_b.value)))
-            self.due.append((cycle + 2, keys))
+            self.due.append((cycle + STORE_READ_LATENCY, keys))
 
 
 class GramMonitor(uvm_component):
