@@ -565,8 +565,9 @@ earlier port constraints. ysr_rf_store and ysr_pd were run by ``make -f tools/pn
 LAYOUT_CORES=3``, ysr_pd on the RTL with the reconstruction and the velocity unit, and ysr_dma by ``make -f
 tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4`` on the RTL with the shared intake and the cutoff record, under the
 earlier port constraints. ysr_delay_gen comes from the earlier run of ``make pnr``. The hold buffers of ysr_pd are
-from its second run, and the others were not counted. ysr_jacobi is routed but misses timing, and
-the first run of ysr_eigensolver was stopped in global routing (section Layouts that miss). Cells are standard cells after repair
+from its second run, and the others were not counted. ysr_jacobi is routed but misses timing (section Layouts
+that miss). ysr_eigensolver comes from its second run by its own target, on the RTL with the registered store
+ports (same section). Cells are standard cells after repair
 (port and hold buffers included, fillers, taps and decaps left out). Hold buffers are the cells that hold repair
 added, with their share of the cells, and the target for every unit is a share under 5%. Area is the standard-cell
 area and the die area in square micrometres. Slack is in picoseconds after extraction of the routed layout. The run
@@ -720,6 +721,18 @@ time is that of the layout flow from floorplan to final report, on three or four
      - 0
      - 256,832
      - 31.8
+   * - ysr_eigensolver
+     - 1,255,656
+     - 10,722 (0.9%)
+     - 0
+     - 124,151 / 227,308
+     - +32.6
+     - +8.2
+     - +374.2
+     - +28.1
+     - 0
+     - 814,124
+     - 56.2
 
 ``make pnr LAYOUT_CORES=4`` was run once after the port change, with ``LAYOUT_UNITS`` set to every unit of the
 layout build but ysr_dma and ysr_jacobi, which are laid out by their own targets. Every unit of the run came from
@@ -731,7 +744,8 @@ finished in the time left. ysr_delay_gen, ysr_rf_store, ysr_gram and ysr_pd were
 ysr_gram was then laid out alone by its own target on the same RTL (end of section Layouts that miss). The earlier
 run of ``make pnr``, under the earlier port constraints, was stopped after 23.5 minutes in the synthesis of
 ysr_gram, and ``make pnr`` has not yet been run to its end. ysr_eigensolver, now last in the list, took 118
-minutes without finishing global routing on a shared machine (section Layouts that miss).
+minutes without finishing global routing on a shared machine in its first run, and was routed in its second by
+its own target (section Layouts that miss).
 
 Of the six units of the run, only ysr_rf_ingress misses the target for hold buffers, with 512 (6.0%). Each of
 its buffers sits between a bit of ``beat_data`` and the same bit of ``wr_data``, two registers joined by one
@@ -1096,6 +1110,72 @@ pipeline of the solver side: the entry's bank formed and registered as a one-hot
 address, before the banks. This adds at least one cycle to the read latency of the Gram and projection ports
 and changes the timing that ysr_gram and ysr_pd rely on. The read crossbar of the solver, on which ysr_jacobi
 missed, is not on the worst path of either group in this report, which lists one path per group.
+
+For the second run the store registers the requests of the Gram, projection and eigenvalue ports twice before
+its banks (Jacobi eigensolver and SVD store, section Ports). The first stage forms the bank and address of each
+entry, with the column reversal taken from copies of ``map_reverse`` and ``map_size`` that the store registers
+itself. The second stage holds a request flag and an address per bank, and the bank's own flag selects between
+the port request and the solver's. A port path therefore ends in the first stage, and the reversal flag reaches
+only the decode of that stage. The address registers that every bank loads alike are kept apart per bank,
+because synthesis otherwise joins them into one register that drives the word selects of all 64 banks. The
+write data of a Gram write is not kept apart, and synthesis holds it in one register per half. The read
+latency of the three ports grows from 2 to 4 cycles (``GramReadLatency`` in ysr_svd_pkg), and a Gram write
+reaches its bank 2 cycles after the port. ysr_gram issues its store read two cycles earlier in its side
+pipeline, the coefficient latency grows from 5 to 7 cycles, and the Doppler pass and the scan of the cutoff
+unit take two cycles more each. ysr_jacobi is unchanged, and RandomEnsemble32 takes 26,424 cycles as before
+(``dv/run.py jacobi``).
+
+The synthesis step of the second run (``make -f tools/pnr.mk pnr-synth-ysr_eigensolver LAYOUT_CORES=4``)
+gives 658,224 cells, of which 165,729 are registers, in 100,579.4 square micrometres, and meets the clock with
+27 ps to spare by its estimate, on a multiplier of the first rank of a block unit (``read_odd`` to
+``s1_low_low``).
+
+The second run of ``make -f tools/pnr.mk pnr-unit-ysr_eigensolver LAYOUT_CORES=4`` finished clock tree
+synthesis 34 minutes into the layout flow and global routing with its repair after 46 minutes, on a machine
+loaded well beyond its cores. The first run was stopped in global routing after 106 minutes. Global placement took 9.1 minutes at a peak of 5.5 GB, and clock tree synthesis with its repair 18.2
+minutes at a peak of 7.7 GB. The clock tree has 8,838 buffers, with a latency of 486 to 497 ps at WC. The
+table gives the flow's estimates after each step, not sign-off figures. The port paths of the store no longer
+appear: after placement the latest path runs on the solver side, from an issue register of the solver
+(``u_jacobi.u_issue.read_entry``) through its bank decode to the read register of an A bank, and the output
+``g_rd_data`` meets with 226 ps to spare. After clock tree synthesis and after global routing setup and hold
+meet. Global routing ended its seventh extra iteration with overflow on 39,504 edges (43,023 tracks) and no
+edge short of tracks, and the flow reports 11.2% of the die above what detailed routing can fill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - figure, ysr_eigensolver, 4 lanes
+     - after placement and repair (``3_resizer.rpt``)
+     - after clock tree synthesis (``4_cts_final.rpt``)
+     - after global routing (``5_global_route.rpt``)
+   * - setup WC
+     - -99.4, ``u_jacobi.u_issue.read_entry[130]`` to ``u_store.g_bank[32].u_a.rdata[87]``
+     - +7.2, ``u_jacobi.u_issue.read_entry[79]`` to ``u_store.g_bank[49].u_a.rdata[26]``
+     - +37.7, inside the reciprocal square root of the parameter unit
+   * - endpoints that miss setup
+     - 56
+     - 0
+     - 0
+   * - recovery of ``rst_n`` at WC
+     - -18.5, into ``u_jacobi.u_issue.item_return[1]``
+     - +60.8
+     - +106.7
+   * - hold BC
+     - no violation
+     - +10.0, at the repair margin
+     - +10.0, at the repair margin
+   * - instances, hold buffers added
+     - 783,556
+     - 799,263, 7,167
+     - 3,555 more
+
+Detailed routing took 6.0 minutes at a peak of 10.7 GB and left no violation from its sixth iteration on. After
+extraction of the routed layout setup meets at WC with 32.6 ps to spare, from ``u_jacobi.u_issue.read_entry[30]``
+to the read register of a V bank (``u_store.g_bank[20].u_v.rdata[45]``), and hold at BC with 8.2 ps, inside the
+reciprocal square root of the parameter unit. The figures are in the layout results table. The layout flow took
+56.2 minutes. The equivalence check and the reset check of this run had not finished when these figures were
+taken, so the routed netlist is not yet shown equal to its RTL.
 
 In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
 and returns are registered before they reach the pending count of their tag, so no port reaches
