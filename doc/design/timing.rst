@@ -103,8 +103,12 @@ time (``vtime_q``). The synthesis of ysr_delay_gen takes about 2 minutes with fo
 about 2 minutes with eight, and that of ysr_gram about 3 minutes and of ysr_pd about 2.5 minutes with three.
 
 ysr_svd, which contains the eigensolver, the Gram accumulator and the power Doppler unit, is not in the table.
-It has not been synthesized alone since the rotation tables and the projection banks moved behind the RAM
-wrapper; the whole design is (section Full-size synthesis below).
+With the registered store ports, ``make synth TOP=ysr_svd LIST=rtl/svd.f`` gives 2,411,440 cells, of which
+405,501 are registers, in 807,706.6 square micrometres, and misses the clock by 217 ps by its estimate. The
+latest path runs from the port ``svd_cfg`` into a context's first frame in the scheduler
+(``u_sched.first_frame_q``), behind the input delay of 500 ps that ``syn/ysr_svd.sdc`` gives every port. The
+RTL before that change misses by 268 ps on the same path (2,518,071 cells), so the miss does not come from the
+store. The whole design is synthesized in section Full-size synthesis below.
 
 Full-size synthesis
 -------------------
@@ -1174,8 +1178,11 @@ Detailed routing took 6.0 minutes at a peak of 10.7 GB and left no violation fro
 extraction of the routed layout setup meets at WC with 32.6 ps to spare, from ``u_jacobi.u_issue.read_entry[30]``
 to the read register of a V bank (``u_store.g_bank[20].u_v.rdata[45]``), and hold at BC with 8.2 ps, inside the
 reciprocal square root of the parameter unit. The figures are in the layout results table. The layout flow took
-56.2 minutes. The equivalence check and the reset check of this run had not finished when these figures were
-taken, so the routed netlist is not yet shown equal to its RTL.
+56.2 minutes. The reset check passes, with ``g_rd_data``, ``p_rd_a``, ``p_rd_b`` and ``p_diag`` unknown after
+reset and listed as data. The equivalence check ends undecided (exit 2) on the control rule, because the
+reference holds the reset copy of ysr_jacobi (``u_bank_reset``, a ysr_sync) as a box while the routed netlist has
+its registers, so ``u_jacobi.u_bank_reset.stages[1]`` has no partner. The routed netlist is therefore not shown
+equal to its RTL.
 
 In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
 and returns are registered before they reach the pending count of their tag, so no port reaches
