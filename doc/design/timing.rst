@@ -1179,10 +1179,10 @@ extraction of the routed layout setup meets at WC with 32.6 ps to spare, from ``
 to the read register of a V bank (``u_store.g_bank[20].u_v.rdata[45]``), and hold at BC with 8.2 ps, inside the
 reciprocal square root of the parameter unit. The figures are in the layout results table. The layout flow took
 56.2 minutes. The reset check passes, with ``g_rd_data``, ``p_rd_a``, ``p_rd_b`` and ``p_diag`` unknown after
-reset and listed as data. The equivalence check ends undecided (exit 2) on the control rule, because the
-reference holds the reset copy of ysr_jacobi (``u_bank_reset``, a ysr_sync) as a box while the routed netlist has
-its registers, so ``u_jacobi.u_bank_reset.stages[1]`` has no partner. The routed netlist is therefore not shown
-equal to its RTL.
+reset and listed as data. The equivalence check ends undecided (exit 2) on its control rule. It finds no
+partner of its own in the reference for ``u_jacobi.u_bank_reset.stages[1]``, the second stage of the reset copy
+of ysr_jacobi (a ysr_sync), whose first stage the routed netlist holds twice, one copy added in layout. The
+cause has not been looked into, and the routed netlist is not shown equal to its RTL.
 
 In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
 and returns are registered before they reach the pending count of their tag, so no port reaches
