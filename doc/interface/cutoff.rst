@@ -258,12 +258,12 @@ column per cycle, in the same column order as at fixed cutoffs.
    * - phase
      - cycles
    * - Doppler pass
-     - ceil((LO_MAX - LO + 1) / 2) * N + 33, starting in the cycle after ranking ends
+     - ceil((LO_MAX - LO + 1) / 2) * N + 35, starting in the cycle after ranking ends
    * - scan and selection
-     - 2N + 12, starting in the cycle after the pass and ending before the first cycle of the projection
+     - 2N + 14, starting in the cycle after the pass and ending before the first cycle of the projection
        phase
 
-Both figures are exact. At N = 200 and LO_MAX - LO = 50 the pass, scan and selection take 5,645 cycles,
+Both figures are exact. At N = 200 and LO_MAX - LO = 50 the pass, scan and selection take 5,649 cycles,
 under 0.1% of a full-size job. The record adds record_bytes / 64 image beats at the end of the image, one
 beat in 11 cycles or faster while the image stream takes them. The cycles of the pass, the scan, the
 selection and the record beats are charged to the context's virtual time and counted in SVD_CYCLES like the
