@@ -6,6 +6,7 @@ from pyuvm import ConfigDB, uvm_test
 
 from bf_datapath_env import (LANES, LATENCY, CycleCounter, DatapathEnv, ListSequence, PixelCycle, acq,
                              start_clock_and_reset)
+from cycle_watchdog import WatchedTest
 
 
 def random_tag(rng, pixel, idle=False):
@@ -26,7 +27,7 @@ def random_cycle(rng, pixel, valid_rate=0.9, amplitude=32768, idle=False):
     return item
 
 
-class DatapathTest(uvm_test):
+class DatapathTest(WatchedTest, uvm_test):
     seed = 1
 
     def build_phase(self):
@@ -61,6 +62,8 @@ class DatapathTest(uvm_test):
 class RandomLanes(DatapathTest):
     """random controls and samples on all lanes, occasional gaps and idle tags"""
 
+    expected_cycles = 450
+
     def items(self):
         items = []
         for pixel in range(400):
@@ -73,6 +76,8 @@ class RandomLanes(DatapathTest):
 @pyuvm.test()
 class Extremes(DatapathTest):
     """full-scale samples, weight 65535, every phase and every fraction"""
+
+    expected_cycles = 70
 
     def items(self):
         items = []
@@ -113,6 +118,8 @@ class Extremes(DatapathTest):
 class InvalidLanes(DatapathTest):
     """lanes marked invalid add nothing whatever their samples and weight"""
 
+    expected_cycles = 150
+
     def items(self):
         items = []
         for pixel in range(120):
@@ -129,6 +136,8 @@ class InvalidLanes(DatapathTest):
 @pyuvm.test()
 class BackToBackFirings(DatapathTest):
     """firings without bubbles, empty-token idle tags between them, tags pass unchanged"""
+
+    expected_cycles = 140
 
     def items(self):
         items = []
@@ -158,6 +167,8 @@ class BackToBackFirings(DatapathTest):
 @pyuvm.test()
 class ModelFiring(DatapathTest):
     """lane controls and sums from the reference model on a small grid"""
+
+    expected_cycles = 130
 
     def build_phase(self):
         super().build_phase()
@@ -197,6 +208,8 @@ class ModelFiring(DatapathTest):
 @pyuvm.test()
 class ResetMidStream(DatapathTest):
     """reset with pixels in flight, then a pixel in the first cycle after reset"""
+
+    expected_cycles = 80
 
     def items(self):
         return [random_cycle(self.rng, pixel) for pixel in range(40)]

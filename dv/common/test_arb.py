@@ -4,9 +4,11 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from common_util import start
+from cycle_watchdog import watched
 
 
 @cocotb.test()
+@watched(4_010)
 async def round_robin_order(dut):
     rng = random.Random(3)
     count = int(dut.N.value)

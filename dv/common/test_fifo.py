@@ -4,6 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from common_util import start
+from cycle_watchdog import watched
 
 
 async def traffic(dut, cycles, reference, in_rate, out_rate, rng):
@@ -32,6 +33,7 @@ async def traffic(dut, cycles, reference, in_rate, out_rate, rng):
 
 
 @cocotb.test()
+@watched(1_610)
 async def order_and_flags(dut):
     rng = random.Random(11)
     dut.in_valid.value = 0
@@ -46,6 +48,7 @@ async def order_and_flags(dut):
 
 
 @cocotb.test()
+@watched(260)
 async def reset_mid_traffic(dut):
     rng = random.Random(5)
     dut.in_valid.value = 0

@@ -4,9 +4,11 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from common_util import start
+from cycle_watchdog import watched
 
 
 @cocotb.test()
+@watched(3_010)
 async def read_after_write(dut):
     rng = random.Random(9)
     depth = int(dut.Depth.value)

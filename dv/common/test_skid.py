@@ -4,9 +4,11 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from common_util import start
+from cycle_watchdog import watched
 
 
 @cocotb.test()
+@watched(3_010)
 async def order_under_backpressure(dut):
     rng = random.Random(7)
     dut.in_valid.value = 0

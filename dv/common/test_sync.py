@@ -2,8 +2,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
+from cycle_watchdog import watched
+
 
 @cocotb.test()
+@watched(10)
 async def release_after_two_edges(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
     dut.rst_n_async.value = 0

@@ -6,11 +6,12 @@ from pyuvm import ConfigDB, uvm_test
 
 from compound_env import (HOLD_LAG, CompoundEnv, Firing, Group, ListSequence, Sink, Upstream,
                           check_frames, drive_shifts, random_group, start_clock_and_reset)
+from cycle_watchdog import WatchedTest
 
 DRAIN_CYCLES = 600
 
 
-class CompoundTest(uvm_test):
+class CompoundTest(WatchedTest, uvm_test):
     seed = 3
     ready_rate = 1.0
     hold_lag = HOLD_LAG
@@ -51,6 +52,8 @@ class CompoundTest(uvm_test):
 class OneAngleGroups(CompoundTest):
     """one-angle groups are first and last angle at once, grids padded to 64 pixels"""
 
+    expected_cycles = 1_290
+
     def groups(self):
         return [random_group(self.rng, ctx=ctx, pixels=pixels, angles=1)
                 for ctx, pixels in [(0, 64), (1, 72), (2, 136), (3, 200), (4, 64), (5, 88)]]
@@ -60,6 +63,8 @@ class OneAngleGroups(CompoundTest):
 class ThreeAngleGroups(CompoundTest):
     """three angles, random even gaps, random contexts and shifts"""
 
+    expected_cycles = 2_230
+
     def groups(self):
         return [random_group(self.rng, ctx=int(self.rng.integers(8)), pixels=int(self.rng.choice([64, 80, 128])),
                              angles=3) for _ in range(5)]
@@ -68,6 +73,8 @@ class ThreeAngleGroups(CompoundTest):
 @pyuvm.test()
 class Saturation(CompoundTest):
     """sums saturate at 24 bits, outputs at 16 bits, every shift extreme"""
+
+    expected_cycles = 2_240
 
     def build_phase(self):
         super().build_phase()
@@ -96,6 +103,8 @@ class Saturation(CompoundTest):
 class AlternateBuffers(CompoundTest):
     """groups back to back in alternate buffers, a large grid between small ones"""
 
+    expected_cycles = 4_260
+
     def groups(self):
         groups = []
         for pixels in [512, 64, 64, 512, 72, 64]:
@@ -114,6 +123,8 @@ class AlternateBuffers(CompoundTest):
 @pyuvm.test()
 class BrokenGroups(CompoundTest):
     """a missing firing drops the frame and returns the ring frame, later groups are intact"""
+
+    expected_cycles = 1_530
 
     def groups(self):
         groups = []
@@ -137,6 +148,8 @@ class BrokenGroups(CompoundTest):
 class PhasePerGroup(CompoundTest):
     """each group keeps its own cycle phase, also one that opens on an empty firing"""
 
+    expected_cycles = 1_530
+
     def groups(self):
         groups = []
         for parity, empty_first in [(0, False), (1, True), (0, True), (1, False), (0, False)]:
@@ -156,6 +169,8 @@ class PhasePerGroup(CompoundTest):
 class OddGapRespected(CompoundTest):
     """a firing asked for two cycles after the previous one ends waits for the next even cycle"""
 
+    expected_cycles = 1_450
+
     def groups(self):
         groups = []
         for _ in range(4):
@@ -174,6 +189,7 @@ class OddGapRespected(CompoundTest):
 class Backpressure(CompoundTest):
     """slow frame sink, pixel hold stops the source, nothing lost"""
 
+    expected_cycles = 14_900
     ready_rate = 0.02
 
     def groups(self):
@@ -205,6 +221,7 @@ class Backpressure(CompoundTest):
 class StalledSink(CompoundTest):
     """the sink takes nothing for a long time, the fifo fills to the hold limit and no beat is lost"""
 
+    expected_cycles = 5_160
     ready_rate = 0.0
 
     def groups(self):
@@ -233,6 +250,8 @@ class StalledSink(CompoundTest):
 @pyuvm.test()
 class ResetMidGroup(CompoundTest):
     """reset inside a group, then a pixel in the first cycle after reset"""
+
+    expected_cycles = 960
 
     async def run_phase(self):
         self.raise_objection()

@@ -14,6 +14,8 @@ class OddDistanceConflict(CompoundTest):
     corrupt the frame; the condition watched here is the one the bank assertion checks.
     """
 
+    expected_cycles = 790
+
     def groups(self):
         group = random_group(self.rng, ctx=2, pixels=64, angles=2, gap_choices=(1,))
         group.odd_start = 1

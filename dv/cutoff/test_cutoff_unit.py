@@ -2,6 +2,7 @@ import numpy as np
 import cocotb
 
 from cutoff_bench import Bench, Case, cover_case, random_vectors, scene_case, vectors_case
+from cycle_watchdog import watched
 from ysr_model import cutoff
 from ysr_model.cutoff import Adapt
 
@@ -52,6 +53,7 @@ async def run_and_check(bench, case, **options):
 
 
 @cocotb.test()
+@watched(340)
 async def lo_at_lo_max(dut):
     bench = await start(dut, 1)
     rng = bench.rng
@@ -64,6 +66,7 @@ async def lo_at_lo_max(dut):
 
 
 @cocotb.test()
+@watched(5_390)
 async def lo_max_last_frame(dut):
     bench = await start(dut, 2)
     rng = bench.rng
@@ -78,6 +81,7 @@ async def lo_max_last_frame(dut):
 
 
 @cocotb.test()
+@watched(870)
 async def two_frames(dut):
     bench = await start(dut, 3)
     rng = bench.rng
@@ -93,6 +97,7 @@ async def two_frames(dut):
 
 
 @cocotb.test()
+@watched(1_100)
 async def tied_and_repeated_eigenvalues(dut):
     bench = await start(dut, 4)
     rng = bench.rng
@@ -114,6 +119,7 @@ async def tied_and_repeated_eigenvalues(dut):
 
 
 @cocotb.test()
+@watched(710)
 async def negative_and_subnormal(dut):
     bench = await start(dut, 5)
     rng = bench.rng
@@ -137,6 +143,7 @@ async def negative_and_subnormal(dut):
 
 
 @cocotb.test()
+@watched(790)
 async def all_zero_ensemble(dut):
     bench = await start(dut, 6)
     zeros = np.zeros((16, 16), dtype=np.int64)
@@ -154,6 +161,7 @@ async def all_zero_ensemble(dut):
 
 
 @cocotb.test()
+@watched(430)
 async def rank_one_above_rank(dut):
     bench = await start(dut, 7)
     rng = bench.rng
@@ -171,6 +179,7 @@ async def rank_one_above_rank(dut):
 
 
 @cocotb.test()
+@watched(570)
 async def alternating_column(dut):
     bench = await start(dut, 8)
     rng = bench.rng
@@ -197,6 +206,7 @@ async def alternating_column(dut):
 
 
 @cocotb.test()
+@watched(4_160)
 async def each_test_alone_and_together(dut):
     bench = await start(dut, 9)
     rng = bench.rng
@@ -211,6 +221,7 @@ async def each_test_alone_and_together(dut):
 
 
 @cocotb.test()
+@watched(3_070)
 async def floor_below_resolution(dut):
     # a curve whose smallest eigenvalues scatter around zero: the floor comes from lambda_0 - FLOOR_DEPTH
     bench = await start(dut, 19)
@@ -230,6 +241,7 @@ async def floor_below_resolution(dut):
 
 
 @cocotb.test()
+@watched(10_800)
 async def random_cases(dut):
     bench = await start(dut, 11, v_latency=0, eig_latency=0)
     for index in range(60):
@@ -239,6 +251,7 @@ async def random_cases(dut):
 
 
 @cocotb.test()
+@watched(8_280)
 async def random_cases_slow_memory(dut):
     bench = await start(dut, 12, v_latency=6, eig_latency=5)
     for index in range(30):
@@ -248,6 +261,7 @@ async def random_cases_slow_memory(dut):
 
 
 @cocotb.test()
+@watched(3_310)
 async def cancel_in_pass_and_scan(dut):
     bench = await start(dut, 13)
     rng = bench.rng
@@ -264,6 +278,7 @@ async def cancel_in_pass_and_scan(dut):
 
 
 @cocotb.test()
+@watched(12_300)
 async def record_backpressure(dut):
     bench = await start(dut, 14)
     rng = bench.rng
@@ -297,10 +312,12 @@ async def phase_cycles(dut, label, limit, seed):
 
 
 @cocotb.test()
+@watched(46_600)
 async def pass_cycles(dut):
     await phase_cycles(dut, "pass", PASS_LATENCY, 15)
 
 
 @cocotb.test()
+@watched(46_600)
 async def scan_cycles(dut):
     await phase_cycles(dut, "scan", SCAN_LATENCY, 16)

@@ -11,6 +11,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 from pyuvm import uvm_component, uvm_env, uvm_test
 
+from cycle_watchdog import WatchedTest
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from ysr_model import acq  # noqa: E402
 
@@ -19,7 +21,6 @@ CONTEXTS = 8
 OUTPUT_LATENCY = 21
 LANE_BITS = 40
 ADDR_BITS = 8
-WATCHDOG_CYCLES = 200000
 
 ACQ_FIELDS = [("channels", 8), ("samples", 10), ("cols", 9), ("rows", 9), ("angles", 5),
               ("grid_x0", 16), ("grid_z0", 16), ("grid_dx", 5), ("grid_dz", 5), ("elem_x0", 16),
@@ -384,8 +385,6 @@ class Bench(uvm_component):
         self.monitor()
         self.drive()
         self.handshake()
-        if self.cycle > WATCHDOG_CYCLES:
-            raise AssertionError("cycle watchdog expired")
 
     async def run_until_drained(self, limit=50000):
         for _ in range(limit):
@@ -425,7 +424,7 @@ class DelayEnv(uvm_env):
         self.bench = Bench("bench", self)
 
 
-class DelayTest(uvm_test):
+class DelayTest(WatchedTest, uvm_test):
     """Base test: clock, reset, scenario, final checks."""
 
     def build_phase(self):
@@ -449,6 +448,8 @@ class DelayTest(uvm_test):
 class SingleFiring(DelayTest):
     """One context, one full firing on a 16x16 grid."""
 
+    expected_cycles = 410
+
     async def scenario(self, bench):
         rng = random.Random(3)
         bench.configs[0] = imaging_config(rng, channels=32, angles=1)
@@ -462,6 +463,8 @@ class SingleFiring(DelayTest):
 @pyuvm.test()
 class BackToBack(DelayTest):
     """Three-angle groups of two contexts queued ahead: no bubble inside a group, parity kept."""
+
+    expected_cycles = 2_460
 
     async def scenario(self, bench):
         rng = random.Random(4)
@@ -489,6 +492,8 @@ class BackToBack(DelayTest):
 class ContextSwitch(DelayTest):
     """Smallest groups (8x8, one angle) of four contexts queued ahead: switch cost per group."""
 
+    expected_cycles = 1_020
+
     async def scenario(self, bench):
         rng = random.Random(11)
         for ctx in range(4):
@@ -511,6 +516,8 @@ class ContextSwitch(DelayTest):
 class EmptyTokens(DelayTest):
     """Empty tokens give one idle tag each, also as the first or last of a group."""
 
+    expected_cycles = 1_050
+
     async def scenario(self, bench):
         rng = random.Random(5)
         bench.configs[1] = imaging_config(rng, channels=16, cols=8, rows=8, angles=3)
@@ -529,6 +536,8 @@ class EmptyTokens(DelayTest):
 @pyuvm.test()
 class PixelHold(DelayTest):
     """Random pixel_hold bursts and token gaps: the stream pauses and resumes exactly."""
+
+    expected_cycles = 1_760
 
     async def scenario(self, bench):
         rng = random.Random(6)
@@ -550,6 +559,8 @@ class PixelHold(DelayTest):
 @pyuvm.test()
 class GeometryCorners(DelayTest):
     """Near field, wide offsets, steps of 31, one-row grids, 128 channels, sixteen angles."""
+
+    expected_cycles = 2_250
 
     async def scenario(self, bench):
         rng = random.Random(7)
@@ -600,6 +611,8 @@ def rounding_ties(cfg):
 class RoundingTies(DelayTest):
     """Geometries with many squared distances of the form k(k+1), first row included."""
 
+    expected_cycles = 670
+
     async def scenario(self, bench):
         rng = random.Random(13)
         for ctx, (z0, offset) in enumerate([(66, 157), (66, 223), (121, 138), (134, 154)]):
@@ -629,6 +642,8 @@ class RoundingTies(DelayTest):
 class LongWalks(DelayTest):
     """The longest column (511 rows) and the widest row (504 columns) at the largest steps."""
 
+    expected_cycles = 4_750
+
     async def scenario(self, bench):
         rng = random.Random(14)
         deep = acq.AcqConfig(channels=128, samples=384, cols=8, rows=511, grid_x0=-3000,
@@ -656,6 +671,8 @@ class LongWalks(DelayTest):
 class RandomContexts(DelayTest):
     """Random configurations over the register ranges, random order, holds and empty tokens."""
 
+    expected_cycles = 3_030
+
     async def scenario(self, bench):
         rng = random.Random(8)
         for ctx in range(CONTEXTS):
@@ -678,6 +695,8 @@ class RandomContexts(DelayTest):
 @pyuvm.test()
 class ResetMidWalk(DelayTest):
     """Reset in the middle of a walk, then a token in the first cycle after reset."""
+
+    expected_cycles = 500
 
     async def scenario(self, bench):
         rng = random.Random(9)
@@ -709,6 +728,8 @@ class ResetMidWalk(DelayTest):
 @pyuvm.test()
 class ModelAgainstGeometry(DelayTest):
     """The model delay against float64 distances: -1.5 < D - exact <= 0.5 in 1/16 sample."""
+
+    expected_cycles = 10
 
     async def scenario(self, bench):
         rng = random.Random(10)

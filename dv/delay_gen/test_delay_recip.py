@@ -6,6 +6,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 from pyuvm import uvm_component, uvm_env, uvm_test
 
+from cycle_watchdog import WatchedTest
+
 LATENCY = 17
 DEPTH_MIN = 16
 DEPTH_MAX = (1 << 17) - 1
@@ -50,7 +52,7 @@ class RecipEnv(uvm_env):
         self.bench = RecipBench("bench", self)
 
 
-class RecipTest(uvm_test):
+class RecipTest(WatchedTest, uvm_test):
     def build_phase(self):
         self.env = RecipEnv("env", self)
 
@@ -72,6 +74,8 @@ class RecipTest(uvm_test):
 class EveryDepth(RecipTest):
     """Every depth from 16 to 2^17-1 at the largest f-number."""
 
+    expected_cycles = 132_000
+
     async def scenario(self, bench):
         for depth in range(DEPTH_MIN, DEPTH_MAX + 1):
             await bench.cycle(depth, 255)
@@ -81,6 +85,8 @@ class EveryDepth(RecipTest):
 @pyuvm.test()
 class RandomPairs(RecipTest):
     """Random depth and f-number pairs, quotients next to a power of two, and enable gaps."""
+
+    expected_cycles = 30_100
 
     async def scenario(self, bench):
         rng = random.Random(12)

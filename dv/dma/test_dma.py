@@ -2,6 +2,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 from pyuvm import uvm_component
 
+from cycle_watchdog import watched
 from dma_env import (DESCRIPTOR, EVENTS, FILTERED, FRAME, IMAGE, STATUS, TILE, Environment, beats_to_bytes,
                      frame_tiles, window_of)
 from dma_model import ImageModel, Program, RingModel, ensemble_gap, status_word
@@ -11,7 +12,6 @@ TILES = frame_tiles(COLS, ROWS)
 TILE_BEATS = 4
 FRAME_BEATS = TILES * TILE_BEATS
 FRAME_BYTES = TILES * 256
-WATCHDOG_NS = 2_000_000
 
 
 class Scoreboard(uvm_component):
@@ -63,7 +63,8 @@ async def send_frames(env, ctx, count, model, sent, gaps=0.3):
             sent.append(beats)
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(280)
 async def test_buffer_fill(dut):
     """Frames fill ring buffers across two blocks, statuses after data, then the program ends."""
     env = await setup(dut, seed=11)
@@ -119,7 +120,8 @@ def check_status_after_data(env):
         status_responses.remove(earlier[0])
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(260)
 async def test_end_and_wake(dut):
     """A program that has ended drops frames; an appended block and a wake resume it with drop-before."""
     env = await setup(dut, seed=12)
@@ -176,7 +178,8 @@ async def stale_prefetch_case(env, ctx, kinds):
     return lay, programs, blocks
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(170)
 async def test_wake_stale_ring(dut):
     """Wake after a stale prefetch: the ring program finds the block appended after B."""
     env = await setup(dut, seed=13)
@@ -196,7 +199,8 @@ async def test_wake_stale_ring(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(280)
 async def test_wake_stale_image(dut):
     """Wake after a stale prefetch: the image program finds the block appended after B."""
     env = await setup(dut, seed=14)
@@ -224,7 +228,8 @@ async def test_wake_stale_image(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(400)
 async def test_wake_both_programs(dut):
     """One wake serves a waiting ring program and an image program holding a stale block."""
     env = await setup(dut, seed=15)
@@ -270,7 +275,8 @@ async def kill_case(env, ctx, expect_event):
     env.dut.dead.value = env.dead
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(260)
 async def test_window_violations(dut):
     """A request outside the window kills its context with EvtWindow, per traffic class."""
     env = await setup(dut, seed=16)
@@ -320,7 +326,8 @@ async def test_window_violations(dut):
     assert len(env.transfers_of(1, True, FRAME)) == 2
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(140)
 async def test_bus_error_read(dut):
     """A descriptor read error and a tile read error in mid-burst kill their contexts."""
     env = await setup(dut, seed=17)
@@ -359,7 +366,8 @@ async def test_bus_error_read(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(190)
 async def test_bus_error_write(dut):
     """A write error in mid-burst of a frame kills the context; the rest of the frame is discarded."""
     env = await setup(dut, seed=18)
@@ -396,7 +404,8 @@ async def test_bus_error_write(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(570)
 async def test_kill_flush_bound(dut):
     """Every tile read of a killed context completes as flushed within the stated bound."""
     env = await setup(dut, seed=19, latency=(150, 200), ready=1.0)
@@ -439,7 +448,8 @@ async def test_kill_flush_bound(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(650)
 async def test_outstanding_limits(dut):
     """Reads and writes per context stay within BUS_LIMITS, and contexts share the bus."""
     env = await setup(dut, seed=20, latency=(20, 40), ready=1.0, write_pause=0.5)
@@ -471,7 +481,8 @@ async def test_outstanding_limits(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(400)
 async def test_frame_table_and_tiles(dut):
     """Frame events, frame table entries and tile reads, bit-exact, with interleaved read data."""
     env = await setup(dut, seed=21)
@@ -520,7 +531,8 @@ async def test_frame_table_and_tiles(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(3_280)
 async def test_gap_flag(dut):
     """N=8, H=4: a drop after frame 9 flags ensembles 1 and 2; a drop before frame 8 flags only ensemble 1."""
     env = await setup(dut, seed=22, latency=(1, 4))
@@ -576,7 +588,8 @@ async def gap_case(env, ctx, dropped_before):
     return [bool(env.read_word(image_block + 16 * i + 12) >> 26 & 1) for i in range(4)]
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(210)
 async def test_image_program(dut):
     """One image per buffer, an undersized buffer drops its image, an ended program drops too."""
     env = await setup(dut, seed=23)
@@ -609,7 +622,8 @@ async def test_image_program(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(100)
 async def test_run_clear_mid_frame(dut):
     """Run cleared in mid-frame: the frame finishes, busy falls, the readback holds the next block."""
     env = await setup(dut, seed=24)
@@ -632,7 +646,8 @@ async def test_run_clear_mid_frame(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(280)
 async def test_reset_mid_traffic(dut):
     """Reset with a frame, tile reads and bus responses in flight, then a frame in the first cycle after it."""
     env = await setup(dut, seed=25, latency=(20, 40))
@@ -679,7 +694,8 @@ async def test_reset_mid_traffic(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(160)
 async def test_program_error(dut):
     """A buffer that does not hold whole frames kills the context with EvtProgram."""
     env = await setup(dut, seed=26)
@@ -719,7 +735,8 @@ async def test_program_error(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(190)
 async def test_image_abort(dut):
     """An aborted image writes no status and leaves its buffer to the next image."""
     env = await setup(dut, seed=27)
@@ -755,7 +772,8 @@ async def test_image_abort(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(120)
 async def test_flagged_frame(dut):
     """A frame marked drop by the accumulator is discarded and recorded as a drop before the next one."""
     env = await setup(dut, seed=28)
@@ -778,7 +796,8 @@ async def test_flagged_frame(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(330)
 async def test_round_robin(dut):
     """Descriptor reads of eight starting contexts and the writes of two busy contexts share the bus."""
     env = await setup(dut, seed=29, latency=(4, 8), ready=1.0, write_pause=0.3)
@@ -822,7 +841,8 @@ async def send_stream(env, ctx, count, image):
             await env.send_frame(ctx, beats)
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(1_310)
 async def test_random_traffic(dut):
     """Three contexts with frames, images and tile reads at once, random latency, checked against the model."""
     env = await setup(dut, seed=30, latency=(1, 30), ready=0.7, write_pause=0.3)
@@ -912,7 +932,8 @@ async def test_random_traffic(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(690)
 async def test_kill_two_contexts(dut):
     """Two contexts killed one cycle apart flush all their tile reads within 20 + 18 cycles."""
     env = await setup(dut, seed=31, latency=(150, 200), ready=1.0)
@@ -949,7 +970,8 @@ async def test_kill_two_contexts(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(210)
 async def test_image_abort_points(dut):
     """Images aborted at a burst boundary and inside a burst each leave their buffer to a complete image."""
     env = await setup(dut, seed=32)
@@ -984,7 +1006,8 @@ async def test_image_abort_points(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(430)
 async def test_wake_branch_still_zero(dut):
     """A wake whose branch is still zero re-reads the branch word once and the program keeps waiting."""
     env = await setup(dut, seed=33)
@@ -1016,7 +1039,8 @@ async def test_wake_branch_still_zero(dut):
 HOLD_LIMIT = 256
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(4_610)
 async def test_slow_context_beside_fast(dut):
     """A context with a write limit of 1, late descriptor blocks and slow write responses on its own window
     never holds the frames of three fast contexts, and holds the stream at most the hold limit per frame."""
@@ -1106,7 +1130,8 @@ async def test_slow_context_beside_fast(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(1_520)
 async def test_tile_reads_beside_read_limit(dut):
     """Tile reads of a fast context keep their solo pace while a context at its read limit of 1 waits for a
     slow read response with a second tile read queued."""
@@ -1168,7 +1193,8 @@ async def test_tile_reads_beside_read_limit(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(2_330)
 async def test_slow_images_beside_fast(dut):
     """Images of a context with a write limit of 1 and slow write responses hold the image stream at most the
     hold limit each, beyond the pace of a fast context alone, and every image of the fast context is written.
@@ -1253,7 +1279,8 @@ async def test_slow_images_beside_fast(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(5_220)
 async def test_slow_w_channel_frame_image(dut):
     """A W channel that takes one beat in 200 cycles refuses a frame and an image for longer than the hold limit
     while their context is at a write limit of 2. Most of these cycles pass with no burst of theirs waiting to
@@ -1299,7 +1326,8 @@ async def test_slow_w_channel_frame_image(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(560)
 async def test_image_abort_beside_fast(dut):
     """An image of a context at a write limit of 1, with write responses slower than the hold limit, is aborted
     with bursts still queued. The next image of a fast context waits at most the hold limit for them and is
@@ -1368,7 +1396,8 @@ async def test_image_abort_beside_fast(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(1_300)
 async def test_slow_status_beside_fast(dut):
     """A status word of a context at its write limit of 1 waits behind that context's own slow frame burst,
     while three fast contexts that retire a buffer with every one-tile frame keep their solo pace."""
@@ -1434,7 +1463,8 @@ async def test_slow_status_beside_fast(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(3_160)
 async def test_descriptor_fetch_beside_slow(dut):
     """A context with a read limit of 1 whose blocks straddle a 4 KB line and answer after 600 to 800 cycles
     waits for the second burst of every block fetch, while two fast contexts that fetch a block for every
@@ -1496,7 +1526,8 @@ async def test_descriptor_fetch_beside_slow(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(1_420)
 async def test_aw_stall_back_to_back(dut):
     """Two two-tile frames, and then two two-tile images, of a context at a write limit of 8 are sent back to
     back while AWREADY is low. The first bursts of a three-tile object of another context on the other stream

@@ -1,10 +1,11 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
+from cycle_watchdog import watched
 from dma_env import (DESCRIPTOR, EVENTS, FILTERED, FRAME, STATUS, TILE_BYTES, Environment, beats_to_bytes,
                      frame_tiles, window_of)
 from dma_model import FilteredModel, ImageModel, Program, RingModel, record_bytes, status_word, velocity_bytes
-from test_dma import (COLS, FRAME_BEATS, FRAME_BYTES, HOLD_LIMIT, ROWS, TILE_BEATS, TILES, WATCHDOG_NS, Scoreboard,
+from test_dma import (COLS, FRAME_BEATS, FRAME_BYTES, HOLD_LIMIT, ROWS, TILE_BEATS, TILES, Scoreboard,
                       check_status_after_data, kill_case, layout, setup)
 
 
@@ -57,7 +58,8 @@ def check_filtered(env, ctx, model, written):
     assert order == list(model.statuses), ([hex(a) for a in order], [hex(a) for a in model.statuses])
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(510)
 async def test_filtered_buffer_fill(dut):
     """Blocks fill filtered buffers across two descriptor blocks, a buffer too small for one block is retired
     empty, every job starts in a new buffer, and a job that finds the program ended drops its blocks."""
@@ -102,7 +104,8 @@ async def test_filtered_buffer_fill(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(470)
 async def test_filtered_end_and_wake(dut):
     """A job that finds the program ended drops the rest of its blocks, a wake in the middle of a job takes effect
     at the next job, which starts at tile 0 in the new buffer, and the image and ring programs go on."""
@@ -177,7 +180,8 @@ async def test_filtered_end_and_wake(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(190)
 async def test_filtered_wake_stale(dut):
     """Wake after a stale prefetch: the filtered program finds the block appended after the prefetched one."""
     env = await setup(dut, seed=63)
@@ -208,7 +212,8 @@ async def test_filtered_wake_stale(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(800)
 async def test_filtered_hold_limit(dut):
     """Slow write responses at a write limit of 1 make a filtered block hold the stream for the limit. The block
     is cut, the rest of its job is dropped, its buffer is retired at the job's end, the next job is written in
@@ -285,7 +290,8 @@ async def test_filtered_hold_limit(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(1_850)
 async def test_filtered_hold_fetch(dut):
     """A filtered block that waits for its program's next descriptor block, fetched at a read latency far above
     the hold limit, is dropped at the limit with the rest of its job. The stream is then taken at full rate,
@@ -394,7 +400,8 @@ async def test_filtered_hold_fetch(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(880)
 async def test_filtered_hold_record_room(dut):
     """Write responses far slower than the hold limit leave a context with three blocks due, well below its write
     limit. The first block of the next job waits for record room, is dropped at the limit with the rest of its
@@ -477,7 +484,8 @@ async def test_filtered_hold_record_room(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(16_500)
 async def test_filtered_pace_low_limit(dut):
     """Small blocks (N = 32) at one beat in 16 cycles, a write limit of 2 and ordinary write latency: nothing
     is dropped and no block holds the stream."""
@@ -507,7 +515,8 @@ async def test_filtered_pace_low_limit(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(1_620)
 async def test_filtered_slow_w_channel(dut):
     """A W channel that takes one beat in 64 cycles refuses filtered blocks for longer than the hold limit while
     their context is at a write limit of 2. Most of these cycles pass with no burst of the block waiting to be
@@ -539,7 +548,8 @@ async def test_filtered_slow_w_channel(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(300)
 async def test_filtered_bus_error_and_window(dut):
     """An error response to a filtered write and a filtered burst past the window kill their contexts. The rest of
     the job is taken at full rate, no status is written for the open buffer, and another context's frames are
@@ -611,7 +621,8 @@ async def test_filtered_bus_error_and_window(dut):
     assert not env.violations, env.violations[:3]
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(730)
 async def test_filtered_abort(dut):
     """An abort in the middle of a block ends the job without a status, and the next job writes the same buffer
     from its start."""
@@ -670,7 +681,8 @@ async def test_filtered_abort(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(810)
 async def test_filtered_abort_beside_fast(dut):
     """A block of a context at a write limit of 1, with write responses slower than the hold limit, is aborted
     with bursts still queued. The next job of a fast context waits at most the hold limit for them and is
@@ -723,7 +735,8 @@ async def test_filtered_abort_beside_fast(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(520)
 async def test_filtered_abort_in_drain(dut):
     """A job of one-frame blocks is aborted while its second block waits for the write limit. The next job's
     first beat waits until that block is cut at the hold limit, and the job is then written from the start of
@@ -767,7 +780,8 @@ async def test_filtered_abort_in_drain(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(510)
 async def test_filtered_cut_last_block(dut):
     """The last block of a job waits in its drain for the write limit while the context's next job starts, and is
     cut at the hold limit. Only that block is dropped, and the next job is written in full in a new buffer."""
@@ -809,7 +823,8 @@ async def test_filtered_cut_last_block(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(340)
 async def test_filtered_abort_after_last_block(dut):
     """The next job of a context starts and is aborted while the previous job's last block waits in its drain for
     the write limit. The previous job's buffer still gets its status word, and the job after the abort is written
@@ -856,7 +871,8 @@ async def test_filtered_abort_after_last_block(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(330)
 async def test_velocity_image(dut):
     """Velocity beats go behind the power image in their own order. A buffer with room for the power image only
     takes it with status bit 27 and counts the skip, and a buffer too small for the power image drops both."""
@@ -927,7 +943,8 @@ def cutoff_image_beats(env, power, phases, entries):
     return beats + entries, kinds + [2] * len(entries)
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(470)
 async def test_cutoff_record(dut):
     """A cutoff record follows the power and velocity images in a buffer with room for it. A buffer without that
     room takes the images with status bit 28 and counts the skip, a skipped velocity image takes the record with
@@ -1032,7 +1049,8 @@ async def run_cutoff_images(env, ctx, cols, rows, frames, sizes):
     return model
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(340)
 async def test_cutoff_record_velocity(dut):
     """With velocity on, the record lands at frame_bytes + velocity_bytes in buffers of exactly the images and
     the record, for two images in a row on a one-tile grid and on a 16 x 16 grid."""
@@ -1045,7 +1063,8 @@ async def test_cutoff_record_velocity(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(380)
 async def test_cutoff_record_skipped_beats(dut):
     """Buffers that take everything, the images but not the record, the power image alone and less, at N = 8
     on a 16 x 16 grid: the beats of every record that is not written are taken and discarded, so each image
@@ -1063,7 +1082,8 @@ async def test_cutoff_record_skipped_beats(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(1_030)
 async def test_write_round_robin(dut):
     """Frames keep their pace while the filtered stream, with a job of the same context and then one of another
     context, offers a beat in every cycle, and the filtered blocks are all written."""
@@ -1122,7 +1142,8 @@ async def test_write_round_robin(dut):
     env.check_clean()
 
 
-@cocotb.test(timeout_time=4 * WATCHDOG_NS, timeout_unit="ns")
+@cocotb.test()
+@watched(1_340)
 async def test_filtered_random_traffic(dut):
     """Three contexts with frames, images with and without velocity and filtered jobs of random N at random
     latency and backpressure, checked against the model."""

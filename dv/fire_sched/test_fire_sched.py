@@ -7,6 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from pyuvm import ConfigDB, uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber, uvm_test
 
+from cycle_watchdog import WatchedTest
+
 CONTEXTS = 8
 SLOTS = 3
 RING_PORTS = 3
@@ -302,7 +304,7 @@ class SchedEnv(uvm_env):
         self.checker.angles_of = lambda ctx: self.bench.cfg[ctx]["angles"]
 
 
-class SchedTest(uvm_test):
+class SchedTest(WatchedTest, uvm_test):
     seed_offset = 0
 
     def build_phase(self):
@@ -324,6 +326,7 @@ class SchedTest(uvm_test):
 class DrrShares(SchedTest):
     """Weights 1:2:4:8 over many groups: exact deficit round robin order and shares within 5%."""
 
+    expected_cycles = 6_800
     seed_offset = 0
 
     async def scenario(self, dut, bench):
@@ -377,6 +380,7 @@ class DrrShares(SchedTest):
 class DrrOrderWideQuantum(SchedTest):
     """Random weights and a QUANTUM that uses all 24 bits, or one far below the group cost."""
 
+    expected_cycles = 3_780
     seed_offset = 7
 
     async def scenario(self, dut, bench):
@@ -410,6 +414,7 @@ class DrrOrderWideQuantum(SchedTest):
 class SlotCreditsOnce(SchedTest):
     """Random and long slot holds: never more than three firings own slots, each slot returned once."""
 
+    expected_cycles = 6_810
     seed_offset = 1
 
     async def scenario(self, dut, bench):
@@ -441,6 +446,7 @@ class SlotCreditsOnce(SchedTest):
 class RingFullOwnContext(SchedTest):
     """A context whose ring is full waits; the others keep their grants; freed frames admit it again."""
 
+    expected_cycles = 4_010
     seed_offset = 2
 
     async def scenario(self, dut, bench):
@@ -474,6 +480,7 @@ class RingFullOwnContext(SchedTest):
 class DeadMidGroup(SchedTest):
     """A context that dies part way through its group gets empty issues for the angles left."""
 
+    expected_cycles = 710
     seed_offset = 3
 
     async def scenario(self, dut, bench):
@@ -511,6 +518,7 @@ class DeadMidGroup(SchedTest):
 class RunSetReloadsRing(SchedTest):
     """Run set loads the free count from RING_FRAMES."""
 
+    expected_cycles = 860
     seed_offset = 4
 
     async def scenario(self, dut, bench):
@@ -541,6 +549,7 @@ class RunSetReloadsRing(SchedTest):
 class ResetMidTraffic(SchedTest):
     """Reset while grants are in flight, then a grant taken in the first cycle after reset."""
 
+    expected_cycles = 370
     seed_offset = 5
 
     async def scenario(self, dut, bench):
@@ -582,6 +591,7 @@ class ResetMidTraffic(SchedTest):
 class IssueBackpressure(SchedTest):
     """Issue ready low holds grants and empty issues; order and counts stay whole."""
 
+    expected_cycles = 1_510
     seed_offset = 6
 
     async def scenario(self, dut, bench):
@@ -603,6 +613,7 @@ class IssueBackpressure(SchedTest):
 class CreditTurnaround(SchedTest):
     """A returned slot credit is in a grant two cycles later, and group boundaries add no cycles."""
 
+    expected_cycles = 690
     seed_offset = 8
 
     async def scenario(self, dut, bench):

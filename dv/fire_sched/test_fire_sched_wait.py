@@ -15,6 +15,7 @@ def wait_max(dut):
 class WaitMaxClear(SchedTest):
     """COUNTER_CLEAR empties GROUP_WAIT_MAX of every context, which then measures again."""
 
+    expected_cycles = 3_360
     seed_offset = 11
 
     async def scenario(self, dut, bench):
@@ -57,6 +58,7 @@ class WaitMaxSaturates(SchedTest):
     The wait counter is preset close to its limit, because four billion cycles cannot be simulated.
     """
 
+    expected_cycles = 530
     seed_offset = 12
 
     async def scenario(self, dut, bench):
@@ -89,6 +91,7 @@ class WaitMaxSaturates(SchedTest):
 class RunClearedAtCredit(SchedTest):
     """Run cleared in the cycle the round robin credits the visited context: no further group for it."""
 
+    expected_cycles = 1_210
     seed_offset = 13
 
     async def scenario(self, dut, bench):

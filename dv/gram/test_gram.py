@@ -10,6 +10,7 @@ import numpy as np  # noqa: E402
 from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
+from cycle_watchdog import watched  # noqa: E402
 from svd_models import (COEF_BITS, GRAM_BITS, TilePort, gram_exact, pack_pair, signed,  # noqa: E402
                         tile_req_fields, unpack_pair)
 
@@ -202,6 +203,7 @@ async def gram_job(dut, rng, count, tiles, ring=24, base=20, tag=3, ctx=5):
 
 
 @cocotb.test()
+@watched(490)
 async def gram_exact_small(dut):
     rng = random.Random(1)
     await reset(dut)
@@ -211,6 +213,7 @@ async def gram_exact_small(dut):
 
 
 @cocotb.test()
+@watched(110)
 async def gram_exact_full_scale(dut):
     # extreme pixel values: -32768 squared and summed over 256 pixels stays exact
     rng = random.Random(2)
@@ -240,6 +243,7 @@ async def gram_exact_full_scale(dut):
 
 
 @cocotb.test()
+@watched(240)
 async def projection_exact(dut):
     rng = random.Random(3)
     await reset(dut)
@@ -367,6 +371,7 @@ class PendingCheck:
 
 
 @cocotb.test()
+@watched(240)
 async def stale_returns_dropped(dut):
     # a cancelled job's reads come back while the next job fills the same tile halves
     rng = random.Random(4)

@@ -9,6 +9,7 @@ import cocotb  # noqa: E402
 from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import FallingEdge  # noqa: E402
 
+from cycle_watchdog import watched  # noqa: E402
 from svd_models import COEF_BITS, GRAM_BITS, pack_pair, unpack_pair  # noqa: E402
 
 PIXELS = 64
@@ -182,6 +183,7 @@ def pass_stream(rng, modes, passes, extreme_share, idle_share=0.2, gram_share=0.
 
 
 @cocotb.test()
+@watched(130)
 async def reconstruct_exact(dut):
     """Reconstruction passes back to back, with first flags in mid-stream and full-scale operands."""
     rng = random.Random(11)
@@ -192,6 +194,7 @@ async def reconstruct_exact(dut):
 
 
 @cocotb.test()
+@watched(100)
 async def reconstruct_full_scale(dut):
     """Every pixel coefficient and vector component at an extreme, summed over long passes."""
     rng = random.Random(12)
@@ -209,6 +212,7 @@ async def reconstruct_full_scale(dut):
 
 
 @cocotb.test()
+@watched(110)
 async def modes_mixed(dut):
     """Gram, projection and reconstruction frames interleaved: Gram sums and accumulators stay exact."""
     rng = random.Random(13)
@@ -219,6 +223,7 @@ async def modes_mixed(dut):
 
 
 @cocotb.test()
+@watched(70)
 async def gram_and_projection_exact(dut):
     """Gram and projection modes alone, with extreme pixels, held rows and coefficients."""
     rng = random.Random(14)

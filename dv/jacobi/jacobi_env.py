@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
 
+from cycle_watchdog import WatchedTest, own_expected
 import jacobi_ref
 
 MASK48 = (1 << 48) - 1
@@ -255,7 +256,7 @@ class JacobiEnv(uvm_env):
         self.scoreboard = Scoreboard("scoreboard", self)
 
 
-class JacobiTest(uvm_test):
+class JacobiTest(WatchedTest, uvm_test):
     """Base test: one clock and reset, then the scenario of the subclass."""
 
     seed = 1
@@ -265,6 +266,14 @@ class JacobiTest(uvm_test):
         ConfigDB().set(None, "*", "DUT", self.dut)
         self.env = JacobiEnv("env", self)
         self.rng = np.random.default_rng(self.seed)
+
+    def watchdog_expected(self):
+        # the figures differ with the rotation lanes of the build; a test without one keeps only the limit of
+        # each solve
+        expected = own_expected(self)
+        if expected is None:
+            return None
+        return expected[int(self.dut.rot_lanes.value) if hasattr(self.dut, "rot_lanes") else 16]
 
     @property
     def bench(self):

@@ -6,6 +6,7 @@ import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+from cycle_watchdog import WatchedTest
 import fp_ref
 
 ADD_LATENCY = 3
@@ -73,8 +74,10 @@ def paired_inputs(rng, count):
 
 
 @pyuvm.test()
-class FpCellsAgainstNumpy(pyuvm.uvm_test):
+class FpCellsAgainstNumpy(WatchedTest, pyuvm.uvm_test):
     """add, multiply and conversion bit-exact, reciprocal and square root within 2 ulp"""
+
+    expected_cycles = 3_040
 
     async def run_phase(self):
         self.raise_objection()

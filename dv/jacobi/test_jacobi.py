@@ -9,6 +9,7 @@ from jacobi_env import DEFAULT_TOLERANCE, MASK48, JacobiTest, from_fp32
 class GramPortRoundTrip(JacobiTest):
     """Gram writes of (i, j) and (i + 1, j) read back at the port latency"""
 
+    expected_cycles = {16: 80, 4: 80}
     checks_own_results = True
 
     async def scenario(self):
@@ -30,6 +31,7 @@ class GramPortRoundTrip(JacobiTest):
 class RandomEnsembles(JacobiTest):
     """random 16+16-bit ensembles, even and odd sizes"""
 
+    expected_cycles = {16: 25_300, 4: 25_800}
     seed = 11
 
     async def scenario(self):
@@ -41,6 +43,7 @@ class RandomEnsembles(JacobiTest):
 class SmallEnsembles(JacobiTest):
     """sizes where an odd step has no pair, one pair or one partial group of four"""
 
+    expected_cycles = {16: 15_700, 4: 15_800}
     seed = 24
 
     async def scenario(self):
@@ -52,6 +55,7 @@ class SmallEnsembles(JacobiTest):
 class RandomEnsemble32(JacobiTest):
     """the largest size in CI, where diagonal write-backs share cycles with V items"""
 
+    expected_cycles = {16: 27_800, 4: 59_200}
     seed = 12
 
     async def scenario(self):
@@ -70,6 +74,7 @@ class RandomEnsemble32(JacobiTest):
 class RepeatedEigenvalues(JacobiTest):
     """equal diagonals give exact 45-degree rotations; rank one gives a repeated zero eigenvalue"""
 
+    expected_cycles = {16: 9_780, 4: 9_910}
     seed = 13
 
     async def scenario(self):
@@ -84,6 +89,7 @@ class RepeatedEigenvalues(JacobiTest):
 class AllZeroEnsemble(JacobiTest):
     """all-zero Gram matrix: every pair skipped, one sweep, identity eigenvectors"""
 
+    expected_cycles = {16: 1_290, 4: 1_310}
     seed = 14
 
     async def scenario(self):
@@ -101,6 +107,7 @@ class AllZeroEnsemble(JacobiTest):
 class DiagonalGram(JacobiTest):
     """frames on disjoint pixels: already diagonal, every pair skipped"""
 
+    expected_cycles = {16: 1_310, 4: 1_330}
     seed = 15
 
     async def scenario(self):
@@ -115,6 +122,7 @@ class DiagonalGram(JacobiTest):
 class Clutter50dB(JacobiTest):
     """rank-one clutter 50 dB above random blood"""
 
+    expected_cycles = {16: 9_120, 4: 9_330}
     seed = 16
 
     async def scenario(self):
@@ -125,6 +133,7 @@ class Clutter50dB(JacobiTest):
 class ThresholdAndTolerance(JacobiTest):
     """sweeps and skips against a float64 model of the ordering, skip and stop rules"""
 
+    expected_cycles = {16: 6_660, 4: 6_760}
     seed = 17
 
     async def scenario(self):
@@ -155,6 +164,7 @@ class ThresholdAndTolerance(JacobiTest):
 class SkippedPairsKeepTheirElement(JacobiTest):
     """a threshold above every off-diagonal element skips all pairs and leaves A as it was"""
 
+    expected_cycles = {16: 1_850, 4: 1_860}
     seed = 21
     checks_own_results = True
 
@@ -176,6 +186,7 @@ class SkippedPairsKeepTheirElement(JacobiTest):
 class SweepLimitReached(JacobiTest):
     """tolerance zero runs to the sweep limit"""
 
+    expected_cycles = {16: 2_680, 4: 2_710}
     seed = 18
 
     async def scenario(self):
@@ -187,6 +198,7 @@ class SweepLimitReached(JacobiTest):
 class KillAndRestart(JacobiTest):
     """kill stops within a few cycles, and the next jobs are correct"""
 
+    expected_cycles = {16: 4_880, 4: 4_930}
     seed = 19
 
     async def scenario(self):

@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from pyuvm import uvm_test
 
+from cycle_watchdog import WatchedTest
 import ysr_regmap as regmap
 
 OKAY, SLVERR, DECERR = 0, 2, 3
@@ -229,7 +230,7 @@ class Bench:
         return seen
 
 
-class RegsTest(uvm_test):
+class RegsTest(WatchedTest, uvm_test):
     use_master = True
 
     async def run_phase(self):
@@ -259,6 +260,8 @@ async def check_reset_values(bench, contexts):
 
 @pyuvm.test()
 class ResetValues(RegsTest):
+    expected_cycles = 1_520
+
     async def body(self):
         await check_reset_values(self.bench, range(CONTEXTS))
         assert int(cocotb.top.irq.value) == 0
@@ -266,6 +269,8 @@ class ResetValues(RegsTest):
 
 @pyuvm.test()
 class AccessTypes(RegsTest):
+    expected_cycles = 2_770
+
     async def body(self):
         bench = self.bench
         rng = self.random
@@ -326,6 +331,8 @@ class AccessTypes(RegsTest):
 
 @pyuvm.test()
 class RunRefuse(RegsTest):
+    expected_cycles = 4_460
+
     async def body(self):
         bench = self.bench
         dut = cocotb.top
@@ -447,6 +454,8 @@ class RunRefuse(RegsTest):
 
 @pyuvm.test()
 class FilterSettings(RegsTest):
+    expected_cycles = 40
+
     async def body(self):
         bench = self.bench
         dut = cocotb.top
@@ -466,6 +475,8 @@ class FilterSettings(RegsTest):
 
 @pyuvm.test()
 class ConfigRefusedWhileActive(RegsTest):
+    expected_cycles = 1_320
+
     async def body(self):
         bench = self.bench
         dut = cocotb.top
@@ -521,6 +532,8 @@ class ConfigRefusedWhileActive(RegsTest):
 
 @pyuvm.test()
 class ContextControl(RegsTest):
+    expected_cycles = 260
+
     async def body(self):
         bench = self.bench
         dut = cocotb.top
@@ -623,6 +636,8 @@ class ContextControl(RegsTest):
 
 @pyuvm.test()
 class Interrupts(RegsTest):
+    expected_cycles = 470
+
     async def body(self):
         bench = self.bench
         dut = cocotb.top
@@ -682,6 +697,8 @@ class Interrupts(RegsTest):
 
 @pyuvm.test()
 class Counters(RegsTest):
+    expected_cycles = 1_070
+
     async def body(self):
         bench = self.bench
         dut = cocotb.top
@@ -772,6 +789,8 @@ class Counters(RegsTest):
 
 @pyuvm.test()
 class TablePort(RegsTest):
+    expected_cycles = 4_720
+
     async def body(self):
         bench = self.bench
         dut = cocotb.top
@@ -845,6 +864,7 @@ class TablePort(RegsTest):
 
 @pyuvm.test()
 class ResetInTraffic(RegsTest):
+    expected_cycles = 380
     use_master = False
 
     async def body(self):

@@ -6,6 +6,8 @@ import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from pyuvm import uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber, uvm_test
+
+from cycle_watchdog import WatchedTest
 from ysr_model import ingress as reference
 
 CONTEXTS = 8
@@ -407,7 +409,7 @@ class IngressEnv(uvm_env):
         self.bench.scoreboard = self.scoreboard
 
 
-class IngressTest(uvm_test):
+class IngressTest(WatchedTest, uvm_test):
     seed_offset = 0
     timeout = 600
 
@@ -448,6 +450,8 @@ async def full_check(bench):
 class MatchedPacketsLand(IngressTest):
     """Granted packets land bit-exact in their slots and come out as full tokens in issue order."""
 
+    expected_cycles = 560
+
 
     async def scenario(self, dut, bench):
         for round_index in range(6):
@@ -469,6 +473,7 @@ class MatchedPacketsLand(IngressTest):
 class ReadWhileWrite(IngressTest):
     """The store is read from one slot while the ingress writes another, with both sides bit-exact."""
 
+    expected_cycles = 80
     seed_offset = 9
 
     async def scenario(self, dut, bench):
@@ -497,6 +502,7 @@ class ReadWhileWrite(IngressTest):
 class FloodDoesNotShift(IngressTest):
     """Grants A1, A2, B0 outstanding and an extra (A,0) packet: B's firing is still taken."""
 
+    expected_cycles = 210
     seed_offset = 1
 
     async def scenario(self, dut, bench):
@@ -535,6 +541,7 @@ class FloodDoesNotShift(IngressTest):
 class SamePairOldestFirst(IngressTest):
     """Three grants of one context and angle: each packet takes the oldest, a lost one retires only older."""
 
+    expected_cycles = 230
     seed_offset = 8
 
     async def scenario(self, dut, bench):
@@ -566,6 +573,7 @@ class SamePairOldestFirst(IngressTest):
 class ShortAndOverlong(IngressTest):
     """A short packet and one past its count are discarded; nothing past the count is written."""
 
+    expected_cycles = 70
     seed_offset = 2
 
     async def scenario(self, dut, bench):
@@ -591,6 +599,7 @@ class ShortAndOverlong(IngressTest):
 class OverlongCountsOnce(IngressTest):
     """Overlong packets, matched or not, count once however long their tails; cuts and floods in between."""
 
+    expected_cycles = 590
     seed_offset = 9
 
     async def scenario(self, dut, bench):
@@ -633,6 +642,7 @@ class OverlongCountsOnce(IngressTest):
 class TuserChangeEndsPacket(IngressTest):
     """A packet without TLAST is ended by the next packet's TUSER."""
 
+    expected_cycles = 60
     seed_offset = 3
 
     async def scenario(self, dut, bench):
@@ -651,6 +661,7 @@ class TuserChangeEndsPacket(IngressTest):
 class TimeoutUnstarted(IngressTest):
     """A grant whose packet never starts is retired as lost after FIRE_TIMEOUT cycles."""
 
+    expected_cycles = 220
     seed_offset = 4
     timeout = 200
 
@@ -674,6 +685,7 @@ class TimeoutUnstarted(IngressTest):
 class TimeoutStalledPacket(IngressTest):
     """A packet that stops part way loses its grant; its late beats are dropped; the context idles."""
 
+    expected_cycles = 240
     seed_offset = 5
     timeout = 150
 
@@ -803,6 +815,7 @@ class TimeoutBoundary(IngressTest):
     """First beats at h + FIRE_TIMEOUT and one cycle later, and a packet resumed at l + FIRE_TIMEOUT and one
     cycle later."""
 
+    expected_cycles = 490
     seed_offset = 11
 
     async def scenario(self, dut, bench):
@@ -877,6 +890,7 @@ async def compare_cases(bench, cases):
 class TimeoutStalledTail(IngressTest):
     """The tail of a packet that lost its grant ends after one more FIRE_TIMEOUT without a beat."""
 
+    expected_cycles = 480
     seed_offset = 12
 
     async def scenario(self, dut, bench):
@@ -907,6 +921,7 @@ class UnmatchedPacketPause(IngressTest):
     """A packet without a grant that pauses for FIRE_TIMEOUT cycles ends, and its resumed beats start a new
     packet, which can take a grant."""
 
+    expected_cycles = 600
     seed_offset = 13
 
     async def scenario(self, dut, bench):
@@ -941,6 +956,7 @@ class UnmatchedPacketPause(IngressTest):
 class ResetMidPacket(IngressTest):
     """Reset in the middle of a packet; a grant and a packet in the first cycle after reset."""
 
+    expected_cycles = 70
     seed_offset = 6
 
     async def scenario(self, dut, bench):
@@ -988,6 +1004,7 @@ class ResetMidPacket(IngressTest):
 class RandomRounds(IngressTest):
     """Random grants, floods, faults, dead contexts and stalls against the model."""
 
+    expected_cycles = 18_400
     seed_offset = 7
     timeout = 600
 
@@ -1056,6 +1073,7 @@ class RandomRounds(IngressTest):
 class ShapeOutOfRange(IngressTest):
     """A context whose channel or sample count is out of range has none of its packets written."""
 
+    expected_cycles = 170
     seed_offset = 10
 
     async def scenario(self, dut, bench):

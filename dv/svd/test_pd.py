@@ -5,6 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from cycle_watchdog import watched
 from svd_models import COEF_BITS, signed
 
 STORE_LATENCY = 2
@@ -201,6 +202,7 @@ def eigenvalues(rng, count):
 
 
 @cocotb.test()
+@watched(1_510)
 async def rank_selection(dut):
     """Reset state, then the selected columns of many rankings against an independent ranking."""
     rng = random.Random(11)
@@ -230,6 +232,7 @@ async def rank_selection(dut):
 
 
 @cocotb.test()
+@watched(710)
 async def coefficient_rounding(dut):
     """V entries converted to 24-bit fixed point: ties, saturation, zeros and subnormals against an integer model."""
     rng = random.Random(12)
@@ -284,6 +287,7 @@ def projection_sums(rng, shift, count):
 
 
 @cocotb.test()
+@watched(3_530)
 async def coefficient_shift(dut):
     """Projection sums kept as coefficients at every filter shift, read back through the reconstruction port."""
     rng = random.Random(13)

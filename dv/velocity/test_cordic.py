@@ -4,6 +4,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from cycle_watchdog import watched
 from velocity_model import CORR_BITS, PHASE_TOLERANCE, phase_error, signed
 
 MASK = (1 << CORR_BITS) - 1
@@ -75,6 +76,7 @@ async def stream(dut, inputs, rng, cancel_at=None):
 
 
 @cocotb.test()
+@watched(75_300)
 async def phase_accuracy(dut):
     """Corner values and 60,000 random R of every magnitude against atan2, within 2 LSB."""
     rng = random.Random(cocotb.RANDOM_SEED + 21)
@@ -97,6 +99,7 @@ async def phase_accuracy(dut):
 
 
 @cocotb.test()
+@watched(610)
 async def cancel_flushes(dut):
     """A cancel drops every result still in the pipeline and none taken after it."""
     rng = random.Random(cocotb.RANDOM_SEED + 22)

@@ -6,6 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from cycle_watchdog import watched
 from velocity_model import (PHASE_TOLERANCE, TILE_BEATS, TILE_PIXELS, BEAT_PIXELS, pack_beat, phase_error,
                             unpack_phases, velocity_beats)
 
@@ -195,6 +196,7 @@ def tiles_of(rng, count, frames, kinds=("full", "small", "extreme", "steps", "ze
 
 
 @cocotb.test()
+@watched(13_800)
 async def random_jobs(dut):
     """Random tiles for every frame count, random pace, early tile starts and back-pressure."""
     rng = random.Random(cocotb.RANDOM_SEED + 1)
@@ -213,6 +215,7 @@ async def random_jobs(dut):
 
 
 @cocotb.test()
+@watched(4_020)
 async def extreme_samples(dut):
     """Full-scale samples: the largest |R| for N = 256, exact zero, axes and the wrap at pi."""
     rng = random.Random(cocotb.RANDOM_SEED + 2)
@@ -262,6 +265,7 @@ def axis_tile(frames):
 
 
 @cocotb.test()
+@watched(910)
 async def special_phases(dut):
     """R exactly zero, R on each axis, at and next to pi, all-zero tiles and N = 1."""
     rng = random.Random(cocotb.RANDOM_SEED + 3)
@@ -281,6 +285,7 @@ async def special_phases(dut):
 
 
 @cocotb.test()
+@watched(820)
 async def phase_steps(dut):
     """x[t] = A exp(i t theta) gives v = theta 2^15 / pi."""
     rng = random.Random(cocotb.RANDOM_SEED + 4)
@@ -304,6 +309,7 @@ async def phase_steps(dut):
 
 
 @cocotb.test()
+@watched(880)
 async def backpressure(dut):
     """A stalled image stream holds the banks, so tile_ready falls and the tiles wait."""
     rng = random.Random(cocotb.RANDOM_SEED + 5)
@@ -325,6 +331,7 @@ async def backpressure(dut):
 
 
 @cocotb.test()
+@watched(970)
 async def tile_ready_behaviour(dut):
     """tile_ready after reset, after each first beat, while banks drain, and with an early-start sequencer."""
     rng = random.Random(cocotb.RANDOM_SEED + 6)
@@ -358,6 +365,7 @@ async def tile_ready_behaviour(dut):
 
 
 @cocotb.test()
+@watched(1_190)
 async def odd_tile_count(dut):
     """One and three tiles: two zero beats close the group and last falls on its fourth beat."""
     rng = random.Random(cocotb.RANDOM_SEED + 7)
@@ -372,6 +380,7 @@ async def odd_tile_count(dut):
 
 
 @cocotb.test()
+@watched(2_390)
 async def cancel_mid_tile(dut):
     """A cancel while a tile arrives drops the job, and the next job's result is clean."""
     rng = random.Random(cocotb.RANDOM_SEED + 8)
@@ -389,6 +398,7 @@ async def cancel_mid_tile(dut):
 
 
 @cocotb.test()
+@watched(2_420)
 async def cancel_mid_output(dut):
     """A cancel with beats waiting for ready and tiles in the CORDIC drops them all."""
     rng = random.Random(cocotb.RANDOM_SEED + 9)
@@ -413,6 +423,7 @@ async def cancel_mid_output(dut):
 
 
 @cocotb.test()
+@watched(740)
 async def reset_mid_traffic(dut):
     """A reset in the middle of a job, then a clean job."""
     rng = random.Random(cocotb.RANDOM_SEED + 10)
