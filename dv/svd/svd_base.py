@@ -3,7 +3,7 @@ import sys
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-for path in (HERE, HERE.parent / "model"):
+for path in (HERE, HERE.parent, HERE.parent / "model"):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 

@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdg
 from cocotb.utils import get_sim_time
 from pyuvm import uvm_component, uvm_env
 
+from cycle_watchdog import cycle_limit
 from svd_models import GRAM_BITS, TilePort, unpack_pair
 from ysr_model import svd as svd_model
 
@@ -478,8 +479,9 @@ class SvdEnv(uvm_env):
             span = min(span, self.source.next_due[ctx] - self.cycle)
         return span if span > 2 else 0
 
-    async def run_until(self, done, limit, name="run"):
+    async def run_until(self, done, expected, name="run"):
         start = self.cycle
+        limit = cycle_limit(expected)
         sched = self.dut.u_svd.u_sched
         while self.cycle - start < limit:
             span = self.idle_span()
@@ -502,14 +504,16 @@ class SvdEnv(uvm_env):
                 watcher(self.cycle)
             self.cycle += 1
             if done():
-                self.dut._log.info(f"cycle watchdog: {name} took {self.cycle - start} of {limit} cycles")
+                self.dut._log.info(f"cycle watchdog: {name} took {self.cycle - start} of {limit} cycles "
+                                   f"({expected} expected)")
                 return self.cycle - start
         sched = self.dut.u_svd.u_sched
         self.dut._log.info(f"watchdog state: phase {sched.phase_q.value} ctx {sched.job_ctx.value} "
                            f"images {len(self.sink.images)} jobs {self.jobs.jobs} written {self.source.written} "
                            f"released {self.source.released} grams {len(self.gram.jobs)} "
                            f"results {len(self.jobs.results)} ready {[int(sched.ready_q[c].value) for c in range(8)]}")
-        raise AssertionError(f"cycle watchdog: {name} did not finish within {limit} cycles")
+        raise AssertionError(f"cycle watchdog: {name} did not finish within {self.cycle - start} cycles, "
+                             f"{expected} expected")
 
     # checks
 

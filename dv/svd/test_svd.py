@@ -24,7 +24,7 @@ class GramAndImageTest(SvdTest):
                   3: ContextSetup(3, frames=8, hop=4, lo=2, hi=8, cols=8, rows=16, ring=16, sweeps=15)}
         for setup in setups.values():
             await self.start_context(setup, synthetic(self.np_rng, setup), limit=setup.frames + 2 * setup.hop)
-        await self.env.run_until(lambda: len(self.env.sink.images) >= 6, 120_000, "six images")
+        await self.env.run_until(lambda: len(self.env.sink.images) >= 6, 37_500, "six images")
         self.check_grams(setups)
         worst = self.check_images(setups, "gram_and_image")
         record("svd_image_nrmse_50db", f"worst {worst:.1f} dB over {len(self.env.sink.images)} images "
@@ -50,7 +50,7 @@ class CornerTest(SvdTest):
         await self.start_context(setups[2], zeros(setups[2]), limit=8)
         await self.start_context(setups[5], repeated(self.np_rng, setups[5]), limit=8)
         await self.start_context(setups[6], synthetic(self.np_rng, setups[6]), limit=8)
-        await self.env.run_until(lambda: len(self.env.sink.images) >= 4, 45_000, "corner images")
+        await self.env.run_until(lambda: len(self.env.sink.images) >= 4, 14_100, "corner images")
         self.check_grams(setups)
         for image in self.env.sink.images:
             if image["ctx"] == 6:
@@ -68,7 +68,7 @@ class KillTest(SvdTest):
         other = ContextSetup(5, frames=8, hop=4, lo=2, hi=8, cols=8, rows=16, ring=16, sweeps=15)
         await self.start_context(victim, synthetic(self.np_rng, victim), limit=8)
         await self.env.run_until(lambda: len(self.env.port.accepted) >= 3 and self.env.port.outstanding() > 0,
-                                 2_000, "victim tile reads")
+                                 30, "victim tile reads")
         sched = self.dut.u_svd.u_sched
         assert int(sched.job_ctx.value) == 2 and int(sched.job_active.value) == 1
         old_tag = int(sched.job_tag.value)
@@ -91,7 +91,7 @@ class KillTest(SvdTest):
                     if int(sched.job_active.value) and int(sched.job_ctx.value) == 5:
                         seen["during"] += 1
         self.env.watchers.append(watch)
-        await self.env.run_until(lambda: len(self.env.sink.images) >= 1, 12_000, "next job")
+        await self.env.run_until(lambda: len(self.env.sink.images) >= 1, 3_820, "next job")
         self.env.watchers.clear()
         assert seen["during"] > 0, "no stale return met the next job"
         assert seen["busy_checks"] > 0
@@ -100,7 +100,7 @@ class KillTest(SvdTest):
         worst = self.check_images({5: other}, "kill")
         self.env.control.clear_run(2)
         await self.env.run_until(lambda: (int(self.dut.busy.value) >> 2) & 1 == 0 and
-                                 self.env.source.held(2) == 0, 2_000, "victim release")
+                                 self.env.source.held(2) == 0, 10, "victim release")
         record("svd_kill_mid_tile", f"{seen['during']} stale beats during the next job dropped, next job NRMSE "
                f"{worst:.1f} dB, victim frames all released")
 
@@ -117,10 +117,10 @@ class RunClearTest(SvdTest):
         sched = self.dut.u_svd.u_sched
         await self.env.run_until(lambda: int(sched.job_active.value) == 1 and int(sched.job_ctx.value) == 1 and
                                  int(sched.phase_q.value) == 2 and len(self.env.port.accepted) > 4,
-                                 2_000, "target in Gram phase")
+                                 40, "target in Gram phase")
         self.env.control.clear_run(1)
         self.env.source.stop(1)
-        await self.env.run_until(lambda: (int(self.dut.busy.value) >> 1) & 1 == 0, 2_000, "target idle")
+        await self.env.run_until(lambda: (int(self.dut.busy.value) >> 1) & 1 == 0, 150, "target idle")
         assert self.env.source.held(1) == 0, "frames still held after run clear"
         assert self.env.port.outstanding() == 0 or all(q["ctx"] != 1 for q in self.env.port.queue)
         assert not any(image["ctx"] == 1 for image in self.env.sink.images)
@@ -130,7 +130,7 @@ class RunClearTest(SvdTest):
         await self.start_context(restart, synthetic(self.np_rng, restart), limit=8)
         await self.env.run_until(lambda: any(image["ctx"] == 1 for image in self.env.sink.images) and
                                  sum(1 for image in self.env.sink.images if image["ctx"] == 6) >= 2,
-                                 36_000, "restart")
+                                 12_000, "restart")
         first = [image for image in self.env.sink.images if image["ctx"] == 1][0]
         assert first["frame"] == 0
         worst = self.check_images({1: restart, 6: other}, "run_clear")
@@ -146,15 +146,15 @@ class RestartTest(SvdTest):
         second = ContextSetup(1, frames=8, hop=4, lo=1, hi=8, cols=8, rows=8, ring=16, weight=1, sweeps=2)
         await self.start_context(first, zeros(first))
         await self.start_context(second, zeros(second))
-        await self.env.run_until(lambda: self.env.jobs.jobs[1] >= 3, 20_000, "both running")
+        await self.env.run_until(lambda: self.env.jobs.jobs[1] >= 3, 6_270, "both running")
         self.env.control.clear_run(1)
         self.env.source.stop(1)
-        await self.env.run_until(lambda: (int(self.dut.busy.value) >> 1) & 1 == 0, 2_000, "second stopped")
+        await self.env.run_until(lambda: (int(self.dut.busy.value) >> 1) & 1 == 0, 10, "second stopped")
         stopped_at = self.env.jobs.jobs[0]
-        await self.env.run_until(lambda: self.env.jobs.jobs[0] >= stopped_at + 20, 75_000, "first alone")
+        await self.env.run_until(lambda: self.env.jobs.jobs[0] >= stopped_at + 20, 24_900, "first alone")
         before = list(self.env.jobs.jobs)
         await self.start_context(second, zeros(second))
-        await self.env.run_until(lambda: sum(self.env.jobs.jobs) - sum(before) >= 20, 75_000, "after restart")
+        await self.env.run_until(lambda: sum(self.env.jobs.jobs) - sum(before) >= 20, 25_000, "after restart")
         gained = [self.env.jobs.jobs[c] - before[c] for c in (0, 1)]
         record("svd_restart_share", f"20 jobs after the restart: first {gained[0]}, second {gained[1]}")
         assert abs(gained[0] - gained[1]) <= 2, f"restarted context took {gained[1]} of 20 jobs"
@@ -173,18 +173,18 @@ class ProjectionAbortTest(SvdTest):
             ctx = setup.ctx
             await self.start_context(setup, synthetic(self.np_rng, setup), limit=8)
             await self.env.run_until(lambda: ctx in self.env.sink.open and len(self.env.sink.open[ctx]["beats"]) >= 1,
-                                     12_000, "image under way")
+                                     3_870, "image under way")
             assert int(sched.phase_q.value) == 5
             if action == "clear":
                 self.env.control.clear_run(ctx)
             else:
                 self.env.control.kill(ctx)
             self.env.source.stop(ctx)
-            await self.env.run_until(lambda: ctx not in self.env.sink.open, 2_000, "image abort")
+            await self.env.run_until(lambda: ctx not in self.env.sink.open, 50, "image abort")
             if action == "kill":
                 self.env.control.clear_run(ctx)
             await self.env.run_until(lambda: (int(self.dut.busy.value) >> ctx) & 1 == 0 and
-                                     self.env.source.held(ctx) == 0, 2_000, "context idle")
+                                     self.env.source.held(ctx) == 0, 40, "context idle")
             assert any(image.get("ctx") == ctx for image in self.env.sink.aborted), "no image abort"
             assert not any(image["ctx"] == ctx for image in self.env.sink.images), "a complete image was written"
             assert self.env.jobs.jobs[ctx] == 0
@@ -211,7 +211,7 @@ class StaleReturnsTest(SvdTest):
             tiles = [item["tile"] for item in port.queues.get(2, [])]
             return bool(tiles) and max(tiles) >= 1 and tiles.count(max(tiles)) >= 4
 
-        await self.env.run_until(victim_ahead, 2_000, "victim reading its second tile")
+        await self.env.run_until(victim_ahead, 60, "victim reading its second tile")
         old_tag = int(sched.job_tag.value)
         top = max(item["tile"] for item in port.queues[2])
         held = [item for item in port.queues[2] if item["tile"] == top]
@@ -225,7 +225,7 @@ class StaleReturnsTest(SvdTest):
             return (int(sched.job_active.value) and int(sched.job_ctx.value) == 5 and int(sched.phase_q.value) == 2
                     and sum(1 for req in port.accepted if req["ctx"] == 5) >= other.frames + 2)
 
-        await self.env.run_until(other_filling, 2_000, "other context in its Gram phase")
+        await self.env.run_until(other_filling, 220, "other context in its Gram phase")
         for index, item in enumerate(held):
             item["due"] = self.env.cycle + 4 * index
         seen = {"during_gram": 0}
@@ -235,16 +235,16 @@ class StaleReturnsTest(SvdTest):
                 if int(sched.job_ctx.value) == 5 and int(sched.phase_q.value) == 2:
                     seen["during_gram"] += 1
         self.env.watchers.append(watch)
-        await self.env.run_until(lambda: port.outstanding(2) == 0, 2_000, "stale returns")
+        await self.env.run_until(lambda: port.outstanding(2) == 0, 140, "stale returns")
         self.env.watchers.clear()
         assert seen["during_gram"] > 0, "no stale return met the other context's Gram phase"
-        await self.env.run_until(lambda: any(image["ctx"] == 5 for image in self.env.sink.images), 25_000,
+        await self.env.run_until(lambda: any(image["ctx"] == 5 for image in self.env.sink.images), 8_290,
                                  "other context's image")
         assert not any(image["ctx"] == 2 for image in self.env.sink.images), "the abandoned job wrote an image"
         self.check_grams({5: other})
         worst = self.check_images({5: other}, "stale_returns")
         await self.env.run_until(lambda: (int(self.dut.busy.value) >> 2) & 1 == 0 and self.env.source.held(2) == 0,
-                                 2_000, "victim release")
+                                 10, "victim release")
         record("svd_stale_returns", f"{seen['during_gram']} stale beats during the other context's Gram phase "
                f"dropped, its Gram exact, NRMSE {worst:.1f} dB, victim frames released")
 
@@ -369,7 +369,7 @@ class FilteredEnsembleTest(SvdTest):
         for setup in setups.values():
             await self.start_context(setup, generator, limit=setup.frames)
         await self.env.run_until(lambda: len(self.env.sink.images) >= 3 and len(self.env.filtered.jobs) >= 2,
-                                 40_000, "filtered ensemble")
+                                 13_200, "filtered ensemble")
         images = {image["ctx"]: image for image in self.env.sink.images}
         for ctx in (2, 4):
             assert np.array_equal(images[ctx]["power"].view(np.uint32), images[3]["power"].view(np.uint32)), \
@@ -466,7 +466,7 @@ class FilteredAbortTest(SvdTest):
         await self.env.run_until(lambda: any(job["ctx"] == 7 for job in filtered.jobs)
                                  and {5, 6} <= {job["ctx"] for job in filtered.aborted}
                                  and self.env.source.released.get(5, 0) == self.env.source.written[5],
-                                 40_000, "filtered aborts")
+                                 12_600, "filtered aborts")
         aborted = {job["ctx"]: job for job in filtered.aborted}
         images = {image["ctx"] for image in self.env.sink.aborted}
         assert {5, 6} <= images, "image not aborted with the filtered ensemble"

@@ -91,7 +91,7 @@ class CutoffSmokeTest(SvdTest):
         self.env.watchers.append(watch)
         await self.start_context(setup, rank_one(self.np_rng, setup), limit=16)
         await self.env.run_until(lambda: len(self.env.sink.images) >= 2 and len(self.env.jobs.chosen) >= 2,
-                                 400_000, "two images with records")
+                                 9_070, "two images with records")
         self.env.watchers.clear()
 
         pairs = math.ceil((adapt["lo_max"] - setup.lo + 1) / 2)

@@ -26,10 +26,10 @@ class FairnessTest(SvdTest):
         for setup in setups.values():
             await self.start_context(setup, zeros(setup))
         # let the rings fill before counting
-        await self.env.run_until(lambda: sum(self.env.jobs.jobs) >= 15, 200_000, "warm-up")
+        await self.env.run_until(lambda: sum(self.env.jobs.jobs) >= 15, 18_700, "warm-up")
         start_cycles = list(self.env.jobs.cycles)
         start_jobs = sum(self.env.jobs.jobs)
-        await self.env.run_until(lambda: sum(self.env.jobs.jobs) - start_jobs >= self.jobs_needed, 2_000_000,
+        await self.env.run_until(lambda: sum(self.env.jobs.jobs) - start_jobs >= self.jobs_needed, 412_000,
                                  "fairness")
         served = [self.env.jobs.cycles[c] - start_cycles[c] for c in weights]
         total = sum(served)
@@ -53,9 +53,9 @@ class IntermittentTest(SvdTest):
         await self.start_context(heavy, zeros(heavy))
         # the light context holds one ensemble at most, so it runs dry after each job and is soon ready again
         await self.start_context(light, zeros(light), period=10, ahead=light.frames)
-        await self.env.run_until(lambda: sum(self.env.jobs.jobs) >= 10, 200_000, "warm-up")
+        await self.env.run_until(lambda: sum(self.env.jobs.jobs) >= 10, 12_500, "warm-up")
         start = list(self.env.jobs.cycles)
-        await self.env.run_until(lambda: self.env.jobs.jobs[7] >= 30, 3_000_000, "intermittent")
+        await self.env.run_until(lambda: self.env.jobs.jobs[7] >= 30, 315_000, "intermittent")
         heavy_cycles = self.env.jobs.cycles[4] - start[4]
         light_cycles = self.env.jobs.cycles[7] - start[7]
         share = light_cycles / (heavy_cycles + light_cycles)

@@ -160,7 +160,7 @@ class FilteredSyntheticTest(FilteredTest):
             frames = levels[ctx][1](self.np_rng, probe)
             setup = FilteredSetup(ctx, sweeps=15, shift=level_shift(frames, probe), **shape)
             await self.start(setup, frames)
-        await self.env.run_until(lambda: all(self.jobs_done(ctx) for ctx in shapes), 230_000, "filtered jobs")
+        await self.env.run_until(lambda: all(self.jobs_done(ctx) for ctx in shapes), 76_600, "filtered jobs")
         for ctx in shapes:
             figures = self.check_jobs(ctx, pace=True)
             setup = self.setups[ctx]
@@ -186,7 +186,7 @@ class FilteredSmallGridTest(FilteredTest):
             frames = ordinary_synthetic(self.np_rng, probe)
             setup = FilteredSetup(ctx, sweeps=15, shift=level_shift(frames, probe), **shape)
             await self.start(setup, frames)
-        await self.env.run_until(lambda: all(self.jobs_done(ctx) for ctx in shapes), 70_000, "small grid jobs")
+        await self.env.run_until(lambda: all(self.jobs_done(ctx) for ctx in shapes), 22_800, "small grid jobs")
         for ctx in shapes:
             figures = self.check_jobs(ctx, pace=True)
             setup = self.setups[ctx]
@@ -231,7 +231,7 @@ class FilteredCornerTest(FilteredTest):
                  (twins, twins_frames), (loud, loud_frames), (turning, turning_frames)]
         for setup, frames in cases:
             await self.start(setup, frames)
-        await self.env.run_until(lambda: all(self.jobs_done(setup.ctx) for setup, _ in cases), 90_000,
+        await self.env.run_until(lambda: all(self.jobs_done(setup.ctx) for setup, _ in cases), 28_400,
                                  "corner jobs")
         lines = []
         for setup, _ in cases:
@@ -290,7 +290,7 @@ class FilteredConjugateTest(FilteredTest):
         amplitude = 4096
         setup = FilteredSetup(3, frames=2, hop=2, lo=0, hi=1, cols=8, rows=8, ring=4, sweeps=15, shift=0)
         await self.start(setup, conjugate_frames(setup, amplitude))
-        await self.env.run_until(lambda: self.jobs_done(3), 2_000, "conjugate job")
+        await self.env.run_until(lambda: self.jobs_done(3), 560, "conjugate job")
         _, image, ensemble = self.pairs(3)[0]
         checks = FilteredChecks(self.env, setup)
         written = checks.samples(ensemble)
@@ -338,7 +338,7 @@ class FilteredTimingTest(FilteredTest):
                 self.env.source.frames[ctx] = []
                 await self.start(setup, frames)
                 await self.env.run_until(lambda: self.jobs_done(ctx) and not (int(self.dut.busy.value) >> ctx) & 1,
-                                         65_000, f"timing job of context {ctx}")
+                                         21_300, f"timing job of context {ctx}")
                 served[ctx] = self.env.jobs.cycles[ctx] - before
                 image = self.pairs(ctx)[-1][1]
                 powers[ctx] = image["power"].view(np.uint32).copy()
@@ -346,7 +346,7 @@ class FilteredTimingTest(FilteredTest):
                     self.check_jobs(ctx, pace=True)
                 self.env.control.clear_run(ctx)
                 self.env.source.stop(ctx)
-                await self.env.run_until(lambda: not (int(self.dut.busy.value) >> ctx) & 1, 2_000, "stop")
+                await self.env.run_until(lambda: not (int(self.dut.busy.value) >> ctx) & 1, 10, "stop")
                 self.env.sink.images = [i for i in self.env.sink.images if i["ctx"] != ctx]
                 self.env.filtered.ensembles = [e for e in self.env.filtered.ensembles if e["ctx"] != ctx]
             bound = svd_model.reconstruction_extra_cycles(probe.tiles, probe.frames, probe.hi - probe.lo)
@@ -385,9 +385,9 @@ class FilteredAbortTest(FilteredTest):
                 # a block under way on the stream
                 await self.env.run_until(lambda: filtered.beats_of(ctx) % per_block not in (0,)
                                          and filtered.beats_of(ctx) < per_block * (setup.tiles - 1),
-                                         12_000, "block under way")
+                                         3_870, "block under way")
             else:
-                await self.env.run_until(lambda: ctx in filtered.open and filtered.beats_of(ctx) == 0, 12_000,
+                await self.env.run_until(lambda: ctx in filtered.open and filtered.beats_of(ctx) == 0, 3_690,
                                          "power Doppler phase started")
             sent = filtered.beats_of(ctx)
             if action == "clear":
@@ -395,12 +395,12 @@ class FilteredAbortTest(FilteredTest):
             else:
                 self.env.control.kill(ctx)
             self.env.source.stop(ctx)
-            await self.env.run_until(lambda: ctx not in filtered.open and ctx not in self.env.sink.open, 2_000,
+            await self.env.run_until(lambda: ctx not in filtered.open and ctx not in self.env.sink.open, 550,
                                      "streams aborted")
             if action == "kill":
                 self.env.control.clear_run(ctx)
             await self.env.run_until(lambda: not (int(self.dut.busy.value) >> ctx) & 1 and
-                                     self.env.source.held(ctx) == 0, 2_000, "context idle")
+                                     self.env.source.held(ctx) == 0, 50, "context idle")
             aborted = [e for e in filtered.aborted if e["ctx"] == ctx]
             if len(aborted) != 1:
                 self.errors.append(f"context {ctx} {action} in {where}: {len(aborted)} filtered aborts")
@@ -439,7 +439,7 @@ class FilteredAbortTest(FilteredTest):
         frames = loud_synthetic(self.np_rng, probe)
         after = FilteredSetup(6, shift=level_shift(frames, probe), **shape)
         await self.start(after, frames)
-        await self.env.run_until(lambda: self.jobs_done(6), 18_000, "next job")
+        await self.env.run_until(lambda: self.jobs_done(6), 5_870, "next job")
         figures = self.check_jobs(6)
         record("svd_filtered_abort", "; ".join(outcomes) + f"; next job {describe(figures)}")
         self.finish()
