@@ -7,7 +7,7 @@ import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-for path in (HERE, HERE.parent / "model"):
+for path in (HERE, HERE.parent, HERE.parent / "model"):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
@@ -21,6 +21,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster  # noqa: E402
 from pyuvm import uvm_env, uvm_test  # noqa: E402
 
 from board import Board  # noqa: E402
+from cycle_watchdog import cycle_limit, own_expected  # noqa: E402
 from host_memory import HostMemory  # noqa: E402
 from regmap import (ACTIVE_BIT, DEAD_BIT, EVENT_FIELD, REGMAP, RUN_BIT, WAKE_BIT)  # noqa: E402
 from scene import Scene  # noqa: E402
@@ -393,15 +394,26 @@ class TopTest(uvm_test):
         self.dut.rst_n.value = 1
         await ClockCycles(self.dut.clk, 4)
 
+    def watchdog_limit(self):
+        # expected_cycles were measured on the simulation build; another build, and a test without a figure of
+        # its own, keep cycle_limit
+        expected = own_expected(self)
+        if expected is None or os.environ.get("YSR_TOP_BUILD", "simulation") != "simulation":
+            return self.cycle_limit
+        return cycle_limit(expected)
+
     async def _watchdog(self):
         self.watchdog_start = get_sim_time("ns")
-        await ClockCycles(self.dut.clk, self.cycle_limit)
-        raise AssertionError(f"cycle watchdog: test still running after {self.cycle_limit} cycles")
+        self.watchdog_cycles = self.watchdog_limit()
+        await ClockCycles(self.dut.clk, self.watchdog_cycles)
+        raise AssertionError(f"cycle watchdog: test still running after {self.watchdog_cycles} cycles "
+                             f"({own_expected(self)} expected)")
 
     def watchdog_report(self):
         if getattr(self, "watchdog_start", None) is not None:
             used = round((get_sim_time("ns") - self.watchdog_start) / CLOCK_NS)
-            self.logger.info(f"cycle watchdog: {used} cycles used of {self.cycle_limit}")
+            self.logger.info(f"cycle watchdog: {used} cycles used of {self.watchdog_cycles} "
+                             f"({own_expected(self)} expected)")
 
     async def _progress(self, every):
         # a gate-level run is slow enough that a run cut short must still tell how far it got

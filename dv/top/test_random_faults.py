@@ -396,7 +396,6 @@ class RandomFaultTest(TargetTest):
         return phases
 
     async def scenario(self):
-        self.cycle_limit = 1_500_000
         started = time.monotonic()
         faulty, victims = roles(self.seed)
         self.victims = victims
@@ -444,11 +443,13 @@ class RandomFaultTest(TargetTest):
 
 @pyuvm.test()
 class RandomFaultSeed1(RandomFaultTest):
+    expected_cycles = 337_000
     seed = 1
 
 
 @pyuvm.test()
 class RandomFaultSeed2(RandomFaultTest):
+    expected_cycles = 270_000
     seed = 2
 
 

@@ -17,6 +17,7 @@ def share_allowance(full_units, units):
 @pyuvm.test()
 class BeamformerBusyShort(full.BeamformerBusy):
     # smallest ring that run accepts, so the rings fill sooner; the window may cut one group gap at its edge
+    expected_cycles = 112_000
     window = 30_000
     ring_frames = 12
     busy_limit = BUSY_TARGET - SWITCH_LIMIT / window
@@ -24,6 +25,7 @@ class BeamformerBusyShort(full.BeamformerBusy):
 
 @pyuvm.test()
 class ContextSwitch(TargetTest):
+    expected_cycles = 14_100
     warm_groups = 8
     window_groups = 48
 
@@ -54,7 +56,6 @@ class ContextSwitch(TargetTest):
 
     async def scenario(self):
         cover_scenario("target_switch")
-        self.cycle_limit = 500_000
         self.board.max_start_delay = full.QUICK_START
         self.board.rng.seed(self.seed)
         alone, _ = await self.idle_per_group((0,))
@@ -71,6 +72,7 @@ class ContextSwitch(TargetTest):
 
 @pyuvm.test()
 class FairnessBeamformerShort(full.FairnessBeamformer):
+    expected_cycles = 104_000
     warm_groups = 30
     window_groups = 300
     share_limit = share_allowance(full.FairnessBeamformer.window_groups, window_groups)
@@ -78,5 +80,6 @@ class FairnessBeamformerShort(full.FairnessBeamformer):
 
 @pyuvm.test()
 class FairnessSvdShort(full.FairnessSvd):
+    expected_cycles = 154_000
     window_jobs = 100
     share_limit = share_allowance(full.FairnessSvd.window_jobs, window_jobs)

@@ -85,6 +85,7 @@ class FaultTest(TargetTest):
 
 @pyuvm.test()
 class IsolationTargets(FaultTest):
+    expected_cycles = 70_000
     groups = 12
     images = 2
     flood_every = 700
@@ -112,7 +113,6 @@ class IsolationTargets(FaultTest):
         return frame_bytes, image_bytes
 
     async def scenario(self):
-        self.cycle_limit = 900_000
         cover_scenario("isolation_flood")
         cover_scenario("isolation_kill")
         alone = {}
@@ -176,11 +176,11 @@ class IsolationTargets(FaultTest):
 
 @pyuvm.test()
 class StalledPacket(FaultTest):
+    expected_cycles = 12_400
     timeout = 2000
     stall_beats = 60
 
     async def scenario(self):
-        self.cycle_limit = 300_000
         cover_scenario("run_clear")
         await self.host.write_global("FIRE_TIMEOUT", self.timeout)
         self.board.fire_timeout = self.timeout
@@ -224,7 +224,6 @@ class StalledPacket(FaultTest):
 
 class NeighbourKill(FaultTest):
     async def kill_beside(self, doomed, event, images_before):
-        self.cycle_limit = 600_000
         neighbour = ContextSetup(1, frames=8, hop=4, hi=8, ring_frames=12)
         await self.start_all([neighbour, doomed])
         seen_dead = await self.wait_dead(doomed.ctx)
@@ -243,6 +242,8 @@ class NeighbourKill(FaultTest):
 
 @pyuvm.test()
 class KillDuringTileRead(NeighbourKill):
+    expected_cycles = 26_400
+
     async def scenario(self):
         cover_scenario("isolation_kill")
         doomed = ContextSetup(2, frames=8, hop=8, hi=8, ring_frames=16)
@@ -256,6 +257,8 @@ class KillDuringTileRead(NeighbourKill):
 
 @pyuvm.test()
 class KillDuringImageWrite(NeighbourKill):
+    expected_cycles = 32_100
+
     async def scenario(self):
         cover_scenario("isolation_kill")
         doomed = ContextSetup(2, frames=8, hop=4, hi=8, ring_frames=12)
@@ -272,6 +275,7 @@ class KillDuringImageWrite(NeighbourKill):
 class KillDuringSolve(FaultTest):
     # context 5 dies on a frame write while its job is in the Jacobi sweeps, and context 6's first ensemble
     # waits behind that job
+    expected_cycles = 30_300
     doomed_ctx = 5
     next_ctx = 6
     sweeps = 31
@@ -356,7 +360,6 @@ class KillDuringSolve(FaultTest):
         return number
 
     async def scenario(self):
-        self.cycle_limit = 900_000
         cover_scenario("isolation_kill")
         cover_scenario("write_error")
         window = await self.solve_window()
@@ -459,8 +462,9 @@ class KillDuringSolve(FaultTest):
 
 @pyuvm.test()
 class RefusedRun(FaultTest):
+    expected_cycles = 18_200
+
     async def scenario(self):
-        self.cycle_limit = 300_000
         setup = ContextSetup(0, frames=8, hop=4, hi=8, ring_frames=11)
         self.add_context(setup)
         await self.host.program(setup)
@@ -496,6 +500,7 @@ class RefusedRun(FaultTest):
 class SlowNeighbourTiming(test_targets_ci.BeamformerBusyShort):
     # context 7 writes one burst at a time into a slow window and its descriptor blocks come back late, while
     # the seven other contexts stay backlogged
+    expected_cycles = 112_000
     slow = 7
     descriptor_delay = 2000
     response_delay = 400

@@ -17,6 +17,7 @@ class FilteredSlowResponses(FilteredMixin, TargetTest):
     # context 7's filtered buffers answer writes after 600 cycles with a write limit of 1, so the hold limit cuts
     # its filtered ensemble; its job keeps its length and its neighbour keeps its solo output. One job whose
     # frames are all written before it starts keeps the slow writes away from its own frames.
+    expected_cycles = 58_500
     slow = 7
     response_delay = 600
     jobs = 1
@@ -42,7 +43,6 @@ class FilteredSlowResponses(FilteredMixin, TargetTest):
         return cycles / await self.host.read_context(self.slow, "JOBS_DONE")
 
     async def scenario(self):
-        self.cycle_limit = 1_500_000
         neighbour = self.neighbour()
         groups, images = 12, 2
         self.board.stop_after[0] = groups
@@ -123,6 +123,7 @@ class FilteredSlowResponses(FilteredMixin, TargetTest):
 @pyuvm.test()
 class FairnessSvdFilteredShort(FilteredMixin, test_targets_ci.FairnessSvdShort):
     # context 2 writes its filtered ensemble and velocity into looped programs; shares stay within the target
+    expected_cycles = 171_000
     filtered_ctx = 2
 
     async def start_all(self, setups):

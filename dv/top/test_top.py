@@ -43,6 +43,8 @@ class SingleContextTest(TopTest):
 
 @pyuvm.test()
 class EndToEnd(SingleContextTest):
+    expected_cycles = 22_500
+
     async def scenario(self):
         cover_scenario("end_to_end")
         identifier = await self.host.read_global("ID")
@@ -116,21 +118,25 @@ class RandomTest(SingleContextTest):
 
 @pyuvm.test()
 class RandomSeed1(RandomTest):
+    expected_cycles = 17_300
     seed = 11
 
 
 @pyuvm.test()
 class RandomSeed2(RandomTest):
+    expected_cycles = 13_400
     seed = 12
 
 
 @pyuvm.test()
 class RandomSeed3(RandomTest):
+    expected_cycles = 13_400
     seed = 13
 
 
 @pyuvm.test()
 class FiringFaults(SingleContextTest):
+    expected_cycles = 33_800
     seed = 21
 
     async def scenario(self):
@@ -200,23 +206,28 @@ class PacketFaultCount(SingleContextTest):
 
 @pyuvm.test()
 class ShortPacketCount(PacketFaultCount):
+    expected_cycles = 6_990
     fault = "short"
 
 
 @pyuvm.test()
 class OverlongPacketCount(PacketFaultCount):
+    expected_cycles = 6_990
     fault = "overlong"
 
 
 @pyuvm.test()
 class OverlongPacketOneAngle(PacketFaultCount):
     # with one angle the next group's grant has the same TUSER, so the beats past the count must not take it
+    expected_cycles = 4_400
     fault = "overlong"
     angles = 1
 
 
 @pyuvm.test()
 class BeyondSamples(SingleContextTest):
+    expected_cycles = 15_500
+
     async def scenario(self):
         cover_scenario("beyond_samples")
         cfg = default_acq(samples=40, rows=24)
@@ -232,6 +243,8 @@ class BeyondSamples(SingleContextTest):
 
 @pyuvm.test()
 class ResetInTraffic(SingleContextTest):
+    expected_cycles = 15_600
+
     async def scenario(self):
         cover_scenario("reset_traffic")
         setup = ContextSetup(0)
@@ -279,6 +292,8 @@ class ResetInTraffic(SingleContextTest):
 
 @pyuvm.test()
 class FirstCycleAfterReset(ResetInTraffic):
+    expected_cycles = 12_400
+
     async def scenario(self):
         cover_scenario("first_cycle")
         self.dut.rst_n.value = 0
@@ -301,6 +316,8 @@ class FirstCycleAfterReset(ResetInTraffic):
 
 @pyuvm.test()
 class RunClearedMidEnsemble(SingleContextTest):
+    expected_cycles = 17_000
+
     async def scenario(self):
         cover_scenario("run_clear")
         setup = ContextSetup(0)
@@ -330,6 +347,8 @@ class RunClearedMidEnsemble(SingleContextTest):
 
 @pyuvm.test()
 class WakeAfterStalePrefetch(SingleContextTest):
+    expected_cycles = 23_500
+
     async def scenario(self):
         cover_scenario("stale_wake")
         setup = ContextSetup(0, ring_buffers=4, frames_per_buffer=2, ring_block=4, image_buffers=1, image_block=1)
@@ -417,6 +436,8 @@ class KillTest(SingleContextTest):
 
 @pyuvm.test()
 class WindowViolation(KillTest):
+    expected_cycles = 9_240
+
     async def scenario(self):
         cover_scenario("window_kill")
         setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
@@ -429,6 +450,8 @@ class WindowViolation(KillTest):
 
 @pyuvm.test()
 class WriteErrorResponse(KillTest):
+    expected_cycles = 7_650
+
     async def scenario(self):
         cover_scenario("write_error")
         setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
@@ -439,6 +462,8 @@ class WriteErrorResponse(KillTest):
 
 @pyuvm.test()
 class DescriptorReadError(KillTest):
+    expected_cycles = 3_560
+
     async def scenario(self):
         cover_scenario("bus_error")
         setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
@@ -449,6 +474,8 @@ class DescriptorReadError(KillTest):
 
 @pyuvm.test()
 class StatusWriteError(KillTest):
+    expected_cycles = 7_120
+
     async def scenario(self):
         cover_scenario("bus_error")
         setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
@@ -460,6 +487,8 @@ class StatusWriteError(KillTest):
 
 @pyuvm.test()
 class MalformedDescriptor(KillTest):
+    expected_cycles = 7_120
+
     async def scenario(self):
         cover_scenario("program_error")
         setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
@@ -474,6 +503,8 @@ class MalformedDescriptor(KillTest):
 
 @pyuvm.test()
 class DeadRunRefused(KillTest):
+    expected_cycles = 14_300
+
     async def scenario(self):
         cover_scenario("window_kill")
         setup = ContextSetup(0, frames=16, hop=16, hi=16, ring_frames=32)
@@ -518,6 +549,8 @@ class DeadRunRefused(KillTest):
 
 @pyuvm.test()
 class ConfigWriteWhileActive(SingleContextTest):
+    expected_cycles = 14_200
+
     async def scenario(self):
         cover_scenario("run_clear")
         setup = ContextSetup(0)
@@ -605,6 +638,7 @@ class BrokenGroupsBetweenFrames(SingleContextTest):
     # about half the groups are broken by a short packet, so a broken group's ring release often falls near
     # the last beat of the frame before it; write stalls, packet lengths and board delays move that beat
     # across the release from pair to pair
+    expected_cycles = 24_700
     seed = 23
     groups = 128
 
@@ -642,6 +676,8 @@ class BrokenGroupsBetweenFrames(SingleContextTest):
 
 @pyuvm.test()
 class ResetRegisterValues(ResetInTraffic):
+    expected_cycles = 29_500
+
     async def scenario(self):
         cover_scenario("reset_traffic")
         setups = [ContextSetup(0), ContextSetup(4, frames=8, hop=4, hi=8, ring_frames=12)]
@@ -722,6 +758,7 @@ class ResetRegisterValues(ResetInTraffic):
 class ImageLargerThanBuffer(SingleContextTest):
     # the first image buffer holds a quarter of the image; ensemble 0's frames must still be released, or the
     # ring of 16 frames could not take the third ensemble
+    expected_cycles = 24_700
     groups = 24
 
     async def scenario(self):
@@ -771,6 +808,7 @@ class ImageLargerThanBuffer(SingleContextTest):
 
 @pyuvm.test()
 class RunSetWhileRunning(SingleContextTest):
+    expected_cycles = 18_300
     counters = ("FRAMES_WRITTEN", "FRAMES_DROPPED", "IMAGES_WRITTEN", "IMAGES_DROPPED", "PACKETS_DISCARDED",
                 "FIRINGS_LOST", "GROUPS_DONE", "PIXEL_FIRINGS", "SVD_CYCLES", "JOBS_DONE", "GROUP_WAIT_MAX")
 
@@ -825,6 +863,8 @@ class RunSetWhileRunning(SingleContextTest):
 
 @pyuvm.test()
 class BusAttributes(SingleContextTest):
+    expected_cycles = 12_000
+
     # ring blocks of eight descriptors start 16 bytes past a 64-byte line, so their reads take three beats
     async def scenario(self):
         cover_scenario("end_to_end")
@@ -861,6 +901,7 @@ class BusAttributes(SingleContextTest):
 class ImageProgramEnded(SingleContextTest):
     # one image buffer without the irq bit: ensembles 1 to 3 find the program ended, and their ring frames
     # must still come back for 32 groups to pass a ring of 16
+    expected_cycles = 32_600
     groups = 32
 
     async def scenario(self):

@@ -106,11 +106,12 @@ class SceneTest(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffScene50dB(SceneTest):
-    pass
+    expected_cycles = 36_100
 
 
 @pyuvm.test()
 class CutoffScene30dB(SceneTest):
+    expected_cycles = 43_400
     clutter_to_blood_db = 30.0
     clutter_rank = 2
     noise = 100.0
@@ -120,6 +121,8 @@ class CutoffScene30dB(SceneTest):
 
 @pyuvm.test()
 class CutoffRerunFixed(CutoffTopTest):
+    expected_cycles = 66_700
+
     # the extension with the filtered ensemble and velocity, then the same scene with LO and HI fixed at the
     # recorded cutoffs in another context: every output bit-identical
     async def scenario(self):
@@ -161,6 +164,8 @@ class CutoffRerunFixed(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffOffIdentical(CutoffTopTest):
+    expected_cycles = 26_000
+
     # every enable clear, the other cutoff registers set, beside a context whose cutoff registers keep their
     # reset values, both with the filtered ensemble and velocity: every byte written is the same
     async def scenario(self):
@@ -217,6 +222,8 @@ class CutoffOffIdentical(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffRecordSkipped(CutoffTopTest):
+    expected_cycles = 43_400
+
     # buffers that take everything, the images but not the record, the power image alone and less. The grid is
     # 16 x 16 because on a one-tile grid the last size would be zero, a program error, and power + 256 would
     # still hold the velocity image.
@@ -256,6 +263,8 @@ class CutoffRecordSkipped(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffRefused(CutoffTopTest):
+    expected_cycles = 6_340
+
     async def scenario(self):
         setup = cutoff_setup(0, frames=8, cols=8, rows=8, lo=2, hi=6)
         self.add_context(setup, CutoffScene(self.seed, setup, clutter_rank=2))
@@ -354,26 +363,36 @@ class AbortTest(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffClearInPass(AbortTest):
+    expected_cycles = 51_800
+
     kind, phase = "clear", "pass"
 
 
 @pyuvm.test()
 class CutoffClearInScan(AbortTest):
+    expected_cycles = 52_200
+
     kind, phase = "clear", "scan"
 
 
 @pyuvm.test()
 class CutoffKillInPass(AbortTest):
+    expected_cycles = 50_800
+
     kind, phase = "kill", "pass"
 
 
 @pyuvm.test()
 class CutoffKillInScan(AbortTest):
+    expected_cycles = 51_200
+
     kind, phase = "kill", "scan"
 
 
 @pyuvm.test()
 class CutoffResetInPass(AbortTest):
+    expected_cycles = 49_300
+
     async def scenario(self):
         setup = self.doomed_setup()
         self.board.stop_after[0] = 32
@@ -404,6 +423,8 @@ class CutoffResetInPass(AbortTest):
 
 @pyuvm.test()
 class CutoffRandom(CutoffTopTest):
+    expected_cycles = 89_000
+
     async def scenario(self):
         rng = np.random.default_rng([self.seed, 77])
         for round_number in range(3):
@@ -435,6 +456,8 @@ class CutoffRandom(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffCycles(CutoffTopTest):
+    expected_cycles = 82_100
+
     # SVD_CYCLES of one job with the extension against the same frames in another context at LO and HI fixed
     # at the chosen cutoffs, so that the two jobs select the same columns and differ only in the pass, the
     # scan and the record beats
@@ -467,6 +490,8 @@ class CutoffCycles(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffFilteredK20(CutoffTopTest):
+    expected_cycles = 34_000
+
     # the filtered ensemble with K near 20 at N = 24, so that a coefficient store in the A half would cover the
     # first 20 diagonal entries; the record's eigenvalues must still be those of the solver
     async def scenario(self):
@@ -490,6 +515,8 @@ class CutoffFilteredK20(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffBesideOthers(CutoffTopTest):
+    expected_cycles = 79_700
+
     # contexts 2 and 3 alone, then beside context 1 using the extension: their bytes are unchanged
     async def scenario(self):
         def neighbour(ctx):

@@ -95,6 +95,8 @@ class FilteredTopTest(FilteredMixin, TopTest):
 
 @pyuvm.test()
 class FilteredEndToEnd(FilteredTopTest):
+    expected_cycles = 20_700
+
     async def scenario(self):
         setup = self.filtered_setup()
         frames = await self.run_jobs(setup, jobs=2)
@@ -110,6 +112,8 @@ class FilteredEndToEnd(FilteredTopTest):
 
 @pyuvm.test()
 class FilteredProgramEndsMidJob(FilteredTopTest):
+    expected_cycles = 27_500
+
     # one buffer holds two of the four blocks; a wake after the first drop serves the next job from tile 0
     async def scenario(self):
         setup = self.filtered_setup(sizes=[2 * memory.block_bytes(8)], block=1)
@@ -153,6 +157,8 @@ class FilteredProgramEndsMidJob(FilteredTopTest):
 
 @pyuvm.test()
 class FilteredStalePrefetchWake(FilteredTopTest):
+    expected_cycles = 20_700
+
     # the program holds one job's buffer and has read its end before the next block is appended
     async def scenario(self):
         setup = self.filtered_setup(sizes=[4 * memory.block_bytes(8)], block=1)
@@ -183,6 +189,8 @@ class FilteredStalePrefetchWake(FilteredTopTest):
 
 @pyuvm.test()
 class FilteredSmallBuffer(FilteredTopTest):
+    expected_cycles = 20_700
+
     # the first buffer cannot hold one block and is retired empty; all N ranks are selected
     async def scenario(self):
         setup = self.filtered_setup(lo=0, hi=8, sizes=[1024, 4 * memory.block_bytes(8), 4 * memory.block_bytes(8)])
@@ -199,6 +207,8 @@ class FilteredSmallBuffer(FilteredTopTest):
 
 @pyuvm.test()
 class FilteredSingleRank(FilteredTopTest):
+    expected_cycles = 13_900
+
     # K = 1 on the dominant clutter component, whose eigenvalue stands far from the rest
     async def scenario(self):
         setup = self.filtered_setup(lo=0, hi=1)
@@ -212,6 +222,8 @@ class FilteredSingleRank(FilteredTopTest):
 
 @pyuvm.test()
 class FilteredEnsembleOnly(FilteredTopTest):
+    expected_cycles = 20_500
+
     # the image buffers keep room for a velocity image, which must stay unwritten with FILTER.VELOCITY clear
     async def scenario(self):
         setup = self.filtered_setup(ensemble=True, velocity=False)
@@ -237,6 +249,8 @@ class FilteredEnsembleOnly(FilteredTopTest):
 
 @pyuvm.test()
 class VelocitySkipped(FilteredTopTest):
+    expected_cycles = 27_600
+
     # velocity only; the second image buffer holds the power image and no velocity image
     async def scenario(self):
         setup = self.filtered_setup(lo=0, hi=8, ensemble=False, velocity=True)
@@ -288,6 +302,8 @@ class FilteredFault(FilteredTopTest):
 
 @pyuvm.test()
 class FilteredWriteError(FilteredFault):
+    expected_cycles = 14_400
+
     async def scenario(self):
         setup = self.filtered_setup()
         first = setup.filtered[0]
@@ -301,6 +317,8 @@ class FilteredWriteError(FilteredFault):
 
 @pyuvm.test()
 class FilteredWindowViolation(FilteredFault):
+    expected_cycles = 20_500
+
     async def scenario(self):
         setup = self.filtered_setup(sizes=[4 * memory.block_bytes(8)] * 2, block=2)
         setup.filtered[1].address = setup.limit
@@ -316,9 +334,10 @@ class FilteredWindowViolation(FilteredFault):
 
 @pyuvm.test()
 class FilteredAbortPoints(FilteredTopTest):
+    expected_cycles = 64_100
+
     # run clear and kill in the projection and in the reconstruction, each followed by a clean restart
     async def scenario(self):
-        self.cycle_limit = 900_000
         tiles = None
         for action, where in (("clear", "projection"), ("clear", "reconstruction"), ("kill", "projection"),
                               ("kill", "reconstruction")):
@@ -395,6 +414,8 @@ class FilteredAbortPoints(FilteredTopTest):
 
 @pyuvm.test()
 class FilteredResetInReconstruction(FilteredTopTest):
+    expected_cycles = 25_400
+
     async def scenario(self):
         setup = self.filtered_setup()
         self.board.stop_after[0] = setup.frames

@@ -139,9 +139,11 @@ class PreviousBlockDrains(FilteredTopTest):
 
 @pyuvm.test()
 class FilteredClearWhilePreviousDrains(PreviousBlockDrains):
+    expected_cycles = 12_400
     action = "clear"
 
 
 @pyuvm.test()
 class FilteredKillWhilePreviousDrains(PreviousBlockDrains):
+    expected_cycles = 12_500
     action = "kill"

@@ -61,6 +61,8 @@ class MultiContextTest(TopTest):
 
 @pyuvm.test()
 class TwoContextEndToEnd(MultiContextTest):
+    expected_cycles = 37_800
+
     async def scenario(self):
         cover_scenario("end_to_end")
         first = ContextSetup(QUIET, frames=8, hop=4, hi=8, ring_frames=12, weight_acq=1, weight_svd=1)
@@ -89,6 +91,8 @@ class TwoContextEndToEnd(MultiContextTest):
 
 @pyuvm.test()
 class IsolationFlood(MultiContextTest):
+    expected_cycles = 27_200
+
     async def scenario(self):
         cover_scenario("isolation_flood")
         solo_frames, solo_images = await self.solo(groups=8, images=1)
@@ -116,6 +120,8 @@ class IsolationFlood(MultiContextTest):
 
 @pyuvm.test()
 class IsolationKill(MultiContextTest):
+    expected_cycles = 27_800
+
     async def scenario(self):
         cover_scenario("isolation_kill")
         solo_frames, solo_images = await self.solo(groups=8, images=1)
@@ -150,6 +156,8 @@ class IsolationKill(MultiContextTest):
 
 @pyuvm.test()
 class RunClearedWhileOtherFilters(MultiContextTest):
+    expected_cycles = 39_600
+
     async def scenario(self):
         cover_scenario("run_clear")
         quiet = ContextSetup(QUIET, frames=16, hop=16, hi=16, ring_frames=32)
@@ -178,6 +186,7 @@ class RunClearedWhileOtherFilters(MultiContextTest):
 class BackToBackFlood(MultiContextTest):
     # bursts of one-beat unmatched packets, each burst longer than an eight-entry event queue, between
     # overlong firings of a flooding context and the packets of two quiet contexts
+    expected_cycles = 27_200
     bursts = 12
     burst_packets = 40
     gap = 900
@@ -241,6 +250,7 @@ class BackToBackFlood(MultiContextTest):
 @pyuvm.test()
 class AllContextFaults(MultiContextTest):
     # every context fires small groups with its own faulty firings; frames and counters of each must match
+    expected_cycles = 41_700
     groups = 10
 
     async def scenario(self):
@@ -286,6 +296,7 @@ class AllContextFaults(MultiContextTest):
 class RestartJobOrder(TargetTest):
     # context 0 is stopped while context 1 keeps the engine busy on its own, then run again beside it. Both
     # weights are 1, so jobs must alternate, apart from one tie that the lower context number wins.
+    expected_cycles = 51_400
     before_jobs = 3
     alone_jobs = 12
     after_jobs = 12
@@ -293,7 +304,6 @@ class RestartJobOrder(TargetTest):
 
     async def scenario(self):
         cover_scenario("target_fairness")
-        self.cycle_limit = 600_000
         self.board.max_start_delay = 8
         self.board.rng.seed(self.seed)
         cfg = small_acq(8, 8, 1, samples=48)
@@ -362,6 +372,8 @@ class RestartJobOrder(TargetTest):
 
 @pyuvm.test()
 class BusLimitsAtTheirEnds(MultiContextTest):
+    expected_cycles = 40_700
+
     # limits of 0 act as 1, and a read limit of 31 as 16; the second context's tile reads are answered
     # 200 cycles late, so its 2N reads of a job pile up against the limit
     async def scenario(self):
@@ -395,6 +407,8 @@ class BusLimitsAtTheirEnds(MultiContextTest):
 
 @pyuvm.test()
 class InterruptsPerContext(MultiContextTest):
+    expected_cycles = 15_200
+
     # context 1 enables image done only and has one image buffer, so the cause is raised once; context 2
     # loses firings and context 5 receives unsolicited packets with every cause masked
     async def scenario(self):

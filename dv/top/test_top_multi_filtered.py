@@ -25,6 +25,7 @@ RANK_MARGIN_DB = 10.0
 class FilteredIsolationBacklog(FilteredMixin, TopTest):
     # the quiet context writes its filtered ensemble and velocity with few selected ranks and a low write limit,
     # beside backlogged contexts; everything it writes must equal its solo run
+    expected_cycles = 163_000
     seed = 31
     jobs = 2
 
@@ -131,7 +132,6 @@ class FilteredIsolationBacklog(FilteredMixin, TopTest):
         return stored, summary
 
     async def scenario(self):
-        self.cycle_limit = 1_500_000
         self.memory.set_latency(0.3, 12)
         alone, scene = self.quiet()
         since = self.memory.cycle
@@ -175,6 +175,7 @@ class FilteredIsolationBacklog(FilteredMixin, TopTest):
 class FilteredKillPhases(FilteredMixin, TopTest):
     # context 0 is killed in the projection and then in the reconstruction of its first job, while context 1
     # writes its filtered ensemble without velocity and must not notice
+    expected_cycles = 58_100
     seed = 31
     killed = 0
 
@@ -262,7 +263,6 @@ class FilteredKillPhases(FilteredMixin, TopTest):
             self.errors.append(f"context {ctx} still dead after the dead clear")
 
     async def scenario(self):
-        self.cycle_limit = 800_000
         self.memory.set_latency(LATENCY_PROBABILITY, LATENCY_CYCLES)
         neighbour = self.neighbour()
         tiles = memory.frame_bytes(neighbour.pixels) // memory.TILE_BYTES
