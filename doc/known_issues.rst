@@ -111,13 +111,6 @@ Targets not met
        test per process, and FairnessTest and IntermittentTest of ``svd_fairness`` took 1,677 s and 1,466 s
        under a load of about 20 (``dv/run.py svd_fairness --jobs 2``), well past ten minutes. The time of the
        top-level tests alone is unknown.
-   * - cycle watchdogs
-     - The waits of the tests of ``svd`` and ``svd_filtered`` stop at about three times the cycles they take,
-       and at no less than 2,000 cycles. Those of ``svd_fairness`` keep their limits of up to 3,000,000 cycles,
-       and so do the top-level tests (400,000 cycles unless a test sets its own), the Jacobi solves (3,000,000
-       cycles) and the other unit testbenches, because their cycles were not measured on this version. Every
-       top-level test and every wait of the SVD testbench logs the cycles it used, so that a run of
-       ``make test`` gives the figures.
 
 Deviations from the plan
 ------------------------

@@ -159,8 +159,8 @@ Rules checked in every test
   or of its retire. A context is not granted more groups than its ring allows, counting released frames at H
   per image and one per broken group.
 * While ``rst_n`` is low, fire_valid and every valid and ready of ``m_axi`` stay low.
-* A cycle watchdog fails every test that does not reach its goal, and every test logs the cycles it used
-  against its limit.
+* A cycle watchdog fails every test that has not reached its goal at three times the cycles it was measured
+  to take (section Run time), and every test logs the cycles it used against its limit.
 
 Tests
 -----
@@ -1616,11 +1616,30 @@ as an error. A test that stops its simulator stops no other test. ``dv/run.py --
 process, one simulator run per seed, as the other simulators do. Every process loads the test modules and the
 model again, which costs a few seconds per test.
 
+Every test has a cycle watchdog set from the cycles it was measured to take. The figure is written beside the
+test: ``expected_cycles`` of a test class, the argument of ``watched`` on a test function, and the expected
+cycles that each wait of the SVD testbench passes to ``run_until``. The watchdog expires at three times the
+figure and never below 2,000 cycles, both set once in ``dv/cycle_watchdog.py``, and the failure gives the
+cycles reached and the figure. A derived test does not inherit the figure of its parent, and the Jacobi tests
+give one figure for each build of the rotation lanes (16 and 4). The figures are the cycles that each test
+logged in ``make test`` on a clean checkout of this version, and for the unit testbenches, which log no cycles,
+the simulated time of each test over its clock period in ``dv/run.py``. Where the cycles change with the
+seed, the figure is that of the longest seed. A top-level test counts its cycles from the end of its first
+reset, and a unit test from its start. The waits inside a test (``wait_for``, ``wait_frames`` and
+``wait_counter`` of the top-level testbench, the drain and settle loops of the unit testbenches) keep their own
+limits, and the test's watchdog ends them first where it is the shorter.
+
+The slow suites keep their own limits. ``top_targets`` and ``top_isolation_backlog`` keep those set in their
+tests, ``top_layout_record`` keeps the 400,000 cycles of the top-level testbench, because the figures were
+measured on the simulation build and not the layout build, and ``jacobi_slow`` keeps 3,000,000 cycles for each
+solve.
+
 The last ``.ci/run`` measured before this scheme took 98 minutes on 8 cores. ``make test`` took 60 of them,
 mostly with one simulator running, because the four top-level suites ran one after another on their shared
 build and the ``svd`` suite ran for about 30 minutes. ``make mutants`` took 33 minutes, 25 of them on row 38,
 whose hang in FilteredEnsembleTest of ``svd`` ran to a wait limit of 400,000 cycles. That wait now stops at
-40,000 cycles, three times the 13,075 that the test takes.
+39,600 cycles, three times the 13,200 expected, and every other planted fault that hangs stops at three times
+the measured cycles of the test or wait it hangs in.
 
 A clean ``make test`` of this version could not be timed, because other jobs kept the load of the 8-core
 machine between 20 and 35, and one compile of the instrumented ``ysr_top_tb`` with two jobs took over 25
@@ -1712,6 +1731,14 @@ the changed tests, ``dv/run.py top`` passed all 39 tests in 1,109 s, the two dra
 wall-clock time (336,595 and 269,563 cycles) on the shared build machine. Of ``top_multi``, the nine tests
 before FilteredIsolationBacklog passed, FilteredIsolationBacklog was stopped during its second run, and
 FilteredKillPhases, run by name, passed in 165 s. ``make test`` and ``make coverage`` were not run on this version.
+
+The cycle watchdogs set from measured cycles (section Run time) came after these runs. Their figures were
+taken from a ``make test`` of this version, in which every top-level test and every wait of the SVD
+testbench logged its cycles, and for the unit testbenches from ``dv/run.py`` on the same version. With the
+watchdogs, the 25 unit suites of ``make test`` pass (``dv/run.py`` with those suites and ``--jobs 2``,
+809 s), and ``dv/run.py svd svd_filtered svd_cutoff_smoke --jobs 2`` passes apart from the known failure
+FilteredSmallGridTest (820 s). ``svd_fairness`` and the top-level suites have not been run with their new
+limits.
 
 The slow suites were run by name on earlier versions. FairnessSvd and FairnessSvdFiltered of ``top_targets``
 and the suite ``top_isolation_backlog`` passed on the design before the filter shift moved into the coefficient
