@@ -5,6 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from cycle_watchdog import watched
 from svd_models import COEF_BITS, signed
 
 # two request stages, the bank read and the output register of the store
@@ -202,6 +203,7 @@ def eigenvalues(rng, count):
 
 
 @cocotb.test()
+@watched(1_510)
 async def rank_selection(dut):
     """Reset state, then the selected columns of many rankings against an independent ranking."""
     rng = random.Random(11)
@@ -231,6 +233,7 @@ async def rank_selection(dut):
 
 
 @cocotb.test()
+@watched(710)
 async def coefficient_rounding(dut):
     """V entries converted to 24-bit fixed point: ties, saturation, zeros and subnormals against an integer model."""
     rng = random.Random(12)
@@ -285,6 +288,7 @@ def projection_sums(rng, shift, count):
 
 
 @cocotb.test()
+@watched(3_530)
 async def coefficient_shift(dut):
     """Projection sums kept as coefficients at every filter shift, read back through the reconstruction port."""
     rng = random.Random(13)
