@@ -9,11 +9,15 @@ LAYOUT_EXE ?= $(shell command -v laypnr)
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 LAYOUT_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
 
-# units placed and routed, as top:filelist
-LAYOUT_UNITS ?= ysr_rf_ingress:rtl/rf_ingress.f ysr_fire_sched:rtl/fire_sched.f ysr_svd_sched:rtl/svd.f \
-  ysr_compound:rtl/compound.f ysr_regs:rtl/regs.f ysr_bf_datapath:rtl/bf_datapath.f ysr_dma:rtl/dma.f \
-  ysr_delay_gen:rtl/delay_gen.f ysr_rf_store:rtl/rf_ingress.f ysr_pd:rtl/svd.f ysr_gram:rtl/svd.f \
-  ysr_jacobi:rtl/jacobi.f ysr_eigensolver:rtl/jacobi.f
+# units placed and routed, as top:filelist, the longest first so that a parallel run ends soonest
+LAYOUT_UNITS ?= ysr_eigensolver:rtl/jacobi.f ysr_pd:rtl/svd.f ysr_gram:rtl/svd.f ysr_bf_datapath:rtl/bf_datapath.f \
+  ysr_delay_gen:rtl/delay_gen.f ysr_dma:rtl/dma.f ysr_regs:rtl/regs.f ysr_compound:rtl/compound.f \
+  ysr_rf_store:rtl/rf_ingress.f ysr_svd_sched:rtl/svd.f ysr_fire_sched:rtl/fire_sched.f \
+  ysr_rf_ingress:rtl/rf_ingress.f
+
+# units that keep a target of their own but are left out of make pnr; ysr_eigensolver lays out the solver
+# with its store, whose port bits are internal nets there
+LAYOUT_OWN_UNITS ?= ysr_jacobi:rtl/jacobi.f
 
 # the libraries that the platform reads at its slow corner, and the macros last
 LAYOUT_SLOW_LIBS = $(foreach kind,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -25,7 +29,7 @@ LAYOUT_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 LAYOUT_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
-layout_list = $(word 2,$(subst :, ,$(filter $(1):%,$(LAYOUT_UNITS))))
+layout_list = $(word 2,$(subst :, ,$(filter $(1):%,$(LAYOUT_UNITS) $(LAYOUT_OWN_UNITS))))
 layout_cfg = $(or $(patsubst $(1)=%,%,$(filter $(1)=%,$(LAYOUT_UNIT_CFGS))),$(LAYOUT_CFG))
 layout_flow = $(MAKE) --no-print-directory --no-keep-going -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath pnr/config.mk) WORK_HOME=$(abspath $(LAYOUT_OUT)/$(1)/flow) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(LAYOUT_CORES) \
@@ -34,13 +38,14 @@ layout_flow = $(MAKE) --no-print-directory --no-keep-going -f $(FLOW_HOME)/Makef
 .PHONY: pnr pnr-synth-% pnr-flow-% pnr-check-% pnr-equiv-% pnr-reset-% pnr-unit-%
 pnr: $(foreach unit,$(LAYOUT_UNITS),pnr-unit-$(firstword $(subst :, ,$(unit))))
 
+# a unit's steps run in turn even under make -j, because each reads what the one before wrote
 pnr-unit-%:
-	$(MAKE) --no-print-directory -k -f tools/pnr.mk pnr-synth-$* pnr-flow-$* pnr-check-$* pnr-equiv-$* \
+	$(MAKE) -j1 --no-print-directory -k -f tools/pnr.mk pnr-synth-$* pnr-flow-$* pnr-check-$* pnr-equiv-$* \
 	  pnr-reset-$* BUILD=$(BUILD)
 
 # synthesis of the reduced build, with the stages that guide the equivalence check
 pnr-synth-%:
-	@test -n "$(call layout_list,$*)" || (echo "pnr: $* is not in LAYOUT_UNITS"; exit 1)
+	@test -n "$(call layout_list,$*)" || (echo "pnr: $* is in neither LAYOUT_UNITS nor LAYOUT_OWN_UNITS"; exit 1)
 	@rm -rf $(LAYOUT_OUT)/$*/synth $(LAYOUT_OUT)/$*/equiv $(LAYOUT_OUT)/$*/reset
 	@mkdir -p $(LAYOUT_OUT)/$*/synth $(LAYOUT_OUT)/$*/equiv/in
 	gatesyn --top $* -G Cfg=$(call layout_cfg,$*) $(foreach lib,$(LAYOUT_SLOW_LIBS) $(LAYOUT_MACRO_LIBS),--lib $(lib)) \
@@ -102,7 +107,7 @@ TOP_RATE_CYCLES ?= 20000
 .PHONY: pnr-top pnr-top-synth pnr-top-reset pnr-top-rate pnr-top-test pnr-top-record pnr-top-replay-rtl \
   pnr-top-replay
 pnr-top:
-	$(MAKE) --no-print-directory -k -f tools/pnr.mk pnr-top-synth pnr-top-reset pnr-top-rate pnr-top-record \
+	$(MAKE) -j1 --no-print-directory -k -f tools/pnr.mk pnr-top-synth pnr-top-reset pnr-top-rate pnr-top-record \
 	  pnr-top-replay-rtl pnr-top-replay BUILD=$(BUILD)
 
 pnr-top-synth:
