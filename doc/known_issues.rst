@@ -62,30 +62,33 @@ Targets not met
    * - skipped rotation pairs
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
        exchange of the odd-even ordering travels with its data.
-   * - layout of the other units and of the top
-     - ``make pnr LAYOUT_CORES=4`` was run once after the minimum port delays moved to the reference flop, over
-       every unit of the layout build but ysr_dma and ysr_jacobi, which are laid out by their own targets. Six
-       units passed every check (ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched, ysr_compound, ysr_regs and
-       ysr_bf_datapath). The run was stopped after 58 minutes in the placement of ysr_delay_gen, because the shared
-       machine ran the layout flow several times slower than before (ysr_bf_datapath 19.5 minutes against 3.1) and
-       ysr_pd could not have been finished in the time left. ysr_delay_gen, ysr_rf_store and ysr_pd keep their
-       layouts under the earlier port constraints. ysr_gram was laid out after the run by its own target on the
-       same RTL, and passes every check. ``make pnr`` has not been run to its end, and ysr_svd and ``ysr_top`` are not laid out
-       whole.
+   * - layout of the units and of the top
+     - ``make pnr LAYOUT_CORES=3 -j2`` was run to its end on the present RTL over every unit of the layout build
+       but ysr_eigensolver, which is laid out by its own target. Ten units pass every check. ysr_pd misses setup
+       (see its own row). ysr_svd and ``ysr_top`` are not laid out whole, and ``make pnr-top`` has not been run on
+       the present RTL.
+   * - setup of ysr_pd
+     - In ``make pnr`` the layout of ysr_pd misses setup at WC by 56.8 ps, from the input ``adaptive`` to the
+       output ``image_beat``, with 514 endpoints that miss. The job's record setting picks the owner of the image
+       stream in the same cycle and steers every bit of the beat from a port to a port. Taking it into a register
+       at the start of the image stream would remove the path (timing chapter, section Layouts that miss).
    * - hold buffers of the unit layouts
-     - The target is a share under 5% of the cells of every unit. ysr_rf_ingress has 512 hold buffers (6.0%), each
-       between two registers joined by one inverter, where the skew between leaves of the tree and the 20 ps hold
-       uncertainty exceed the delay of the flop (``make pnr``). ysr_gram has 1,819 (0.5%) against 28,840 before
-       (``make -f tools/pnr.mk pnr-unit-ysr_gram``). ysr_dma (16,224, 9.7%), ysr_pd (113,243 in its second run) and
-       ysr_jacobi (92,052, 12.2%) have not been laid out since the port change, and the hold buffers of
-       ysr_delay_gen and ysr_rf_store have not been counted (timing chapter, section Layout results).
+     - The target is a share under 5% of the cells of every unit. ysr_rf_ingress has 512 hold buffers (6.0%),
+       each between a bit of ``beat_data`` and the same bit of ``wr_data``, two registers joined by one
+       inverter. These paths meet hold before repair with 0.8 ps to spare and are padded for the repair margin
+       of 10 ps, with a skew of 1.6 ps in the tree. Two settings of the tree's sink clusters gave 512 and 513,
+       and the best figure stays 512 (``make -f tools/pnr.mk pnr-unit-ysr_rf_ingress``). ysr_rf_store has 1,479
+       (5.2%), on its write data ports into the macros, because the skew between its macros and the register
+       that the minimum port delays refer to exceeds the 50 ps minimum delay (``make pnr``). The other units
+       of ``make pnr`` have 0.0% to 2.0% (timing chapter, section Layout results).
    * - layout of ysr_jacobi
      - The last layout of the unit alone (``make -f tools/pnr.mk pnr-unit-ysr_jacobi``), at 4 lanes, was routed
        with no violation and equal to its RTL, but missed setup by 152.3 ps at WC through the read crossbar, the
        recovery of ``rst_n`` into the per-bank flags by 81.3 ps and hold by 3.5 ps at BC on an output of
        ``a_req``. The read word of each bank is now registered and the flags are reset from a synchronized
        copy, and the unit alone has not been laid out since. Its 27,726 port bits need a core utilization of
-       30% with pins on every track, and its store ports are laid out as internal nets in ysr_eigensolver.
+       30% with pins on every track, and its store ports are laid out as internal nets in ysr_eigensolver, so
+       ``make pnr`` leaves ysr_jacobi out.
    * - layout of ysr_eigensolver
      - The first run (``make -f tools/pnr.mk pnr-unit-ysr_eigensolver LAYOUT_CORES=4``) was stopped for lack
        of time in global routing, so routing, the equivalence check and the reset check have no result. After
@@ -94,7 +97,8 @@ Targets not met
        figure, after clock tree synthesis, is -377.4 ps at WC with 21,297 endpoints that miss, and no hold
        violation after 11,459 hold buffers. The Gram and projection ports reach the 64 banks through the
        reversal and the bank decode in one cycle, and need a pipeline of their own, which adds to their read
-       latency (timing chapter, section Layouts that miss). The second attempt has not been made.
+       latency (timing chapter, section Layouts that miss). A second attempt, on changed RTL, is laid out by its
+       own target apart from ``make pnr`` and has no recorded result yet.
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The

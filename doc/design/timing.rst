@@ -556,21 +556,16 @@ the cells, but a share above the target does not fail the unit.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives the last routed run of each unit that met every condition of routing and timing. ysr_rf_ingress,
-ysr_fire_sched, ysr_svd_sched, ysr_regs, ysr_bf_datapath and ysr_compound come from the run of ``make pnr``
-described below, with the minimum port delays at the reference flop, and ysr_gram from its own target after that
-run (``make -f tools/pnr.mk pnr-unit-ysr_gram LAYOUT_CORES=4``) on the same RTL. The other rows were laid out
-before that change, each by its own target, and their hold buffers (marked with an asterisk) were added under the
-earlier port constraints. ysr_rf_store and ysr_pd were run by ``make -f tools/pnr.mk pnr-unit-UNIT
-LAYOUT_CORES=3``, ysr_pd on the RTL with the reconstruction and the velocity unit, and ysr_dma by ``make -f
-tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4`` on the RTL with the shared intake and the cutoff record, under the
-earlier port constraints. ysr_delay_gen comes from the earlier run of ``make pnr``. The hold buffers of ysr_pd are
-from its second run, and the others were not counted. ysr_jacobi is routed but misses timing, and
-the first run of ysr_eigensolver was stopped in global routing (section Layouts that miss). Cells are standard cells after repair
+The table gives the run of ``make pnr BUILD=build LAYOUT_CORES=3 -j2`` on the RTL of commit 436d1d3, with
+``LAYOUT_UNITS`` set to every unit of its default list but ysr_eigensolver, which is laid out by its own target
+after a change to its RTL that was not part of this run. Every unit of the run was routed with no open net and no
+DRC violation. Ten units met every condition of routing and timing, and ysr_pd misses setup at WC by 56.8 ps on
+a path from an input port to an output port (section Layouts that miss). Cells are standard cells after repair
 (port and hold buffers included, fillers, taps and decaps left out). Hold buffers are the cells that hold repair
-added, with their share of the cells, and the target for every unit is a share under 5%. Area is the standard-cell
-area and the die area in square micrometres. Slack is in picoseconds after extraction of the routed layout. The run
-time is that of the layout flow from floorplan to final report, on three or four cores of a shared machine.
+added, with their share of the cells, and the target for every unit is a share under 5%. Area is the
+standard-cell area and the die area in square micrometres. Slack is in picoseconds after extraction of the
+routed layout. The run time is that of the layout flow from floorplan to final report, on three cores of a
+shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -588,54 +583,30 @@ time is that of the layout flow from floorplan to final report, on three or four
      - DRC
      - nets routed
      - minutes
-   * - ysr_rf_ingress
-     - 8,530
-     - 512 (6.0%)
-     - 0
-     - 818 / 1,671
-     - +141.4
-     - +12.7
-     - +609.0
-     - +10.7
-     - 0
-     - 6,217
-     - 2.9
-   * - ysr_fire_sched
-     - 6,711
-     - 8 (0.1%)
-     - 0
-     - 676 / 1,598
-     - +96.5
+   * - ysr_pd
+     - 962,081
+     - 11,190 (1.2%)
+     - 96
+     - 91,188 / 221,370
+     - -56.8
+     - +15.3
+     - +164.3
      - +10.1
-     - +592.9
-     - +16.0
      - 0
-     - 4,747
-     - 5.0
-   * - ysr_svd_sched
-     - 7,569
-     - 0 (0.0%)
+     - 644,848
+     - 54.1
+   * - ysr_gram
+     - 350,966
+     - 2,637 (0.8%)
+     - 32
+     - 33,396 / 91,390
+     - +70.1
+     - +9.4
+     - +204.3
+     - +22.7
      - 0
-     - 692 / 1,568
-     - +155.1
-     - +16.4
-     - +539.8
-     - +35.4
-     - 0
-     - 5,438
-     - 3.8
-   * - ysr_regs
-     - 37,574
-     - 6 (0.0%)
-     - 0
-     - 3,671 / 7,676
-     - +230.1
-     - +14.1
-     - +458.2
-     - +23.9
-     - 0
-     - 24,853
-     - 4.2
+     - 259,198
+     - 22.4
    * - ysr_bf_datapath
      - 191,637
      - 3,879 (2.0%)
@@ -647,55 +618,43 @@ time is that of the layout flow from floorplan to final report, on three or four
      - +18.3
      - 0
      - 143,369
-     - 19.5
-   * - ysr_dma
-     - 165,460
-     - not counted*
-     - 0
-     - 16,499 / 30,822
-     - +113.5
-     - +11.2
-     - +309.8
-     - +28.5
-     - 0
-     - 117,263
-     - 6.2
+     - 9.7
    * - ysr_delay_gen
-     - 274,190
-     - not counted*
+     - 268,204
+     - 1,320 (0.5%)
      - 0
-     - 26,832 / 53,795
-     - +132.6
-     - +8.6
-     - +776.9
-     - +28.5
+     - 26,351 / 53,795
+     - +143.8
+     - +9.3
+     - +767.2
+     - +28.8
      - 0
-     - 193,629
-     - 5.3
-   * - ysr_rf_store
-     - 34,343
-     - not counted*
-     - 96
-     - 1,775 / 77,858
-     - +224.7
-     - +16.6
-     - +503.7
-     - +23.1
+     - 187,754
+     - 12.3
+   * - ysr_dma
+     - 149,166
+     - 115 (0.1%)
      - 0
-     - 16,672
-     - 1.6
-   * - ysr_pd
-     - 1,068,326
-     - 113,243 (10.6%)*
-     - 96
-     - 97,944 / 215,345
-     - +33.8
-     - +12.5
-     - +219.3
-     - +15.8
+     - 15,140 / 30,822
+     - +149.7
+     - +10.9
+     - +334.6
+     - +23.8
      - 0
-     - 749,176
-     - 20.9
+     - 100,403
+     - 6.4
+   * - ysr_regs
+     - 40,623
+     - 2 (0.0%)
+     - 0
+     - 3,936 / 8,229
+     - +151.8
+     - +14.1
+     - +470.6
+     - +24.7
+     - 0
+     - 26,876
+     - 2.1
    * - ysr_compound
      - 22,146
      - 247 (1.1%)
@@ -707,43 +666,112 @@ time is that of the layout flow from floorplan to final report, on three or four
      - +24.6
      - 0
      - 13,224
-     - 3.9
-   * - ysr_gram
-     - 345,258
-     - 1,819 (0.5%)
-     - 32
-     - 33,133 / 91,255
-     - +49.4
-     - +9.4
-     - +205.9
-     - +19.4
+     - 1.8
+   * - ysr_rf_store
+     - 28,228
+     - 1,479 (5.2%)
+     - 96
+     - 1,336 / 77,858
+     - +198.5
+     - +15.7
+     - +450.8
+     - +16.1
      - 0
-     - 256,832
-     - 31.8
+     - 11,517
+     - 2.5
+   * - ysr_svd_sched
+     - 8,302
+     - 0 (0.0%)
+     - 0
+     - 769 / 1,703
+     - +178.4
+     - +14.9
+     - +528.3
+     - +32.5
+     - 0
+     - 6,155
+     - 1.7
+   * - ysr_fire_sched
+     - 6,711
+     - 8 (0.1%)
+     - 0
+     - 676 / 1,598
+     - +96.5
+     - +10.1
+     - +592.9
+     - +16.0
+     - 0
+     - 4,747
+     - 1.6
+   * - ysr_rf_ingress
+     - 8,530
+     - 512 (6.0%)
+     - 0
+     - 818 / 1,671
+     - +141.4
+     - +12.7
+     - +609.0
+     - +10.7
+     - 0
+     - 6,217
+     - 1.5
 
-``make pnr LAYOUT_CORES=4`` was run once after the port change, with ``LAYOUT_UNITS`` set to every unit of the
-layout build but ysr_dma and ysr_jacobi, which are laid out by their own targets. Every unit of the run came from
-the RTL of commit 5ac4dc8. ysr_rf_ingress, ysr_fire_sched, ysr_svd_sched, ysr_compound, ysr_regs and
-ysr_bf_datapath each passed routing, timing, the equivalence check and the reset check. The run was stopped after
-58 minutes in the placement of ysr_delay_gen, because the machine was shared by many other jobs and the layout flow
-ran several times slower than before (19.5 minutes for ysr_bf_datapath against 3.1), so ysr_pd could not have been
-finished in the time left. ysr_delay_gen, ysr_rf_store, ysr_gram and ysr_pd were therefore not reached in it.
-ysr_gram was then laid out alone by its own target on the same RTL (end of section Layouts that miss). The earlier
-run of ``make pnr``, under the earlier port constraints, was stopped after 23.5 minutes in the synthesis of
-ysr_gram, and ``make pnr`` has not yet been run to its end. ysr_eigensolver, now last in the list, took 118
-minutes without finishing global routing on a shared machine (section Layouts that miss).
+The run took 71 minutes with two units at a time. The memory in use on the machine, other jobs included, was
+at most 13 GB whenever it was read during the run. ysr_pd took 65 minutes for its whole target (54 minutes of
+layout flow at a peak of 7.8 GB and 7 minutes of equivalence check), ysr_gram 28, ysr_delay_gen 16,
+ysr_bf_datapath 12 and ysr_dma 8, and each of the other units 3 minutes or less.
 
-Of the six units of the run, only ysr_rf_ingress misses the target for hold buffers, with 512 (6.0%). Each of
-its buffers sits between a bit of ``beat_data`` and the same bit of ``wr_data``, two registers joined by one
-inverter, where the
-skew between two leaves of the tree and the 20 ps hold uncertainty exceed the delay of the flop and the
-inverter. None of them is on a port. The unit had 9,806 cells under the earlier port constraints and has 8,530
-now, and ysr_bf_datapath went from 200,081 to 191,637.
+ysr_jacobi is no longer in the default list of ``make pnr``. ysr_eigensolver lays out the solver together with
+its store, so the 27,726 store port bits of ysr_jacobi are internal nets there, while a layout of ysr_jacobi
+alone needs a die sized for those ports (section Layouts that miss). It keeps a target of its own (``make -f tools/pnr.mk
+pnr-unit-ysr_jacobi``) and has not been laid out on this RTL. The default list now starts with the units that
+take longest, so that a run with two units at a time ends soonest. Each unit's synthesis, layout, checks,
+equivalence check and reset check still run one after another.
 
-A unit's target, with synthesis, the equivalence check and the reset check, took from about half a minute
-(ysr_rf_ingress, ysr_fire_sched) to 38 minutes (ysr_pd), of which the equivalence check took 15. ysr_svd_sched
-took 1.2 minutes, ysr_compound about 3 minutes and ysr_dma 4.4 minutes. The routed netlist of each unit was
-checked as follows.
+Two units miss the target for hold buffers. ysr_rf_ingress has 512 (6.0%), each between a bit of
+``beat_data`` and the same bit of ``wr_data``, two registers joined by one inverter. The clock tree of the unit
+has a skew of 1.6 ps after clock tree synthesis, and before repair these paths meet hold with 0.8 ps to spare
+against the 20 ps uncertainty. The buffers are added for the repair margin of 10 ps, which ``pnr/config.mk``
+sets to cover the step from estimated to extracted wires, not for skew, so no setting of the tree can remove
+them. Two settings of the sink clusters were tried on the unit alone
+(``make -f tools/pnr.mk pnr-unit-ysr_rf_ingress LAYOUT_CORES=2`` with the flow variables
+``CTS_CLUSTER_SIZE`` and ``CTS_CLUSTER_DIAMETER``), and ``pnr/config.mk`` was left unchanged.
+
+.. list-table:: clock tree settings tried on ysr_rf_ingress
+   :header-rows: 1
+   :widths: 34 16 20 30
+
+   * - sink clusters
+     - skew
+     - hold before repair
+     - hold buffers
+   * - flow default
+     - 1.6 ps
+     - +0.8 ps
+     - 512 (6.0%)
+   * - 40 sinks, 100 um
+     - 1.3 ps
+     - +1.3 ps
+     - 512 (6.0%)
+   * - 10 sinks, 15 um
+     - 3.5 ps
+     - -0.1 ps
+     - 513 (5.9%)
+
+Each of the three layouts passed every other check. A layout with fewer of these buffers needs more delay
+between the two registers in the RTL or a smaller repair margin, and neither was tried.
+
+ysr_rf_store has 1,479 hold buffers (5.2%). Its 96 macros spread its 357 registers over a die of 77,858
+square micrometres, and the clock tree reaches its sinks between 245.5 and 539.1 ps at WC after clock tree
+synthesis. The minimum input delays are referred to one register, so the write data ports into the macros see
+the skew between that register and the macros, which is larger than the 50 ps minimum delay meant to cover it.
+Before repair, hold missed by 50.6 ps into the write data of a macro, and hold at BC is now tightest from the port
+``wr_data`` into a macro, with 15.7 ps to spare. The other nine units stay between 0.0% and 2.0%. ysr_pd has
+11,190 hold buffers (1.2%), against 113,243 in its last layout under the earlier port constraints, and ysr_dma
+115 (0.1%) against 16,224.
+
+A unit's target, with synthesis, the equivalence check and the reset check, took from under 2 minutes
+(ysr_rf_ingress, ysr_fire_sched) to 65 minutes (ysr_pd). The routed netlist of each unit was checked as follows.
 
 .. list-table:: checks of the routed netlists
    :header-rows: 1
@@ -752,42 +780,39 @@ checked as follows.
    * - unit
      - equivalence
      - reset from X
-   * - ysr_rf_ingress
+   * - ysr_pd
      - equal
      - pass
-   * - ysr_fire_sched
-     - equal
-     - pass
-   * - ysr_svd_sched
-     - equal
-     - pass, with ``job_filter``, ``job_tail``, ``image_start_velocity`` and ``filt_start_frames`` listed as
-       data (the run failed on all four)
-   * - ysr_regs
+   * - ysr_gram
      - equal
      - pass
    * - ysr_bf_datapath
      - equal
      - pass
+   * - ysr_delay_gen
+     - equal
+     - pass
    * - ysr_dma
      - equal
      - pass
-   * - ysr_delay_gen
+   * - ysr_regs
+     - equal
+     - pass
+   * - ysr_compound
      - equal
      - pass
    * - ysr_rf_store
      - equal
-     - pass, with ``rd_even`` and ``rd_odd`` listed as data (the first run failed on both)
-   * - ysr_pd
+     - pass
+   * - ysr_svd_sched
      - equal
-     - pass, with ``image_beat``, ``p_rd_col_a``, ``p_rd_col_b``, ``filt_beat`` and ``coef_row`` listed as
-       data (each port failed the first run that had it)
-   * - ysr_compound
+     - pass, with ``image_start_record_beats`` listed as data (the run failed on it)
+   * - ysr_fire_sched
      - equal
      - pass
-   * - ysr_gram
+   * - ysr_rf_ingress
      - equal
-     - pass, with ``g_wr_data`` and ``proj_acc`` listed as data (the first run of the 16-pixel build failed on
-       both)
+     - pass
 
 The equivalence check proves the routed netlist of every unit equal to its RTL (registers free to be merged or
 moved, and an x of the RTL, from a read past the end of an array, taken as any value).
@@ -803,9 +828,12 @@ and the wires of the full-size block are not covered by this build.
 ysr_dma was laid out twice with the filtered program and stream, and both runs pass. The first, before the
 pipelining of its late paths, gave 163,339 cells and met setup with 38.1 ps to spare at WC, from the
 ``grid_cols`` port through the product of a context's columns and rows into its pixel count (``pixels[1][17]``),
-and hold with 10.8 ps at BC. The second, whose figures the table gives, has 88,834 cells after synthesis, 24,356
-of them registers, and the flow adds 16,224 hold buffers. Its latest path at WC runs from ``rst_n`` to the output
-``frame_ready``. The unit grew from 118,047 cells before the filtered stream.
+and hold with 10.8 ps at BC. The second, under the earlier port constraints, had 88,834 cells after synthesis,
+24,356 of them registers, and the flow added 16,224 hold buffers. Its latest path at WC ran from ``rst_n`` to the
+output ``frame_ready``. The unit grew from 118,047 cells before the filtered stream. In ``make pnr``, on the RTL
+with the shared intake and the cutoff record, the synthesis step gives 88,353 cells, 24,124 of them registers,
+the flow adds 115 hold buffers, and the latest path at WC runs from the input ``filt_abort_ctx`` to the output
+``filt_ready``.
 
 ysr_rf_store holds 96 fakeram7_256x32 macros, an even and an odd bank for each of the 16 channels in each of
 the 3 slots. They take 33,708 of the 77,858 square micrometres of its die.
@@ -863,12 +891,12 @@ clock tree has 8 levels and a latency of 443 to 460 ps at WC after clock tree sy
 to 576 ps in the first run, and the flow adds 113,243 hold buffers. The layout flow took 21.0 minutes at a peak of
 8.0 GB.
 
-After the filter shift moved into the coefficient conversion and the run clear came to wait for the tile's
-block, ysr_pd was laid out a third time with the same settings and ysr_svd_sched once more, each by its own
-target. Both pass every check and give the figures of the results table, and both routed netlists are equal to
-their RTL. The latest path of ysr_pd at WC now runs from the read pointer of the filtered beat queue to the
-``filt_beat`` port (+33.8 ps), and the whole target took 25.6 minutes. ysr_svd_sched has its latest path from
-``run_set`` into the ready count of a context.
+After the filter shift moved into the coefficient conversion and the run clear came to wait for the tile's block,
+ysr_pd was laid out a third time with the same settings and ysr_svd_sched once more, each by its own target. Both
+passed every check, and both routed netlists were equal to their RTL. The results table gave their figures until
+the run of ``make pnr`` above, in which ysr_pd misses setup (section Layouts that miss). The latest path of ysr_pd
+at WC then ran from the read pointer of the filtered beat queue to the ``filt_beat`` port (+33.8 ps), and the whole
+target took 25.6 minutes. ysr_svd_sched had its latest path from ``run_set`` into the ready count of a context.
 
 The virtual clock of the ports takes one latency for both corners, the early one from the tree at BC and the late
 one from the tree at WC, so hold repair pads an input that enters a register directly by the difference at WC. In
@@ -921,7 +949,7 @@ Each routed netlist is simulated with the platform's cell models and without tim
 with ``rst_n`` low for 10 clock cycles and every other input at 0, and then two cycles out of reset. Every
 output must then be known, except the data outputs listed in ``pnr/reset_data_outputs.txt``, each of which is
 qualified by a valid signal that is known. The SRAM macros are simulated by the behavioural models in
-``pnr/macro_models.sv``. Every unit of the table passes, and so does ysr_jacobi.
+``pnr/macro_models.sv``. Every unit of the table passes, and so did ysr_jacobi in its last layout.
 
 ysr_rf_store has no valid output of its own. Its read data (``rd_even``, ``rd_odd``) come from macros that hold
 X until written, and the beamforming lanes take them only under the valid bit of their ``lane_ctl``, so both
@@ -942,15 +970,56 @@ listed after the first run of the 16-pixel build failed on them, and the run in 
 ysr_svd_sched failed on four outputs that came with the reconstruction. ``image_start_velocity`` and
 ``filt_start_frames`` are qualified by ``image_start_valid`` and ``filt_start_valid``, and ``job_tail`` is
 compared only with the pixels of a job's last tile. ``job_filter``, the filter settings of the selected job,
-had no reset then, like the other job fields, and it is read outside a start. It is now reset, and the reset
-check has not been run on a netlist with that change. ysr_gram takes it at ``gram_start``,
-and ysr_pd reads it beside the valid of a reconstruction beat or an image beat, and in ``recon_tile_ready``
-beside the velocity unit's ``tile_ready``, which is 1 after reset. The four ports were listed and the check
-was run again on the same routed netlist (``make -f tools/pnr.mk pnr-reset-ysr_svd_sched``), which then
-passes.
+had no reset then, like the other job fields, and it is read outside a start. ysr_gram takes it at
+``gram_start``, and ysr_pd reads it beside the valid of a reconstruction beat or an image beat, and in
+``recon_tile_ready`` beside the velocity unit's ``tile_ready``, which is 1 after reset. The four ports were
+listed and the check was run again on the same routed netlist (``make -f tools/pnr.mk
+pnr-reset-ysr_svd_sched``), which then passed. ``job_filter`` is now reset and no longer listed, and in
+``make pnr`` it is known after reset.
+
+In ``make pnr`` the unit failed on ``image_start_record_beats`` (bits 5 to 2), the record length of the adaptive
+cutoffs. It is a field of the image start, and the DMA engine takes it into its record pages only under
+``image_start_valid``, which is known after reset. The port was listed as data and the check was run again on the
+same routed netlist (``make -f tools/pnr.mk pnr-reset-ysr_svd_sched``), which then passes.
 
 Layouts that miss
 ~~~~~~~~~~~~~~~~~
+
+ysr_pd misses setup at WC in ``make pnr`` on the RTL with the adaptive cutoffs. The layout is routed with no
+violation, meets hold at both corners, is equal to its RTL and passes the reset check, but 514 endpoints miss
+setup at WC, with a total of -17,551 ps. The worst three paths all run from the input ``adaptive`` to bits of
+the output ``image_beat`` (-56.8 ps into bit 400), and the worst path between registers meets with 19.6 ps to
+spare in the velocity unit (``s0_before`` to ``s1_bc``). The repair after global routing ended with 4.0 ps to
+spare on ``image_beat`` by its estimate, and extraction took that away.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - ysr_pd, ``make pnr``
+   * - cells after synthesis, registers
+     - 518,957, 116,722 (estimate meets the clock with 13 ps to spare)
+   * - cells after repair, hold buffers among them
+     - 962,081, 11,190
+   * - area (cells / die)
+     - 91,188 / 221,370
+   * - nets routed, open, DRC
+     - 644,848, 0, 0
+   * - setup WC
+     - -56.8, from the input ``adaptive`` to the output ``image_beat[400]``
+   * - hold BC
+     - +15.3, between two accumulators of the velocity unit (``acc_q``)
+   * - setup BC, hold WC
+     - +164.3, +10.1
+   * - layout flow, whole target
+     - 54.1 minutes at a peak of 7.8 GB, 65.3 minutes
+
+``adaptive`` is the record setting of the job (``record_on`` of ysr_pd_image), and it picks the owner of the
+image stream in the same cycle, so it steers the select of every bit of ``image_beat`` from a port to a port.
+The two port delays of 500 ps leave this path about 400 ps of the cycle at WC, less than it takes to fan the
+select out to 517 bits. The setting is constant during a job, so it can be taken into a register of ysr_pd at
+the start of the image stream, which removes the path from port to port.
 
 ysr_jacobi was laid out a third time, on the RTL with 4 rotation lanes, by ``make -f tools/pnr.mk
 pnr-unit-ysr_jacobi LAYOUT_CORES=4``. It is routed with no violation, the equivalence check proves it equal to
@@ -1122,14 +1191,18 @@ the output ``proj_acc``, and hold at BC is tightest into the write data of a til
 took 11.5 minutes at a peak of 3.7 GB, and the whole target 15 minutes.
 
 A third run, on the RTL with the split Gram write-back and the accumulator stage and with the minimum port delays
-at the reference flop, gives the figures of the layout results table. Its synthesis step gives 201,267 cells, of
-which 29,073 are registers, in 39,757.3 square micrometres, and meets the clock with 3 ps to spare by its estimate.
-The flow adds 1,819 hold buffers (0.5% of the cells), against 28,840 in the second run, and 351 of them at clock
-tree synthesis. The latest path at WC runs from a pixel operand into a low partial product of stage 1 (``s0_xr`` to
-``s1_low``), and hold at BC is tightest from the low half of the write-back into the Gram write data
-(``rmw_low_im`` to ``g_wr_data``). The layout flow took 31.8 minutes at a peak of 3.6 GB on a machine loaded well
-beyond its cores. The routed netlist is equal to its RTL and leaves reset with every output known but ``g_wr_data``
-and ``proj_acc``, which are listed as data. The whole target took 40 minutes, with 6.3 GB in its largest step.
+at the reference flop, gave the figures of the layout results table before the run of ``make pnr`` above. Its
+synthesis step gives 201,267 cells, of which 29,073 are registers, in 39,757.3 square micrometres, and meets the
+clock with 3 ps to spare by its estimate. The flow adds 1,819 hold buffers (0.5% of the cells), against 28,840 in
+the second run, and 351 of them at clock tree synthesis. The latest path at WC runs from a pixel operand into a low
+partial product of stage 1 (``s0_xr`` to ``s1_low``), and hold at BC is tightest from the low half of the
+write-back into the Gram write data (``rmw_low_im`` to ``g_wr_data``). The layout flow took 31.8 minutes at a peak
+of 3.6 GB on a machine loaded well beyond its cores. The routed netlist is equal to its RTL and leaves reset with
+every output known but ``g_wr_data`` and ``proj_acc``, which are listed as data. The whole target took 40 minutes,
+with 6.3 GB in its largest step. In ``make pnr`` the synthesis step gives 201,735 cells and meets the clock with 20
+ps to spare by its estimate, the flow adds 2,637 hold buffers (0.8%), and the latest path at WC runs from a pixel
+operand into a low partial product of stage 1 (``s0_xi`` to ``s1_low``, +70.1 ps). The layout flow took 22.4
+minutes at a peak of 3.5 GB.
 
 Netlist of the reduced top
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
