@@ -78,8 +78,9 @@ Targets not met
        inverter. These paths meet hold before repair with 0.8 ps to spare and are padded for the repair margin
        of 10 ps, with a skew of 1.6 ps in the tree. Two settings of the tree's sink clusters gave 512 and 513,
        and the best figure stays 512 (``make -f tools/pnr.mk pnr-unit-ysr_rf_ingress``). ysr_rf_store has 1,479
-       (5.2%), on its write data ports into the macros, because the skew between its macros and the register
-       that the minimum port delays refer to exceeds the 50 ps minimum delay (``make pnr``). The other units
+       (5.2%), on its write data port into the macros, because the 50 ps minimum input delay falls short of the
+       macros' 50 ps hold time together with their clock skew against the register that the minimum port
+       delays refer to (``make pnr``). The other units
        of ``make pnr`` have 0.0% to 2.0% (timing chapter, section Layout results).
    * - layout of ysr_jacobi
      - The last layout of the unit alone (``make -f tools/pnr.mk pnr-unit-ysr_jacobi``), at 4 lanes, was routed

@@ -761,14 +761,14 @@ them. Two settings of the sink clusters were tried on the unit alone
 Each of the three layouts passed every other check. A layout with fewer of these buffers needs more delay
 between the two registers in the RTL or a smaller repair margin, and neither was tried.
 
-ysr_rf_store has 1,479 hold buffers (5.2%). Its 96 macros spread its 357 registers over a die of 77,858
-square micrometres, and the clock tree reaches its sinks between 245.5 and 539.1 ps at WC after clock tree
-synthesis. The minimum input delays are referred to one register, so the write data ports into the macros see
-the skew between that register and the macros, which is larger than the 50 ps minimum delay meant to cover it.
-Before repair, hold missed by 50.6 ps into the write data of a macro, and hold at BC is now tightest from the port
-``wr_data`` into a macro, with 15.7 ps to spare. The other nine units stay between 0.0% and 2.0%. ysr_pd has
-11,190 hold buffers (1.2%), against 113,243 in its last layout under the earlier port constraints, and ysr_dma
-115 (0.1%) against 16,224.
+ysr_rf_store has 1,479 hold buffers (5.2%). Its port ``wr_data`` goes straight into the write data of its 96
+macros, whose hold time is 50 ps. The macros are spread over a die of 77,858 square micrometres, and the clock tree
+reaches its sinks between 245.5 and 539.1 ps at WC after clock tree synthesis. On the tightest path the macro takes
+the clock 34.9 ps after the register that the minimum input delays refer to, at BC, so the 50 ps minimum input
+delay falls short of the hold time, that skew and the 20 ps uncertainty together. Before repair, hold missed by
+50.6 ps into the write data of a macro, and after repair hold at BC is tightest from ``wr_data`` into a macro, with
+15.7 ps to spare. The other nine units stay between 0.0% and 2.0%. ysr_pd has 11,190 hold buffers (1.2%), against
+113,243 in its last layout under the earlier port constraints, and ysr_dma 115 (0.1%) against 16,224.
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from under 2 minutes
 (ysr_rf_ingress, ysr_fire_sched) to 65 minutes (ysr_pd). The routed netlist of each unit was checked as follows.
