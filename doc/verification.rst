@@ -1737,8 +1737,12 @@ taken from a ``make test`` of this version, in which every top-level test and ev
 testbench logged its cycles, and for the unit testbenches from ``dv/run.py`` on the same version. With the
 watchdogs, the 25 unit suites of ``make test`` pass (``dv/run.py`` with those suites and ``--jobs 2``,
 809 s), and ``dv/run.py svd svd_filtered svd_cutoff_smoke --jobs 2`` passes apart from the known failure
-FilteredSmallGridTest (820 s). ``svd_fairness`` and the top-level suites have not been run with their new
-limits.
+FilteredSmallGridTest (820 s). On the plain build, ``dv/run.py top --jobs 2`` passes all 39 tests (256 s),
+and each test logged the cycles it took in ``make test``. ``dv/run.py top_multi top_targets_ci
+top_targets_faults top_random_faults --jobs 2`` passes every test but FilteredKillPhases (637 s), which ran
+its full 58,076 cycles and failed its check of the bus requests of the killed context (one read at cycle
+22,113 after the kill in the projection), as it did in that ``make test``. ``svd_fairness``, ``top_cutoff``
+and the slow suites have not been run with the new limits.
 
 The slow suites were run by name on earlier versions. FairnessSvd and FairnessSvdFiltered of ``top_targets``
 and the suite ``top_isolation_backlog`` passed on the design before the filter shift moved into the coefficient
