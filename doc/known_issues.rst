@@ -51,11 +51,10 @@ Targets not met
    * - item
      - reason and best figure
    * - full-size Jacobi sweep
-     - A steady sweep at N = 200 took about 510 k cycles (521,232 for the first, with conversion and copies)
-       against a budget of 497.5 k, measured by the slow ``jacobi_slow`` suite (``dv/run.py jacobi_slow``)
-       before the registered read word and the direct feed of the parameter unit. The suite has not been run
-       since, because no shared slot for a long run was free in time, so the figure on the current RTL is not
-       measured. At N = 32 the changes cost 16 cycles in 26,424 (``dv/run.py jacobi``). The excess over the
+     - A steady sweep at N = 200 takes about 510 k cycles (521,236 for the first, with conversion and copies)
+       against a budget of 497.5 k, measured by the slow ``jacobi_slow`` suite (``dv/run.py jacobi_slow``). The
+       registered read word and the direct feed of the parameter unit added 4 cycles to that sweep and 16 cycles
+       to the 7-sweep job at N = 32, which takes 26,424 cycles (``dv/run.py jacobi``). The excess over the
        budget comes from item packing (edge items use one lane of a block unit, and some block items are partly
        empty), not from exposed step latency. The full-size SVD load is 59% at 9 sweeps and 72% at 15, inside
        the 80% limit.
@@ -155,11 +154,10 @@ Weaknesses found by reasoning
    * - item
      - reason
    * - slow suites on the present RTL
-     - The slow suites ``top_targets`` and ``top_isolation_backlog`` pass on the present RTL. The slow suites
-       ``jacobi_slow`` and ``top_layout_record`` have not been run on the RTL with the shared DMA intake, the
-       registered read word of the eigensolver, the split Gram write-back and the adaptive cutoffs, and the
-       full-size sweep figure of the eigensolver (510 k cycles) was measured before its read word was
-       registered.
+     - The slow suites ``top_targets``, ``top_isolation_backlog`` and ``jacobi_slow`` pass on the present RTL,
+       ``jacobi_slow`` before the store ports of the eigensolver were registered. ``top_layout_record`` has not
+       been run on the RTL with the shared DMA intake, the registered read word and store ports of the
+       eigensolver, the split Gram write-back and the adaptive cutoffs.
    * - fairness run with the adaptive cutoffs
      - FairnessSvdCutoff checks the shares with the pass, the scan and the record on, but its context 0 jobs
        are hardly longer than the others (1,185 SVD cycles against 1,174 to 1,180). By section Job timing of
