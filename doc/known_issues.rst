@@ -90,15 +90,13 @@ Targets not met
        30% with pins on every track, and its store ports are laid out as internal nets in ysr_eigensolver, so
        ``make pnr`` leaves ysr_jacobi out.
    * - layout of ysr_eigensolver
-     - The first run (``make -f tools/pnr.mk pnr-unit-ysr_eigensolver LAYOUT_CORES=4``) was stopped for lack
-       of time in global routing, so routing, the equivalence check and the reset check have no result. After
-       placement setup misses by 589.8 ps at WC from the projection port into the read registers of the store,
-       and by 408.9 ps between registers from the column reversal flag into the same registers. The best
-       figure, after clock tree synthesis, is -377.4 ps at WC with 21,297 endpoints that miss, and no hold
-       violation after 11,459 hold buffers. The Gram and projection ports reach the 64 banks through the
-       reversal and the bank decode in one cycle, and need a pipeline of their own, which adds to their read
-       latency (timing chapter, section Layouts that miss). A second attempt, on changed RTL, is laid out by its
-       own target apart from ``make pnr`` and has no recorded result yet.
+     - The second run (``make -f tools/pnr.mk pnr-unit-ysr_eigensolver LAYOUT_CORES=4``), on the RTL with the
+       registered store ports, is routed with no violation, meets setup at WC with 32.6 ps and hold at BC with
+       8.2 ps to spare, has 10,722 hold buffers (0.9%) and passes the reset check. Its equivalence check ends
+       undecided (exit 2), because the routed netlist holds the first stage of the solver's reset copy twice and
+       the checker's control rule finds no partner for the second stage. With the control rule off the same job
+       proves the netlists equal, without the check for glitches on clocks and clears (timing chapter, section
+       Layouts that miss).
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The

@@ -1282,7 +1282,10 @@ reciprocal square root of the parameter unit. The figures are in the layout resu
 reset and listed as data. The equivalence check ends undecided (exit 2) on its control rule. It finds no
 partner of its own in the reference for ``u_jacobi.u_bank_reset.stages[1]``, the second stage of the reset copy
 of ysr_jacobi (a ysr_sync), whose first stage the routed netlist holds twice, one copy added in layout. The
-cause has not been looked into, and the routed netlist is not shown equal to its RTL.
+same job with the control rule off, run by hand on the same netlists, proves the routed netlist equal to its RTL
+(exit 0, 21 minutes). That rule looks for pulses on clocks and clears that the reference lacks, so glitches on
+the copied reset stage are not checked. The cause of the copy has not been looked into, and the check of
+``make -f tools/pnr.mk pnr-unit-ysr_eigensolver`` still fails on it.
 
 In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
 and returns are registered before they reach the pending count of their tag, so no port reaches
