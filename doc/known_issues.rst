@@ -65,8 +65,10 @@ Targets not met
    * - layout of the units and of the top
      - ``make pnr LAYOUT_CORES=3 -j2`` was run to its end on the present RTL over every unit of the layout build
        but ysr_eigensolver, which is laid out by its own target. Ten units pass every check. ysr_pd misses setup
-       (see its own row). ysr_svd and ``ysr_top`` are not laid out whole, and ``make pnr-top`` has not been run on
-       the present RTL.
+       (see its own row). ysr_svd and ``ysr_top`` are not laid out whole. ``make pnr-top`` on the present RTL
+       failed: its synthesis ran out of memory on the shared machine, and its record of EndToEnd was overwritten
+       by FilteredEndToEnd, which the suite's test name also selects and which fails at the layout build
+       (timing chapter, section Netlist of the reduced top).
    * - setup of ysr_pd
      - In ``make pnr`` the layout of ysr_pd misses setup at WC by 56.8 ps, from the input ``adaptive`` to the
        output ``image_beat``, with 514 endpoints that miss. The job's record setting picks the owner of the image
@@ -104,7 +106,7 @@ Targets not met
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The
        netlist is checked instead by a replay of EndToEnd's ports, recorded on the RTL of the layout build,
-       which passes with no mismatch over 21,995 cycles (``make pnr-top``). It compares with the RTL at the
+       which passed with no mismatch over 21,995 cycles (``make pnr-top``) on earlier RTL. It compares with the RTL at the
        ports only, and timing is not simulated. The synthesis of the reduced top estimates a miss of 89 ps on
        a projection accumulator of the Gram multiply array, which meets when the unit is synthesized alone.
    * - run time of ``.ci/run``

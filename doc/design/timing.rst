@@ -1213,6 +1213,15 @@ this release, and every step passed. The netlist is not placed. The figures of t
 the layout build still had 16 rotation lanes, and ``make pnr-top`` has not been run with 4. On the RTL with 4
 lanes, EndToEnd at the layout build passes (``dv/run.py top_layout_record --slow``, 341 s).
 
+``make pnr-top BUILD=build`` was run once more after the last run of ``make pnr``, on the same RTL, and failed.
+Its synthesis step was stopped by the kernel for lack of memory after 3 minutes, at 12.3 GB resident, while
+another run on the shared machine held about 9 GB, so the reset check, the rate and the replay on the netlist
+have no result. In the same run ``pnr-top-record`` failed. The suite ``top_layout_record`` selects its test by
+the name ``EndToEnd``, which also selects ``FilteredEndToEnd``. EndToEnd passed (22,240 cycles by the
+testbench's count), but FilteredEndToEnd ran after it on the same build, failed after 801 ns because the run of
+context 0 was refused (cause 0x4), and left a record of only 399 cycles. ``pnr-top-replay-rtl`` replayed that
+record on the RTL with no mismatch, but found no cycle after 5,000 in which to plant a change, and failed.
+
 The synthesis step of the layout flow gives 2,494,188 cells, of which 449,631 are registers, and 249 macros
 (240 fakeram7_256x32 and 9 fakeregfile_128x64), in 448,418.0 square micrometres. It estimates that the netlist
 misses the clock by 89 ps, on the low half of a projection accumulator in ysr_mac_array (``s3_re`` to
