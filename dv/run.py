@@ -139,6 +139,10 @@ def suite_build_dir(suite, simulator, coverage, build_root):
     return build_root / (("cov_" if coverage else "") + simulator) / suite["build_name"]
 
 
+def testcase_names(testcase):
+    return [name.strip() for name in testcase.split(",") if name.strip()]
+
+
 def list_tests(suite, testcase=None):
     # the tests as cocotb finds them, full name and name, in the order of a whole-suite run
     from cocotb._decorators import Test, TestGenerator
@@ -158,10 +162,8 @@ def list_tests(suite, testcase=None):
     tests = [(test.fullname, test.name) for test in found]
     testcase = testcase or suite.get("testcase")
     if testcase:
-        # the selection of cocotb's own testcase option, which also takes names that end in the one given
-        names = [name.strip() for name in testcase.split(",") if name.strip()]
-        pattern = re.compile(r"\.(" + "|".join(rf".*{re.escape(name)}" for name in names) + ")$")
-        tests = [test for test in tests if pattern.search(test[0])]
+        # exact test names, so that EndToEnd does not also select FilteredEndToEnd
+        tests = [test for test in tests if test[1] in testcase_names(testcase)]
     return tests
 
 
@@ -194,8 +196,9 @@ def run_tests(suite, simulator, coverage, seed, build_dir, tests=None, tag=""):
     selection = {}
     if tests is not None:
         selection["test_filter"] = "^(" + "|".join(re.escape(fullname) for fullname, _ in tests) + ")$"
-    else:
-        selection["testcase"] = suite.get("testcase")
+    elif suite.get("testcase"):
+        names = testcase_names(suite["testcase"])
+        selection["test_filter"] = r"\.(" + "|".join(re.escape(name) for name in names) + ")$"
     exit_error = None
     try:
         runner.test(test_module=suite["test_module"], hdl_toplevel=suite["toplevel"], hdl_toplevel_lang="verilog",
