@@ -1621,9 +1621,9 @@ in each of these cases, and writes the report all the same:
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on this version of the design (43 runs of 31 suites).
-The unit of a file follows its name, as ``scripts/coverage.py`` lists it, and the packages include the
-functions of ``rtl/ysr_jacobi_pkg.sv``.
+The figures below were measured by ``make coverage`` in the run of ``.ci/run`` described in section Status
+(47 runs of 35 suites). The unit of a file follows its name, as ``scripts/coverage.py`` lists it, and the
+packages include the functions of ``rtl/ysr_jacobi_pkg.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -1639,8 +1639,8 @@ functions of ``rtl/ysr_jacobi_pkg.sv``.
      - 85 of 85 (100.0%)
      - 48 of 48 (100.0%)
    * - registers
-     - 317 of 317 (100.0%)
-     - 136 of 137 (99.3%)
+     - 335 of 335 (100.0%)
+     - 141 of 142 (99.3%)
    * - firing scheduler
      - 208 of 208 (100.0%)
      - 65 of 65 (100.0%)
@@ -1657,20 +1657,24 @@ functions of ``rtl/ysr_jacobi_pkg.sv``.
      - 169 of 175 (96.6%)
      - 61 of 66 (92.4%)
    * - DMA engine
-     - 1,504 of 1,509 (99.7%)
-     - 533 of 544 (98.0%)
+     - 1,446 of 1,448 (99.9%)
+     - 486 of 490 (99.2%)
    * - Jacobi eigensolver
-     - 1,150 of 1,151 (99.9%)
-     - 363 of 367 (98.9%)
+     - 1,192 of 1,193 (99.9%)
+     - 379 of 383 (99.0%)
    * - Gram, power Doppler and SVD scheduler
-     - 1,376 of 1,388 (99.1%)
-     - 479 of 490 (97.8%)
+     - 1,806 of 1,820 (99.2%)
+     - 619 of 633 (97.8%)
    * - top level
      - 48 of 48 (100.0%)
      - 4 of 4 (100.0%)
    * - whole design
-     - 6,031 of 6,062 (99.5%)
-     - 2,229 of 2,265 (98.4%)
+     - 6,463 of 6,493 (99.5%)
+     - 2,343 of 2,375 (98.7%)
+
+The files of the adaptive cutoffs are above the target on their own: ``rtl/ysr_pd_cutoff.sv`` has 214 of 216
+lines and 91 of 94 branches, and ``rtl/ysr_pd_cutoff_lag.sv`` every line and branch. The shared DMA intake
+``rtl/ysr_dma_intake.sv`` has every line and 39 of 40 branches.
 
 Every missed line and branch of the registers, the firing scheduler, the compound accumulator, the RF store
 and the common cells is either one of the arms that end in ``return`` or the power-up arm of
@@ -1684,7 +1688,7 @@ Doppler and floor enables without depth (top.cutoff.enable doppler_floor), the n
 and run clears of every context in every class, event and job phase, and the program ends and the other
 firing faults of every context. These figures were read from the cover point files of every top-level test
 of ``make test`` in a run of the design before the three tests were added, and from the files of the three
-tests. ``make coverage`` has not been run with them.
+tests. ``make coverage`` in the run of section Status reads every bin as hit.
 
 Run time
 ~~~~~~~~
