@@ -179,6 +179,12 @@ Weaknesses found by reasoning
        count and the page counters of the burst packer missed by 27 to 58 ps, each on another path, and were
        not kept (timing chapter, section Changes for timing). The layout of the final RTL (``make -f
        tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``) meets setup at WC with 113.5 ps to spare.
+   * - synthesis of ysr_svd alone
+     - ``make synth TOP=ysr_svd LIST=rtl/svd.f`` misses the clock by 217 ps, from the port ``svd_cfg`` into a
+       context's first frame in the scheduler, behind the 500 ps input delay that ``syn/ysr_svd.sdc`` gives every
+       port. In ``ysr_top`` the port is driven by registers of the register block, and the whole design meets
+       the clock. The unit was synthesized alone once on this RTL, and a register for the configuration at the
+       boundary of the SVD engine was not tried.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and
