@@ -437,6 +437,21 @@ module ysr_pd
       .image_beat(power_beat)
   );
 
+  // The stream settings are fixed for a job, so they are taken into registers here to keep the paths from the
+  // scheduler's job settings to the image beat inside one unit.
+  logic image_velocity_q;
+  logic image_record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_velocity_q <= 1'b0;
+      image_record_q <= 1'b0;
+    end else begin
+      image_velocity_q <= filter.velocity;
+      image_record_q <= adaptive;
+    end
+  end
+
   // power and velocity beats into one image stream
   ysr_pd_image #(
       .image_beat_t(image_beat_t)
@@ -446,8 +461,8 @@ module ysr_pd
       .start(power_start),
       .cancel(cancel),
       .job_ctx(job_ctx),
-      .velocity_on(filter.velocity),
-      .record_on(adaptive),
+      .velocity_on(image_velocity_q),
+      .record_on(image_record_q),
       .power_valid(power_valid),
       .power_pending(power_pending),
       .power_ready(power_ready),
@@ -479,6 +494,10 @@ module ysr_pd
   pairs_cover_selection :
   assert property (@(posedge clk) disable iff (!rst_n)
       rank_done |=> 2 * 32'(pairs) >= 32'(selected));
+
+  image_settings_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      image_valid |-> (image_velocity_q == filter.velocity) && (image_record_q == adaptive));
 `endif
 
 endmodule
