@@ -106,15 +106,6 @@ Targets not met
        which passed with no mismatch over 21,995 cycles (``make pnr-top``) on earlier RTL. It compares with the RTL at the
        ports only, and timing is not simulated. The synthesis of the reduced top estimates a miss of 89 ps on
        a projection accumulator of the Gram multiply array, which meets when the unit is synthesized alone.
-   * - run time of ``.ci/run``
-     - The limit is 60 minutes on 8 cores. The last measured run, before every test ran in its own process, took
-       98 minutes (``make test`` 60, ``make mutants`` 33). This version has not been timed, because ``make test``
-       could not run to its end on the loaded build machine. The estimate is about 40 minutes (test plan,
-       section Run time). The best measured figure is the ``svd`` suite, whose nine tests ran on its plain
-       build in 628 s with two processes (``dv/run.py svd --jobs 2``). The runner splits no further than one
-       test per process, and FairnessTest and IntermittentTest of ``svd_fairness`` took 1,677 s and 1,466 s
-       under a load of about 20 (``dv/run.py svd_fairness --jobs 2``), well past ten minutes. The time of the
-       top-level tests alone is unknown.
 
 Deviations from the plan
 ------------------------

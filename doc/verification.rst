@@ -1735,16 +1735,12 @@ whose hang in FilteredEnsembleTest of ``svd`` ran to a wait limit of 400,000 cyc
 39,600 cycles, three times the 13,200 expected, and every other planted fault that hangs stops at three times
 the measured cycles of the test or wait it hangs in.
 
-A clean ``make test`` of this version could not be timed, because other jobs kept the load of the 8-core
-machine between 20 and 35, and one compile of the instrumented ``ysr_top_tb`` with two jobs took over 25
-minutes. On its plain build the suite ``svd`` ran its nine tests in 628 s with two processes, 1,175 s summed
-over the processes, under a load of about 20 (``dv/run.py svd --jobs 2``). Its longest test, RestartTest, took
-332 s. With ``svd_filtered`` on the same build, the 15 tests took 1,206 s with two processes and 2,400 s summed
-(``dv/run.py svd svd_filtered --jobs 2``), the longest being FilteredTimingTest at 525 s and
-FilteredSyntheticTest at 367 s. On 8 otherwise idle cores a clean ``.ci/run`` is estimated at about 40 minutes: about 5 for the setup,
-``make lint``, ``make elab``, ``make coverage`` and ``make formal``, about 20 for ``make test``, whose longest
-path is the build of ``ysr_top_tb`` (about 10 minutes with four jobs) followed by the longest top-level test,
-and about 12 for ``make mutants``, which no longer waits on row 38. This is an estimate, not a measurement.
+``.ci/run`` on a clean clone of this version, with an empty HOME, took 44.4 minutes (2,665 s) on the 8-core
+build machine, while a layout run, a full-size synthesis and two other test runs shared it for most of that
+time. ``make test`` took 27 minutes (1,625 s of wall-clock time, 8,967 s summed over its processes), ``make
+formal`` 3.3 minutes and ``make mutants`` 12.7 minutes (761 s). The longest test was FairnessTest of
+``svd_fairness`` at 475 s, followed by IntermittentTest of the same suite at 377 s and RandomFaultSeed1 of
+``top_random_faults`` at 343 s, so no test process ran past ten minutes.
 
 Suites that build the same top level share one instrumented build. Instrumented modules are not inlined,
 which makes the top-level build larger than the plain one. Built alone beside one suite

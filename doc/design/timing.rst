@@ -114,11 +114,14 @@ Full-size synthesis
 -------------------
 
 ``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the present RTL,
-with the shared DMA intake, the registered read word of the eigensolver, the split Gram write-back and the
-adaptive cutoffs, the whole design has 4,785,373 cells, of which 823,728 are registers and 2,658 are macros (the
-cutoff unit's eigenvalue array adds one fakeram7_256x32). The estimate meets the clock with 5 ps to spare. The
-latest path runs in a multiplier of an eigensolver rotation lane, from the low partial product into the product
-register. The run took 24.6 minutes with three threads at a peak of 14.7 GB on a shared machine. ysr_pd and
+with the registered store ports of the eigensolver and the registered image stream settings of ysr_pd, the
+whole design has 4,744,229 cells, of which 826,257 are registers and 2,658 are macros (64 fakeram7_2048x39, 897
+fakeram7_256x32, 1,688 fakeregfile_128x64 and 9 fakeregfile_64x64). The estimate meets the clock with 21 ps to
+spare. The latest path runs in the Gram multiply array, from a high partial product of stage 1 into stage 2
+(``s1_high`` to ``s2_high_im``). The run took 21 minutes with four threads at a peak of 15.0 GB on a shared
+machine. The run before these two changes, with the shared DMA intake, the registered read word of the
+eigensolver, the split Gram write-back and the adaptive cutoffs, gave 4,785,373 cells and met the clock with
+5 ps to spare, its latest path in a multiplier of an eigensolver rotation lane. ysr_pd and
 ysr_svd_sched with the adaptive cutoffs meet the clock alone with 3 ps (487,486 cells, latest path in the
 velocity unit's accumulator) and 1 ps (13,114 cells, from the floor tree into a virtual time) to spare, and
 ysr_dma alone misses by 17 ps (section Paths that miss).
