@@ -839,6 +839,8 @@ of 108 code units (depth) and 1,088 LSB (Doppler), and at 30 dB both choose lo =
 with margins of at least 62, 1,074 and 20. Three ranks of each 50 dB job and two of each 30 dB job have a
 phase bound, and their phases are within it. In CutoffCycles the job with the extension counts 19,993
 SVD_CYCLES and the job at the recorded cutoffs 19,716, 277 more, within the 256 to 453 of section Job timing.
+With the store ports of the eigensolver registered, the same test counts 20,003 and 19,722 SVD_CYCLES, 281
+more, within 256 to 457 (``make test`` in the run of section Status).
 CutoffRandom and CutoffBesideOthers miss the NRMSE limit at a one-rank selection and are listed in the known
 issues. The jobs of FairnessSvdCutoff stop after one sweep, before the eigensolver converges, so its records
 are rerun through the decision and not compared with float64. Each record is read once its image status is
