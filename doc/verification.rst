@@ -1787,63 +1787,28 @@ clutter at 3,000 RMS and blood 50 dB below, the integer reconstruction reaches a
 float64 chain over 20 draws at 64 pixels and N = 8, -67.5 dB at 64 pixels and N = 32, and -67.7 dB at
 256 pixels with either N (test_fixed_chain_nrmse_at_ordinary_level).
 
-``make test``, ``make coverage``, ``make formal`` and ``make mutants`` were run on a clean checkout of this
-version of the design. Every suite of ``make test`` passes apart from its listed known failures, which are
-FilteredSmallGridTest of ``svd_filtered`` (the phase at 64 pixels and N = 32) and
-test_slow_w_channel_frame_image of ``dma`` on both seeds. With the filter shift at the coefficient conversion,
-the written samples of ``svd_filtered`` are within -57.3 dB (N = 8), -60.9 dB (N = 17) and -62.7 dB (N = 32)
-of float64 at the ordinary clutter level, and within -56.7 and -59.2 dB on the 64-pixel grids. Every filtered
-test of ``top``, ``top_multi`` and ``top_targets_faults`` passes, FilteredIsolationBacklog with the setup
-described in section Filtered ensemble and velocity. All 22 proofs and cover runs of ``make formal`` pass.
+``.ci/run`` was run on a clean clone of the design with an empty HOME, on the RTL with the registered store
+ports of the eigensolver, and passed (44.4 minutes, section Run time). Every suite of ``make test`` passes
+apart from its listed known failures: FilteredSmallGridTest of ``svd_filtered`` (the phase at 64 pixels and
+N = 32) and CutoffRandom and CutoffBesideOthers of ``top_cutoff`` (the NRMSE of one-rank selections at small
+eigenvalue gaps). ``make coverage`` gives 99.5% of lines and 98.7% of branches and reads every top-level cover
+bin as hit, all 22 proofs and cover runs of ``make formal`` pass, and ``make mutants`` runs 32 planted faults,
+all killed, and settles the other 6 without a run (four proved equivalent, two waived). ``make lint`` and
+``make elab`` pass.
 
-One simulator process per test in ``dv/run.py``, the wait limits of ``svd`` and ``svd_filtered`` and the
-check that the power Doppler units are idle at every Gram start came after that run. With them,
-``dv/run.py svd svd_filtered`` passes apart from the known failure FilteredSmallGridTest, and ``common_fifo``
-and ``common_skid`` pass, and so does ``svd_fairness`` (``dv/run.py svd_fairness --jobs 2``, 1,699 s). Its
-FairnessTest (408,840 cycles, 1,677 s under a load of about 20) and IntermittentTest (312,426 cycles, 1,466 s)
-are the longest single tests seen.
-``make test``, ``make coverage`` and ``make mutants`` have not been run as a whole with these changes.
-
-The top-level tests were changed after that run: the filtered tests that read their buffers after the last
-job wait for IMAGES_WRITTEN and the status words on the random-latency memory, and
-FilteredClearWhilePreviousDrains, FilteredKillWhilePreviousDrains and the random fault test were added. On
-the changed tests, ``dv/run.py top`` passed all 39 tests in 1,109 s, the two drain tests taking 19 s and 18 s.
-``dv/run.py top_random_faults`` passed in 982 s, with RandomFaultSeed1 in 510 s and RandomFaultSeed2 in 461 s of
-wall-clock time (336,595 and 269,563 cycles) on the shared build machine. Of ``top_multi``, the nine tests
-before FilteredIsolationBacklog passed, FilteredIsolationBacklog was stopped during its second run, and
-FilteredKillPhases, run by name, passed in 165 s. ``make test`` and ``make coverage`` were not run on this version.
-
-FilteredKillWhilePreviousWaitsForLimit, FilteredGramClearWhilePreviousWaitsForLimit and
-FilteredClearWhilePreviousWaitsForLimit were added after that. ``dv/run.py top --jobs 2`` then passed all 42
-tests in 271 s of wall-clock time (539 s summed over its test processes), the three new tests taking 14 to 15 s
-of simulation each. On a copy of the checkout with the fix of the abort in the previous job's last drain
-reverted, the three tests passed as well (``dv/run.py top --testcase`` with their names), while the dma unit
-test test_filtered_abort_after_last_block failed on both seeds at the testbench's check that a job's first
-block starts a buffer.
-
-StalledPacketEachContext and ZeroEnsemble were added after that. ``python dv/run.py top top_targets_faults
---jobs 2`` then passed all 40 tests of ``top`` and all 10 of ``top_targets_faults`` in 625 s of wall-clock
-time (1,223 s summed over the processes). StalledPacketEachContext took 46 s (61,156 cycles) and ZeroEnsemble
-8 s (8,960 cycles). Their cover point files hit the stalled packet of contexts 1 to 7 and the zero ensemble
-of top.image.outcome. CutoffDopplerFloor of ``top_cutoff`` was added last. Run by name
-(``python dv/run.py top_cutoff --testcase CutoffDopplerFloor``), it passed in 23 s (43,308 cycles) with lo
-and hi (2, 6) as predicted in both jobs, and its cover point file hits top.cutoff.enable doppler_floor. The
-other tests of ``top_cutoff``, the other suites of ``make test`` and ``make coverage`` were not run with these
-tests.
-
-The cycle watchdogs set from measured cycles (section Run time) came after these runs. Their figures were
-taken from a ``make test`` of this version, in which every top-level test and every wait of the SVD
-testbench logged its cycles, and for the unit testbenches from ``dv/run.py`` on the same version. With the
-watchdogs, the 25 unit suites of ``make test`` pass (``dv/run.py`` with those suites and ``--jobs 2``,
-809 s), and ``dv/run.py svd svd_filtered svd_cutoff_smoke --jobs 2`` passes apart from the known failure
-FilteredSmallGridTest (820 s). On the plain build, ``dv/run.py top --jobs 2`` passes all 39 tests (256 s),
-and each test logged the cycles it took in ``make test``. ``dv/run.py top_multi top_targets_ci
-top_targets_faults top_random_faults --jobs 2`` passes every test but FilteredKillPhases (637 s), which ran
-its full 58,076 cycles and failed its check of the bus requests of the killed context (one read at cycle
-22,113 after the kill in the projection), as it did in that ``make test``. ``svd_fairness``, ``top_cutoff``
-and the slow suites have not been run with the new limits.
+Two changes came after that run: the image stream settings of ysr_pd are taken into registers, and
+``dv/run.py`` selects the test of a suite's testcase setting by its exact name. On that RTL, ``dv/run.py
+svd_cutoff_smoke svd_pd svd svd_filtered top_cutoff`` and ``dv/run.py top top_multi top_targets_faults``
+pass apart from the same known failures, and the full-size synthesis meets the clock (timing chapter). The
+whole of ``.ci/run`` has not been run on it.
 
 The slow suites ``top_targets`` (six tests, with FairnessSvdFilteredHeavy and FairnessSvdCutoff) and
-``top_isolation_backlog`` pass on the present RTL (section Measured figures). ``top_layout_record`` was last
-run on the first release, and ``jacobi_slow`` has not been run on the RTL of this release. No other seed was
-run. The cover points that no test reaches are listed with their reasons in ``dv/coverage_exclusions.txt``.
+``top_isolation_backlog`` pass on the RTL before the store ports were registered (section Measured figures),
+and ``jacobi_slow`` passes on the RTL with the registered read word (design chapter on the Jacobi eigensolver).
+``top_layout_record`` was last run on the first release. No other seed was run.
+
+Three top-level tests stop a filtered job while the last burst of the context's previous job waits for the
+write limit (FilteredKillWhilePreviousWaitsForLimit, FilteredGramClearWhilePreviousWaitsForLimit and
+FilteredClearWhilePreviousWaitsForLimit). On a copy of the checkout with the fix of the abort in the previous
+job's last drain reverted, they pass as well, while the dma unit test test_filtered_abort_after_last_block
+fails on both seeds, so no top-level test shows that fault (known issues).
