@@ -62,17 +62,15 @@ Targets not met
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
        exchange of the odd-even ordering travels with its data.
    * - layout of the units and of the top
-     - ``make pnr LAYOUT_CORES=3 -j2`` was run to its end on the present RTL over every unit of the layout build
-       but ysr_eigensolver, which is laid out by its own target. Ten units pass every check. ysr_pd misses setup
-       (see its own row). ysr_svd and ``ysr_top`` are not laid out whole. ``make pnr-top`` on the present RTL
-       failed: its synthesis ran out of memory on the shared machine, and its record of EndToEnd was overwritten
-       by FilteredEndToEnd, which the suite's test name also selects and which fails at the layout build
-       (timing chapter, section Netlist of the reduced top).
-   * - setup of ysr_pd
-     - In ``make pnr`` the layout of ysr_pd misses setup at WC by 56.8 ps, from the input ``adaptive`` to the
-       output ``image_beat``, with 514 endpoints that miss. The job's record setting picks the owner of the image
-       stream in the same cycle and steers every bit of the beat from a port to a port. Taking it into a register
-       at the start of the image stream would remove the path (timing chapter, section Layouts that miss).
+     - ``make pnr LAYOUT_CORES=3 -j2`` was run to its end over every unit of the layout build but
+       ysr_eigensolver, which is laid out by its own target. Ten units passed every check, and ysr_pd missed setup
+       at WC by 56.8 ps from the input ``adaptive`` to the output ``image_beat``. The image stream settings of
+       ysr_pd are now registered, and its second run by its own target passes (timing chapter, section Layouts
+       that miss), so every unit of the list passes on the present RTL, but not all in one run of ``make pnr``.
+       ysr_svd and ``ysr_top`` are not laid out whole. ``make pnr-top`` on the present RTL failed: its synthesis
+       ran out of memory on the shared machine, and its record of EndToEnd was overwritten by FilteredEndToEnd,
+       which the suite's test name then also selected. The runner now selects that test by its exact name, and
+       ``make pnr-top`` has not been run again.
    * - hold buffers of the unit layouts
      - The target is a share under 5% of the cells of every unit. ysr_rf_ingress has 512 hold buffers (6.0%),
        each between a bit of ``beat_data`` and the same bit of ``wr_data``, two registers joined by one

@@ -598,8 +598,9 @@ Layout results
 The table gives the run of ``make pnr BUILD=build LAYOUT_CORES=3 -j2`` on the RTL of commit 436d1d3, with
 ``LAYOUT_UNITS`` set to every unit of its default list but ysr_eigensolver, which is laid out by its own target
 after a change to its RTL that was not part of this run. Every unit of the run was routed with no open net and no
-DRC violation. Ten units met every condition of routing and timing, and ysr_pd misses setup at WC by 56.8 ps on
-a path from an input port to an output port (section Layouts that miss). ysr_eigensolver comes from its second
+DRC violation. Ten units met every condition of routing and timing, and ysr_pd missed setup at WC by 56.8 ps on
+a path from an input port to an output port (section Layouts that miss). The row of ysr_pd comes from its second
+run, by its own target on the RTL with the registered image stream settings, and ysr_eigensolver from its second
 run by its own target, on the RTL with the registered store ports (same section). Cells are standard cells
 after repair (port and hold buffers included, fillers, taps and decaps left out). Hold buffers are the cells that hold repair
 added, with their share of the cells, and the target for every unit is a share under 5%. Area is the
@@ -624,17 +625,17 @@ shared machine.
      - nets routed
      - minutes
    * - ysr_pd
-     - 962,081
-     - 11,190 (1.2%)
+     - 952,507
+     - 9,800 (1.0%)
      - 96
-     - 91,188 / 221,370
-     - -56.8
-     - +15.3
-     - +164.3
-     - +10.1
+     - 90,090 / 221,450
+     - +63.2
+     - +16.0
+     - +278.4
+     - +29.5
      - 0
-     - 644,848
-     - 54.1
+     - 640,582
+     - 29
    * - ysr_gram
      - 350,966
      - 2,637 (0.8%)
@@ -819,8 +820,9 @@ reaches its sinks between 245.5 and 539.1 ps at WC after clock tree synthesis. O
 the clock 34.9 ps after the register that the minimum input delays refer to, at BC, so the 50 ps minimum input
 delay falls short of the hold time, that skew and the 20 ps uncertainty together. Before repair, hold missed by
 50.6 ps into the write data of a macro, and after repair hold at BC is tightest from ``wr_data`` into a macro, with
-15.7 ps to spare. The other nine units stay between 0.0% and 2.0%. ysr_pd has 11,190 hold buffers (1.2%), against
-113,243 in its last layout under the earlier port constraints, and ysr_dma 115 (0.1%) against 16,224.
+15.7 ps to spare. The other nine units stay between 0.0% and 2.0%. ysr_pd has 11,190 hold buffers (1.2%) in this run and 9,800 (1.0%)
+in its second run, against 113,243 in its last layout under the earlier port constraints, and ysr_dma 115
+(0.1%) against 16,224.
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from under 2 minutes
 (ysr_rf_ingress, ysr_fire_sched) to 65 minutes (ysr_pd). The routed netlist of each unit was checked as follows.
@@ -1072,6 +1074,18 @@ image stream in the same cycle, so it steers the select of every bit of ``image_
 The two port delays of 500 ps leave this path about 400 ps of the cycle at WC, less than it takes to fan the
 select out to 517 bits. The setting is constant during a job, so it can be taken into a register of ysr_pd at
 the start of the image stream, which removes the path from port to port.
+
+ysr_pd now takes the record setting and the velocity setting of the image stream into registers of its own,
+one cycle after the scheduler's job settings, and an assertion checks that both copies equal their inputs
+while the image stream is valid. The second run (``make -f tools/pnr.mk pnr-unit-ysr_pd LAYOUT_CORES=3``) on
+that RTL is routed with no violation and no open net, and meets setup at WC with 63.2 ps to spare, in the
+velocity unit (``s0_before`` to ``s1_bc``), and hold at BC with 16.0 ps, between two accumulators of the same
+unit. Its synthesis step gives 520,594 cells, of which 116,764 are registers, and meets the clock with 4 ps to
+spare by its estimate. Hold repair added 9,800 buffers (1.0%). The disk of the machine filled while the flow
+wrote its final netlist, so the final report step was run again from the saved layout, and the check, the
+equivalence check and the reset check were run by their own targets on its result. The routed netlist is
+equal to its RTL and leaves reset with every output known but the data outputs listed for the unit. The flow
+stages took 29 minutes in all.
 
 ysr_jacobi was laid out a third time, on the RTL with 4 rotation lanes, by ``make -f tools/pnr.mk
 pnr-unit-ysr_jacobi LAYOUT_CORES=4``. It is routed with no violation, the equivalence check proves it equal to
