@@ -67,10 +67,17 @@ Targets not met
        at WC by 56.8 ps from the input ``adaptive`` to the output ``image_beat``. The image stream settings of
        ysr_pd are now registered, and its second run by its own target passes (timing chapter, section Layouts
        that miss), so every unit of the list passes on the present RTL, but not all in one run of ``make pnr``.
-       ysr_svd and ``ysr_top`` are not laid out whole. ``make pnr-top`` on the present RTL failed: its synthesis
-       ran out of memory on the shared machine, and its record of EndToEnd was overwritten by FilteredEndToEnd,
-       which the suite's test name then also selected. The runner now selects that test by its exact name, and
-       ``make pnr-top`` has not been run again.
+       ysr_svd and ``ysr_top`` are not laid out whole. ``make pnr-top`` fails on the present RTL (see the row on
+       the netlist of the reduced top).
+   * - netlist of the reduced top
+     - ``make pnr-top`` on the present RTL synthesizes the reduced ``ysr_top`` (2,386,919 cells, estimate 9 ps
+       short of the clock on the low half of a projection accumulator), passes the reset check, and replays
+       EndToEnd on the netlist over 22,251 cycles with no mismatch. It fails in the replay of the record on the
+       RTL, which also matches every cycle, because the simulator reports failures of the store assertion
+       port_requests_follow_port (``rtl/ysr_svd_store.sv``) in bursts of consecutive cycles. The Verilator runs of
+       the same build, and every SVD suite, pass with that assertion, so the assertion or its reading by one of
+       the two simulators is wrong, and which has not been found. The checks of the replay on a changed, a short
+       and a missing record did not run after that failure.
    * - hold buffers of the unit layouts
      - The target is a share under 5% of the cells of every unit. ysr_rf_ingress has 512 hold buffers (6.0%),
        each between a bit of ``beat_data`` and the same bit of ``wr_data``, two registers joined by one
@@ -101,8 +108,8 @@ Targets not met
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The
        netlist is checked instead by a replay of EndToEnd's ports, recorded on the RTL of the layout build,
-       which passed with no mismatch over 21,995 cycles (``make pnr-top``) on earlier RTL. It compares with the RTL at the
-       ports only, and timing is not simulated. The synthesis of the reduced top estimates a miss of 89 ps on
+       which passes with no mismatch over 22,251 cycles (``make pnr-top``). It compares with the RTL at the
+       ports only, and timing is not simulated. The synthesis of the reduced top estimates a miss of 9 ps on
        a projection accumulator of the Gram multiply array, which meets when the unit is synthesized alone.
 
 Deviations from the plan

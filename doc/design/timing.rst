@@ -1351,6 +1351,13 @@ this release, and every step passed. The netlist is not placed. The figures of t
 the layout build still had 16 rotation lanes, and ``make pnr-top`` has not been run with 4. On the RTL with 4
 lanes, EndToEnd at the layout build passes (``dv/run.py top_layout_record --slow``, 341 s).
 
+On the present RTL, with the registered store ports and the split Gram write-back, ``make pnr-top`` ran in 16
+minutes. Its synthesis step gives 2,386,919 cells, of which 480,238 are registers, and estimates a miss of 9 ps
+on the low half of a projection accumulator (``acc_low_re``), against 89 ps before the split. The reset check
+passes, and the replay of EndToEnd on the netlist runs 22,251 cycles with no mismatch (137 s at a peak of 4.0
+GB). The replay on the RTL also matches every cycle, but the simulator reports failures of the store assertion
+port_requests_follow_port during it, so that step and the target fail (known issues).
+
 ``make pnr-top BUILD=build`` was run once more after the last run of ``make pnr``, on the same RTL, and failed.
 Its synthesis step was stopped by the kernel for lack of memory after 3 minutes, at 12.3 GB resident, while
 another run on the shared machine held about 9 GB, so the reset check, the rate and the replay on the netlist
