@@ -97,7 +97,7 @@ modulo 2^16, and exactly 0 when r_k = 0. Ranks outside [LO, LO_MAX] have phase_k
 
 A column's unit phase factor cancels in r_k, so phase_k does not depend on the eigensolver's choice of it. The
 direction of flow that gives a positive phase_k depends on the conjugation in the Gram matrix, so the test
-uses the magnitude |phase_k|, which runs from 0 to 32768 and is held in 17 bits. A phase of -32768 (a vector
+uses the magnitude abs(phase_k), which runs from 0 to 32768 and is held in 17 bits. A phase of -32768 (a vector
 alternating in sign, blood at the aliasing velocity) has magnitude 32768.
 
 Tests and decision
@@ -162,7 +162,7 @@ d_k = e_k + sqrt(2N) 2^-15 of it. The lag-one product of two vectors w and w' di
    |r_k / 2^30 - rho_k| <= D_k = d_k (2 + d_k)
    |phase_k - round(arg(rho_k) * 2^15 / pi)| <= 2 + (2^15 / pi) asin(D_k / |rho_k|)   modulo 2^16
 
-The bound holds for every rank k in [LO, LO_MAX] with g_k > 0 and D_k < |rho_k|. Other ranks, including
+The bound holds for every rank k in [LO, LO_MAX] with g_k > 0 and D_k < abs(rho_k). Other ranks, including
 ranks with equal or nearly equal eigenvalues, have no predicted phase. Their eigenvectors are fixed only up
 to the span they share, so their phases, and a decision that rests on them, can differ from float64 and still
 be correct. The bound is useful for ranks whose gap is a sizable fraction of ||G||_2. For the weak ranks of a
