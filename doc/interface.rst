@@ -99,6 +99,8 @@ as a whole. There is one clock domain, so no part of the block is reset alone.
 
 .. include:: interface/cutoff.rst
 
+.. include:: interface/preempt.rst
+
 Errors and isolation
 --------------------
 
@@ -144,3 +146,9 @@ read in every group and job.
      - refused, run does not take effect, and REFUSE_CAUSE records why
    * - configuration write to a context that is running or active
      - refused with SLVERR, no effect
+   * - save cut by the stream hold limit
+     - preemption cancelled, the job continues in place and is not preempted again, SAVES_CUT counts
+   * - save write error, restore read error, save or restore request outside the window, save header
+       mismatch at restore
+     - context dead with its event code (chapter Jacobi save and restore), its job or suspended job lost.
+       Other contexts are not affected.

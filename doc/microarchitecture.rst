@@ -57,6 +57,8 @@ the skid buffer ``ysr_skid`` and the round robin arbiter ``ysr_rr_arb``.
 
 .. include:: design/jacobi.rst
 
+.. include:: design/preempt.rst
+
 .. include:: design/models.rst
 
 Memories at full size

@@ -15,6 +15,7 @@ GLOBAL_REGISTERS = {
     'BF_BUSY': dict(offset=0x018, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
     'SVD_BUSY': dict(offset=0x01C, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
     'COUNTER_CLEAR': dict(offset=0x020, access='wo', reset=0x00000000, mask=0x00000001, cfg=False, fields={}),
+    'PREEMPT': dict(offset=0x024, access='rw', reset=0x00000000, mask=0xFFFFFF01, cfg=False, fields={'ENABLE': dict(lsb=0, width=1, reset=0, access='rw'), 'SLACK': dict(lsb=8, width=24, reset=0, access='rw')}),
 }
 
 GLOBAL_TABLES = {
@@ -43,7 +44,7 @@ CONTEXT_REGISTERS = {
     'JACOBI_SWEEPS': dict(offset=0x04C, access='rw', reset=0x00000008, mask=0x0000001F, cfg=True, fields={}),
     'IRQ_CAUSE': dict(offset=0x050, access='w1c', reset=0x00000000, mask=0x00000FFF, cfg=False, fields={'IMAGE_DONE': dict(lsb=0, width=1, reset=0, access='w1c'), 'FRAME_DROPPED': dict(lsb=1, width=1, reset=0, access='w1c'), 'IMAGE_DROPPED': dict(lsb=2, width=1, reset=0, access='w1c'), 'DEAD': dict(lsb=3, width=1, reset=0, access='w1c'), 'FIRING_LOST': dict(lsb=4, width=1, reset=0, access='w1c'), 'PACKET_DISCARDED': dict(lsb=5, width=1, reset=0, access='w1c'), 'RUN_REFUSED': dict(lsb=6, width=1, reset=0, access='w1c'), 'STOPPED': dict(lsb=7, width=1, reset=0, access='w1c'), 'FILTER_DONE': dict(lsb=8, width=1, reset=0, access='w1c'), 'BLOCK_DROPPED': dict(lsb=9, width=1, reset=0, access='w1c'), 'VELOCITY_SKIPPED': dict(lsb=10, width=1, reset=0, access='w1c'), 'RECORD_SKIPPED': dict(lsb=11, width=1, reset=0, access='w1c')}),
     'IRQ_ENABLE': dict(offset=0x054, access='rw', reset=0x00000000, mask=0x00000FFF, cfg=False, fields={'IMAGE_DONE': dict(lsb=0, width=1, reset=0, access='rw'), 'FRAME_DROPPED': dict(lsb=1, width=1, reset=0, access='rw'), 'IMAGE_DROPPED': dict(lsb=2, width=1, reset=0, access='rw'), 'DEAD': dict(lsb=3, width=1, reset=0, access='rw'), 'FIRING_LOST': dict(lsb=4, width=1, reset=0, access='rw'), 'PACKET_DISCARDED': dict(lsb=5, width=1, reset=0, access='rw'), 'RUN_REFUSED': dict(lsb=6, width=1, reset=0, access='rw'), 'STOPPED': dict(lsb=7, width=1, reset=0, access='rw'), 'FILTER_DONE': dict(lsb=8, width=1, reset=0, access='rw'), 'BLOCK_DROPPED': dict(lsb=9, width=1, reset=0, access='rw'), 'VELOCITY_SKIPPED': dict(lsb=10, width=1, reset=0, access='rw'), 'RECORD_SKIPPED': dict(lsb=11, width=1, reset=0, access='rw')}),
-    'REFUSE_CAUSE': dict(offset=0x058, access='ro', reset=0x00000000, mask=0x000001FF, cfg=False, fields={'RING': dict(lsb=0, width=1, reset=0, access='ro'), 'HOP': dict(lsb=1, width=1, reset=0, access='ro'), 'SIZE': dict(lsb=2, width=1, reset=0, access='ro'), 'CUTOFF': dict(lsb=3, width=1, reset=0, access='ro'), 'WINDOW': dict(lsb=4, width=1, reset=0, access='ro'), 'GRID_MIN': dict(lsb=5, width=1, reset=0, access='ro'), 'GEOMETRY': dict(lsb=6, width=1, reset=0, access='ro'), 'DEAD': dict(lsb=7, width=1, reset=0, access='ro'), 'ACTIVE': dict(lsb=8, width=1, reset=0, access='ro')}),
+    'REFUSE_CAUSE': dict(offset=0x058, access='ro', reset=0x00000000, mask=0x000003FF, cfg=False, fields={'RING': dict(lsb=0, width=1, reset=0, access='ro'), 'HOP': dict(lsb=1, width=1, reset=0, access='ro'), 'SIZE': dict(lsb=2, width=1, reset=0, access='ro'), 'CUTOFF': dict(lsb=3, width=1, reset=0, access='ro'), 'WINDOW': dict(lsb=4, width=1, reset=0, access='ro'), 'GRID_MIN': dict(lsb=5, width=1, reset=0, access='ro'), 'GEOMETRY': dict(lsb=6, width=1, reset=0, access='ro'), 'DEAD': dict(lsb=7, width=1, reset=0, access='ro'), 'ACTIVE': dict(lsb=8, width=1, reset=0, access='ro'), 'SAVE': dict(lsb=9, width=1, reset=0, access='ro')}),
     'JACOBI_RESULT': dict(offset=0x05C, access='ro', reset=0x00000000, mask=0x0000001F, cfg=False, fields={'SWEEPS': dict(lsb=0, width=5, reset=0, access='ro')}),
     'JACOBI_OFFDIAG': dict(offset=0x060, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
     'FILTER': dict(offset=0x064, access='rw', reset=0x00000000, mask=0x00001F03, cfg=True, fields={'ENSEMBLE': dict(lsb=0, width=1, reset=0, access='rw'), 'VELOCITY': dict(lsb=1, width=1, reset=0, access='rw'), 'SHIFT': dict(lsb=8, width=5, reset=0, access='rw')}),
@@ -52,6 +53,7 @@ CONTEXT_REGISTERS = {
     'CUTOFF_CURVE': dict(offset=0x070, access='rw', reset=0x00000000, mask=0x0FFF0FFF, cfg=True, fields={'CLUTTER_DEPTH': dict(lsb=0, width=12, reset=0, access='rw'), 'FLOOR_DEPTH': dict(lsb=16, width=12, reset=0, access='rw')}),
     'CUTOFF_LEVELS': dict(offset=0x074, access='rw', reset=0x00000000, mask=0xFFFF0FFF, cfg=True, fields={'NOISE_MARGIN': dict(lsb=0, width=12, reset=0, access='rw'), 'DOPPLER_THRESHOLD': dict(lsb=16, width=16, reset=0, access='rw')}),
     'CUTOFF_CHOSEN': dict(offset=0x078, access='ro', reset=0x00000000, mask=0x01FF01FF, cfg=False, fields={'LO': dict(lsb=0, width=9, reset=0, access='ro'), 'HI': dict(lsb=16, width=9, reset=0, access='ro')}),
+    'SAVE_BASE': dict(offset=0x07C, access='rw', reset=0x00000000, mask=0xFFFFFFFF, cfg=True, fields={}),
     'FRAMES_WRITTEN': dict(offset=0x080, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
     'FRAMES_DROPPED': dict(offset=0x084, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
     'IMAGES_WRITTEN': dict(offset=0x088, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
@@ -67,6 +69,11 @@ CONTEXT_REGISTERS = {
     'BLOCKS_DROPPED': dict(offset=0x0B0, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
     'VELOCITIES_SKIPPED': dict(offset=0x0B4, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
     'RECORDS_SKIPPED': dict(offset=0x0B8, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
+    'JOBS_SUSPENDED': dict(offset=0x0BC, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
+    'JOBS_RESUMED': dict(offset=0x0C0, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
+    'SAVES_CUT': dict(offset=0x0C4, access='ro', reset=0x00000000, mask=0xFFFFFFFF, cfg=False, fields={}),
+    'PREEMPT_CFG': dict(offset=0x0C8, access='rw', reset=0x00000000, mask=0x00000001, cfg=True, fields={'PREEMPTIBLE': dict(lsb=0, width=1, reset=0, access='rw')}),
+    'PREEMPT_STATUS': dict(offset=0x0CC, access='ro', reset=0x00000000, mask=0x00000001, cfg=False, fields={'SUSPENDED': dict(lsb=0, width=1, reset=0, access='ro')}),
 }
 
 CONTEXT_TABLES = {

@@ -194,7 +194,9 @@ package ysr_pkg;
     TcFrame = 3'd2,
     TcTile = 3'd3,
     TcImage = 3'd4,
-    TcFiltered = 3'd5
+    TcFiltered = 3'd5,
+    TcSave = 3'd6,
+    TcRestore = 3'd7
   } traffic_class_e;
 
   // ContextControl event codes
@@ -205,7 +207,12 @@ package ysr_pkg;
     EvtDataWrite = 5'h03,
     EvtStatusWrite = 5'h04,
     EvtWindow = 5'h05,
-    EvtProgram = 5'h06
+    EvtProgram = 5'h06,
+    EvtSaveWrite = 5'h07,
+    EvtRestoreRead = 5'h08,
+    EvtSaveWindow = 5'h09,
+    EvtRestoreWindow = 5'h0A,
+    EvtSaveHeader = 5'h0B
   } event_e;
 
   // AXI4 master, as request and response structs
@@ -384,7 +391,9 @@ package ysr_pkg;
     logic [RingW-1:0] ring_index;
   } frame_event_t;
 
+  // with restore set, row and tile address the save area: request tile * max_frames + row of it
   typedef struct packed {
+    logic restore;
     ctx_t ctx;
     logic [JobTagW-1:0] tag;
     logic [RingW-1:0] ring_index;
@@ -419,6 +428,13 @@ package ysr_pkg;
     logic block_last;
     logic last;
   } filt_beat_t;
+
+  // SVD engine to DMA: save image of a preempted job, header then store blocks, padded to whole bursts
+  typedef struct packed {
+    ctx_t ctx;
+    logic [AxiDataW-1:0] data;
+    logic last;
+  } save_beat_t;
 
   // filtered ensemble and velocity settings of one context
   typedef struct packed {

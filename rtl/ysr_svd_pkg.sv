@@ -81,6 +81,32 @@ package ysr_svd_pkg;
   localparam int unsigned ReconSlots = 8;
   localparam int unsigned ReconBeatPixels = AxiDataW / 32;
 
+  // save and restore of a preempted job
+  localparam int unsigned SaveWritesMin = 2;
+  localparam int unsigned SaveHeaderBeats = 4;
+  localparam int unsigned SaveBlockBytes = 32;
+  localparam int unsigned SaveChunkW = 12;
+
+  // solver registers that the next sweep reads, as the save header carries them
+  typedef struct packed {
+    logic [4:0] sweeps;
+    logic [Fp32W-1:0] trace;
+    logic [Fp32W-1:0] skip_level;
+    logic [Fp32W-1:0] stop_level;
+    logic [31:0] steps;
+    logic [31:0] skips;
+    logic [31:0] equal;
+  } solver_state_t;
+
+  // 256-byte chunks of the save area of an ensemble of the given size, header included
+  function automatic logic [SaveChunkW-1:0] save_chunks(logic [FrameCountW-1:0] frames);
+    logic [2*FrameCountW:0] half;
+    logic [2*FrameCountW:0] blocks;
+    half = ((2 * FrameCountW + 1)'(frames) + (2 * FrameCountW + 1)'(1)) >> 1;
+    blocks = ((half * (half + 1'b1)) >> 1) + half * half;
+    return SaveChunkW'(((blocks + (2 * FrameCountW + 1)'(7)) >> 3) + (2 * FrameCountW + 1)'(1));
+  endfunction
+
   // virtual time added per served cycle: round(2^16 / weight), weight 0 counts as 1
   function automatic logic [StrideW-1:0] stride_of(int unsigned weight);
     int unsigned divisor;

@@ -102,6 +102,10 @@ frames and 32,768 pixels.
    * - 8
      - ACTIVE
      - RUN is clear but ACTIVE is still set from an earlier run
+   * - 9
+     - SAVE
+     - PREEMPT_CFG.PREEMPTIBLE is set and a check of the chapter Jacobi save and restore (section Registers)
+       fails
 
 Configuration writes
 --------------------

@@ -211,8 +211,8 @@ Ordering
 Bus use
 -------
 
-The AXI ID is {ctx[2:0], class[2:0]} with the classes 0 descriptor, 1 status, 2 frame, 3 tile, 4 image and
-5 filtered.
+The AXI ID is {ctx[2:0], class[2:0]} with the classes 0 descriptor, 1 status, 2 frame, 3 tile, 4 image,
+5 filtered, 6 save and 7 restore.
 Read responses of one ID return in order and responses of different IDs may interleave at any beat. Frames,
 images, filtered blocks and tiles move in 256-byte bursts of four 512-bit beats, descriptor blocks in bursts
 of up to three beats, and status words as single 4-byte writes (AWSIZE 2). No burst crosses a 4 KB line.

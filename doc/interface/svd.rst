@@ -1,7 +1,7 @@
 SVD engine
 ==========
 
-The SVD engine (ysr_svd) filters one ensemble at a time. A job reads the ensemble from the context's ring through the DMA tile port, accumulates its Gram matrix, diagonalizes it, ranks the eigenvalues, projects every pixel onto the selected eigenvectors and streams the power Doppler image to the context's image program. Jobs are never preempted.
+The SVD engine (ysr_svd) filters one ensemble at a time. A job reads the ensemble from the context's ring through the DMA tile port, accumulates its Gram matrix, diagonalizes it, ranks the eigenvalues, projects every pixel onto the selected eigenvectors and streams the power Doppler image to the context's image program. A job is preempted only in its eigensolver phase, at the end of a sweep, and only when the chapter Jacobi save and restore allows it.
 
 Ports
 -----

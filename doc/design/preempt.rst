@@ -1,0 +1,99 @@
+Save and restore
+================
+
+Preemption touches five units. The SVD scheduler decides and sequences, the eigensolver stops at a sweep
+boundary, reads its store out and writes it back, ysr_svd frames the save image and parses its header, the
+tile fetch reads the save area, and the DMA engine writes and reads host memory. The signals between them are
+listed here. Their behaviour at the block's ports and registers is specified in the interface chapter Jacobi
+save and restore.
+
+Scheduler and eigensolver
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - signal
+     - dir
+     - meaning
+   * - ``hold_request``
+     - to solver
+     - level. Sampled at the end of every sweep after which another sweep follows. When high, the solver
+       stops there instead of starting the next sweep.
+   * - ``held``
+     - from solver
+     - one-cycle pulse when the solver has stopped at a sweep boundary with no item in flight and every write
+       landed. ``held_state`` (``solver_state_t``) is valid from this pulse until the solver leaves the
+       held state.
+   * - ``save_valid``, ``save_ready``, ``save_data`` [511:0], ``save_last``
+     - from solver
+     - the store blocks in the order of the save image, two per beat, starting after ``held``. ``save_last``
+       marks the beat with the last block. When the block count is odd the high half of that beat is zero.
+   * - ``hold_release``
+     - to solver
+     - one-cycle pulse in the held state: the store is handed over and the solver returns to idle without a
+       ``done`` or ``stopped`` pulse
+   * - ``hold_continue``
+     - to solver
+     - one-cycle pulse in the held state: the save was cut. The solver drops the rest of its read-out and
+       starts the next sweep.
+   * - ``start_resume``, ``start_state``
+     - to solver
+     - with ``start_valid``: the job is a resumed one. The solver takes the restore stream instead of
+       converting the Gram matrix, then runs sweep ``start_state.sweeps + 1`` onward with the registers of
+       ``start_state``.
+   * - ``restore_valid``, ``restore_ready``, ``restore_data`` [511:0]
+     - to solver
+     - the store blocks of the save image, header removed, in the order in which they were saved, two per beat.
+       The solver takes the B (B + 1) / 2 + B^2 blocks and ignores the rest of the last beat.
+
+A kill ends the held state and the restore like any other state of the solver.
+
+ysr_svd and the DMA engine
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - signal
+     - dir
+     - meaning
+   * - ``save_start_valid``, ``save_start_ctx``
+     - to DMA
+     - one-cycle pulse before the first beat of a save
+   * - ``save_valid``, ``save_ready``, ``save_beat`` (``save_beat_t``)
+     - to DMA
+     - the save image: four header beats, the block beats, and zero beats to a multiple of four. ``last`` is
+       set on the final beat.
+   * - ``save_abort_valid``, ``save_abort_ctx``
+     - to DMA
+     - one-cycle pulse: the save will not be completed. No beat of it is sent in that cycle or later. Bursts
+       already issued complete.
+   * - ``save_issued_valid``, ``save_issued_ctx``
+     - from DMA
+     - one-cycle pulse when the last burst of a save has been issued on the address channel
+   * - ``save_cut_valid``, ``save_cut_ctx``
+     - from DMA
+     - one-cycle pulse when a save is cut by the hold limit. The DMA takes and discards every later beat of
+       that save up to the one with ``last``, or up to ``save_abort_valid``.
+   * - ``save_done_valid``, ``save_done_ctx``
+     - from DMA
+     - one-cycle pulse when the last write response of a save has returned and every response was OKAY
+   * - ``header_kill_valid``, ``header_kill_ctx``
+     - to DMA
+     - one-cycle pulse: a restore found a header mismatch. The DMA kills the context with EvtSaveHeader as it
+       kills on its own events, and reports the kill to the registers and the SVD engine as usual.
+
+Restore reads use the tile port. A request with ``restore`` set reads 256 bytes at
+SAVE_BASE + 256 (tile x max_frames + row) with the restore class, and is answered by four beats like a tile
+row, with its tag and row. max_frames is a power of two in every build.
+
+Registers
+---------
+
+ysr_regs gives ``preempt_enable``, ``preempt_slack`` [23:0] and ``preemptible`` [C] to the SVD engine and
+``save_base`` [C] to the DMA engine. The SVD engine gives ``suspended`` [C] (PREEMPT_STATUS) and one-cycle
+pulses ``job_suspended`` [C], ``job_resumed`` [C] and ``save_cut`` [C] for the counters. The run check of
+REFUSE_CAUSE.SAVE uses ``ysr_svd_pkg::save_chunks`` and ``SaveWritesMin``.
