@@ -72,7 +72,8 @@ package ysr_svd_pkg;
   typedef enum logic [1:0] {
     ModeGram = 2'd0,
     ModeProject = 2'd1,
-    ModeReconstruct = 2'd2
+    ModeReconstruct = 2'd2,
+    ModeRestore = 2'd3
   } gram_mode_e;
 
   // reconstruction: 16-bit eigenvector entries, one pass per frame pair

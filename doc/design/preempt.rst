@@ -50,6 +50,58 @@ Scheduler and eigensolver
 
 A kill ends the held state and the restore like any other state of the solver.
 
+Scheduler and the rest of the SVD engine
+----------------------------------------
+
+The scheduler keeps, per context, at most one suspended job: its ensemble's first frame number, ring base,
+sweep count, whether its save has been answered, and whether a save of the running job was cut. A resumed job
+is launched with ``gram_start`` in ``ModeRestore``. In that mode ysr_gram's tile fetch reads the save area,
+save_chunks(N) requests of 256 bytes in address order through both halves of the tile buffer, and ysr_gram
+gives the save image back as a stream of 512-bit beats (``restore_valid``, ``restore_ready``,
+``restore_data``), four beats per request in address order, header first. ``gram_done`` pulses after the last
+beat of the stream has been taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - dir
+     - meaning
+   * - ``preempt_enable``, ``preempt_slack`` [23:0], ``preemptible`` [C]
+     - to sched
+     - settings from the registers
+   * - ``jacobi_hold_request``, ``jacobi_hold_release``, ``jacobi_hold_continue``
+     - from sched
+     - to the solver's ``hold_request``, ``hold_release`` and ``hold_continue``
+   * - ``jacobi_held``, ``jacobi_held_sweeps`` [4:0]
+     - to sched
+     - the solver's ``held`` pulse and ``held_state.sweeps``
+   * - ``save_start``, ``save_abort``
+     - from sched
+     - one-cycle pulses. ``save_start`` follows ``jacobi_held`` of a preempted job, and ysr_svd then frames
+       the save image (header from the job and ``held_state``, blocks from the solver, zero padding) into a
+       beat FIFO towards the DMA engine. ``save_abort`` ends a save on a kill, a run clear or a cut.
+   * - ``save_issued``, ``save_cut``, ``save_done`` (each with its context)
+     - to sched
+     - the DMA engine's pulses
+   * - ``job_resume``
+     - from sched
+     - high for the whole of a resumed job. ``jacobi_start_valid`` then starts the solver with
+       ``start_resume``.
+   * - ``resume_sweeps`` [4:0], ``job_first_frame`` [31:0]
+     - from sched
+     - the record of the resumed job, for the header check, and the ensemble's first frame for the header
+       of a save
+   * - ``restore_header_ok``, ``restore_header_bad``
+     - to sched
+     - one-cycle pulse when ysr_svd has compared the header of the restore stream. ``ok`` comes with the solver
+       registers latched for ``start_state``, and the sched then starts the solver. ``bad`` is followed by
+       ``header_kill_valid`` towards the DMA engine, and the job ends when the kill comes back.
+   * - ``suspended`` [C], ``job_suspended`` [C], ``job_resumed`` [C], ``save_cut_count`` [C]
+     - from sched
+     - PREEMPT_STATUS and one-cycle counter pulses, through ysr_svd to the registers
+
 ysr_svd and the DMA engine
 --------------------------
 
