@@ -57,6 +57,15 @@ module ysr_regs #(
     input ysr_pkg::ctx_t jacobi_done_ctx,
     input logic [4:0] jacobi_done_sweeps,
     input logic [31:0] jacobi_done_offdiag,
+    // preemption
+    output logic preempt_enable,
+    output logic [23:0] preempt_slack,
+    output logic [NumCtx-1:0] preemptible,
+    output logic [31:0] save_base[NumCtx],
+    input logic [NumCtx-1:0] suspended,
+    input logic [NumCtx-1:0] job_suspended,
+    input logic [NumCtx-1:0] job_resumed,
+    input logic [NumCtx-1:0] save_cut_count,
     // counters and causes
     input logic [NumCtx-1:0][ysr_regs_pkg::CountPulses-1:0] count_inc,
     output logic counter_clear_pulse,
@@ -126,6 +135,7 @@ module ysr_regs #(
     SelQuantum,
     SelFireTimeout,
     SelCounterClear,
+    SelPreempt,
     SelGlobalRo,
     SelControlSet,
     SelControlClear,
@@ -157,6 +167,7 @@ module ysr_regs #(
         QuantumOffset: result.select = SelQuantum;
         FireTimeoutOffset: result.select = SelFireTimeout;
         CounterClearOffset: result.select = SelCounterClear;
+        PreemptOffset: result.select = SelPreempt;
         IdOffset, BuildOffset, IrqStatusOffset, CyclesOffset, BfBusyOffset, SvdBusyOffset:
         result.select = SelGlobalRo;
         default: result.select = SelNone;
@@ -177,6 +188,12 @@ module ysr_regs #(
         end else if (offset >= CtxFilterOffset && offset <= CtxCutoffLevelsOffset) begin
           result.select = SelCfg;
           result.cfg_index = 5'(IdxFilter) + 5'((offset - CtxFilterOffset) >> 2);
+        end else if (offset == CtxSaveBaseOffset) begin
+          result.select = SelCfg;
+          result.cfg_index = 5'(IdxSaveBase);
+        end else if (offset == CtxPreemptCfgOffset) begin
+          result.select = SelCfg;
+          result.cfg_index = 5'(IdxPreemptCfg);
         end else if (offset == CtxIrqCauseOffset) begin
           result.select = SelIrqCause;
         end else if (offset == CtxIrqEnableOffset) begin
@@ -185,7 +202,9 @@ module ysr_regs #(
           result.select = SelContextRo;
         end else if (offset == CtxCutoffChosenOffset) begin
           result.select = SelContextRo;
-        end else if (offset >= CtxFramesWrittenOffset && offset <= CtxRecordsSkippedOffset) begin
+        end else if (offset >= CtxFramesWrittenOffset && offset <= CtxSavesCutOffset) begin
+          result.select = SelContextRo;
+        end else if (offset == CtxPreemptStatusOffset) begin
           result.select = SelContextRo;
         end else if (offset >= CtxAngleTableOffset
                      && offset < CtxAngleTableOffset + 12'(Cfg.max_angles) * CtxAngleTableStride) begin
@@ -235,6 +254,9 @@ module ysr_regs #(
   // global state
   logic [23:0] quantum_q;
   logic [23:0] fire_timeout_q;
+  logic preempt_enable_q;
+  logic [23:0] preempt_slack_q;
+  logic [31:0] preempt_word;
   logic [31:0] cycles_q;
   logic [31:0] bf_busy_q;
   logic [31:0] svd_busy_q;
@@ -275,10 +297,14 @@ module ysr_regs #(
   end
 
   // global registers
+  assign preempt_word = {preempt_slack_q, 7'd0, preempt_enable_q};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quantum_q <= QuantumReset[23:0];
       fire_timeout_q <= FireTimeoutReset[23:0];
+      preempt_enable_q <= PreemptReset[0];
+      preempt_slack_q <= PreemptReset[31:8];
       cycles_q <= CyclesReset;
       bf_busy_q <= BfBusyReset;
       svd_busy_q <= SvdBusyReset;
@@ -288,6 +314,10 @@ module ysr_regs #(
       end
       if (wr_commit && wr_decode.select == SelFireTimeout) begin
         fire_timeout_q <= (fire_timeout_q & ~strobe_mask[23:0]) | wr_bits[23:0];
+      end
+      if (wr_commit && wr_decode.select == SelPreempt) begin
+        preempt_enable_q <= (preempt_enable_q & ~strobe_mask[0]) | wr_bits[0];
+        preempt_slack_q  <= (preempt_slack_q & ~strobe_mask[31:8]) | wr_bits[31:8];
       end
 
       // an increment in the cycle of a clear is kept
@@ -308,6 +338,9 @@ module ysr_regs #(
     always_comb begin
       count_pulses = CounterCount'(count_inc[c]);
       count_pulses[CountRecordsSkipped] = irq_record_skipped[c];
+      count_pulses[CountJobsSuspended] = job_suspended[c];
+      count_pulses[CountJobsResumed] = job_resumed[c];
+      count_pulses[CountSavesCut] = save_cut_count[c];
       cause_pulses = cause_set[c];
       cause_pulses[CauseRecordSkipped] = cause_set[c][CauseRecordSkipped] || irq_record_skipped[c];
     end
@@ -399,6 +432,8 @@ module ysr_regs #(
     assign jacobi_threshold[c] = cfg_q[c][IdxThreshold];
     assign jacobi_tolerance[c] = cfg_q[c][IdxTolerance];
     assign jacobi_sweeps[c] = cfg_q[c][IdxSweeps][4:0];
+    assign preemptible[c] = cfg_q[c][IdxPreemptCfg][0];
+    assign save_base[c] = cfg_q[c][IdxSaveBase];
     assign filter_cfg[c] = '{
             ensemble: cfg_q[c][IdxFilter][0],
             velocity: cfg_q[c][IdxFilter][1],
@@ -432,6 +467,8 @@ module ysr_regs #(
   assign active = active_q;
   assign quantum = quantum_q;
   assign fire_timeout = fire_timeout_q;
+  assign preempt_enable = preempt_enable_q;
+  assign preempt_slack = preempt_slack_q;
 
   // interrupt, registered from the next cause and enable so that it matches IRQ_STATUS
   logic [NumCtx-1:0] status;
@@ -508,6 +545,7 @@ module ysr_regs #(
       SelQuantum: rd_data = 32'(quantum_q);
       SelFireTimeout: rd_data = 32'(fire_timeout_q);
       SelCounterClear: rd_data = '0;
+      SelPreempt: rd_data = preempt_word;
       SelGlobalRo: begin
         unique case (rd_offset)
           IdOffset: rd_data = IdReset;
@@ -543,12 +581,15 @@ module ysr_regs #(
           rd_data = offdiag_q[rd_index];
         end else if (rd_offset == CtxCutoffChosenOffset) begin
           rd_data = {7'd0, chosen_hi_q[rd_index], 7'd0, chosen_lo_q[rd_index]};
+        end else if (rd_offset == CtxPreemptStatusOffset) begin
+          rd_data = 32'(suspended[rd_index]);
         end else if (rd_offset == CtxGroupWaitMaxOffset) begin
           rd_data = group_wait_max[rd_index];
         end else if (rd_offset > CtxGroupWaitMaxOffset) begin
-          rd_data = count_q[rd_index][4'(IdxBlocksWritten) + 4'((rd_offset - CtxBlocksWrittenOffset) >> 2)];
+          rd_data = count_q[rd_index][CounterIndexW'(IdxBlocksWritten)
+              + CounterIndexW'((rd_offset - CtxBlocksWrittenOffset) >> 2)];
         end else if (rd_offset >= CtxFramesWrittenOffset) begin
-          rd_data = count_q[rd_index][4'((rd_offset-CtxFramesWrittenOffset)>>2)];
+          rd_data = count_q[rd_index][CounterIndexW'((rd_offset-CtxFramesWrittenOffset)>>2)];
         end
       end
       SelAngle, SelWindow: begin
@@ -568,6 +609,14 @@ module ysr_regs #(
 
   active_covers_run :
   assert property (@(posedge clk) disable iff (!rst_n) (run & ~active) == '0);
+
+  // the save check is registered twice, so an executed write must be followed by two idle cycles
+  write_gap_covers_checks :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_valid && ($past(
+      wr_valid
+  ) || $past(
+      wr_valid, 2
+  ))));
 
   no_cfg_change_while_active :
   assert property (@(posedge clk) disable iff (!rst_n)

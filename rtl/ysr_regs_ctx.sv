@@ -80,6 +80,10 @@ module ysr_regs_ctx #(
   logic [RingCountW-1:0] frames_plus_hop;
   logic adapt_on;
   logic [8:0] lo_max;
+  logic preemptible;
+  logic [31:0] save_base;
+  logic [ysr_svd_pkg::SaveChunkW-1:0] save_chunks_q;
+  logic [24:0] save_end;
 
   assign run_attempt = set_run && !run;
   assign run_accepted = run_attempt && (refuse_now == '0);
@@ -99,13 +103,22 @@ module ysr_regs_ctx #(
   assign frames_plus_hop = RingCountW'(frames) + RingCountW'(hop);
   assign adapt_on = |cfg[IdxCutoffAdapt][2:0];
   assign lo_max = cfg[IdxCutoffAdapt][24:16];
+  assign preemptible = cfg[IdxPreemptCfg][0];
+  assign save_base = cfg[IdxSaveBase];
+
+  // save area end in 256-byte units, one bit wider than the address so that it cannot wrap. The area size
+  // takes a stage of its own, so the save check is two cycles old at a run set, which the two idle cycles
+  // between executed writes cover.
+  assign save_end = 25'(save_base[31:8]) + 25'(save_chunks_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checks_q <= '0;
       pixels_q <= '0;
+      save_chunks_q <= '0;
     end else begin
       pixels_q <= PixelProductW'(cols) * PixelProductW'(rows);
+      save_chunks_q <= ysr_svd_pkg::save_chunks(frames);
       checks_q <= '0;
       checks_q[RefuseRing] <= ring < frames_plus_hop;
       checks_q[RefuseHop] <= (hop == '0) || (hop > frames);
@@ -121,6 +134,10 @@ module ysr_regs_ctx #(
       checks_q[RefuseGeometry] <= ((32'(cols) & (Cfg.column_interleave - 1)) != 0)
           || (cfg[IdxGridStep][4:0] == '0) || (cfg[IdxGridStep][12:8] == '0)
           || (cfg[IdxGridOrigin][31:16] < 16'd16);
+      checks_q[RefuseSave] <= preemptible && ((save_base[7:0] != '0)
+          || (save_base[31:8] < cfg[IdxWindowBase][31:8])
+          || (save_end > 25'(cfg[IdxWindowLimit][31:8]))
+          || (32'(cfg[IdxBusLimits][12:8]) < ysr_svd_pkg::SaveWritesMin));
     end
   end
 

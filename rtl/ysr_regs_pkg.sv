@@ -3,8 +3,8 @@ package ysr_regs_pkg;
   import ysr_pkg::*;
   import ysr_regmap_pkg::*;
 
-  // configuration words 0x008 to 0x04c, then 0x064 to 0x074, in offset order
-  localparam int unsigned CfgWords = 23;
+  // configuration words 0x008 to 0x04c, then 0x064 to 0x074, SAVE_BASE and PREEMPT_CFG
+  localparam int unsigned CfgWords = 25;
   localparam int unsigned IdxRingCmdptr = 0;
   localparam int unsigned IdxImageCmdptr = 1;
   localparam int unsigned IdxWeight = 2;
@@ -28,6 +28,8 @@ package ysr_regs_pkg;
   localparam int unsigned IdxCutoffAdapt = 20;
   localparam int unsigned IdxCutoffCurve = 21;
   localparam int unsigned IdxCutoffLevels = 22;
+  localparam int unsigned IdxSaveBase = 23;
+  localparam int unsigned IdxPreemptCfg = 24;
 
   localparam logic [31:0] CfgMask[CfgWords] = '{
       32'hffff_ffff,
@@ -52,7 +54,9 @@ package ysr_regs_pkg;
       32'hffff_ffff,
       32'h01ff_0007,
       32'h0fff_0fff,
-      32'hffff_0fff
+      32'hffff_0fff,
+      32'hffff_ffff,
+      32'h0000_0001
   };
 
   localparam logic [31:0] CfgReset[CfgWords] = '{
@@ -78,7 +82,9 @@ package ysr_regs_pkg;
       CtxFilterCmdptrReset,
       CtxCutoffAdaptReset,
       CtxCutoffCurveReset,
-      CtxCutoffLevelsReset
+      CtxCutoffLevelsReset,
+      CtxSaveBaseReset,
+      CtxPreemptCfgReset
   };
 
   // context control word
@@ -93,7 +99,7 @@ package ysr_regs_pkg;
   localparam int unsigned CauseStopped = 7;
 
   // refuse cause bits
-  localparam int unsigned RefuseW = 9;
+  localparam int unsigned RefuseW = 10;
   localparam int unsigned RefuseRing = 0;
   localparam int unsigned RefuseHop = 1;
   localparam int unsigned RefuseSize = 2;
@@ -103,15 +109,18 @@ package ysr_regs_pkg;
   localparam int unsigned RefuseGeometry = 6;
   localparam int unsigned RefuseDead = 7;
   localparam int unsigned RefuseActive = 8;
+  localparam int unsigned RefuseSave = 9;
 
-  // counters 0x080 to 0x0a4, GROUP_WAIT_MAX from the scheduler, then counters 0x0ac to 0x0b8
+  // counters 0x080 to 0x0a4, GROUP_WAIT_MAX from the scheduler, then counters 0x0ac to 0x0c4
   localparam int unsigned IdxPixelFirings = 7;
   localparam int unsigned IdxBlocksWritten = 10;
 
-  // unit pulses from the top level, then the record skips that come on a port of their own
+  // unit pulses from the top level, then the record skips and the SVD engine's preemption pulses that come on
+  // ports of their own
   localparam int unsigned CauseW = 12;
   localparam int unsigned CountPulses = 13;
-  localparam int unsigned CounterCount = 14;
+  localparam int unsigned CounterCount = 17;
+  localparam int unsigned CounterIndexW = $clog2(CounterCount);
 
   // cause and counter positions of the unit events
   localparam int unsigned CountFramesWritten = 0;
@@ -127,6 +136,9 @@ package ysr_regs_pkg;
   localparam int unsigned CountBlocksDropped = 11;
   localparam int unsigned CountVelocitiesSkipped = 12;
   localparam int unsigned CountRecordsSkipped = 13;
+  localparam int unsigned CountJobsSuspended = 14;
+  localparam int unsigned CountJobsResumed = 15;
+  localparam int unsigned CountSavesCut = 16;
   localparam int unsigned CauseImageDone = 0;
   localparam int unsigned CauseFrameDropped = 1;
   localparam int unsigned CauseImageDropped = 2;

@@ -30,6 +30,10 @@ DEAD = 1 << CONTEXT["CONTROL_CLEAR"]["fields"]["DEAD"]["lsb"]
 ACTIVE = 1 << CONTEXT["CONTROL_SET"]["fields"]["ACTIVE"]["lsb"]
 EVT_DATA_WRITE = 0x03
 EVT_WINDOW = 0x05
+EVT_PREEMPT = {"EvtSaveWrite": 0x07, "EvtRestoreRead": 0x08, "EvtSaveWindow": 0x09, "EvtRestoreWindow": 0x0A,
+               "EvtSaveHeader": 0x0B}
+PREEMPT_COUNTERS = {"JOBS_SUSPENDED": "job_suspended", "JOBS_RESUMED": "job_resumed", "SAVES_CUT": "save_cut_count"}
+SAVE_WRITES_MIN = 2
 
 # build limits of the default configuration, as the specification states them
 BUILD = dict(frames=256, channels=128, samples=384, angles=16, ring=512, pixels=32768, min_pixels=64,
@@ -79,7 +83,21 @@ def expected_refuse(config, dead=False, active=False):
         bits |= 1 << REFUSE["DEAD"]
     if active:
         bits |= 1 << REFUSE["ACTIVE"]
+    if config.get("PREEMPT_CFG", {}).get("PREEMPTIBLE", 0):
+        save_base = config["SAVE_BASE"]
+        window_base = config["WINDOW_BASE"]["ADDR"] << 8
+        window_limit = config["WINDOW_LIMIT"]["ADDR"] << 8
+        if (save_base % 256 or save_base < window_base or save_base + save_bytes(frames) > window_limit
+                or config["BUS_LIMITS"]["WRITES"] < SAVE_WRITES_MIN):
+            bits |= 1 << REFUSE["SAVE"]
     return bits
+
+
+def save_bytes(frames):
+    # header, then the upper triangle of A and the whole of V in 2 x 2 blocks of 32 bytes, padded to 256 bytes
+    half = (frames + 1) // 2
+    blocks = half * (half + 1) // 2 + half * half
+    return 256 + 256 * -(-blocks // 8)
 
 
 def good_config():
@@ -164,7 +182,7 @@ class Bench:
                      "count_inc", "served_valid", "served_ctx", "served_pixels", "group_wait_max", "bf_busy_inc",
                      "svd_busy_inc", "cause_set", "tbl_rd_valid", "tbl_rd_ctx", "tbl_rd_is_window",
                      "tbl_rd_index", "cutoff_chosen_valid", "cutoff_chosen_lo", "cutoff_chosen_hi",
-                     "irq_record_skipped"):
+                     "irq_record_skipped", "suspended", "job_suspended", "job_resumed", "save_cut_count"):
             getattr(dut, name).value = 0
 
     async def write(self, address, value, expect=OKAY):
@@ -323,7 +341,7 @@ class AccessTypes(RegsTest):
                 assert got == values[(entry, word)], "partial table write changed the entry"
         # unmapped addresses
         context_base = regmap.CONTEXT_BASE
-        for address in (0x024, 0x0FFC, context_base + 0x07C, context_base + 0x0BC, context_base + 0x10C,
+        for address in (0x028, 0x0FFC, context_base + 0x0D0, context_base + 0x0FC, context_base + 0x10C,
                         context_base + 0x300, context_base + CONTEXTS * regmap.CONTEXT_STRIDE):
             assert await bench.read(address, expect=DECERR) == 0
             await bench.write(address, 0xFFFFFFFF, expect=DECERR)
@@ -945,3 +963,313 @@ class ResetInTraffic(RegsTest):
         # everything else is back at its reset value
         await check_reset_values(bench, [ctx, 1])
         assert int(dut.run.value) == 0 and int(dut.irq.value) == 0
+
+
+def preempt_config(frames=200, writes=8):
+    # a preemptible context whose save area ends exactly at the window limit
+    config = good_config()
+    config["ENSEMBLE"] = dict(FRAMES=frames, HOP=min(4, frames))
+    config["CUTOFF"] = dict(LO=1, HI=min(8, frames))
+    config["RING_FRAMES"] = frames + 4
+    config["WINDOW_BASE"] = dict(ADDR=0x1000)
+    config["WINDOW_LIMIT"] = dict(ADDR=0x2000)
+    config["BUS_LIMITS"] = dict(READS=8, WRITES=writes)
+    config["SAVE_BASE"] = 0x200000 - save_bytes(frames)
+    config["PREEMPT_CFG"] = dict(PREEMPTIBLE=1)
+    return config
+
+
+class PreemptTest(RegsTest):
+    async def attempt(self, ctx, config, label):
+        bench = self.bench
+        expected = expected_refuse(config)
+        await bench.write_config(ctx, config)
+        await bench.write(regmap.address("IRQ_CAUSE", ctx), CAUSE_ALL)
+        await bench.write(regmap.address("CONTROL_SET", ctx), RUN)
+        got = await bench.read(regmap.address("REFUSE_CAUSE", ctx))
+        control = await bench.read(regmap.address("CONTROL_SET", ctx))
+        assert got == expected, f"{label}: REFUSE_CAUSE 0x{got:03x}, expected 0x{expected:03x}"
+        assert bool(control & RUN) == (expected == 0), f"{label}: control 0x{control:08x}"
+        if control & RUN:
+            await bench.write(regmap.address("CONTROL_CLEAR", ctx), RUN)
+            await ClockCycles(cocotb.top.clk, 2)
+        return expected
+
+
+@pyuvm.test()
+class PreemptRegisters(RegsTest):
+    expected_cycles = 550
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        rng = self.random
+        fields = GLOBAL["PREEMPT"]["fields"]
+        assert await bench.read(regmap.address("PREEMPT")) == 0
+        assert int(dut.preempt_enable.value) == 0 and int(dut.preempt_slack.value) == 0
+
+        # PREEMPT fields reach the SVD engine, bits 7:1 read zero
+        for _ in range(6):
+            enable = rng.getrandbits(1)
+            slack = rng.getrandbits(fields["SLACK"]["width"])
+            await bench.write(regmap.address("PREEMPT"), (slack << 8) | enable | 0xFE)
+            assert await bench.read(regmap.address("PREEMPT")) == (slack << 8) | enable
+            assert int(dut.preempt_enable.value) == enable and int(dut.preempt_slack.value) == slack
+        await bench.master.write(regmap.address("PREEMPT") + 2, bytes([0x5A]))
+        assert int(dut.preempt_slack.value) == (slack & ~0xFF00) | 0x5A00, "PREEMPT byte strobe"
+
+        # SAVE_BASE and PREEMPTIBLE per context
+        bases = [rng.getrandbits(32) for _ in range(CONTEXTS)]
+        flags = [rng.getrandbits(1) for _ in range(CONTEXTS)]
+        for ctx in range(CONTEXTS):
+            await bench.write(regmap.address("SAVE_BASE", ctx), bases[ctx])
+            await bench.write(regmap.address("PREEMPT_CFG", ctx), flags[ctx] | 0xFFFF_FFFE)
+        for ctx in range(CONTEXTS):
+            assert await bench.read(regmap.address("SAVE_BASE", ctx)) == bases[ctx]
+            assert await bench.read(regmap.address("PREEMPT_CFG", ctx)) == flags[ctx]
+            assert (int(dut.save_base.value) >> (32 * ctx)) & 0xFFFF_FFFF == bases[ctx]
+            assert (int(dut.preemptible.value) >> ctx) & 1 == flags[ctx]
+
+        # PREEMPT_STATUS follows the SVD engine, is read-only and survives COUNTER_CLEAR
+        for _ in range(4):
+            level = rng.getrandbits(CONTEXTS)
+            dut.suspended.value = level
+            await bench.write(regmap.address("COUNTER_CLEAR"), 1)
+            for ctx in range(CONTEXTS):
+                address = regmap.address("PREEMPT_STATUS", ctx)
+                await bench.write(address, 0xFFFF_FFFF)
+                assert await bench.read(address) == (level >> ctx) & 1, f"ctx {ctx} PREEMPT_STATUS"
+        dut.suspended.value = 0
+        for ctx in range(CONTEXTS):
+            await bench.write(regmap.address("PREEMPT_CFG", ctx), 0)
+
+        # PREEMPT is global and is written while a context runs
+        ctx = 4
+        await bench.write_config(ctx, good_config())
+        await bench.write(regmap.address("CONTROL_SET", ctx), RUN)
+        assert (await bench.read(regmap.address("CONTROL_SET", ctx))) & RUN
+        await bench.write(regmap.address("PREEMPT"), 0x0001_2301)
+        assert await bench.read(regmap.address("PREEMPT")) == 0x0001_2301
+        await bench.write(regmap.address("CONTROL_CLEAR", ctx), RUN)
+
+
+@pyuvm.test()
+class PreemptConfigRefusedWhileActive(RegsTest):
+    expected_cycles = 100
+
+    async def body(self):
+        bench = self.bench
+        ctx = 6
+        await bench.write_config(ctx, good_config())
+        await bench.write(regmap.address("SAVE_BASE", ctx), 0x0010_0000)
+        await bench.write(regmap.address("PREEMPT_CFG", ctx), 0)
+        await bench.write(regmap.address("CONTROL_SET", ctx), RUN)
+        assert (await bench.read(regmap.address("CONTROL_SET", ctx))) & RUN
+        await bench.write(regmap.address("SAVE_BASE", ctx), 0x0012_3400, expect=SLVERR)
+        await bench.write(regmap.address("PREEMPT_CFG", ctx), 1, expect=SLVERR)
+        assert int(cocotb.top.preemptible.value) == 0
+
+        # still refused while a unit keeps the context active
+        bench.set_busy(3, ctx, True)
+        await bench.write(regmap.address("CONTROL_CLEAR", ctx), RUN)
+        await bench.write(regmap.address("PREEMPT_CFG", ctx), 1, expect=SLVERR)
+        await bench.write(regmap.address("SAVE_BASE", ctx), 0x0012_3400, expect=SLVERR)
+        assert await bench.read(regmap.address("SAVE_BASE", ctx)) == 0x0010_0000
+        assert await bench.read(regmap.address("PREEMPT_CFG", ctx)) == 0
+        bench.set_busy(3, ctx, False)
+        await ClockCycles(cocotb.top.clk, 2)
+        await bench.write(regmap.address("PREEMPT_CFG", ctx), 1)
+        await bench.write(regmap.address("SAVE_BASE", ctx), 0x0012_3400)
+        assert await bench.read(regmap.address("SAVE_BASE", ctx)) == 0x0012_3400
+        assert await bench.read(regmap.address("PREEMPT_CFG", ctx)) == 1
+        assert int(cocotb.top.preemptible.value) == 1 << ctx
+
+
+@pyuvm.test()
+class PreemptCounters(RegsTest):
+    expected_cycles = 410
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        rng = self.random
+        expected = {name: [0] * CONTEXTS for name in PREEMPT_COUNTERS}
+        for _ in range(200):
+            await FallingEdge(dut.clk)
+            for name, port in PREEMPT_COUNTERS.items():
+                value = rng.getrandbits(CONTEXTS) if rng.random() < 0.5 else 0
+                getattr(dut, port).value = value
+                for ctx in range(CONTEXTS):
+                    expected[name][ctx] += (value >> ctx) & 1
+        await FallingEdge(dut.clk)
+        for port in PREEMPT_COUNTERS.values():
+            getattr(dut, port).value = 0
+        for name in PREEMPT_COUNTERS:
+            for ctx in range(CONTEXTS):
+                got = await bench.read(regmap.address(name, ctx))
+                assert got == expected[name][ctx], f"ctx {ctx} {name}: {got} != {expected[name][ctx]}"
+        # the neighbouring counters saw none of the pulses
+        assert await bench.read(regmap.address("RECORDS_SKIPPED", 3)) == 0
+
+        # COUNTER_CLEAR, with an increment of context 2 in the cycle of the clear kept
+        ctx = 2
+
+        def increment(level):
+            for port in PREEMPT_COUNTERS.values():
+                getattr(dut, port).value = (1 << ctx) if level else 0
+
+        await bench.write_racing(regmap.address("COUNTER_CLEAR"), 1, increment)
+        for name in PREEMPT_COUNTERS:
+            for other in range(CONTEXTS):
+                got = await bench.read(regmap.address(name, other))
+                assert got == (1 if other == ctx else 0), f"ctx {other} {name} after clear: {got}"
+
+
+@pyuvm.test()
+class PreemptEventCodes(RegsTest):
+    expected_cycles = 340
+
+    async def body(self):
+        bench = self.bench
+        for index, (name, code) in enumerate(EVT_PREEMPT.items()):
+            ctx = index % CONTEXTS
+            set_address = regmap.address("CONTROL_SET", ctx)
+            await bench.write_config(ctx, good_config())
+            await bench.write(regmap.address("IRQ_CAUSE", ctx), CAUSE_ALL)
+            await bench.write(set_address, RUN)
+            await bench.kill(ctx, code, port=index % KILL_PORTS)
+            control = await bench.read(set_address)
+            assert control == RUN | ACTIVE | DEAD | code, f"{name}: control 0x{control:08x}"
+            assert (await bench.read(regmap.address("IRQ_CAUSE", ctx))) & (1 << CAUSE["DEAD"]), name
+            await bench.write(regmap.address("CONTROL_CLEAR", ctx), RUN)
+            await ClockCycles(cocotb.top.clk, 2)
+            await bench.write(regmap.address("CONTROL_CLEAR", ctx), DEAD)
+            assert await bench.read(set_address) == 0, f"{name}: not cleared"
+
+
+@pyuvm.test()
+class SaveRefuse(PreemptTest):
+    expected_cycles = 5_060
+
+    async def body(self):
+        rng = self.random
+        ctx = 3
+        limit = 0x200000
+
+        # each condition alone, and at its edges
+        cases = [
+            ("exactly inside at the limit", {}),
+            ("at the window base", dict(SAVE_BASE=0x100000)),
+            ("one chunk too long", dict(SAVE_BASE=limit - save_bytes(200) + 256)),
+            ("one chunk below the base", dict(SAVE_BASE=0x100000 - 256)),
+            ("at the limit", dict(SAVE_BASE=limit)),
+            ("WRITES 2", dict(BUS_LIMITS=dict(READS=8, WRITES=2))),
+            ("WRITES 1", dict(BUS_LIMITS=dict(READS=8, WRITES=1))),
+            ("WRITES 0", dict(BUS_LIMITS=dict(READS=8, WRITES=0))),
+            ("READS 0 is not checked", dict(BUS_LIMITS=dict(READS=0, WRITES=2))),
+        ]
+        for bit in range(8):
+            cases.append((f"SAVE_BASE bit {bit}", dict(SAVE_BASE=0x100000 + (1 << bit))))
+        for label, change in cases:
+            config = preempt_config()
+            config.update(change)
+            await self.attempt(ctx, config, label)
+
+        # the expected outcomes of the edges, from the specification alone
+        config = preempt_config()
+        assert save_bytes(200) == 482_048 and save_bytes(256) == 788_736
+        assert expected_refuse(config) == 0
+        config["SAVE_BASE"] += 256
+        assert expected_refuse(config) == 1 << REFUSE["SAVE"]
+
+        # an end past 2^32 must not wrap into the window
+        for frames, base in ((200, 0xFFFF_FF00), (2, 0xFFFF_FF00), (256, 0xFFF8_0000), (200, 0xFFFF_0000)):
+            config = preempt_config(frames)
+            config["WINDOW_BASE"] = dict(ADDR=0x000000)
+            config["WINDOW_LIMIT"] = dict(ADDR=0xFFFFFF)
+            config["SAVE_BASE"] = base
+            assert expected_refuse(config) == 1 << REFUSE["SAVE"]
+            await self.attempt(ctx, config, f"N = {frames} from 0x{base:08x} past 2^32")
+        # and the largest save area that fits below the top
+        config["SAVE_BASE"] = 0xFFFF_FF00 - save_bytes(200)
+        await self.attempt(ctx, config, "N = 200 ending at the top of the window")
+
+        # ensemble sizes: odd N rounds up, the smallest and the build's largest
+        for frames in (2, 3, 7, 8, 199, 255, 256):
+            config = preempt_config(frames)
+            await self.attempt(ctx, config, f"N = {frames} exactly inside")
+            config["SAVE_BASE"] += 256
+            await self.attempt(ctx, config, f"N = {frames} one chunk too long")
+
+        # the check sees a size change made by the write just before run set
+        config = preempt_config(200)
+        config["RING_FRAMES"] = 300
+        await self.bench.write_config(ctx, config)
+        await self.bench.write(regmap.address("ENSEMBLE", ctx), regmap.field_word(CONTEXT["ENSEMBLE"], FRAMES=201,
+                                                                                     HOP=4))
+        await self.bench.write(regmap.address("CONTROL_SET", ctx), RUN)
+        assert save_bytes(201) > save_bytes(200)
+        got = await self.bench.read(regmap.address("REFUSE_CAUSE", ctx))
+        assert got == 1 << REFUSE["SAVE"], f"N = 201 written just before run set: 0x{got:03x}"
+
+        # random settings against the model, with other checks failing alongside
+        for trial in range(40):
+            frames = rng.choice([2, 3, 8, 100, 199, 200, 256, 257, rng.randrange(1, 257)])
+            config = preempt_config(frames, writes=rng.choice([0, 1, 2, 3, 8, 31]))
+            config["WINDOW_BASE"] = dict(ADDR=rng.choice([0x0, 0x1000, rng.getrandbits(24)]))
+            config["WINDOW_LIMIT"] = dict(ADDR=rng.choice([0xFFFFFF, 0x2000, rng.getrandbits(24)]))
+            window_limit = config["WINDOW_LIMIT"]["ADDR"] << 8
+            config["SAVE_BASE"] = rng.choice([
+                (window_limit - save_bytes(frames)) & 0xFFFF_FFFF,
+                (window_limit - save_bytes(frames) + 256) & 0xFFFF_FFFF,
+                config["WINDOW_BASE"]["ADDR"] << 8,
+                rng.getrandbits(32),
+                rng.getrandbits(24) << 8,
+            ])
+            if rng.random() < 0.2:
+                config["RING_FRAMES"] = frames
+            await self.attempt(ctx, config, f"random {trial}")
+
+
+@pyuvm.test()
+class SaveNotCheckedUnlessPreemptible(PreemptTest):
+    expected_cycles = 750
+
+    async def body(self):
+        ctx = 7
+        breakers = [
+            ("unaligned", dict(SAVE_BASE=0x100001)),
+            ("below the window", dict(SAVE_BASE=0x0)),
+            ("past the limit", dict(SAVE_BASE=0x200000)),
+            ("past 2^32", dict(SAVE_BASE=0xFFFF_FF00)),
+            ("WRITES 1", dict(BUS_LIMITS=dict(READS=8, WRITES=1))),
+        ]
+        for label, change in breakers:
+            config = preempt_config()
+            config.update(change)
+            assert expected_refuse(config) == 1 << REFUSE["SAVE"], label
+            await self.attempt(ctx, config, f"{label}, preemptible")
+            config["PREEMPT_CFG"] = dict(PREEMPTIBLE=0)
+            assert expected_refuse(config) == 0, label
+            await self.attempt(ctx, config, f"{label}, not preemptible")
+        # PREEMPT.ENABLE plays no part in the check
+        await self.bench.write(regmap.address("PREEMPT"), 1)
+        config = preempt_config()
+        config["BUS_LIMITS"] = dict(READS=8, WRITES=1)
+        config["PREEMPT_CFG"] = dict(PREEMPTIBLE=0)
+        await self.attempt(ctx, config, "WRITES 1 with PREEMPT.ENABLE set, not preemptible")
+
+
+@pyuvm.test()
+class SaveFramesBeyondBuild(PreemptTest):
+    expected_cycles = 200
+
+    async def body(self):
+        # FRAMES is refused for SIZE here, and REFUSE_CAUSE must still show the save area past the limit
+        config = preempt_config(511)
+        config["WINDOW_BASE"] = dict(ADDR=0x0)
+        config["WINDOW_LIMIT"] = dict(ADDR=0x2000)
+        config["SAVE_BASE"] = 0
+        assert save_bytes(511) == 3_150_080
+        assert expected_refuse(config) & (1 << REFUSE["SAVE"])
+        await self.attempt(3, config, "N = 511 in a 2 MB window")

@@ -63,6 +63,14 @@ module ysr_regs_tb #(
     input  logic [                 2:0] jacobi_done_ctx,
     input  logic [                 4:0] jacobi_done_sweeps,
     input  logic [                31:0] jacobi_done_offdiag,
+    output logic                        preempt_enable,
+    output logic [                23:0] preempt_slack,
+    output logic [          NumCtx-1:0] preemptible,
+    output logic [       NumCtx*32-1:0] save_base,
+    input  logic [          NumCtx-1:0] suspended,
+    input  logic [          NumCtx-1:0] job_suspended,
+    input  logic [          NumCtx-1:0] job_resumed,
+    input  logic [          NumCtx-1:0] save_cut_count,
     input  logic [NumCtx*CountPulses-1:0] count_inc,
     output logic                        counter_clear_pulse,
     input  logic                        served_valid,
@@ -113,6 +121,7 @@ module ysr_regs_tb #(
   logic [4:0] sweeps_array[NumCtx];
   angle_entry_t angle;
   logic [31:0] group_wait_max_array[NumCtx];
+  logic [31:0] save_base_array[NumCtx];
 
   always_comb begin
     axil_req.aw_addr  = s_axil_awaddr;
@@ -157,6 +166,7 @@ module ysr_regs_tb #(
     assign filter_cfg[c*FilterW+:FilterW] = filter_cfg_array[c];
     assign adapt_cfg[c*AdaptW+:AdaptW] = adapt_cfg_array[c];
     assign group_wait_max_array[c] = group_wait_max[c*32+:32];
+    assign save_base[c*32+:32] = save_base_array[c];
   end
 
   assign tbl_rd_angle = angle;
@@ -213,6 +223,14 @@ module ysr_regs_tb #(
       .jacobi_done_ctx    (jacobi_done_ctx),
       .jacobi_done_sweeps (jacobi_done_sweeps),
       .jacobi_done_offdiag(jacobi_done_offdiag),
+      .preempt_enable     (preempt_enable),
+      .preempt_slack      (preempt_slack),
+      .preemptible        (preemptible),
+      .save_base          (save_base_array),
+      .suspended          (suspended),
+      .job_suspended      (job_suspended),
+      .job_resumed        (job_resumed),
+      .save_cut_count     (save_cut_count),
       .count_inc          (count_inc),
       .counter_clear_pulse(counter_clear_pulse),
       .served_valid       (served_valid),
