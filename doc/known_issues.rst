@@ -40,6 +40,13 @@ Failing tests
        selection has no stated accuracy. The check applies the limit to every selection above the
        resolution. Which selections the limit must cover (a gap condition at lo and hi) is open in the
        specification, and the check is kept until that is decided.
+   * - ``regs`` SaveFramesBeyondBuild
+     - With ENSEMBLE.FRAMES above 294 the save area takes more than 4,095 chunks of 256 bytes, and the run
+       check takes its size from ``ysr_svd_pkg::save_chunks``, whose 12-bit result wraps. REFUSE_CAUSE.SAVE
+       then follows the wrapped size (FRAMES = 511 gives 17 chunks for 12,305) and can be clear although the
+       area leaves the window. Such a run set is always refused for SIZE, so no context runs with it. A
+       14-bit SaveChunkW would give the exact size for every FRAMES value, and the shared package is left
+       unchanged because the SVD engine builds against it.
 
 Targets not met
 ---------------

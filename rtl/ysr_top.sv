@@ -322,6 +322,14 @@ module ysr_top
   logic [Contexts-1:0] svd_cycle_served;
   logic [Contexts-1:0] svd_job_completed;
 
+  // preemption settings and status; the SVD engine and the DMA engine do not take them yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic preempt_enable;
+  logic [23:0] preempt_slack;
+  logic [Contexts-1:0] preemptible;
+  logic [31:0] save_base[Contexts];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // per-context views
   for (genvar c = 0; c < Contexts; c++) begin : g_context
     assign acq_cfg_packed[c] = acq_cfg[c];
@@ -395,6 +403,14 @@ module ysr_top
       .jacobi_done_ctx    (result_ctx),
       .jacobi_done_sweeps (result_sweeps),
       .jacobi_done_offdiag(result_offdiag),
+      .preempt_enable     (preempt_enable),
+      .preempt_slack      (preempt_slack),
+      .preemptible        (preemptible),
+      .save_base          (save_base),
+      .suspended          ('0),
+      .job_suspended      ('0),
+      .job_resumed        ('0),
+      .save_cut_count     ('0),
       .count_inc          (count_inc),
       .counter_clear_pulse(counter_clear),
       .served_valid       (served_valid),
