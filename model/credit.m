@@ -1,4 +1,4 @@
--- firing credits, tokens and ring release with two contexts
+-- firing credits, tokens, ring release and suspended SVD jobs with two contexts
 
 const
   CONTEXTS: 2;
@@ -8,6 +8,8 @@ const
   RING: 3;
   STOPS: true;
   KILLS: true;
+  PREEMPT: true;
+  SUSPENDED_SELECTABLE: true;
   ISSUE_DEPTH: 4;
   TOKEN_DEPTH: 3;
   OUTPUT_DEPTH: 1;
@@ -25,6 +27,9 @@ type
   output_count_t: 0..OUTPUT_DEPTH;
   issue_index_t: 0..ISSUE_DEPTH-1;
   issue_count_t: 0..ISSUE_DEPTH;
+
+  -- a suspended job waits for the write responses of its save, then can be resumed
+  suspend_t: enum { NoJob, SaveWrites, Resumable };
 
   -- an empty issue closes a dead context's group and holds no slot
   issue_t: record
@@ -53,6 +58,7 @@ type
     free: ring_t;
     reserved: ring_t;
     held: ring_t;
+    suspend: suspend_t;
   end;
 
 var
@@ -86,6 +92,7 @@ var
   -- SVD engine
   job_running: boolean;
   job_ctx: ctx_t;
+  saving: boolean;
 
 function active(c: ctx_t): boolean;
 begin
@@ -93,7 +100,23 @@ begin
     | context[c].reserved > 0
     | context[c].held > 0
     | (job_running & job_ctx = c)
+    | context[c].suspend != NoJob
     | (granting & group_ctx = c);
+end;
+
+-- selectable as the SVD engine chooses: a ready ensemble, or a resumable suspended job
+function selectable(c: ctx_t): boolean;
+begin
+  if !context[c].run | context[c].dead then
+    return false;
+  end;
+  if context[c].suspend = NoJob then
+    return context[c].held >= FRAMES;
+  end;
+  if context[c].suspend = Resumable then
+    return SUSPENDED_SELECTABLE | context[c].held >= 2 * FRAMES;
+  end;
+  return false;
 end;
 
 function slot_issues(): credit_t;
@@ -159,6 +182,7 @@ startstate "both contexts run with empty rings"
     context[c].free := RING;
     context[c].reserved := 0;
     context[c].held := 0;
+    context[c].suspend := NoJob;
   end;
   angles[0] := MAX_ANGLES;
   angles[1] := 1;
@@ -182,6 +206,7 @@ startstate "both contexts run with empty rings"
   output_count := 0;
   job_running := false;
   undefine job_ctx;
+  saving := false;
 end;
 
 -- scheduler: admission reserves one ring frame, groups one after another
@@ -346,16 +371,72 @@ end;
 -- SVD: an ensemble is ready with FRAMES written frames; its end releases HOP of them
 ruleset c: ctx_t do
   rule "svd starts a job"
-    !job_running & context[c].run & !context[c].dead & context[c].held >= FRAMES
+    !job_running & context[c].suspend = NoJob & selectable(c)
   ==>
   begin
     job_running := true;
     job_ctx := c;
   end;
+
+  rule "svd resumes a suspended job"
+    !job_running & context[c].suspend = Resumable & selectable(c)
+  ==>
+  begin
+    job_running := true;
+    job_ctx := c;
+    context[c].suspend := NoJob;
+  end;
+end;
+
+-- preemption at a sweep boundary while another context is selectable; the job keeps its frames
+rule "svd preempts a job"
+  PREEMPT & job_running & !saving & context[job_ctx].run & !context[job_ctx].dead
+  & exists d: ctx_t do d != job_ctx & selectable(d) endexists
+==>
+begin
+  saving := true;
+end;
+
+rule "svd hands the store over after the save"
+  job_running & saving & context[job_ctx].run & !context[job_ctx].dead
+==>
+begin
+  context[job_ctx].suspend := SaveWrites;
+  job_running := false;
+  undefine job_ctx;
+  saving := false;
+end;
+
+rule "the hold limit cuts a save"
+  job_running & saving
+==>
+begin
+  saving := false;
+end;
+
+-- the last write response of a save; a stopped or dead context drops the job then
+ruleset c: ctx_t do
+  rule "save writes answered"
+    context[c].suspend = SaveWrites
+  ==>
+  begin
+    if context[c].run & !context[c].dead then
+      context[c].suspend := Resumable;
+    else
+      context[c].suspend := NoJob;
+    end;
+  end;
+
+  rule "svd drops a resumable job of a stopped or dead context"
+    context[c].suspend = Resumable & (!context[c].run | context[c].dead)
+  ==>
+  begin
+    context[c].suspend := NoJob;
+  end;
 end;
 
 rule "svd ends a job"
-  job_running & context[job_ctx].run & !context[job_ctx].dead
+  job_running & !saving & context[job_ctx].run & !context[job_ctx].dead
 ==>
 var c: ctx_t;
 begin
@@ -373,6 +454,7 @@ rule "svd abandons a job"
 begin
   job_running := false;
   undefine job_ctx;
+  saving := false;
 end;
 
 -- run clear and run set
@@ -389,6 +471,7 @@ ruleset c: ctx_t do
     & context[c].reserved = 0
     & context[c].held > 0
     & !(job_running & job_ctx = c)
+    & context[c].suspend = NoJob
     & !(granting & group_ctx = c)
   ==>
   begin
@@ -431,6 +514,14 @@ end;
 
 invariant "one group at a time in the compound buffers"
   !(buffers[0].open & buffers[1].open);
+
+ruleset c: ctx_t do
+  invariant "a suspended job holds its ensemble"
+    context[c].suspend != NoJob -> context[c].held >= FRAMES;
+end;
+
+invariant "a save only in a running job"
+  saving -> job_running;
 
 -- from every state each context can still drain its admitted groups and have its frames filtered
 ruleset c: ctx_t do
