@@ -233,3 +233,65 @@ above. The cutoff unit's own testbench is the suite svd_cutoff.
      - low
      - The magnitude is 17 bits wide and runs from 0 to 32768, in the RTL and in the model.
      - svd_cutoff alternating_column; model test_phase_of_alternating_column_is_minus_pi
+
+Jacobi save and restore
+-----------------------
+
+The plan's section on Jacobi save and restore was reviewed in the same way before its design work. The rows
+continue the numbering above. Tests named ``make model`` are configurations of the credit model (chapter
+Protocol models).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 26
+     - A save counted as one object against the stream hold limit was cut in every run without a fault. At
+       N = 200 the save is 1,883 bursts, and with WRITES = 8 and a latency of 100 cycles it waits for the write
+       limit for far more than 256 cycles in all.
+     - high
+     - Each burst of the save has its own hold count, from the cycle its four beats are at the intake until
+       it is issued, and the save is paced by the write limit. Run set of a preemptible context is refused
+       with REFUSE_CAUSE.SAVE when WRITES is below 2, because with one write a save burst can wait for a frame
+       burst's response and then for its own turn.
+     - regs SaveRefuse, SaveNotCheckedUnlessPreemptible
+   * - 27
+     - The wait bound of a context behind a preemptible job was too short. A context that becomes selectable
+       just after a preemption point waits for a whole sweep and the save at the next point, one that becomes
+       selectable just after a resume also waits for the rest of the restore, and the last stretch of a job
+       runs to its end.
+     - medium
+     - The bound is the longest stretch between two preemption points (with the save at its end, or the
+       restore before the first sweep after a resume, or the last sweep and the phases after it) plus the
+       selection latency of 16 cycles.
+     - no test yet
+   * - 28
+     - A suspended job did not count for selection. With a ring of N + H frames the suspended ensemble holds
+       N frames and the acquisition fills the other H, so the context never has a ready ensemble of its own
+       and its job is never resumed. A context that left the backlogged set while suspended would also have
+       its virtual time lifted on its return, as a new arrival's is.
+     - high
+     - A resumable suspended job makes its context selectable as a ready ensemble does, its selection resumes
+       the job before any ready ensemble, and the context counts as backlogged while it holds the job.
+     - make model credit, credit-preempt (no deadlock and every ensemble filtered at R = N + H), credit-stuck
+       (the selection without the fix starves)
+   * - 29
+     - A resumed job kept the tag it had before its suspension. Tile returns of another job with that tag,
+       still outstanding after a kill, could then be taken as restore data.
+     - medium
+     - A resumed job takes a fresh tag under the rule of a start, that is only a tag with no returns
+       outstanding.
+     - no test yet
+   * - 30
+     - The plan gave no budget for the cycles of a save and a restore, so the cost of a preemption and the
+       SLACK that keeps it small could not be checked.
+     - low
+     - The specification bounds the save and the restore in cycles from the save size, the bus limits and
+       the latency (chapter Jacobi save and restore, section Timing), about 49,600 engine cycles for one
+       preemption at N = 200 with both limits at 8 and a latency of 100 cycles.
+     - no test yet

@@ -854,6 +854,54 @@ and in the scan, reset in the pass) are sampled by the top-level tests. The unit
 passing, fixed), ``cutoff.unit.hi``, ``cutoff.unit.abort`` and the cross of enable and lo to its own files,
 which the coverage report does not merge. The model tests are ``dv/model/test_cutoff.py``.
 
+Jacobi save and restore
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The register block's part of preemption is tested in the suite ``regs``. Expected refusals come from the
+save area size computed in the testbench from the formula of the chapter Jacobi save and restore (section
+Save image), which the test checks against the chapter's figures of 482,048 bytes at N = 200 and 788,736 at
+N = 256.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - checks
+   * - PreemptRegisters
+     - PREEMPT fields and byte strobes, bits 7:1 reading zero, the settings at the ports, SAVE_BASE and
+       PREEMPT_CFG of every context at their ports, PREEMPT_STATUS following the SVD engine, read-only and
+       kept by COUNTER_CLEAR, PREEMPT written while a context runs
+   * - PreemptConfigRefusedWhileActive
+     - SAVE_BASE and PREEMPT_CFG refused with SLVERR and unchanged while running and while a unit keeps the
+       context active, taken once it is inactive
+   * - PreemptCounters
+     - JOBS_SUSPENDED, JOBS_RESUMED and SAVES_CUT of every context against random pulses, COUNTER_CLEAR, and an
+       increment in the cycle of the clear kept
+   * - PreemptEventCodes
+     - codes 0x07 to 0x0B reach EVENT with DEAD and the dead cause through both kill ports
+   * - SaveRefuse
+     - each SAVE condition alone at its edge: the area ending exactly at WINDOW_LIMIT and one 256-byte chunk
+       beyond, starting at WINDOW_BASE and one chunk below, each of SAVE_BASE bits 0 to 7, WRITES = 0, 1 and
+       2, areas whose end passes 2^32, odd N, N from 2 to 256, a FRAMES write just before run set, and 40
+       random settings with other checks failing alongside
+   * - SaveNotCheckedUnlessPreemptible
+     - every SAVE condition accepted with PREEMPTIBLE clear, also with PREEMPT.ENABLE set
+   * - SaveFramesBeyondBuild
+     - REFUSE_CAUSE.SAVE with FRAMES = 511 (fails, known issues)
+
+On copies of the checkout, planted faults were run with seed 1. No WRITES check and a save area end that
+wraps at 2^32 each failed SaveRefuse and SaveNotCheckedUnlessPreemptible. The check made with PREEMPTIBLE
+clear failed SaveNotCheckedUnlessPreemptible and five older tests, RunRefuse among them. The register tests do not show the pulses and levels of the SVD engine at the top level.
+
+The credit model (``make model``, chapter Protocol models) holds a suspended job that keeps its N frames in
+a ring of N + H frames, with two contexts, N = 2 and H = 1, the smallest size at which one context's
+suspended ensemble and another's ready one compete for the engine. It shows no deadlock and that every
+context's ensembles still get filtered, and its variant credit-stuck shows that a suspended job that is
+selected only beside a ready ensemble of its own starves. It leaves out the decision by virtual time and
+SLACK, the end of preemption after a cut save, the sweep count, the save image and its header, the restore
+as a phase of its own, the hold limit as a time, and the order of events that meet in one cycle.
+
 Random faults
 -------------
 
@@ -1575,7 +1623,7 @@ Exclusions
 
 Every exclusion is a line of ``dv/coverage_exclusions.txt``, for example::
 
-    exclude rtl/ysr_regs.sv "default: rd_resp = AxiRespDecErr;" unreachable: the case names all thirteen ...
+    exclude rtl/ysr_regs.sv "default: rd_resp = AxiRespDecErr;" unreachable: the case names all fourteen ...
 
 It names a shipped file, the text of the one line it applies to in double quotes (``+N`` adds the N lines
 below it) or a line number or range, optionally the label of one point on that line (as in ``:else``), and a

@@ -3,7 +3,7 @@ Protocol models
 
 Two protocols are model-checked in Murphi with the rumur checker: the descriptor programs with prefetch and
 one wake shared by two programs, and the pipeline of slot credits, firing tokens and ring frames with two
-contexts. Both models are in ``model/`` and run under ``make model``, which is not part of CI. Each run
+contexts, including SVD jobs that are suspended at a sweep boundary and keep their frames. Both models are in ``model/`` and run under ``make model``, which is not part of CI. Each run
 explores every reachable state, checks the invariants in every state, and reports a deadlock when no rule is
 enabled.
 
@@ -90,7 +90,12 @@ engine with ensemble size N = 2 and hop H = 1. Each unit step is one rule, so th
    * - SVD
      - starts a job of a running context with at least N written frames held, releases H frames at the
        job's end, abandons the job of a stopped or dead context, and after a run clear, once no frame is
-       reserved and no job runs, releases every held frame
+       reserved and no job runs or is suspended, releases every held frame
+   * - SVD preemption
+     - while another context is selectable, starts the save of the running job; hands the store over and
+       suspends the job, which keeps its N frames held; or has the save cut, after which the job goes on;
+       answers the save's writes, after which the job is resumable; resumes a resumable job before any new
+       job of its context; drops a suspended job of a stopped or dead context once its writes are answered
    * - software and units
      - clear run, kill a running context, clear dead of an inactive context, set run of an inactive context
 
@@ -103,8 +108,13 @@ The checks are:
 * every opened buffer is closed once: a buffer opens only when free, a later token of a group finds its
   buffer open for the same context, and never are both buffers open;
 * no token queue overflow;
+* a suspended job holds at least N frames of its context's ring, and a save runs only inside a job;
 * from every state each context can drain its admitted groups and can get its held frames below N
   (liveness), and no state is a deadlock.
+
+A context is selectable when it runs, is not dead, and has either no suspended job and N held frames, or a
+resumable suspended job. A job is preempted only when another context is selectable. The model lets a job be
+preempted at any time and any number of times, which covers every sweep count, and lets any save be cut.
 
 .. list-table::
    :header-rows: 1
@@ -113,15 +123,23 @@ The checks are:
    * - configuration
      - expected
      - result of ``make model``
-   * - R = N + H = 3, stops and kills
+   * - R = N + H = 3, stops and kills, preemption
      - no error
-     - no error, 2,176,280 states
+     - no error, 3,331,760 states
+   * - R = N + H = 3, no stops or kills, preemption
+     - no error
+     - no error, 93,616 states
    * - R = N + H - 1 = 2, no stops or kills
      - deadlock
      - no error, 11,720 states (expectation not met)
-   * - R = N - 1 = 1, no stops or kills
+   * - R = N - 1 = 1, no stops or kills, preemption
      - deadlock
      - deadlock found
+
+The second N + H configuration is the one that shows that a suspended job holding its ensemble does not
+deadlock the ring. A ring of N + H - 1 = 2 frames with preemption, no stops and no kills also shows no error
+(11,914 states), for the same reason as without preemption: the suspended job's N frames are the ones that
+its resume needs.
 
 The N + H limit was expected to be the smallest ring free of deadlock, so ``make model`` expects the
 N + H - 1 configuration to report one, and that expectation fails. A ring of N + H - 1 frames does not
@@ -135,7 +153,14 @@ The model leaves out the data, pixel counts and cycle timing, the round robin an
 picks any eligible context), packet matching by context and angle (the board serves grants in order), the
 firing timeout as a time, the output FIFO depth beyond one entry, the job tag and tile reads, more than one
 ready ensemble per context in the SVD queue, and weights. Stops and kills are off in the short-ring
-configurations, because a run clear would always end a stall there.
+configurations and in the second N + H configuration, because a run clear would always end a stall there and
+leave no state without an enabled rule.
+
+Of preemption the model leaves out the decision itself (virtual times, SLACK and the 8-cycle age of its
+inputs), the rule that a job whose save was cut is not preempted again, the sweep count, the save image and
+the header check at restore, the restore as a phase of its own (a resumed job runs like any other), the
+stream hold limit as a time, and the order of a kill or run clear against the save's last burst in the same
+cycle. A suspended job of a stopped or dead context is dropped in one step once its writes are answered.
 
 These points had to be decided for the model:
 
@@ -149,8 +174,8 @@ Run times
 ---------
 
 Both models run in less than five minutes on two threads (``make model``): the descriptor model explores
-5,239,756 states in about two minutes, the credit model 2,176,280 states in about two minutes, and the
-short-ring configurations less than a second each.
+5,239,756 states in about two minutes, the credit model with preemption 3,331,760 states in 207 seconds, and
+the configurations without stops and kills less than five seconds each.
 
 Variants that must fail
 -----------------------
@@ -173,6 +198,9 @@ One-line variants were checked to confirm that the properties can fail. They are
      - free plus held is the ring violated
    * - an empty token returns a slot credit in the beamformer as well
      - slot credits conserved violated
+   * - a resumable suspended job is selected only when its context also holds a ready ensemble (N more
+       frames), with R = N + H and no stops or kills; run by ``make model`` as credit-stuck
+     - liveness "ensembles get filtered" violated
 
 Test cases from the models
 --------------------------
@@ -207,3 +235,7 @@ Each counterexample gives a case that the unit and top-level tests should includ
    * - short ring
      - a run set with RING_FRAMES = N + H - 1 is refused with REFUSE_CAUSE.RING, and one with N + H runs
        through several ensembles.
+   * - suspended job
+     - with RING_FRAMES = N + H, a job of context 0 is suspended while context 1 has a ready ensemble, and
+       context 0 has no ready ensemble of its own while its ring is full; context 0 must be selected again and
+       resume the job.

@@ -36,6 +36,12 @@ the stored configuration into registers (the pixel product COLS x ROWS, 9 x 9 bi
 of every field), so a run set sees checks that are one cycle old, and the configuration cannot have changed
 within that cycle.
 
+The save check of a preemptible context (REFUSE_CAUSE.SAVE) takes one more stage. The size of the save area
+in 256-byte chunks is registered from ENSEMBLE.FRAMES by ``ysr_svd_pkg::save_chunks``, and the check then
+compares SAVE_BASE / 256 plus that size with WINDOW_LIMIT / 256 in 25 bits, so that an area whose end passes
+2^32 is refused and not wrapped into the window. The check is two cycles old at a run set, which the two idle
+cycles between executed writes allow. An assertion in ysr_regs holds the front end to that gap.
+
 Storage
 -------
 
@@ -47,13 +53,13 @@ Storage
      - organization
      - kept in
    * - configuration words
-     - 18 x 32 bits per context, unused bits constant
+     - 25 x 32 bits per context, unused bits constant
      - flops, reset
    * - control, causes, enables, refuse causes, Jacobi result
      - per context
      - flops, reset
    * - counters
-     - 10 x 32 bits per context, 3 x 32 global
+     - 17 x 32 bits per context, 3 x 32 global
      - flops, reset
    * - angle table
      - three arrays of (contexts x 16) x 24 bits, one per word
@@ -131,9 +137,22 @@ per-context signals are unpacked arrays [Cfg.num_contexts].
    * - jacobi_done_valid, jacobi_done_ctx, jacobi_done_sweeps, jacobi_done_offdiag
      - in
      - result of a completed job
+   * - preempt_enable, preempt_slack
+     - out
+     - PREEMPT fields, to the SVD engine
+   * - preemptible, save_base
+     - out
+     - PREEMPT_CFG.PREEMPTIBLE per context to the SVD engine, SAVE_BASE per context to the DMA engine
+   * - suspended
+     - in
+     - per context, read as PREEMPT_STATUS.SUSPENDED
+   * - job_suspended, job_resumed, save_cut_count
+     - in
+     - one-cycle pulses per context, counted in JOBS_SUSPENDED, JOBS_RESUMED and SAVES_CUT
    * - count_inc
      - in
-     - [contexts][10] packed pulses in the order of the counter registers from FRAMES_WRITTEN to JOBS_DONE
+     - [contexts][13] packed pulses in the order of the counter registers from FRAMES_WRITTEN to
+       VELOCITIES_SKIPPED, without GROUP_WAIT_MAX
    * - served_valid, served_ctx, served_pixels
      - in
      - adds COLS x ROWS to PIXEL_FIRINGS
@@ -148,7 +167,7 @@ per-context signals are unpacked arrays [Cfg.num_contexts].
      - BF_BUSY and SVD_BUSY increments
    * - cause_set
      - in
-     - [contexts][8] packed interrupt cause pulses
+     - [contexts][12] packed interrupt cause pulses
    * - tbl_rd_valid, tbl_rd_ctx, tbl_rd_is_window, tbl_rd_index
      - in
      - table read request
@@ -164,7 +183,8 @@ Assertions
 ----------
 
 ysr_regs checks that irq equals the OR of IRQ_STATUS, that a run_set pulse only comes with RUN, that RUN
-implies ACTIVE, and that a configuration write to an active context is answered with SLVERR. ysr_regs_ctx
+implies ACTIVE, that two idle cycles follow every executed write, and that a configuration write to an active
+context is answered with SLVERR. ysr_regs_ctx
 checks that run_set only follows a clear RUN, that DEAD only clears while RUN and ACTIVE were clear, that
 EVENT is zero while DEAD is clear, and that no configuration word is written while the context is active. The
 front end checks that B and R hold while not accepted, that executed writes are never back to back, and that
