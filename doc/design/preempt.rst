@@ -147,5 +147,5 @@ Registers
 
 ysr_regs gives ``preempt_enable``, ``preempt_slack`` [23:0] and ``preemptible`` [C] to the SVD engine and
 ``save_base`` [C] to the DMA engine. The SVD engine gives ``suspended`` [C] (PREEMPT_STATUS) and one-cycle
-pulses ``job_suspended`` [C], ``job_resumed`` [C] and ``save_cut`` [C] for the counters. The run check of
+pulses ``job_suspended`` [C], ``job_resumed`` [C] and ``save_cut_count`` [C] for the counters. The run check of
 REFUSE_CAUSE.SAVE uses ``ysr_svd_pkg::save_chunks`` and ``SaveWritesMin``.
