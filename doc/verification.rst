@@ -892,7 +892,9 @@ N = 256.
 
 On copies of the checkout, planted faults were run with seed 1. No WRITES check and a save area end that
 wraps at 2^32 each failed SaveRefuse and SaveNotCheckedUnlessPreemptible. The check made with PREEMPTIBLE
-clear failed SaveNotCheckedUnlessPreemptible and five older tests, RunRefuse among them. The register tests do not show the pulses and levels of the SVD engine at the top level.
+clear failed SaveNotCheckedUnlessPreemptible and five older tests, RunRefuse among them. Rows 48 to 50 of the
+planted faults of ``make mutants`` (the WRITES limit one lower, the 24-bit end and the check made without
+PREEMPTIBLE) are killed by the named tests (``scripts/mutants.py run --units regs``, with rows 16 and 17). The register tests do not show the pulses and levels of the SVD engine at the top level.
 
 The credit model (``make model``, chapter Protocol models) holds a suspended job that keeps its N frames in
 a ring of N + H frames, with two contexts, N = 2 and H = 1, the smallest size at which one context's
