@@ -119,6 +119,7 @@ module ysr_svd_sched
   } phase_e;
 
   phase_e                    phase_q;
+  svd_cfg_t                  svd_cfg_q         [Contexts];
 
   // per-context ensemble state
   logic   [  RingCountW-1:0] ready_q           [Contexts];
@@ -152,6 +153,18 @@ module ysr_svd_sched
   logic   [ FrameCountW-1:0] chosen_lo_q;
   logic   [ FrameCountW-1:0] chosen_hi_q;
   logic   [RecordBeatsW-1:0] record_beats_q;
+
+  // The settings change only while their context is stopped, and a run set comes at least three cycles after
+  // a register write, so the register stage is never seen by a job.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        svd_cfg_q[c] <= '0;
+      end
+    end else begin
+      svd_cfg_q <= svd_cfg;
+    end
+  end
 
   for (genvar w = 0; w < 256; w++) begin : g_stride
     assign stride_rom[w] = stride_of(w);
@@ -451,8 +464,8 @@ module ysr_svd_sched
     end else if (do_select) begin
       job_filter <= filter_cfg[select_index];
       job_adapt <= adapt_cfg[select_index];
-      chosen_lo_q <= svd_cfg[select_index].lo;
-      chosen_hi_q <= svd_cfg[select_index].hi;
+      chosen_lo_q <= svd_cfg_q[select_index].lo;
+      chosen_hi_q <= svd_cfg_q[select_index].hi;
     end else if (phase_q == PhaseCutoff && cutoff_done) begin
       chosen_lo_q <= cutoff_lo;
       chosen_hi_q <= cutoff_hi;
@@ -466,13 +479,13 @@ module ysr_svd_sched
   // job settings, captured at selection
   always_ff @(posedge clk) begin
     if (do_select) begin
-      job_frames <= svd_cfg[select_index].frames;
-      job_hop_q <= svd_cfg[select_index].hop;
-      job_lo <= svd_cfg[select_index].lo;
-      job_hi <= svd_cfg[select_index].hi;
-      job_threshold <= svd_cfg[select_index].threshold;
-      job_tolerance <= svd_cfg[select_index].tolerance;
-      job_sweeps <= svd_cfg[select_index].sweeps;
+      job_frames <= svd_cfg_q[select_index].frames;
+      job_hop_q <= svd_cfg_q[select_index].hop;
+      job_lo <= svd_cfg_q[select_index].lo;
+      job_hi <= svd_cfg_q[select_index].hi;
+      job_threshold <= svd_cfg_q[select_index].threshold;
+      job_tolerance <= svd_cfg_q[select_index].tolerance;
+      job_sweeps <= svd_cfg_q[select_index].sweeps;
       job_ring_frames <= ring_frames[select_index];
       job_ring_base <= base_q[select_index];
       job_first_frame_q <= first_frame_q[select_index];
@@ -560,6 +573,8 @@ module ysr_svd_sched
         logic base_known_next;
         logic [FrameNumberW-1:0] first_next;
         logic [RingCountW:0] base_sum;
+        logic [FrameCountW-1:0] frames_now;
+        logic [FrameCountW-1:0] hop_now;
 
         frame_hit = frame_valid && (frame_event.ctx == ctx_t'(c));
         frame_held = frame_hit && run[c] && !stopping_q[c];
@@ -571,10 +586,14 @@ module ysr_svd_sched
         base_known_next = base_known_q[c];
         first_next = first_frame_q[c];
 
+        // the settings may change with run set, so the ports stand in for the register in that cycle
+        frames_now = run_set[c] ? svd_cfg[c].frames : svd_cfg_q[c].frames;
+        hop_now = run_set[c] ? svd_cfg[c].hop : svd_cfg_q[c].hop;
+
         // run set starts from ensemble 0
         if (run_set[c]) begin
           ready_next = '0;
-          to_ready_next = svd_cfg[c].frames;
+          to_ready_next = frames_now;
           base_known_next = 1'b0;
           first_next = '0;
         end
@@ -590,7 +609,7 @@ module ysr_svd_sched
           end
           if (to_ready_next <= FrameCountW'(1)) begin
             ready_next = ready_next + 1'b1;
-            to_ready_next = svd_cfg[c].hop;
+            to_ready_next = hop_now;
           end else begin
             to_ready_next = to_ready_next - 1'b1;
           end
@@ -603,10 +622,10 @@ module ysr_svd_sched
         // a started job takes the oldest ready ensemble
         if (do_select && (select_index == CtxIndexW'(c))) begin
           ready_next = ready_next - 1'b1;
-          base_sum = (RingCountW + 1)'(base_q[c]) + (RingCountW + 1)'(svd_cfg[c].hop);
+          base_sum = (RingCountW + 1)'(base_q[c]) + (RingCountW + 1)'(svd_cfg_q[c].hop);
           base_next = (base_sum >= (RingCountW + 1)'(ring_frames[c])) ?
               RingW'(base_sum - (RingCountW + 1)'(ring_frames[c])) : RingW'(base_sum);
-          first_next = first_frame_q[c] + FrameNumberW'(svd_cfg[c].hop);
+          first_next = first_frame_q[c] + FrameNumberW'(svd_cfg_q[c].hop);
         end
 
         if (run_clear[c] || (!run[c] && !stopping_q[c] && (held_q[c] != '0 || ready_q[c] != '0))) begin
@@ -615,7 +634,7 @@ module ysr_svd_sched
           owed_next = owed_next + held_next;
           held_next = '0;
           ready_next = '0;
-          to_ready_next = svd_cfg[c].frames;
+          to_ready_next = svd_cfg_q[c].frames;
           base_known_next = 1'b0;
           first_next = '0;
           stopping_q[c] <= 1'b0;
