@@ -247,7 +247,7 @@ module ysr_formal_svd_sched
 
   always_comb begin
     for (int c = 0; c < int'(Contexts); c++) begin
-      in_ring[c] = CountW'(dut.held_q[c]) + CountW'(dut.owed_q[c]) +
+      in_ring[c] = CountW'(dut.held_q[c]) + CountW'(dut.u_ring.owed_q[c]) +
           ((release_valid && 32'(release_data.ctx) == 32'(c)) ? CountW'(release_data.count) : '0);
     end
   end
@@ -301,13 +301,13 @@ module ysr_formal_svd_sched
                 raced[c]);
         lost_job_not_restarted : assert (!lost[c] || !(dut.job_is[c] && !dut.job_aborted_q));
         ensembles_counted :
-        assert (!tracked || CountW'(dut.held_q[c]) + CountW'(dut.to_ready_q[c]) ==
+        assert (!tracked || CountW'(dut.held_q[c]) + CountW'(dut.u_ring.to_ready_q[c]) ==
                 CountW'(svd_cfg[c].frames) +
                 (CountW'(dut.ready_q[c]) + CountW'(active)) * CountW'(svd_cfg[c].hop));
         to_ready_in_range :
-        assert (!tracked || (dut.to_ready_q[c] != '0 && dut.to_ready_q[c] <= svd_cfg[c].frames &&
+        assert (!tracked || (dut.u_ring.to_ready_q[c] != '0 && dut.u_ring.to_ready_q[c] <= svd_cfg[c].frames &&
                              (dut.ready_q[c] == '0 && !active && !completed[c] ||
-                              dut.to_ready_q[c] <= svd_cfg[c].hop)));
+                              dut.u_ring.to_ready_q[c] <= svd_cfg[c].hop)));
         ring_within_size : assert (!checked || in_ring[c] <= CountW'(ring_frames[c]));
       end
     end

@@ -76,6 +76,9 @@ rtl/ysr_pd_velocity.sv
 rtl/ysr_pd_cutoff_lag.sv
 rtl/ysr_pd_cutoff.sv
 rtl/ysr_pd.sv
+rtl/ysr_svd_vtime.sv
+rtl/ysr_svd_ring.sv
+rtl/ysr_svd_phase.sv
 rtl/ysr_svd_sched.sv
 rtl/ysr_svd.sv
 rtl/ysr_top.sv

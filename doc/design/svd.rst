@@ -241,6 +241,33 @@ Per tile the reconstruction takes ceil(N/2) passes of max(K, 128) cycles, plus t
 Scheduler
 ---------
 
+The scheduler is split into four modules. ysr_svd_sched contains the other three, registers the SVD settings
+and captures the settings of each job at its selection.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ysr_svd_sched
+     - settings register, context masks, job settings, stream sideband, busy and counter outputs
+   * - ysr_svd_vtime
+     - virtual times, the two least-value trees, the scheduling actions and the charge of the running job
+   * - ysr_svd_ring
+     - ready counts, frames to go, held and owed frames, ring index and frame number of the next ensemble,
+       ring release
+   * - ysr_svd_phase
+     - phase sequencing, kill and run clear of the running job, job context and tag, unit starts and stream
+       starts and aborts
+
+Settings. The SVD settings of every context (``svd_cfg``) are registered at the scheduler's input, and every
+job reads them from that register. A setting changes only while its context is stopped, and a run set comes at
+least three cycles after a register write (interface chapter Context control and interrupts, section Bus
+timing), so a job never sees the register stage. In the cycle of a run set the count of frames to go is loaded
+from N and H at the port, because the ports of ysr_svd allow a setting to change in that cycle. The register
+removes the path from the port into the frame numbers of the contexts, which missed the clock when ysr_svd was
+synthesized alone (chapter Timing).
+
 Per context the scheduler keeps the ready-ensemble count, the frames to go until the next ensemble is ready, the held and owed frame counts, the ring index and frame number of the next ensemble, and a 48-bit virtual time. A frame event of a running context adds a held frame and counts down the frames to go. When that count reaches zero, the ready count increments and the count restarts at H (it starts at N after run set). A job start decrements the ready count and advances the ring index by H modulo RING_FRAMES. Releases are added into a per-context owed count and issued one context per cycle.
 
 Virtual time. The stride per served cycle, round(65536 / weight), comes from a 256-entry constant table, so the per-cycle charge is a 48-bit add and no divider is needed. The charge of the running job is applied in the cycle after the job ends. Two pipelined least-value trees (three stages for eight contexts) run over the virtual times: one over the contexts that may be selected, one over the backlogged contexts whose lift is not pending. The scheduler takes one action per cycle, in this priority:
