@@ -6,7 +6,7 @@ depth 10
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top ysr_formal_svd_sched ysr_pkg.sv ysr_svd_pkg.sv ysr_min_tree.sv ysr_svd_vtime.sv ysr_svd_ring.sv ysr_svd_phase.sv ysr_svd_sched.sv ysr_formal_svd_sched.sv
+read_slang -D FORMAL --top ysr_formal_svd_sched ysr_pkg.sv ysr_svd_pkg.sv ysr_min_tree.sv ysr_svd_vtime.sv ysr_svd_ring.sv ysr_svd_phase.sv ysr_svd_suspend.sv ysr_svd_sched.sv ysr_formal_svd_sched.sv
 prep -top ysr_formal_svd_sched
 
 [files]
@@ -16,5 +16,6 @@ rtl/ysr_min_tree.sv
 rtl/ysr_svd_vtime.sv
 rtl/ysr_svd_ring.sv
 rtl/ysr_svd_phase.sv
+rtl/ysr_svd_suspend.sv
 rtl/ysr_svd_sched.sv
 formal/ysr_formal_svd_sched.sv

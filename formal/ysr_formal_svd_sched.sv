@@ -175,7 +175,33 @@ module ysr_formal_svd_sched
       .result_valid(result_valid),
       .result_ctx(result_ctx),
       .result_sweeps(result_sweeps),
-      .result_offdiag(result_offdiag)
+      .result_offdiag(result_offdiag),
+      // preemption off
+      .preempt_enable(1'b0),
+      .preempt_slack('0),
+      .preemptible('0),
+      .jacobi_hold_request(),
+      .jacobi_hold_release(),
+      .jacobi_hold_continue(),
+      .jacobi_held(1'b0),
+      .jacobi_held_sweeps('0),
+      .save_start(),
+      .save_abort(),
+      .save_issued_valid(1'b0),
+      .save_issued_ctx('0),
+      .save_cut_valid(1'b0),
+      .save_cut_ctx('0),
+      .save_done_valid(1'b0),
+      .save_done_ctx('0),
+      .job_resume(),
+      .resume_sweeps(),
+      .job_first_frame(),
+      .restore_header_ok(1'b0),
+      .restore_header_bad(1'b0),
+      .suspended(),
+      .job_suspended(),
+      .job_resumed(),
+      .save_cut_count()
   );
 
   logic started = 1'b0;
@@ -320,6 +346,9 @@ module ysr_formal_svd_sched
               (dut.job_hop_q == svd_cfg[dut.job_ctx].hop &&
                job_frames == svd_cfg[dut.job_ctx].frames));
       job_context_in_range : assert (32'(job_ctx) < Contexts);
+      // with the preemption inputs off no job is held, saved or resumed
+      preemption_off :
+      assert (dut.suspended == '0 && !dut.job_resume && !dut.suspending && 32'(dut.phase_q) < 8);
       job_hop_within_frames :
       assert (!dut.job_active ||
               (dut.job_hop_q != '0 && dut.job_hop_q <= job_frames && job_frames != '0));

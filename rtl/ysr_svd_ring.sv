@@ -28,13 +28,15 @@ module ysr_svd_ring
     input logic [FrameCountW-1:0] job_hop,
     input logic [   Contexts-1:0] job_is,
     input logic [   Contexts-1:0] reads_pending,
+    input logic [   Contexts-1:0] save_open,
 
     output logic [  RingCountW-1:0] ready           [Contexts],
     output logic [  RingCountW-1:0] held            [Contexts],
     output logic [    Contexts-1:0] stopping,
     output logic [    Contexts-1:0] owing,
     output logic [       RingW-1:0] next_base       [Contexts],
-    output logic [FrameNumberW-1:0] next_first_frame[Contexts]
+    output logic [FrameNumberW-1:0] next_first_frame[Contexts],
+    output logic [    Contexts-1:0] release_all
 );
 
   logic [  RingCountW-1:0] ready_q            [Contexts];
@@ -48,11 +50,10 @@ module ysr_svd_ring
 
   logic                    release_pick_valid;
   logic [   CtxIndexW-1:0] release_pick;
-  logic [    Contexts-1:0] release_all;
 
-  // a run clear releases every held frame once the context has no job and no read in flight
+  // a run clear releases every held frame once the context has no job, no read and no save in flight
   for (genvar c = 0; c < Contexts; c++) begin : g_release_all
-    assign release_all[c] = stopping_q[c] && !job_is[c] && !reads_pending[c];
+    assign release_all[c] = stopping_q[c] && !job_is[c] && !reads_pending[c] && !save_open[c];
   end
 
   always_comb begin

@@ -100,7 +100,40 @@ module ysr_svd_sched
     output logic                   result_valid,
     output ctx_t                   result_ctx,
     output logic [            4:0] result_sweeps,
-    output logic [      Fp32W-1:0] result_offdiag
+    output logic [      Fp32W-1:0] result_offdiag,
+
+    // preemption settings
+    input logic                preempt_enable,
+    input logic [        23:0] preempt_slack,
+    input logic [Contexts-1:0] preemptible,
+
+    // eigensolver hold at a sweep boundary
+    output logic       jacobi_hold_request,
+    output logic       jacobi_hold_release,
+    output logic       jacobi_hold_continue,
+    input  logic       jacobi_held,
+    input  logic [4:0] jacobi_held_sweeps,
+
+    // save and restore
+    output logic                    save_start,
+    output logic                    save_abort,
+    input  logic                    save_issued_valid,
+    input  ctx_t                    save_issued_ctx,
+    input  logic                    save_cut_valid,
+    input  ctx_t                    save_cut_ctx,
+    input  logic                    save_done_valid,
+    input  ctx_t                    save_done_ctx,
+    output logic                    job_resume,
+    output logic [             4:0] resume_sweeps,
+    output logic [FrameNumberW-1:0] job_first_frame,
+    input  logic                    restore_header_ok,
+    input  logic                    restore_header_bad,
+
+    // preemption status and counters
+    output logic [Contexts-1:0] suspended,
+    output logic [Contexts-1:0] job_suspended,
+    output logic [Contexts-1:0] job_resumed,
+    output logic [Contexts-1:0] save_cut_count
 );
 
   // The settings change only while their context is stopped, and a run set comes at least three cycles after
@@ -119,7 +152,7 @@ module ysr_svd_sched
 
   // the running job, under the names that the testbenches and the proofs look at
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [             2:0] phase_q;
+  logic [             3:0] phase_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    job_active;
   logic                    job_aborted_q;
@@ -128,8 +161,9 @@ module ysr_svd_sched
   logic                    job_release;
   logic                    launching;
   logic                    cutoff_chosen;
+  logic                    suspending;
+  logic [             4:0] held_sweeps;
   logic [ FrameCountW-1:0] job_hop_q;
-  logic [FrameNumberW-1:0] job_first_frame_q;
   logic [RecordBeatsW-1:0] record_beats_q;
   logic [    GridDimW-1:0] job_cols_q;
   logic [    GridDimW-1:0] job_rows_q;
@@ -139,12 +173,18 @@ module ysr_svd_sched
   assign engine_busy = job_active;
 
   // per-context state
-  logic [  RingCountW-1:0] ready_q         [Contexts];
-  logic [  RingCountW-1:0] held_q          [Contexts];
+  logic [  RingCountW-1:0] ready_q           [Contexts];
+  logic [  RingCountW-1:0] held_q            [Contexts];
   logic [    Contexts-1:0] stopping_q;
   logic [    Contexts-1:0] owing;
-  logic [       RingW-1:0] next_base       [Contexts];
-  logic [FrameNumberW-1:0] next_first_frame[Contexts];
+  logic [    Contexts-1:0] release_all;
+  logic [       RingW-1:0] next_base         [Contexts];
+  logic [FrameNumberW-1:0] next_first_frame  [Contexts];
+  logic [    Contexts-1:0] resumable;
+  logic [    Contexts-1:0] save_open;
+  logic [FrameNumberW-1:0] record_first_frame[Contexts];
+  logic [       RingW-1:0] record_ring_base  [Contexts];
+  logic [             4:0] record_sweeps     [Contexts];
 
   // context masks
   logic [    Contexts-1:0] job_is;
@@ -152,23 +192,27 @@ module ysr_svd_sched
   logic [    Contexts-1:0] backlog;
   logic [    Contexts-1:0] candidate;
 
+  // a suspended job counts as the context's next ensemble once its save is answered
   for (genvar c = 0; c < Contexts; c++) begin : g_mask
     assign job_is[c] = job_active && (job_ctx == ctx_t'(c));
     assign ready_any[c] = (ready_q[c] != '0);
-    assign backlog[c] = run[c] && !dead[c] && !stopping_q[c] && (ready_any[c] || job_is[c]);
-    assign candidate[c] = run[c] && !dead[c] && !stopping_q[c] && ready_any[c];
+    assign backlog[c] = run[c] && !dead[c] && !stopping_q[c] && (ready_any[c] || job_is[c] || suspended[c]);
+    assign candidate[c] = run[c] && !dead[c] && !stopping_q[c] && (suspended[c] ? resumable[c] : ready_any[c]);
   end
 
-  // virtual time and selection
+  // virtual time, selection and the preemption test
   logic                 do_select;
   logic [CtxIndexW-1:0] select_index;
   ctx_t                 select_ctx;
   logic [  JobTagW-1:0] next_tag;
   logic                 select_allowed;
+  logic                 select_resume;
+  logic                 preempt_wanted;
 
   assign select_ctx = ctx_t'(select_index);
   assign next_tag = job_tag + 1'b1;
   assign select_allowed = phase_idle && !tag_pending[next_tag];
+  assign select_resume = suspended[select_index];
 
   ysr_svd_vtime #(
       .Cfg(Cfg)
@@ -179,20 +223,28 @@ module ysr_svd_sched
       .run_set(run_set),
       .backlog(backlog),
       .candidate(candidate),
+      .running(job_is),
       .job_active(job_active),
       .job_end(job_end),
       .job_ctx(job_ctx),
       .select_allowed(select_allowed),
       .do_select(do_select),
-      .select_index(select_index)
+      .select_index(select_index),
+      .preempt_enable(preempt_enable),
+      .preempt_slack(preempt_slack),
+      .preemptible(preemptible),
+      .preempt_wanted(preempt_wanted)
   );
 
   // phase sequencing
-  ysr_svd_phase u_phase (
+  ysr_svd_phase #(
+      .Cfg(Cfg)
+  ) u_phase (
       .clk(clk),
       .rst_n(rst_n),
       .do_select(do_select),
       .select_ctx(select_ctx),
+      .select_resume(select_resume),
       .kill_valid(kill_valid),
       .kill_ctx(kill_ctx),
       .job_stopping(stopping_q[job_ctx]),
@@ -237,7 +289,54 @@ module ysr_svd_sched
       .result_valid(result_valid),
       .result_ctx(result_ctx),
       .result_sweeps(result_sweeps),
-      .result_offdiag(result_offdiag)
+      .result_offdiag(result_offdiag),
+      .preempt_wanted(preempt_wanted),
+      .jacobi_hold_request(jacobi_hold_request),
+      .jacobi_hold_release(jacobi_hold_release),
+      .jacobi_hold_continue(jacobi_hold_continue),
+      .jacobi_held(jacobi_held),
+      .jacobi_held_sweeps(jacobi_held_sweeps),
+      .save_start(save_start),
+      .save_abort(save_abort),
+      .save_issued_valid(save_issued_valid),
+      .save_issued_ctx(save_issued_ctx),
+      .save_cut_valid(save_cut_valid),
+      .save_cut_ctx(save_cut_ctx),
+      .restore_header_ok(restore_header_ok),
+      .restore_header_bad(restore_header_bad),
+      .job_resume(job_resume),
+      .suspending(suspending),
+      .held_sweeps(held_sweeps),
+      .job_suspended(job_suspended),
+      .job_resumed(job_resumed),
+      .save_cut_count(save_cut_count)
+  );
+
+  // suspended jobs: created at the hand-over, taken when the job resumes
+  ysr_svd_suspend #(
+      .Cfg(Cfg)
+  ) u_suspend (
+      .clk(clk),
+      .rst_n(rst_n),
+      .kill_valid(kill_valid),
+      .kill_ctx(kill_ctx),
+      .dead(dead),
+      .save_done_valid(save_done_valid),
+      .save_done_ctx(save_done_ctx),
+      .save_begin(save_start),
+      .suspend(job_end && suspending),
+      .job_ctx(job_ctx),
+      .job_first_frame(job_first_frame),
+      .job_ring_base(job_ring_base),
+      .job_sweeps(held_sweeps),
+      .take(launching && job_resume),
+      .drop(release_all),
+      .suspended(suspended),
+      .resumable(resumable),
+      .save_open(save_open),
+      .first_frame(record_first_frame),
+      .ring_base(record_ring_base),
+      .sweeps(record_sweeps)
   );
 
   // ensemble bookkeeping and ring release
@@ -256,19 +355,21 @@ module ysr_svd_sched
       .frame_event(frame_event),
       .release_valid(release_valid),
       .release_data(release_data),
-      .take(do_select),
+      .take(do_select && !select_resume),
       .take_index(select_index),
       .job_release(job_release),
       .job_ctx(job_ctx),
       .job_hop(job_hop_q),
       .job_is(job_is),
       .reads_pending(reads_pending),
+      .save_open(save_open),
       .ready(ready_q),
       .held(held_q),
       .stopping(stopping_q),
       .owing(owing),
       .next_base(next_base),
-      .next_first_frame(next_first_frame)
+      .next_first_frame(next_first_frame),
+      .release_all(release_all)
   );
 
   // the filter and cutoff settings steer the stream starts and the tile handshake, so they are reset
@@ -293,7 +394,7 @@ module ysr_svd_sched
   assign chosen_lo = chosen_lo_q;
   assign chosen_hi = chosen_hi_q;
 
-  // job settings, captured at selection
+  // job settings, captured at selection; a resumed job takes its ring base and first frame from its record
   always_ff @(posedge clk) begin
     if (do_select) begin
       job_frames <= svd_cfg_q[select_index].frames;
@@ -304,8 +405,9 @@ module ysr_svd_sched
       job_tolerance <= svd_cfg_q[select_index].tolerance;
       job_sweeps <= svd_cfg_q[select_index].sweeps;
       job_ring_frames <= ring_frames[select_index];
-      job_ring_base <= next_base[select_index];
-      job_first_frame_q <= next_first_frame[select_index];
+      job_ring_base <= select_resume ? record_ring_base[select_index] : next_base[select_index];
+      job_first_frame <= select_resume ? record_first_frame[select_index] : next_first_frame[select_index];
+      resume_sweeps <= select_resume ? record_sweeps[select_index] : '0;
       job_cols_q <= acq_cfg[select_index].cols;
       job_rows_q <= acq_cfg[select_index].rows;
     end
@@ -320,7 +422,7 @@ module ysr_svd_sched
   end
 
   assign image_start_ctx          = job_ctx;
-  assign image_start_frame        = job_first_frame_q;
+  assign image_start_frame        = job_first_frame;
   assign image_start_velocity     = job_filter.velocity;
   assign image_start_record       = job_adaptive;
   assign image_start_record_beats = record_beats_q;
@@ -341,12 +443,43 @@ module ysr_svd_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       job_active && !job_aborted_q |-> held_q[job_ctx] >= RingCountW'(job_frames))
   else $error("ysr_svd_sched: frames of the running ensemble were released");
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_assert
+    logic [RingCountW-1:0] ready_count;
+    assign ready_count = ready_q[c];
+
+    suspended_takes_no_ensemble :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        suspended[c] && !stopping_q[c] && !run_set[c] |=> ready_count >= $past(
+        ready_count
+    ))
+    else $error("ysr_svd_sched: a context with a suspended job started a fresh ensemble");
+
+    suspended_not_running :
+    assert property (@(posedge clk) disable iff (!rst_n) job_is[c] && !launching && !job_end |-> !suspended[c])
+    else $error("ysr_svd_sched: a context ran a job while it held a suspended one");
+
+    suspended_frames_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        suspended[c] && !stopping_q[c] |-> held_q[c] >= RingCountW'(svd_cfg_q[c].frames))
+    else $error("ysr_svd_sched: frames of a suspended job were released");
+  end
 `endif
 
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
       job_frames_held_proof : assert (!(job_active && !job_aborted_q) || held_q[job_ctx] >= RingCountW'(job_frames));
+    end
+  end
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_proof
+    always_comb begin
+      if (rst_n) begin
+        suspended_not_running_proof : assert (!job_is[c] || launching || job_end || !suspended[c]);
+        suspended_frames_held_proof :
+        assert (!suspended[c] || stopping_q[c] || held_q[c] >= RingCountW'(svd_cfg_q[c].frames));
+      end
     end
   end
 `endif

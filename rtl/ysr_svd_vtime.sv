@@ -13,6 +13,7 @@ module ysr_svd_vtime
     input logic [Contexts-1:0] run_set,
     input logic [Contexts-1:0] backlog,
     input logic [Contexts-1:0] candidate,
+    input logic [Contexts-1:0] running,
 
     input logic job_active,
     input logic job_end,
@@ -20,12 +21,21 @@ module ysr_svd_vtime
     input logic select_allowed,
 
     output logic                 do_select,
-    output logic [CtxIndexW-1:0] select_index
+    output logic [CtxIndexW-1:0] select_index,
+
+    input  logic                preempt_enable,
+    input  logic [        23:0] preempt_slack,
+    input  logic [Contexts-1:0] preemptible,
+    output logic                preempt_wanted
 );
 
   localparam int unsigned TreeLatency = (Contexts > 1) ? $clog2(Contexts) : 1;
   localparam int unsigned SettleW = 3;
   localparam logic [VirtualTimeW-1:0] TimeMax = '1;
+  localparam int unsigned SlackW = 24;
+  localparam int unsigned SlackHalfW = SlackW / 2;
+  localparam int unsigned SlackHalfProductW = SlackHalfW + StrideW;
+  localparam int unsigned SlackTimeW = SlackW + StrideW;
 
   logic [VirtualTimeW-1:0] vtime_q   [Contexts];
   logic [    Contexts-1:0] pending_q;
@@ -41,10 +51,16 @@ module ysr_svd_vtime
 
   // selectable contexts and those that set the floor
   logic [Contexts-1:0] eligible;
+  logic [Contexts-1:0] others;
   logic [Contexts-1:0] minimum_set;
 
   assign eligible = candidate & ~pending_q;
   assign minimum_set = backlog & ~pending_q;
+
+  // The running context is left out of the selection tree, so that during a job the tree gives the least
+  // value among the others. The engine is idle for the whole settling time before a selection, so selection
+  // sees the same set as before.
+  assign others = eligible & ~running;
 
   // least virtual time among eligible and among settled backlogged contexts
   logic                    select_valid;
@@ -59,7 +75,7 @@ module ysr_svd_vtime
   ) u_select_tree (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(eligible),
+      .in_valid(others),
       .in_value(vtime_q),
       .out_valid(select_valid),
       .out_value(select_value),
@@ -137,16 +153,86 @@ module ysr_svd_vtime
     end
   end
 
-  // only the index of the least value is needed for selection
-  logic unused_inputs;
-  assign unused_inputs = ^{floor_index, select_value};
+  // preemption test: some other context lies more than SLACK strides of the running context behind it
+  logic                         enable_q;
+  logic [         Contexts-1:0] preemptible_q;
+  logic [           SlackW-1:0] slack_q;
+  logic [SlackHalfProductW-1:0] slack_low_q;
+  logic [SlackHalfProductW-1:0] slack_high_q;
+  logic [       SlackTimeW-1:0] slack_time_q;
+  logic                         other_valid_q;
+  logic [       VirtualTimeW:0] waiting_time_q;
+  logic [       VirtualTimeW:0] running_time_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      preemptible_q <= '0;
+      slack_q <= '0;
+      slack_low_q <= '0;
+      slack_high_q <= '0;
+      slack_time_q <= '0;
+      other_valid_q <= 1'b0;
+      waiting_time_q <= '0;
+      running_time_q <= '0;
+      preempt_wanted <= 1'b0;
+    end else begin
+      enable_q <= preempt_enable;
+      preemptible_q <= preemptible;
+      slack_q <= preempt_slack;
+      slack_low_q <= slack_q[SlackHalfW-1:0] * stride_q;
+      slack_high_q <= slack_q[SlackW-1:SlackHalfW] * stride_q;
+      slack_time_q <= SlackTimeW'(slack_low_q) + (SlackTimeW'(slack_high_q) << SlackHalfW);
+      other_valid_q <= select_valid;
+      waiting_time_q <= (VirtualTimeW + 1)'(select_value) + (VirtualTimeW + 1)'(slack_time_q);
+      running_time_q <= (VirtualTimeW + 1)'(vtime_q[job_ctx]) + (VirtualTimeW + 1)'(charge_q);
+      preempt_wanted <= enable_q && preemptible_q[job_ctx] && other_valid_q && (waiting_time_q < running_time_q);
+    end
+  end
+
+  // the floor needs only the least value
+  logic unused_floor;
+  assign unused_floor = ^floor_index;
+
+  // each selection is charged once, at its end or at its hand-over
+  logic charged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charged_q <= 1'b1;
+    end else if (do_select) begin
+      charged_q <= 1'b0;
+    end else if (do_charge) begin
+      charged_q <= 1'b1;
+    end
+  end
 
 `ifndef SYNTHESIS
   one_action :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({do_charge, do_lift, do_normalize, do_select}));
 
+  charge_once :
+  assert property (@(posedge clk) disable iff (!rst_n) do_charge |-> !charged_q)
+  else $error("ysr_svd_vtime: a job was charged twice");
+
+  select_after_charge :
+  assert property (@(posedge clk) disable iff (!rst_n) do_select |-> charged_q);
+
+  charged_between_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) charged_q == !job_active);
+
   select_when_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) do_select |-> select_allowed && candidate[select_index]);
+`endif
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      charge_once_proof : assert (!do_charge || !charged_q);
+      select_after_charge_proof : assert (!do_select || charged_q);
+      charged_between_jobs_proof : assert (charged_q == !job_active);
+    end
+  end
 `endif
 
 endmodule

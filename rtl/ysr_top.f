@@ -79,6 +79,7 @@ rtl/ysr_pd.sv
 rtl/ysr_svd_vtime.sv
 rtl/ysr_svd_ring.sv
 rtl/ysr_svd_phase.sv
+rtl/ysr_svd_suspend.sv
 rtl/ysr_svd_sched.sv
 rtl/ysr_svd.sv
 rtl/ysr_top.sv

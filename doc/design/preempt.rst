@@ -82,9 +82,10 @@ beat of the stream has been taken.
      - one-cycle pulses. ``save_start`` follows ``jacobi_held`` of a preempted job, and ysr_svd then frames
        the save image (header from the job and ``held_state``, blocks from the solver, zero padding) into a
        beat FIFO towards the DMA engine. ``save_abort`` ends a save on a kill, a run clear or a cut.
-   * - ``save_issued``, ``save_cut``, ``save_done`` (each with its context)
+   * - ``save_issued_valid``, ``save_issued_ctx``, ``save_cut_valid``, ``save_cut_ctx``, ``save_done_valid``,
+       ``save_done_ctx``
      - to sched
-     - the DMA engine's pulses
+     - the DMA engine's pulses, each with its context
    * - ``job_resume``
      - from sched
      - high for the whole of a resumed job. ``jacobi_start_valid`` then starts the solver with
@@ -101,6 +102,66 @@ beat of the stream has been taken.
    * - ``suspended`` [C], ``job_suspended`` [C], ``job_resumed`` [C], ``save_cut_count`` [C]
      - from sched
      - PREEMPT_STATUS and one-cycle counter pulses, through ysr_svd to the registers
+
+Scheduler sequencing
+--------------------
+
+The scheduler adds two phases to the job sequence, PhaseSave and PhaseRestore, and a suspended-job record per
+context (ysr_svd_suspend). The record holds the ensemble's first frame number, its ring base, the sweep count at
+the hold and whether the save has been answered. The live charge Q of the running job (``charge_q`` in
+ysr_svd_vtime) is a register of its own beside the stored virtual times, and it is added to V(c) at the job's
+end or at its hand-over.
+
+Preemption test. ysr_svd_vtime compares the least virtual time among the selectable contexts other than the
+running one with the running context's value. The selection tree leaves the running context out, which changes
+nothing for selection because the engine is idle for the whole settling time before it. The product
+SLACK x S(c) is split across two stages, two 12 x 17-bit products of the registered SLACK and then their sum.
+The test V(d) + SLACK x S(c) < V(c) + Q is registered with PREEMPT.ENABLE and the context's PREEMPTIBLE, and
+ysr_svd_phase registers it once more into ``jacobi_hold_request`` in PhaseJacobi after the
+solver has started, unless a save of the job was cut or the context is stopping. The solver samples the request
+at the end of every sweep that another sweep follows, and the values behind it are then at most six cycles
+old.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - value
+     - cycles to ``jacobi_hold_request``
+   * - virtual time or selectable set
+     - 6 (three tree levels, the sum, the test, the request)
+   * - SLACK
+     - 6 (register, products, sum, the sum with V(d), the test, the request)
+   * - charge Q, PREEMPT.ENABLE, PREEMPTIBLE
+     - 3
+
+Save. A ``jacobi_held`` pulse in PhaseJacobi is always a preemption, because the solver holds only on request.
+The scheduler answers with ``save_start`` in the next cycle, keeps the sweep count, and waits in PhaseSave.
+``save_issued_valid`` of the job's context ends the phase with ``jacobi_hold_release``, a ``job_suspended``
+pulse and PhaseEnd, where the charge is applied as at the end of a job and the record is written. No frames
+are released and ``job_completed`` stays low. ``save_cut_valid`` instead gives ``jacobi_hold_continue``,
+``save_abort`` and a ``save_cut_count`` pulse, marks the job as cut and returns to PhaseJacobi with the solver
+still launched. ``save_done_valid`` marks the record answered whenever it comes, and ``save_start`` clears
+the mark.
+
+Selection and resume. A context with a record counts as backlogged, and it is selectable only once the record is
+answered. Its selection then resumes the job before any of its ready ensembles: the job takes the next tag
+under the rule of a fresh job, its ring base and first frame come from the record, ``resume_sweeps`` carries the
+record's sweep count, and the ready count and the next ensemble's ring index stay as they are.
+``job_resume`` is high for the whole job. PhaseLaunch starts the Gram unit in ModeRestore, pulses
+``job_resumed`` and drops the record, and PhaseRestore waits for ``restore_header_ok`` before PhaseJacobi
+starts the solver. After ``restore_header_bad`` the job stays in PhaseRestore until the kill of the context
+aborts it.
+
+Kill and run clear. A kill or a run clear aborts the job at once in PhaseSave, with ``save_abort``, and in
+PhaseRestore. A kill drops the record of its context, also in the cycle of the hand-over. A run clear keeps the
+record and the frames until the save is answered, or until the context is dead, and then releases every held
+frame and drops the record. A resumed job releases H frames at its end like any job.
+
+Selection after a hand-over. ``save_issued_valid`` in cycle t gives PhaseEnd and the charge in t + 1, the
+trees settle on the new value by t + 6, and the next selection comes at t + 6, or at t + 11 when the values
+are first lowered by the least backlogged value. This is within the 16 cycles of T_select in the interface
+chapter.
 
 ysr_svd and the DMA engine
 --------------------------

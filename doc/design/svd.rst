@@ -241,7 +241,7 @@ Per tile the reconstruction takes ceil(N/2) passes of max(K, 128) cycles, plus t
 Scheduler
 ---------
 
-The scheduler is split into four modules. ysr_svd_sched contains the other three, registers the SVD settings
+The scheduler is split into five modules. ysr_svd_sched contains the other four, registers the SVD settings
 and captures the settings of each job at its selection.
 
 .. list-table::
@@ -252,13 +252,16 @@ and captures the settings of each job at its selection.
    * - ysr_svd_sched
      - settings register, context masks, job settings, stream sideband, busy and counter outputs
    * - ysr_svd_vtime
-     - virtual times, the two least-value trees, the scheduling actions and the charge of the running job
+     - virtual times, the two least-value trees, the scheduling actions, the charge of the running job and the
+       preemption test
    * - ysr_svd_ring
      - ready counts, frames to go, held and owed frames, ring index and frame number of the next ensemble,
        ring release
    * - ysr_svd_phase
-     - phase sequencing, kill and run clear of the running job, job context and tag, unit starts and stream
-       starts and aborts
+     - phase sequencing with the save and restore phases, kill and run clear of the running job, job context
+       and tag, unit starts and stream starts and aborts
+   * - ysr_svd_suspend
+     - one suspended-job record per context (chapter Save and restore)
 
 Settings. The SVD settings of every context (``svd_cfg``) are registered at the scheduler's input, and every
 job reads them from that register. A setting changes only while its context is stopped, and a run set comes at
@@ -270,7 +273,7 @@ synthesized alone (chapter Timing).
 
 Per context the scheduler keeps the ready-ensemble count, the frames to go until the next ensemble is ready, the held and owed frame counts, the ring index and frame number of the next ensemble, and a 48-bit virtual time. A frame event of a running context adds a held frame and counts down the frames to go. When that count reaches zero, the ready count increments and the count restarts at H (it starts at N after run set). A job start decrements the ready count and advances the ring index by H modulo RING_FRAMES. Releases are added into a per-context owed count and issued one context per cycle.
 
-Virtual time. The stride per served cycle, round(65536 / weight), comes from a 256-entry constant table, so the per-cycle charge is a 48-bit add and no divider is needed. The charge of the running job is applied in the cycle after the job ends. Two pipelined least-value trees (three stages for eight contexts) run over the virtual times: one over the contexts that may be selected, one over the backlogged contexts whose lift is not pending. The scheduler takes one action per cycle, in this priority:
+Virtual time. The stride per served cycle, round(65536 / weight), comes from a 256-entry constant table, so the per-cycle charge is a 48-bit add and no divider is needed. The charge of the running job is applied in the cycle after the job ends. Two pipelined least-value trees (three stages for eight contexts) run over the virtual times: one over the contexts that may be selected, other than the one whose job is running, and one over the backlogged contexts whose lift is not pending. The engine is idle for the whole settling time before a selection, so leaving the running context out changes no selection, and during a job the first tree gives the least value that the preemption test needs. The scheduler takes one action per cycle, in this priority:
 
 1. Charge the job that just ended.
 2. Lift every pending context to the least backlogged value if below it.
@@ -281,7 +284,7 @@ Actions 2 to 4 wait until the trees have settled on the current values, which ta
 
 Bound. A context is selected only while it has the least value, so after its job its value exceeds the least value by at most the charge of one job. A lifted value is never above the least value, and retained values only fall under the subtraction. After the subtraction every value is therefore at most the largest job charge. A full-size job (N = 256, P = 32,768, 31 sweeps) takes fewer than 2^26 cycles and the largest stride is 2^16, so every value is below 2^42. Values are kept in 48 bits and the charge saturates.
 
-Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking, the cutoff phase when the extension is on, and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the end of the tile in use in the Gram and projection phases, and at once in the other phases. With either filter enable set, a tile of the projection phase ends when the last beat of its reconstruction has left (section Reconstruction). The filter settings of the context are latched with the rest of the job at selection. The filtered ensemble is announced with the image at the start of the projection phase, and the job ends when both its image and its filtered ensemble have left. An abort pulses the abort of each stream that was announced and has not ended. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record.
+Phase sequencing. A selected job spends one cycle computing its tile count (ceil(P/64), from a 9x9-bit product), then runs the Gram phase, the eigensolver, the ranking, the cutoff phase when the extension is on, and the projection phase in turn. A kill of the job's context aborts every unit at once. A run clear is latched and takes effect at the end of the tile in use in the Gram and projection phases, and at once in the other phases. With either filter enable set, a tile of the projection phase ends when the last beat of its reconstruction has left (section Reconstruction). The filter settings of the context are latched with the rest of the job at selection. The filtered ensemble is announced with the image at the start of the projection phase, and the job ends when both its image and its filtered ensemble have left. An abort pulses the abort of each stream that was announced and has not ended. The aborted job then ends without releasing frames. The context is held busy until its reads are back, and then all its held frames are released in one record. A job of a preemptible context can instead end its eigensolver phase in a save and be suspended, and a resumed job runs a restore in place of its Gram phase (chapter Save and restore, section Scheduler sequencing).
 
 Budget
 ------
