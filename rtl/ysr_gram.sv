@@ -78,7 +78,12 @@ module ysr_gram
     // reconstructed frame pairs in the same accumulators
     output logic              recon_valid,
     output logic [FrameW-1:0] recon_row,
-    output logic              recon_last_tile
+    output logic              recon_last_tile,
+
+    // save image read back in restore mode
+    output logic                restore_valid,
+    input  logic                restore_ready,
+    output logic [AxiDataW-1:0] restore_data
 );
 
   localparam int unsigned MacSumLatency = 12;
@@ -115,6 +120,7 @@ module ysr_gram
     StTail,
     StReconWait,
     StRecon,
+    StRestore,
     StDrain
   } state_e;
 
@@ -142,6 +148,19 @@ module ysr_gram
   logic                         rmw_valid;
   logic                         reads_behind;
   logic                         held_load       [          2];
+
+  // restore read-out: one buffer row per 256-byte chunk, four beats each
+  localparam logic [RowAddrW-1:0] LastRow = RowAddrW'(Cfg.max_frames - 1);
+
+  logic       [ SaveChunkW-1:0] chunks_q;
+  logic       [ SaveChunkW-1:0] chunk_q;
+  logic       [   RowAddrW-1:0] chunk_row;
+  logic       [            1:0] beat_q;
+  logic                         loaded_q;
+  logic                         chunk_read;
+  logic                         beat_taken;
+  logic                         last_chunk;
+  logic                         half_end;
 
   assign half = tile_q[0];
   assign last_inner = (inner_q + 1'b1 == frames);
@@ -191,6 +210,15 @@ module ysr_gram
     end
   end
 
+  assign chunk_row = RowAddrW'(chunk_q);
+  assign last_chunk = (chunk_q + 1'b1 == chunks_q);
+  assign half_end = (chunk_row == LastRow) || last_chunk;
+  assign beat_taken = restore_valid && restore_ready;
+
+  // the buffer output holds a row until the next read of its half, so the beats are taken from it directly
+  assign chunk_read = (state_q == StRestore) &&
+      (!loaded_q || (beat_taken && beat_q == 2'(TileBeats - 1) && !half_end));
+
   assign held_load[0] = (state_q == StLoadHeld0);
   assign held_load[1] = (state_q == StLoadHeld1) && outer_has_pair;
 
@@ -210,6 +238,10 @@ module ysr_gram
       done <= 1'b0;
       tile_done <= 1'b0;
       half_release <= '0;
+      chunks_q <= '0;
+      chunk_q <= '0;
+      beat_q <= '0;
+      loaded_q <= 1'b0;
     end else begin
       done <= 1'b0;
       tile_done <= 1'b0;
@@ -232,10 +264,15 @@ module ysr_gram
       end
 
       if (cancel) begin
-        state_q <= StIdle;
+        state_q  <= StIdle;
+        loaded_q <= 1'b0;
       end else if (start) begin
         state_q <= StWait;
         mode_q <= mode;
+        chunks_q <= save_chunks(frames);
+        chunk_q <= '0;
+        beat_q <= '0;
+        loaded_q <= 1'b0;
         recon_q <= reconstruct && (mode == ModeProject);
         tile_q <= '0;
         credits_q <= 2'd2;
@@ -246,7 +283,12 @@ module ysr_gram
           StIdle: ;
           StWait: begin
             // the first projection tile is fetched while the cutoffs are chosen, and held until they are
-            if (half_full[half] && (mode_q == ModeProject ? !proj_hold : period_q == PeriodW'(MinTileCycles))) begin
+            if (mode_q == ModeRestore) begin
+              if (half_full[half]) begin
+                state_q <= StRestore;
+              end
+            end else if (half_full[half] &&
+                         (mode_q == ModeProject ? !proj_hold : period_q == PeriodW'(MinTileCycles))) begin
               outer_q  <= '0;
               inner_q  <= '0;
               period_q <= '0;
@@ -310,6 +352,27 @@ module ysr_gram
               end
             end
           end
+          StRestore: begin
+            if (chunk_read) begin
+              loaded_q <= 1'b1;
+            end
+            if (beat_taken) begin
+              beat_q <= beat_q + 1'b1;
+              if (beat_q == 2'(TileBeats - 1)) begin
+                chunk_q <= chunk_q + 1'b1;
+                if (last_chunk) begin
+                  done <= 1'b1;
+                  loaded_q <= 1'b0;
+                  state_q <= StIdle;
+                end else if (half_end) begin
+                  half_release[half] <= 1'b1;
+                  tile_q <= tile_q + 1'b1;
+                  loaded_q <= 1'b0;
+                  state_q <= StWait;
+                end
+              end
+            end
+          end
           StDrain: begin
             if (!pipe_busy && !rmw_valid) begin
               done <= 1'b1;
@@ -353,6 +416,7 @@ module ysr_gram
       .clk(clk),
       .rst_n(rst_n),
       .start(start),
+      .restore(mode == ModeRestore),
       .cancel(cancel),
       .job_ctx(job_ctx),
       .job_tag(job_tag),
@@ -376,7 +440,10 @@ module ysr_gram
   );
 
   always_comb begin
-    if (mode_q == ModeGram) begin
+    if (mode_q == ModeRestore) begin
+      rd_valid = chunk_read;
+      rd_row   = loaded_q ? chunk_row + 1'b1 : chunk_row;
+    end else if (mode_q == ModeGram) begin
       rd_valid = pipe[0].valid || held_load[0] || held_load[1];
       rd_row   = RowAddrW'(pipe[0].inner);
       if (held_load[0]) begin
@@ -404,6 +471,13 @@ module ysr_gram
       .rd_row(rd_row),
       .rd_data(rd_data)
   );
+
+  // restore beats
+  logic [TileBeats*AxiDataW-1:0] restore_row;
+
+  assign restore_row = (TileBeats * AxiDataW)'(rd_data);
+  assign restore_valid = (state_q == StRestore) && loaded_q;
+  assign restore_data = restore_row[AxiDataW*beat_q+:AxiDataW];
 
   // held rows for Gram mode; row i+1 past the last frame is zero
   iq16_t row[Pixels];
@@ -582,7 +656,19 @@ module ysr_gram
 
 `ifndef SYNTHESIS
   mode_supported :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> mode inside {ModeGram, ModeProject});
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> mode inside {ModeGram, ModeProject, ModeRestore});
+
+  restore_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_valid && !restore_ready && !cancel |=> restore_valid && $stable(restore_data));
+
+  restore_reads_full_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mode_q == ModeRestore && rd_valid) |-> half_full[half]);
+
+  restore_done_after_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && mode_q == ModeRestore |-> $past(beat_taken && last_chunk && beat_q == 2'(TileBeats - 1)));
 
   sum_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -14,6 +14,7 @@ module ysr_tile_fetch
     input logic rst_n,
 
     input logic                   start,
+    input logic                   restore,
     input logic                   cancel,
     input ctx_t                   job_ctx,
     input logic [    JobTagW-1:0] job_tag,
@@ -43,10 +44,21 @@ module ysr_tile_fetch
 
   localparam int unsigned BeatW = AxiDataW;
   localparam logic [1:0] LastBeat = 2'(TileBeats - 1);
+  localparam logic [RowAddrW-1:0] LastRow = RowAddrW'(Cfg.max_frames - 1);
 
   // half states: free, filling, full
   logic [            1:0] half_busy_q;
   logic [            1:0] half_full_q;
+
+  // a restore reads save_chunks(frames) rows of 256 bytes, max_frames rows per tile
+  logic                   restore_q;
+  logic [ SaveChunkW-1:0] chunks_q;
+  logic [ SaveChunkW-1:0] issue_chunk_q;
+  logic [ SaveChunkW-1:0] recv_chunk_q;
+  logic                   issue_row_last;
+  logic                   recv_row_last;
+  logic                   issue_more;
+  logic                   recv_more;
 
   // request side
   logic                   issuing_q;
@@ -68,12 +80,19 @@ module ysr_tile_fetch
   logic                   complete_q;
 
   assign issue_half = issue_tile_q[0];
-  assign issue_ok = issuing_q && (issue_tile_q < tiles_q) && (issue_row_q != '0 || !half_busy_q[issue_half]);
+  assign issue_row_last = restore_q ?
+      (RowAddrW'(issue_row_q) == LastRow || issue_chunk_q + 1'b1 == chunks_q) : (issue_row_q + 1'b1 == frames);
+  assign recv_row_last = restore_q ?
+      (RowAddrW'(recv_rows_q) == LastRow || recv_chunk_q + 1'b1 == chunks_q) : (recv_rows_q + 1'b1 == frames);
+  assign issue_more = restore_q ? (issue_chunk_q < chunks_q) : (issue_tile_q < tiles_q);
+  assign recv_more = restore_q ? (recv_chunk_q < chunks_q) : (recv_tile_q < tiles_q);
+  assign issue_ok = issuing_q && issue_more && (issue_row_q != '0 || !half_busy_q[issue_half]);
   assign tile_req_valid = issue_ok;
   assign issue_fire = tile_req_valid && tile_req_ready;
 
   always_comb begin
     tile_req = '0;
+    tile_req.restore = restore_q;
     tile_req.ctx = job_ctx;
     tile_req.tag = job_tag;
     tile_req.ring_index = issue_ring_q;
@@ -88,6 +107,10 @@ module ysr_tile_fetch
     if (!rst_n) begin
       issuing_q <= 1'b0;
       accepting_q <= 1'b0;
+      restore_q <= 1'b0;
+      chunks_q <= '0;
+      issue_chunk_q <= '0;
+      recv_chunk_q <= '0;
       tiles_q <= '0;
       issue_tile_q <= '0;
       issue_row_q <= '0;
@@ -104,6 +127,10 @@ module ysr_tile_fetch
     end else if (start) begin
       issuing_q <= 1'b1;
       accepting_q <= 1'b1;
+      restore_q <= restore;
+      chunks_q <= save_chunks(frames);
+      issue_chunk_q <= '0;
+      recv_chunk_q <= '0;
       tiles_q <= tiles;
       issue_tile_q <= '0;
       issue_row_q <= '0;
@@ -118,7 +145,8 @@ module ysr_tile_fetch
         if (issue_row_q == '0) begin
           half_busy_q[issue_half] <= 1'b1;
         end
-        if (issue_row_q + 1'b1 == frames) begin
+        issue_chunk_q <= issue_chunk_q + 1'b1;
+        if (issue_row_last) begin
           issue_row_q  <= '0;
           issue_tile_q <= issue_tile_q + 1'b1;
           issue_ring_q <= ring_base;
@@ -130,7 +158,8 @@ module ysr_tile_fetch
 
       // returns of one tag arrive in request order
       if (rsp_ours && rsp_last) begin
-        if (recv_rows_q + 1'b1 == frames) begin
+        recv_chunk_q <= recv_chunk_q + 1'b1;
+        if (recv_row_last) begin
           recv_rows_q <= '0;
           recv_tile_q <= recv_tile_q + 1'b1;
         end else begin
@@ -150,7 +179,7 @@ module ysr_tile_fetch
         end
       end
 
-      if (issue_tile_q == tiles_q && recv_tile_q == tiles_q) begin
+      if (!issue_more && !recv_more) begin
         issuing_q <= 1'b0;
       end
     end
@@ -169,7 +198,7 @@ module ysr_tile_fetch
       complete_q <= 1'b0;
     end else begin
       wr_valid   <= rsp_ours && rsp_last && !tile_rsp.flushed && !cancel;
-      complete_q <= rsp_ours && rsp_last && (recv_rows_q + 1'b1 == frames) && !cancel && !start;
+      complete_q <= rsp_ours && rsp_last && recv_row_last && !cancel && !start;
     end
   end
 
@@ -261,7 +290,16 @@ module ysr_tile_fetch
   assert property (@(posedge clk) disable iff (!rst_n) returned_q |-> pending_q[returned_tag_q] != '0);
 
   tiles_held :
-  assert property (@(posedge clk) disable iff (!rst_n) issuing_q && !start && !cancel |-> tiles == tiles_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issuing_q && !restore_q && !start && !cancel |-> tiles == tiles_q);
+
+  frames_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issuing_q && restore_q && !start && !cancel |-> save_chunks(frames) == chunks_q);
+
+  restore_rows_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_req_valid && restore_q |-> {issue_tile_q, RowAddrW'(issue_row_q)} == (TileCountW + RowAddrW)'(issue_chunk_q));
 
   beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)

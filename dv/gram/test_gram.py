@@ -11,11 +11,13 @@ from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
 from cycle_watchdog import watched  # noqa: E402
-from svd_models import (COEF_BITS, GRAM_BITS, TilePort, gram_exact, pack_pair, signed,  # noqa: E402
-                        tile_req_fields, unpack_pair)
+from svd_models import (COEF_BITS, GRAM_BITS, TilePort, gram_exact, pack_pair, save_chunks,  # noqa: E402
+                        signed, tile_req_fields, unpack_pair)
 
 MODE_GRAM = 0
 MODE_PROJECT = 1
+MODE_RESTORE = 3
+MAX_FRAMES = 256
 COEF_LATENCY = 7
 # the store registers a request twice before its bank, then reads the bank and registers the word
 STORE_STAGES = 2
@@ -147,7 +149,7 @@ async def run_cycles(dut, models, until, limit):
 async def reset(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("start", "cancel", "tile_req_ready", "tile_rsp_valid", "proj_bank_free", "reconstruct", "columns",
-                 "recon_pass_ready", "recon_tile_ready", "proj_hold"):
+                 "recon_pass_ready", "recon_tile_ready", "proj_hold", "restore_ready"):
         getattr(dut, name).value = 0
     for s in range(2):
         dut.vector[s].value = 0
@@ -332,8 +334,8 @@ class JobControl:
         if action[0] == "cancel":
             self.dut.cancel.value = 1
             return
-        _, ctx, tag, base, ring, frames, tiles = action
-        self.dut.mode.value = MODE_GRAM
+        _, ctx, tag, base, ring, frames, tiles, *mode = action
+        self.dut.mode.value = mode[0] if mode else MODE_GRAM
         self.dut.job_ctx.value = ctx
         self.dut.job_tag.value = tag
         self.dut.ring_base.value = base
@@ -465,3 +467,105 @@ async def stale_returns_dropped(dut):
         for j in range(i, count):
             got = store.entries.get((i, j))
             assert got == (int(expected_re[i, j]), int(expected_im[i, j])), f"G[{i}][{j}] {got}"
+
+
+class RestoreSink:
+    """Takes the restore stream with random ready and checks that done follows the last beat."""
+
+    def __init__(self, dut, rng, ready_rate):
+        self.dut = dut
+        self.rng = rng
+        self.ready_rate = ready_rate
+        self.ready = 0
+        self.beats = []
+        self.done = 0
+        self.last_taken = None
+        self.waiting = None
+
+    def drive(self, cycle):
+        self.ready = int(self.rng.random() < self.ready_rate)
+        self.dut.restore_ready.value = self.ready
+
+    def sample(self, cycle):
+        valid = int(self.dut.restore_valid.value)
+        data = int(self.dut.restore_data.value)
+        if self.waiting is not None:
+            assert valid and data == self.waiting, "restore beat changed while it waited"
+        self.waiting = data if valid and not self.ready else None
+        if int(self.dut.done.value):
+            self.done += 1
+            assert self.last_taken == cycle - 1, "done not in the cycle after the last beat"
+        if valid and self.ready:
+            assert self.done == 0, "restore beat after done"
+            self.beats.append(data)
+            self.last_taken = cycle
+
+
+def save_area(rng, frames):
+    return [rng.getrandbits(2048) for _ in range(save_chunks(frames))]
+
+
+def check_restore(port, sink, area, ctx, tag):
+    requests = [req for req in port.accepted if req["tag"] == tag]
+    assert len(requests) == len(area), f"{len(requests)} restore requests for {len(area)} chunks"
+    for index, req in enumerate(requests):
+        assert req["restore"] == 1 and req["ctx"] == ctx
+        assert (req["tile"], req["row"]) == divmod(index, MAX_FRAMES), f"request {index} at {req}"
+    expected = [(chunk >> (512 * beat)) & ((1 << 512) - 1) for chunk in area for beat in range(4)]
+    assert len(sink.beats) == len(expected), f"{len(sink.beats)} beats, {len(expected)} expected"
+    for index, (got, want) in enumerate(zip(sink.beats, expected)):
+        assert got == want, f"restore beat {index} differs"
+    assert sink.done == 1
+
+
+@cocotb.test()
+@watched(3_900)
+async def restore_stream(dut):
+    # N = 96 spans two buffer halves and ends in a part-filled one, N = 9 is a single short half
+    rng = random.Random(5)
+    await reset(dut)
+    for frames, ctx, tag in ((96, 3, 9), (9, 6, 10)):
+        port = TilePort(dut, rng, max_frames=MAX_FRAMES)
+        sink = RestoreSink(dut, rng, 0.7)
+        area = save_area(rng, frames)
+        port.save_areas[ctx] = area
+        await start_job(dut, MODE_RESTORE, ctx, tag, 0, 16, frames, 1)
+        await run_cycles(dut, [port, sink], lambda c: sink.done and port.outstanding() == 0, 40_000)
+        check_restore(port, sink, area, ctx, tag)
+        dut._log.info(f"restore of N = {frames}: {len(area)} chunks, {len(sink.beats)} beats")
+
+
+@cocotb.test()
+@watched(180)
+async def restore_cancel(dut):
+    # a restore cancelled with reads in flight, then another one: the old returns are dropped by tag
+    rng = random.Random(6)
+    await reset(dut)
+    port = NoisyTilePort(dut, rng, latency=(40, 80), max_frames=MAX_FRAMES)
+    sink = RestoreSink(dut, rng, 0.9)
+    control = JobControl(dut)
+    old_ctx, old_tag, new_ctx, new_tag, frames = 1, 12, 4, 13, 16
+    port.save_areas[old_ctx] = save_area(rng, frames)
+    area = save_area(rng, frames)
+    port.save_areas[new_ctx] = area
+    control.actions.append(("start", old_ctx, old_tag, 0, 16, frames, 1, MODE_RESTORE))
+    models = [control, port, sink]
+    await run_cycles(dut, models, lambda c: port.outstanding(old_ctx) >= 6, 2_000)
+    assert not sink.beats
+    control.actions.append(("cancel",))
+    control.actions.append(("start", new_ctx, new_tag, 0, 16, frames, 1, MODE_RESTORE))
+    stale = {"beats": 0}
+
+    class Watch:
+        def drive(self, cycle):
+            pass
+
+        def sample(self, cycle):
+            if int(dut.tile_rsp_valid.value) and (int(dut.tile_rsp.value) >> 523) & 0xF == old_tag:
+                stale["beats"] += 1
+
+    port.latency = (4, 20)
+    await run_cycles(dut, models + [Watch()], lambda c: sink.done and port.outstanding() == 0, 6_000)
+    assert stale["beats"] > 0, "no stale return met the new restore"
+    check_restore(port, sink, area, new_ctx, new_tag)
+    assert int(dut.tag_pending.value) == 0

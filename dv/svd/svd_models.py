@@ -32,7 +32,14 @@ def pack_pixels(pixels):
 
 def tile_req_fields(value):
     return dict(tile=value & 0x1FF, row=(value >> 9) & 0xFF, ring_index=(value >> 17) & 0x1FF,
-                tag=(value >> 26) & 0xF, ctx=(value >> 30) & 0x7)
+                tag=(value >> 26) & 0xF, ctx=(value >> 30) & 0x7, restore=(value >> 33) & 1)
+
+
+def save_chunks(frames):
+    # 256-byte chunks of a save area: header, A blocks with a <= b, every V block, padded to 256 bytes
+    half = (frames + 1) // 2
+    blocks = half * (half + 1) // 2 + half * half
+    return 1 + (blocks + 7) // 8
 
 
 def tile_rsp_value(tag, row, beat, flushed, data):
@@ -42,8 +49,11 @@ def tile_rsp_value(tag, row, beat, flushed, data):
 class TilePort:
     """DMA tile port: random ready, random latency, four beats per request, in order within a context."""
 
-    def __init__(self, dut, rng, ready_rate=0.7, latency=(4, 40), beat_rate=0.8):
+    def __init__(self, dut, rng, ready_rate=0.7, latency=(4, 40), beat_rate=0.8, max_frames=32):
         self.dut = dut
+        self.max_frames = max_frames
+        # save areas by context: a list of 256-byte chunks as integers, byte 0 in the low bits
+        self.save_areas = {}
         self.rng = rng
         self.ready_rate = ready_rate
         self.latency = latency
@@ -88,6 +98,10 @@ class TilePort:
                 index = head["next"]
                 if head["flushed"] or head["ctx"] in self.flush_ctx:
                     beat = tile_rsp_value(head["tag"], head["row"], index, True, 0)
+                elif head["restore"]:
+                    chunk = self.save_areas[head["ctx"]][head["tile"] * self.max_frames + head["row"]]
+                    data = (chunk >> (512 * index)) & ((1 << 512) - 1)
+                    beat = tile_rsp_value(head["tag"], head["row"], index, False, data)
                 else:
                     pixels = self.frame_tile(head["ctx"], head["ring_index"], head["tile"])
                     data = pack_pixels(pixels[index * BEAT_PIXELS:(index + 1) * BEAT_PIXELS])
