@@ -35,4 +35,6 @@ rtl/ysr_pd_cutoff_lag.sv
 rtl/ysr_pd_cutoff.sv
 rtl/ysr_pd.sv
 rtl/ysr_svd_sched.sv
+rtl/ysr_svd_save.sv
+rtl/ysr_svd_restore.sv
 rtl/ysr_svd.sv

@@ -160,3 +160,45 @@ def nrmse_db(measured, reference):
     if error == 0.0:
         return float("-inf")
     return float(20.0 * np.log10(error / scale))
+
+
+SAVE_HEADER_WORDS = ("context", "ensemble", "frames", "sweeps", "trace", "skip_level", "stop_level", "steps", "skips",
+                     "equal")
+
+
+def save_block_beats(frames):
+    half = (frames + 1) // 2
+    blocks = half * (half + 1) // 2 + half * half
+    return (blocks + 1) // 2
+
+
+def save_header(fields):
+    # first beat of a save image: 32-bit little-endian words, unlisted words zero
+    word = 0
+    for index, name in enumerate(SAVE_HEADER_WORDS):
+        word |= (fields.get(name, 0) & 0xFFFFFFFF) << (32 * index)
+    return word
+
+
+def save_image(fields, block_beats):
+    # beats of a save image: the header, three zero beats, the block beats, zero beats to a multiple of four
+    beats = [save_header(fields), 0, 0, 0] + list(block_beats)
+    beats += [0] * (-len(beats) % 4)
+    return beats
+
+
+def solver_state_value(state):
+    # solver_state_t packed from sweeps (high) to equal (low)
+    value = state["sweeps"] & 0x1F
+    for name in ("trace", "skip_level", "stop_level", "steps", "skips", "equal"):
+        value = (value << 32) | (state[name] & 0xFFFFFFFF)
+    return value
+
+
+def solver_state_fields(value):
+    fields = {}
+    for name in ("equal", "skips", "steps", "stop_level", "skip_level", "trace"):
+        fields[name] = value & 0xFFFFFFFF
+        value >>= 32
+    fields["sweeps"] = value & 0x1F
+    return fields
