@@ -7,6 +7,7 @@ module ysr_svd
     parameter type tile_rsp_t = ysr_pkg::tile_rsp_t,
     parameter type image_beat_t = ysr_pkg::image_beat_t,
     parameter type filt_beat_t = ysr_pkg::filt_beat_t,
+    parameter type save_beat_t = ysr_pkg::save_beat_t,
     localparam int unsigned Contexts = Cfg.num_contexts
 ) (
     input logic clk,
@@ -26,6 +27,15 @@ module ysr_svd
     input logic                         kill_valid,
     input ctx_t                         kill_ctx,
     input event_e                       kill_event,
+
+    // preemption settings and status
+    input  logic                preempt_enable,
+    input  logic [        23:0] preempt_slack,
+    input  logic [Contexts-1:0] preemptible,
+    output logic [Contexts-1:0] suspended,
+    output logic [Contexts-1:0] job_suspended,
+    output logic [Contexts-1:0] job_resumed,
+    output logic [Contexts-1:0] save_cut_count,
 
     // DMA
     input  logic                             frame_valid,
@@ -56,6 +66,21 @@ module ysr_svd
     output logic          [ FrameCountW-1:0] filt_start_frames,
     output logic                             filt_abort_valid,
     output ctx_t                             filt_abort_ctx,
+    output logic                             save_start_valid,
+    output ctx_t                             save_start_ctx,
+    output logic                             save_valid,
+    input  logic                             save_ready,
+    output save_beat_t                       save_beat,
+    output logic                             save_abort_valid,
+    output ctx_t                             save_abort_ctx,
+    input  logic                             save_issued_valid,
+    input  ctx_t                             save_issued_ctx,
+    input  logic                             save_cut_valid,
+    input  ctx_t                             save_cut_ctx,
+    input  logic                             save_done_valid,
+    input  ctx_t                             save_done_ctx,
+    output logic                             header_kill_valid,
+    output ctx_t                             header_kill_ctx,
 
     // results and status
     output logic                result_valid,
@@ -116,6 +141,21 @@ module ysr_svd
   logic        [               Contexts-1:0] reads_pending;
   logic        [               TagCount-1:0] tag_pending;
 
+  // save and restore
+  logic                                      jacobi_hold_request;
+  logic                                      jacobi_hold_release;
+  logic                                      jacobi_hold_continue;
+  logic                                      jacobi_held;
+  solver_state_t                             held_state;
+  logic                                      save_start;
+  logic                                      save_abort;
+  logic                                      job_resume;
+  logic        [                        4:0] resume_sweeps;
+  logic        [           FrameNumberW-1:0] job_first_frame;
+  logic                                      restore_header_ok;
+  logic                                      restore_header_bad;
+  solver_state_t                             start_state;
+
   ysr_svd_sched #(
       .Cfg(Cfg)
   ) u_sched (
@@ -133,6 +173,9 @@ module ysr_svd
       .ring_frames(ring_frames),
       .kill_valid(kill_valid),
       .kill_ctx(kill_ctx),
+      .preempt_enable(preempt_enable),
+      .preempt_slack(preempt_slack),
+      .preemptible(preemptible),
       .frame_valid(frame_valid),
       .frame_event(frame_event),
       .release_valid(release_valid),
@@ -162,6 +205,28 @@ module ysr_svd
       .jacobi_done(jacobi_done),
       .jacobi_sweeps(jacobi_sweeps),
       .jacobi_offdiag(jacobi_offdiag),
+      .jacobi_hold_request(jacobi_hold_request),
+      .jacobi_hold_release(jacobi_hold_release),
+      .jacobi_hold_continue(jacobi_hold_continue),
+      .jacobi_held(jacobi_held),
+      .jacobi_held_sweeps(held_state.sweeps),
+      .save_start(save_start),
+      .save_abort(save_abort),
+      .save_issued_valid(save_issued_valid),
+      .save_issued_ctx(save_issued_ctx),
+      .save_cut_valid(save_cut_valid),
+      .save_cut_ctx(save_cut_ctx),
+      .save_done_valid(save_done_valid),
+      .save_done_ctx(save_done_ctx),
+      .job_resume(job_resume),
+      .resume_sweeps(resume_sweeps),
+      .job_first_frame(job_first_frame),
+      .restore_header_ok(restore_header_ok),
+      .restore_header_bad(restore_header_bad),
+      .suspended(suspended),
+      .job_suspended(job_suspended),
+      .job_resumed(job_resumed),
+      .save_cut_count(save_cut_count),
       .rank_start(rank_start),
       .rank_done(rank_done),
       .cutoff_start(cutoff_start),
@@ -236,6 +301,9 @@ module ysr_svd
   logic                          recon_valid;
   logic        [     FrameW-1:0] recon_row;
   logic                          recon_last_tile;
+  logic                          image_restore_valid;
+  logic                          image_restore_ready;
+  logic        [   AxiDataW-1:0] image_restore_data;
 
   ysr_gram #(
       .Cfg(Cfg),
@@ -296,7 +364,40 @@ module ysr_svd
       .proj_bank_free(proj_bank_free),
       .recon_valid(recon_valid),
       .recon_row(recon_row),
-      .recon_last_tile(recon_last_tile)
+      .recon_last_tile(recon_last_tile),
+      .restore_valid(image_restore_valid),
+      .restore_ready(image_restore_ready),
+      .restore_data(image_restore_data)
+  );
+
+  // restore header check
+  logic                restore_start;
+  logic                block_restore_valid;
+  logic                block_restore_ready;
+  logic [AxiDataW-1:0] block_restore_data;
+
+  assign restore_start = gram_start && (gram_mode == ModeRestore);
+
+  ysr_svd_restore u_restore (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(restore_start),
+      .cancel(unit_abort),
+      .job_ctx(job_ctx),
+      .job_first_frame(job_first_frame),
+      .job_frames(job_frames),
+      .resume_sweeps(resume_sweeps),
+      .in_valid(image_restore_valid),
+      .in_ready(image_restore_ready),
+      .in_data(image_restore_data),
+      .header_ok(restore_header_ok),
+      .header_bad(restore_header_bad),
+      .start_state(start_state),
+      .header_kill_valid(header_kill_valid),
+      .header_kill_ctx(header_kill_ctx),
+      .out_valid(block_restore_valid),
+      .out_ready(block_restore_ready),
+      .out_data(block_restore_data)
   );
 
   // eigensolver and its store
@@ -316,6 +417,10 @@ module ysr_svd
   logic   [      31:0] stat_skips;
   logic   [      31:0] stat_cycles;
   logic   [      31:0] stat_equal;
+  logic                block_save_valid;
+  logic                block_save_ready;
+  logic   [AxiDataW-1:0] block_save_data;
+  logic                block_save_last;
 
   ysr_eigensolver #(
       .Cfg(Cfg)
@@ -328,6 +433,8 @@ module ysr_svd
       .start_threshold(job_threshold),
       .start_tolerance(job_tolerance),
       .start_sweep_limit(job_sweeps),
+      .start_resume(job_resume),
+      .start_state(start_state),
       .kill(unit_abort),
       .done(jacobi_done),
       .done_sweeps(jacobi_sweeps),
@@ -356,7 +463,45 @@ module ysr_svd
       .stat_steps(stat_steps),
       .stat_skips(stat_skips),
       .stat_cycles(stat_cycles),
-      .stat_equal(stat_equal)
+      .stat_equal(stat_equal),
+      .hold_request(jacobi_hold_request),
+      .held(jacobi_held),
+      .held_state(held_state),
+      .hold_release(jacobi_hold_release),
+      .hold_continue(jacobi_hold_continue),
+      .save_valid(block_save_valid),
+      .save_ready(block_save_ready),
+      .save_data(block_save_data),
+      .save_last(block_save_last),
+      .restore_valid(block_restore_valid),
+      .restore_ready(block_restore_ready),
+      .restore_data(block_restore_data)
+  );
+
+  // save image framing
+  ysr_svd_save #(
+      .save_beat_t(save_beat_t)
+  ) u_save (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(save_start),
+      .stop(save_abort),
+      .cancel(unit_abort),
+      .job_ctx(job_ctx),
+      .job_first_frame(job_first_frame),
+      .job_frames(job_frames),
+      .held_state(held_state),
+      .block_valid(block_save_valid),
+      .block_ready(block_save_ready),
+      .block_data(block_save_data),
+      .block_last(block_save_last),
+      .save_start_valid(save_start_valid),
+      .save_start_ctx(save_start_ctx),
+      .save_valid(save_valid),
+      .save_ready(save_ready),
+      .save_beat(save_beat),
+      .save_abort_valid(save_abort_valid),
+      .save_abort_ctx(save_abort_ctx)
   );
 
   // subspace selection and power Doppler
@@ -459,8 +604,15 @@ module ysr_svd
       filt_beat
   )));
 
+  save_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      save_valid && !save_ready && !save_abort && !unit_abort |=> save_valid && $stable(
+      save_beat
+  ));
+
   idle_while_reset :
-  assert property (@(posedge clk) !rst_n |-> !tile_req_valid && !image_valid && !release_valid && !filt_valid);
+  assert property (@(posedge clk) !rst_n |-> !tile_req_valid && !image_valid && !release_valid && !filt_valid &&
+      !save_valid && !save_start_valid && !save_abort_valid && !header_kill_valid);
 `endif
 
 endmodule

@@ -20,6 +20,11 @@ FP_TOLERANCE = 0x33D6BF95
 ACQ_ROWS_LSB = 102
 ACQ_COLS_LSB = 111
 MODE_GRAM = 0
+EVENT_DATA_READ = 0x02
+EVENT_SAVE_WRITE = 0x07
+EVENT_SAVE_HEADER = 0x0B
+# cycles that a save burst may wait for its context's write limit (stream hold limit)
+HOLD_LIMIT = 256
 
 
 def svd_cfg_value(frames, hop, lo, hi, threshold=0, tolerance=FP_TOLERANCE, sweeps=12):
@@ -48,8 +53,11 @@ def adapt_cfg_value(depth=False, doppler=False, floor=False, lo_max=1, clutter_d
 
 class ContextSetup:
     def __init__(self, ctx, frames=8, hop=4, lo=1, hi=8, cols=8, rows=8, ring=16, weight=1, sweeps=12,
-                 threshold=0, tolerance=FP_TOLERANCE, ensemble=False, velocity=False, shift=0, adapt=None):
+                 threshold=0, tolerance=FP_TOLERANCE, ensemble=False, velocity=False, shift=0, adapt=None,
+                 preemptible=False, writes=8):
         self.ctx = ctx
+        self.preemptible = preemptible
+        self.writes = writes
         self.adapt = adapt or {}
         self.ensemble = ensemble
         self.velocity = velocity
@@ -367,14 +375,15 @@ class Control(uvm_component):
     def clear_run(self, ctx):
         self.pulses.append(("run_clear", ctx))
 
-    def kill(self, ctx):
-        self.pulses.append(("kill", ctx))
+    def kill(self, ctx, event=EVENT_DATA_READ):
+        self.pulses.append(("kill", ctx, event))
 
     def drive(self, cycle):
         run_set = run_clear = 0
         kill = None
+        event = 0
         if self.pulses:
-            kind, ctx = self.pulses.pop(0)
+            kind, ctx, *code = self.pulses.pop(0)
             if kind == "run_set":
                 run_set = 1 << ctx
                 self.run |= 1 << ctx
@@ -383,8 +392,9 @@ class Control(uvm_component):
                 self.run &= ~(1 << ctx)
             else:
                 kill = ctx
+                event = code[0]
                 self.dead |= 1 << ctx
-        values = (self.run, self.dead, run_set, run_clear, kill)
+        values = (self.run, self.dead, run_set, run_clear, kill, event)
         if values != self.last:
             self.dut.run.value = self.run
             self.dut.dead.value = self.dead
@@ -392,11 +402,178 @@ class Control(uvm_component):
             self.dut.run_clear.value = run_clear
             self.dut.kill_valid.value = int(kill is not None)
             self.dut.kill_ctx.value = kill or 0
-            self.dut.kill_event.value = 2 if kill is not None else 0
+            self.dut.kill_event.value = event
             self.last = values
 
     def sample(self, cycle):
         pass
+
+
+class SaveDma(uvm_component):
+    """DMA side of the save stream and the save areas in memory. Bursts of four beats wait for the context's
+    write limit, each with its own count against the stream hold limit, and are written when issued. Write
+    responses come after a random latency and may carry an error, which kills the context. The engine gets
+    the issued, cut and done pulses and the kill of a refused header."""
+
+    def __init__(self, name, parent, dut, rng, port, control):
+        super().__init__(name, parent)
+        self.dut = dut
+        self.rng = rng
+        self.port = port
+        self.control = control
+        self.writes = {}
+        self.latency = (20, 60)
+        self.ready_rate = 0.9
+        self.error_bursts = set()
+        self.ready = 0
+        self.open = None
+        self.outstanding = {}
+        self.pulses = {"issued": [], "cut": [], "done": []}
+        self.driven = {}
+        self.saves = []
+        self.aborts = []
+        self.cuts = []
+        self.header_kills = []
+        self.dead = set()
+
+    def active(self):
+        return self.open is not None or any(self.outstanding.values()) or any(self.pulses.values())
+
+    def kill(self, ctx, event):
+        if ctx in self.dead:
+            return
+        self.dead.add(ctx)
+        self.port.flush_ctx.add(ctx)
+        self.control.kill(ctx, event)
+
+    def revive(self, ctx):
+        self.dead.discard(ctx)
+        self.port.flush_ctx.discard(ctx)
+
+    def drive(self, cycle):
+        waiting = self.open is not None and self.open["pending"]
+        self.ready = int(not waiting and self.rng.random() < self.ready_rate)
+        self.dut.save_ready.value = self.ready
+        for kind, queue in self.pulses.items():
+            ctx = queue.pop(0) if queue else None
+            values = (int(ctx is not None), ctx or 0)
+            if self.driven.get(kind) != values:
+                getattr(self.dut, f"save_{kind}_valid").value = values[0]
+                getattr(self.dut, f"save_{kind}_ctx").value = values[1]
+                self.driven[kind] = values
+
+    def sample(self, cycle):
+        dut = self.dut
+        if int(dut.save_start_valid.value):
+            ctx = int(dut.save_start_ctx.value)
+            assert self.open is None, "save started while another is open"
+            self.open = dict(ctx=ctx, start=cycle, burst=[], pending=[], issued=0, answered=0, last=False,
+                             cut=False, error=False, beats=0)
+            self.port.save_areas[ctx] = []
+        save = self.open
+        if int(dut.save_abort_valid.value):
+            assert not int(dut.save_valid.value), "save beat in the cycle of its abort"
+            ctx = int(dut.save_abort_ctx.value)
+            if save is not None and save["ctx"] == ctx:
+                self.aborts.append(dict(save, end=cycle))
+                self.open = None
+                save = None
+        elif int(dut.save_valid.value) and self.ready:
+            value = int(dut.save_beat.value)
+            last = value & 1
+            data = (value >> 1) & ((1 << 512) - 1)
+            ctx = value >> 513
+            assert save is not None and ctx == save["ctx"], "save beat without an open save of its context"
+            save["beats"] += 1
+            if not save["cut"] and ctx not in self.dead:
+                save["burst"].append(data)
+                if len(save["burst"]) == 4:
+                    save["pending"].append(dict(beats=save["burst"], hold=0, last=bool(last)))
+                    save["burst"] = []
+            else:
+                assert not save["burst"] or save["cut"], "burst left open"
+            if last:
+                assert len(save["burst"]) == 0 or save["cut"], "last beat inside a burst"
+                save["last"] = True
+                if save["cut"] or ctx in self.dead:
+                    self.open = None
+        if save is not None and self.open is save:
+            self.issue(save, cycle)
+        self.respond(cycle)
+
+    def issue(self, save, cycle):
+        ctx = save["ctx"]
+        if ctx in self.dead:
+            save["pending"] = []
+            return
+        if not save["pending"]:
+            return
+        burst = save["pending"][0]
+        queue = self.outstanding.setdefault(ctx, [])
+        if len(queue) < max(1, self.writes.get(ctx, 8)):
+            save["pending"].pop(0)
+            index = save["issued"]
+            chunk = sum(beat << (512 * k) for k, beat in enumerate(burst["beats"]))
+            self.port.save_areas[ctx].append(chunk)
+            error = (ctx, index) in self.error_bursts
+            queue.append(dict(due=cycle + self.rng.randint(*self.latency), save=save, error=error))
+            save["issued"] += 1
+            if burst["last"]:
+                self.pulses["issued"].append(ctx)
+                self.saves.append(save)
+                self.open = None
+            return
+        burst["hold"] += 1
+        if burst["hold"] >= HOLD_LIMIT:
+            save["cut"] = True
+            save["pending"] = []
+            self.cuts.append(dict(save, end=cycle))
+            self.pulses["cut"].append(ctx)
+
+    def respond(self, cycle):
+        for ctx, queue in self.outstanding.items():
+            while queue and queue[0]["due"] <= cycle:
+                response = queue.pop(0)
+                save = response["save"]
+                save["answered"] += 1
+                if response["error"]:
+                    save["error"] = True
+                    self.kill(ctx, EVENT_SAVE_WRITE)
+                elif (save["last"] and not save["cut"] and save["answered"] == save["issued"] and not save["error"]
+                      and ctx not in self.dead and save in self.saves):
+                    save["done"] = cycle
+                    self.pulses["done"].append(ctx)
+
+
+class PreemptMonitor(uvm_component):
+    """Suspensions, resumptions and cut saves as the engine counts them, and the header kills."""
+
+    def __init__(self, name, parent, dut, save_dma):
+        super().__init__(name, parent)
+        self.dut = dut
+        self.save_dma = save_dma
+        self.suspended = [0] * CONTEXTS
+        self.resumed = [0] * CONTEXTS
+        self.cut = [0] * CONTEXTS
+        self.events = []
+
+    def drive(self, cycle):
+        pass
+
+    def sample(self, cycle):
+        dut = self.dut
+        for name, counts in (("job_suspended", self.suspended), ("job_resumed", self.resumed),
+                             ("save_cut_count", self.cut)):
+            value = int(getattr(dut, name).value)
+            for ctx in range(CONTEXTS):
+                if value >> ctx & 1:
+                    counts[ctx] += 1
+                    self.events.append((cycle, name, ctx))
+        if int(dut.header_kill_valid.value):
+            ctx = int(dut.header_kill_ctx.value)
+            self.events.append((cycle, "header_kill", ctx))
+            self.save_dma.header_kills.append(ctx)
+            self.save_dma.kill(ctx, EVENT_SAVE_HEADER)
 
 
 class SvdEnv(uvm_env):
@@ -416,8 +593,12 @@ class SvdEnv(uvm_env):
         # an rng of its own keeps the other models' draws as they were
         self.filtered = FilteredSink("filtered", self, self.dut, random.Random(self.seed + 1))
         self.vectors = VectorMonitor("vectors", self, self.dut)
+        # its own rng again, so that the models above draw as before
+        self.save_dma = SaveDma("save_dma", self, self.dut, random.Random(self.seed + 2), self.port, self.control)
+        self.preempt = PreemptMonitor("preempt", self, self.dut, self.save_dma)
         self.models = [self.control, self.port, self.source, self.sink, self.gram, self.jobs, self.filtered,
-                       self.vectors]
+                       self.vectors, self.save_dma, self.preempt]
+        self.preempt_on = False
         self.cycle = 0
         self.watchers = []
 
@@ -430,12 +611,24 @@ class SvdEnv(uvm_env):
         dut.ring_frames[setup.ctx].value = setup.ring
         dut.filter_cfg[setup.ctx].value = filter_cfg_value(setup.ensemble, setup.velocity, setup.shift)
         dut.adapt_cfg[setup.ctx].value = adapt_cfg_value(**setup.adapt)
+        mask = int(dut.preemptible.value) & ~(1 << setup.ctx)
+        dut.preemptible.value = mask | (int(setup.preemptible) << setup.ctx)
+        self.save_dma.writes[setup.ctx] = setup.writes
+        self.preempt_on = self.preempt_on or setup.preemptible
+
+    def set_preempt(self, enable, slack=0):
+        self.dut.preempt_enable.value = int(enable)
+        self.dut.preempt_slack.value = slack
+        self.preempt_on = self.preempt_on or enable
 
     async def reset(self):
         dut = self.dut
         dut.rst_n.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        for name in ("preemptible", "preempt_enable", "preempt_slack", "save_ready", "save_issued_valid",
+                     "save_issued_ctx", "save_cut_valid", "save_cut_ctx", "save_done_valid", "save_done_ctx"):
+            getattr(dut, name).value = 0
         for ctx in range(CONTEXTS):
             self.configure(ContextSetup(ctx))
         for name in ("run", "dead", "run_set", "run_clear", "kill_valid", "kill_ctx", "kill_event", "frame_valid",
@@ -469,7 +662,7 @@ class SvdEnv(uvm_env):
     def idle_span(self):
         # cycles that can pass without the models: only the eigensolver works, nothing is due on any port
         sched = self.dut.u_svd.u_sched
-        if self.watchers or self.control.pulses or self.port.queue or self.port.extra:
+        if self.watchers or self.control.pulses or self.port.queue or self.port.extra or self.preempt_on:
             return 0
         if int(sched.phase_q.value) != 3 or int(self.dut.release_valid.value):
             return 0

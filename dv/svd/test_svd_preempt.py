@@ -1,0 +1,394 @@
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+for path in (HERE, HERE.parent / "model"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import numpy as np  # noqa: E402
+import pyuvm  # noqa: E402
+
+from svd_base import SvdTest, record, synthetic  # noqa: E402
+from svd_env import ContextSetup  # noqa: E402
+from svd_models import save_chunks  # noqa: E402
+
+ADAPT = dict(depth=True, doppler=True, floor=True, lo_max=3, clutter_depth=64, floor_depth=320, noise_margin=0,
+             doppler_threshold=3000)
+MODE_RESTORE = 3
+
+
+def fixed(frames):
+    def generate(ctx):
+        return list(frames)
+    return generate
+
+
+def job_setup(ctx, **options):
+    values = dict(frames=8, hop=8, lo=0, hi=8, cols=8, rows=8, ring=16, sweeps=15, ensemble=True, velocity=True,
+                  shift=4, adapt=ADAPT)
+    values.update(options)
+    return ContextSetup(ctx, **values)
+
+
+class PreemptTest(SvdTest):
+    """Preemption scenarios on two contexts against the same ensembles run alone without preemption."""
+
+    def make_frames(self, setup, count=1):
+        generate = synthetic(self.np_rng, setup)
+        frames = []
+        for _ in range(count):
+            frames += generate(setup.ctx)
+        return frames
+
+    def outputs(self, ctx):
+        # every output of the context's completed jobs, in job order
+        env = self.env
+        images = [image for image in env.sink.images if image["ctx"] == ctx]
+        filtered = [job["blocks"] for job in env.filtered.jobs if job["ctx"] == ctx]
+        results = [entry[1:] for entry in env.jobs.results if entry[0] == ctx]
+        chosen = [entry[1:] for entry in env.jobs.chosen if entry[0] == ctx]
+        vectors = [job["vectors"] for job in env.vectors.jobs if job["ctx"] == ctx]
+        return dict(power=[image["beats"] for image in images], velocity=[image["velocity_beats"] for image in images],
+                    record=[image["record_beats"] for image in images], frame=[image["frame"] for image in images],
+                    filtered=filtered, result=results, chosen=chosen, vectors=vectors)
+
+    def compare(self, got, reference, name):
+        for key, values in reference.items():
+            assert got[key] == values, f"{name}: {key} differs from the job run alone"
+
+    async def reference(self, setups_and_frames, expected):
+        # the ensembles run alone on spare contexts with preemption off
+        self.env.set_preempt(False)
+        for setup, frames in setups_and_frames:
+            await self.start_context(setup, fixed(frames), limit=len(frames))
+        contexts = [setup.ctx for setup, _ in setups_and_frames]
+        counts = {setup.ctx: len(frames) // setup.frames for setup, frames in setups_and_frames}
+        await self.env.run_until(lambda: all(len(self.outputs(c)["filtered"]) >= counts[c] and
+                                             len(self.outputs(c)["power"]) >= counts[c] for c in contexts),
+                                 expected, "reference jobs")
+        outputs = {ctx: self.outputs(ctx) for ctx in contexts}
+        for ctx in contexts:
+            self.env.control.clear_run(ctx)
+            self.env.source.stop(ctx)
+        await self.env.run_until(lambda: not any(int(self.dut.busy.value) >> c & 1 for c in contexts), 100,
+                                 "reference contexts idle")
+        return outputs
+
+    def check_model(self, setups):
+        # the images against the float64 model at the cutoffs each job chose
+        for image in self.env.sink.images:
+            setup = setups.get(image["ctx"])
+            if setup is None:
+                continue
+            chosen = [entry for entry in self.env.jobs.chosen if entry[0] == image["ctx"]]
+            index = [i for i in self.env.sink.images if i["ctx"] == image["ctx"]].index(image)
+            _, lo, hi = chosen[index]
+            at_cutoffs = ContextSetup(setup.ctx, frames=setup.frames, hop=setup.hop, lo=lo, hi=hi, cols=setup.cols,
+                                      rows=setup.rows)
+            error, _, _ = self.env.image_error(image, at_cutoffs)
+            assert error <= -50.0, f"context {image['ctx']} image {error:.1f} dB from the model"
+        self.check_grams(setups)
+
+    def check_save_image(self, ctx, setup, first_frame):
+        area = self.env.port.save_areas[ctx]
+        assert len(area) == save_chunks(setup.frames), f"save of {len(area)} chunks"
+        header = area[0]
+        words = [(header >> (32 * k)) & 0xFFFFFFFF for k in range(64)]
+        assert words[0] == ctx and words[1] == first_frame and words[2] == setup.frames
+        assert 1 <= words[3] < setup.sweeps, f"save after sweep {words[3]}"
+        assert not any(words[10:]), "header words past EQUAL are not zero"
+
+    def sched(self):
+        return self.dut.u_svd.u_sched
+
+    def running(self, ctx):
+        sched = self.sched()
+        return int(sched.job_active.value) == 1 and int(sched.job_ctx.value) == ctx
+
+
+@pyuvm.test()
+class PreemptOnceTest(PreemptTest):
+    """A job preempted at one sweep boundary gives every output bit-identical to the same job run alone."""
+
+    async def scenario(self):
+        victim = job_setup(0, preemptible=True)
+        other = job_setup(1)
+        victim_frames = self.make_frames(victim)
+        other_frames = self.make_frames(other)
+        reference = await self.reference([(job_setup(2), victim_frames), (job_setup(3), other_frames)], 9_000)
+        self.env.set_preempt(True, 0)
+        await self.start_context(victim, fixed(victim_frames), limit=8)
+        await self.env.run_until(lambda: self.running(0), 200, "victim job")
+        await self.start_context(other, fixed(other_frames), limit=8)
+        await self.env.run_until(lambda: len(self.outputs(0)["filtered"]) and len(self.outputs(1)["filtered"]),
+                                 12_000, "both jobs")
+        preempt = self.env.preempt
+        assert preempt.suspended[0] >= 1, "the victim was never suspended"
+        assert preempt.resumed[0] == preempt.suspended[0] and preempt.cut[0] == 0
+        assert preempt.suspended[1] == 0
+        self.compare(self.outputs(0), reference[2], "preempted job")
+        self.compare(self.outputs(1), reference[3], "other job")
+        self.check_save_image(0, victim, 0)
+        self.check_model({0: victim, 1: other})
+        assert not int(self.dut.suspended.value)
+        record("svd_preempt_once", f"{preempt.suspended[0]} suspension, outputs bit-identical to the job run alone")
+
+
+@pyuvm.test()
+class PreemptSeveralTest(PreemptTest):
+    """A job preempted at several sweep boundaries by a context of higher weight with ensembles always ready."""
+
+    async def scenario(self):
+        victim = job_setup(0, preemptible=True, tolerance=0, sweeps=8)
+        other = job_setup(1, weight=8, sweeps=2, ensemble=False, velocity=False, adapt=None, lo=1)
+        victim_frames = self.make_frames(victim)
+        other_frames = self.make_frames(other, 12)
+        reference = await self.reference([(job_setup(2, tolerance=0, sweeps=8), victim_frames)], 8_000)
+        self.env.set_preempt(True, 0)
+        await self.start_context(victim, fixed(victim_frames), limit=8)
+        await self.env.run_until(lambda: self.running(0), 200, "victim job")
+        await self.start_context(other, fixed(other_frames), limit=len(other_frames))
+        await self.env.run_until(lambda: len(self.outputs(0)["filtered"]), 40_000, "victim job")
+        preempt = self.env.preempt
+        assert preempt.suspended[0] >= 2, f"{preempt.suspended[0]} suspensions"
+        assert preempt.resumed[0] == preempt.suspended[0]
+        self.compare(self.outputs(0), reference[2], "preempted job")
+        self.check_model({0: victim})
+        record("svd_preempt_several", f"{preempt.suspended[0]} suspensions, outputs bit-identical")
+
+
+@pyuvm.test()
+class PreemptOffTest(PreemptTest):
+    """PREEMPT clear with a preemptible context, and PREEMPT set with none: the same job order and outputs, and no
+    suspension."""
+
+    async def scenario(self):
+        runs = []
+        frames = None
+        for enable, contexts, preemptible in ((False, (0, 1), True), (True, (2, 3), False)):
+            self.env.set_preempt(enable, 0)
+            setups = [job_setup(contexts[0], preemptible=preemptible, hop=4),
+                      job_setup(contexts[1], weight=2, hop=4, ensemble=False, velocity=False)]
+            if frames is None:
+                frames = [self.make_frames(setup, 3) for setup in setups]
+            for setup, data in zip(setups, frames):
+                await self.start_context(setup, fixed(data), limit=len(data) - 4)
+            count = len(self.env.jobs.order)
+            await self.env.run_until(lambda: len(self.env.jobs.order) - count >= 10, 14_000, "ten jobs")
+            order = [contexts.index(ctx) for ctx in self.env.jobs.order[count:count + 10]]
+            runs.append((order, [self.outputs(ctx) for ctx in contexts]))
+            for ctx in contexts:
+                self.env.control.clear_run(ctx)
+                self.env.source.stop(ctx)
+            await self.env.run_until(lambda: not any(int(self.dut.busy.value) >> c & 1 for c in contexts), 100,
+                                     "contexts idle")
+        assert runs[0][0] == runs[1][0], f"job order {runs[0][0]} against {runs[1][0]}"
+        for first, second in zip(runs[0][1], runs[1][1]):
+            self.compare({key: value[:5] for key, value in second.items()},
+                         {key: value[:5] for key, value in first.items()}, "second run")
+        assert not any(self.env.preempt.suspended) and not any(self.env.preempt.cut)
+        assert not self.env.save_dma.saves and not self.env.save_dma.aborts
+        record("svd_preempt_off", f"job order {runs[0][0]} in both runs, outputs equal, no save")
+
+
+@pyuvm.test()
+class SaveCutTest(PreemptTest):
+    """Write responses slower than the stream hold limit cut the save: the job continues in place, bit-identical,
+    the cut is counted, and the job is not preempted again."""
+
+    async def scenario(self):
+        victim = job_setup(0, preemptible=True, writes=2, tolerance=0, sweeps=6)
+        other = job_setup(1, weight=8, sweeps=2, ensemble=False, velocity=False, adapt=None, lo=1)
+        victim_frames = self.make_frames(victim)
+        other_frames = self.make_frames(other, 6)
+        reference = await self.reference([(job_setup(2, tolerance=0, sweeps=6), victim_frames)], 8_000)
+        self.env.save_dma.latency = (600, 700)
+        self.env.set_preempt(True, 0)
+        await self.start_context(victim, fixed(victim_frames), limit=8)
+        await self.env.run_until(lambda: self.running(0), 200, "victim job")
+        await self.start_context(other, fixed(other_frames), limit=len(other_frames))
+        await self.env.run_until(lambda: len(self.outputs(0)["filtered"]), 20_000, "victim job")
+        preempt = self.env.preempt
+        assert len(self.env.save_dma.cuts) == 1, f"{len(self.env.save_dma.cuts)} cut saves"
+        assert preempt.cut[0] == 1 and preempt.suspended[0] == 0 and preempt.resumed[0] == 0
+        self.compare(self.outputs(0), reference[2], "job with a cut save")
+        self.check_model({0: victim})
+        record("svd_save_cut", "save cut once and counted, the job continued in place bit-identical")
+
+
+@pyuvm.test()
+class HeaderMismatchTest(PreemptTest):
+    """A save area overwritten between save and restore kills the context with EvtSaveHeader, and the other
+    context's job is bit-identical to its run alone."""
+
+    async def scenario(self):
+        victim = job_setup(0, preemptible=True)
+        other = job_setup(1)
+        victim_frames = self.make_frames(victim)
+        other_frames = self.make_frames(other)
+        reference = await self.reference([(job_setup(3), other_frames)], 8_000)
+        self.env.set_preempt(True, 0)
+        await self.start_context(victim, fixed(victim_frames), limit=8)
+        await self.env.run_until(lambda: self.running(0), 200, "victim job")
+        await self.start_context(other, fixed(other_frames), limit=8)
+        await self.env.run_until(lambda: int(self.dut.suspended.value) & 1, 6_000, "victim suspended")
+        area = self.env.port.save_areas[0]
+        area[0] ^= 1 << 32
+        await self.env.run_until(lambda: self.env.save_dma.header_kills and len(self.outputs(1)["filtered"]), 12_000,
+                                 "header kill and other job")
+        assert self.env.save_dma.header_kills == [0]
+        assert not self.outputs(0)["power"], "the killed job wrote an image"
+        assert (self.env.control.dead & 1) == 1
+        self.compare(self.outputs(1), reference[3], "other job")
+        self.env.control.clear_run(0)
+        self.env.source.stop(0)
+        await self.env.run_until(lambda: not int(self.dut.busy.value) & 1 and self.env.source.held(0) == 0, 300,
+                                 "victim released")
+        assert not int(self.dut.suspended.value) & 1
+        record("svd_header_mismatch", "restore refused with a header kill, other context bit-identical")
+
+
+class StopTest(PreemptTest):
+    """Kill or run clear of the preempted context at one point of its save and restore."""
+
+    action = "kill"
+    point = "save"
+
+    def reached(self):
+        env = self.env
+        if self.point == "save":
+            return env.save_dma.open is not None and env.save_dma.open["ctx"] == 0 and env.save_dma.open["beats"] >= 6
+        if self.point == "suspended":
+            return bool(int(self.dut.suspended.value) & 1) and not self.running(0)
+        return (self.running(0) and int(self.dut.u_svd.job_resume.value) == 1 and
+                any(req["ctx"] == 0 and req.get("restore") for req in env.port.queue))
+
+    async def scenario(self):
+        victim = job_setup(0, preemptible=True)
+        other = job_setup(1)
+        victim_frames = self.make_frames(victim)
+        other_frames = self.make_frames(other)
+        reference = await self.reference([(job_setup(3), other_frames)], 8_000)
+        self.env.set_preempt(True, 0)
+        await self.start_context(victim, fixed(victim_frames), limit=8)
+        await self.env.run_until(lambda: self.running(0), 200, "victim job")
+        await self.start_context(other, fixed(other_frames), limit=8)
+        await self.env.run_until(self.reached, 8_000, f"victim {self.point}")
+        if self.action == "kill":
+            self.env.save_dma.kill(0, 0x02)
+        self.env.control.clear_run(0)
+        self.env.source.stop(0)
+        await self.env.run_until(lambda: len(self.outputs(1)["filtered"]) and not int(self.dut.busy.value) & 1 and
+                                 self.env.source.held(0) == 0, 12_000, "other job and victim released")
+        assert not self.outputs(0)["power"] and not self.outputs(0)["filtered"], "the stopped job wrote output"
+        assert not int(self.dut.suspended.value) & 1, "suspended still set"
+        if self.point == "save":
+            assert any(save["ctx"] == 0 for save in self.env.save_dma.aborts), "save not aborted"
+            assert self.env.preempt.suspended[0] == 0
+        if self.point == "restore":
+            assert self.env.preempt.resumed[0] == 1
+        assert not any(q["ctx"] == 0 for q in self.env.port.queue), "restore reads left outstanding"
+        self.compare(self.outputs(1), reference[3], "other job")
+        record(f"svd_{self.action}_{self.point}", "victim stopped and released, other context bit-identical")
+
+
+@pyuvm.test()
+class KillInSaveTest(StopTest):
+    action, point = "kill", "save"
+
+
+@pyuvm.test()
+class RunClearInSaveTest(StopTest):
+    action, point = "clear", "save"
+
+
+@pyuvm.test()
+class KillSuspendedTest(StopTest):
+    action, point = "kill", "suspended"
+
+
+@pyuvm.test()
+class RunClearSuspendedTest(StopTest):
+    action, point = "clear", "suspended"
+
+
+@pyuvm.test()
+class KillInRestoreTest(StopTest):
+    action, point = "kill", "restore"
+
+
+@pyuvm.test()
+class RunClearInRestoreTest(StopTest):
+    action, point = "clear", "restore"
+
+
+@pyuvm.test()
+class FreshTagTest(PreemptTest):
+    """The resumed job takes a fresh tag: its first tag has meanwhile been taken by another context's job, which
+    was killed with its tile reads late, and those returns are in flight when the job resumes."""
+
+    async def scenario(self):
+        sched = self.sched()
+        victim = job_setup(0, preemptible=True)
+        filler = ContextSetup(1, frames=8, hop=8, lo=1, hi=8, cols=8, rows=8, ring=16, weight=255, sweeps=2)
+        stale = ContextSetup(2, frames=8, hop=8, lo=1, hi=8, cols=16, rows=16, ring=16, weight=255, sweeps=2)
+        victim_frames = self.make_frames(victim)
+        reference = await self.reference([(job_setup(3), victim_frames)], 8_000)
+        self.env.set_preempt(True, 0)
+        starts = []
+
+        def watch(cycle):
+            if int(sched.gram_start.value):
+                starts.append(dict(ctx=int(sched.job_ctx.value), tag=int(sched.job_tag.value),
+                                   mode=int(sched.gram_mode.value), cycle=cycle,
+                                   stale=self.env.port.outstanding(2)))
+        self.env.watchers.append(watch)
+        await self.start_context(victim, fixed(victim_frames), limit=8)
+        await self.env.run_until(lambda: self.running(0), 200, "victim job")
+        first_tag = int(sched.job_tag.value)
+        # fifteen jobs of the filler bring the tag round to the victim's first tag
+        await self.start_context(filler, synthetic(self.np_rng, filler), limit=8 * 15)
+        await self.env.run_until(lambda: sum(1 for s in starts if s["ctx"] == 1 and s["mode"] == 0) >= 15, 30_000,
+                                 "filler jobs")
+        await self.start_context(stale, synthetic(self.np_rng, stale), limit=8)
+        await self.env.run_until(lambda: self.running(2) and self.env.port.outstanding(2) >= 3, 3_000,
+                                 "stale job reading")
+        stale_tag = int(sched.job_tag.value)
+        assert stale_tag == first_tag, f"the stale job took tag {stale_tag}, the victim started with {first_tag}"
+        self.env.port.delay(2, 800)
+        self.env.control.kill(2)
+        await self.env.run_until(lambda: len(self.outputs(0)["filtered"]), 12_000, "victim job")
+        self.env.watchers.clear()
+        resumed = [s for s in starts if s["ctx"] == 0 and s["mode"] == MODE_RESTORE]
+        assert resumed, "the victim never resumed"
+        assert resumed[0]["stale"] > 0, "no late return was in flight at the resume"
+        assert resumed[0]["tag"] != first_tag
+        self.compare(self.outputs(0), reference[3], "resumed job")
+        record("svd_fresh_tag", f"first tag {first_tag} reused by a killed job, resumed with tag {resumed[0]['tag']} "
+               f"while {resumed[0]['stale']} of its reads were late, outputs bit-identical")
+
+
+@pyuvm.test()
+class SuspendedReadyTest(PreemptTest):
+    """A context whose only work is a suspended job is selected again without a new ready ensemble."""
+
+    async def scenario(self):
+        victim = job_setup(0, preemptible=True)
+        other = job_setup(1)
+        victim_frames = self.make_frames(victim)
+        other_frames = self.make_frames(other)
+        reference = await self.reference([(job_setup(2), victim_frames)], 8_000)
+        self.env.set_preempt(True, 0)
+        # exactly one ensemble each, so that the victim has no ready ensemble once it is suspended
+        await self.start_context(victim, fixed(victim_frames), limit=8)
+        await self.env.run_until(lambda: self.running(0), 200, "victim job")
+        await self.start_context(other, fixed(other_frames), limit=8)
+        await self.env.run_until(lambda: int(self.dut.suspended.value) & 1, 6_000, "victim suspended")
+        sched = self.sched()
+        assert int(sched.ready_q[0].value) == 0, "the victim still has a ready ensemble"
+        await self.env.run_until(lambda: len(self.outputs(0)["filtered"]) and len(self.outputs(1)["filtered"]),
+                                 12_000, "both jobs")
+        assert self.env.preempt.resumed[0] == 1
+        self.compare(self.outputs(0), reference[2], "resumed job")
+        record("svd_suspended_ready", "suspended job resumed with no ready ensemble of its context")
