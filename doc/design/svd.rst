@@ -20,6 +20,10 @@ The SVD engine is built around one MAC array that serves two phases of a job. In
      - tile requests, return assembly, outstanding reads per tag
    * - ysr_tile_buffer
      - two halves of 256 rows x 2,048 bits behind ysr_ram_sp
+   * - ysr_svd_save
+     - save image framing: header, store blocks, padding, four-beat FIFO towards the DMA engine
+   * - ysr_svd_restore
+     - header check of a restore stream, store blocks to the eigensolver
    * - ysr_mac_array
      - 64 pixels x 2 operand sets of complex multiply in three modes, two 64-input adder trees, 128 accumulators
    * - ysr_pd
@@ -43,6 +47,78 @@ Tile fetch and buffer
 A tile is read as one request per frame (256 bytes, four beats). The fetcher fills one half of the tile buffer while the compute side reads the other. It may start the requests of tile t+1 as soon as the half that held tile t-1 has been released by the compute side, so the fetch of the next tile overlaps the use of the current one. Returns of the running job's tag are assembled in a three-beat staging register and written as one 2,048-bit row on the fourth beat, because the SRAM macros have no write mask. A half is marked full one cycle after its last row is written, so the compute side never reads a row in the cycle it is written. Returns of any other tag are counted and dropped, and flushed returns are counted and not written.
 
 Outstanding requests are counted per tag (16 counters) and mapped to contexts through a tag-to-context table written at issue. This gives the per-context read counts that hold a context busy after its job was aborted, and it lets the scheduler refuse to reuse a tag that still has reads in flight. Issues and returns are registered before they reach the counters, so that no port drives a counter through logic. A tag is shown as pending from the cycle after its first issue, as without the register, and stays pending one cycle longer after its last return. The fetcher takes the tile count of the job at start, and the count must not change while the job runs.
+
+Restore mode. A resumed job starts the Gram unit in ModeRestore, and the fetcher then reads the save area of
+the context instead of the ring. It issues save_chunks(N) requests with ``restore`` set, and request r goes out
+as tile r / max_frames and row r mod max_frames, with the job's context and tag and ``ring_index`` zero. A
+restore tile therefore fills a whole buffer half (the last one only in part), and the halves alternate as for
+frame tiles. Tag drop, flush, the counts per tag and cancel work as in the other modes. ysr_gram reads the rows
+of a full half in order, one row per 256-byte chunk, and gives each row as four beats on ``restore_valid``,
+``restore_ready`` and ``restore_data``, the low 512 bits first. The beats are taken from the buffer output
+directly, because a single-port half holds its read data until the next read of that half, and the next row
+is read in the cycle that takes the fourth beat of the current one. The stream therefore moves one beat per
+cycle within a half and loses two cycles at a change of half. ``done`` pulses in the cycle after the last beat
+is taken. The chunk count is computed at start with a 9x9-bit product, as the scheduler computes the tile
+count.
+
+Save and restore
+----------------
+
+ysr_svd connects the scheduler, the eigensolver and the DMA engine for save and restore with the signal names
+of the chapter Save and restore, and adds two small units between them.
+
+ysr_svd_save frames the save image. On ``save_start`` it latches the context, the ensemble's first frame
+number, N and ``held_state`` of the solver, pulses ``save_start_valid`` in the next cycle, and then writes
+into a FIFO of four beats: the header beat, three zero beats, the solver's block beats as they come (with
+``save_ready`` of the solver driven by the room in the FIFO), and zero beats up to a multiple of four. ``last``
+is set on the final beat, so a save is always 4 save_chunks(N) beats. ``save_start_valid`` comes one cycle
+before the first beat can leave the FIFO. ``save_abort`` empties the FIFO at once and returns the framing to
+idle, and ``save_abort_valid`` follows one cycle later, when no beat is shown. A kill (``unit_abort``) empties
+the FIFO as well.
+
+ysr_svd_restore takes the restore stream of the Gram unit. The first beat is latched, the next three are
+dropped, and in the following cycle the CONTEXT, ENSEMBLE, FRAMES and SWEEPS words are compared in all 32 bits
+with the job's context, the first frame number of the scheduler's record, N and ``resume_sweeps``.
+``restore_header_ok`` or ``restore_header_bad`` pulses one cycle later, and ``start_state`` holds SWEEPS and
+the words TRACE to EQUAL from then on. After ``ok`` the next ceil((B (B + 1) / 2 + B^2) / 2) beats go to the
+solver's restore port unchanged, and the padding beats behind them are taken and dropped so that the Gram unit
+can finish its stream. After ``bad`` the stream is held and ``header_kill_valid`` pulses one cycle after
+``bad`` with the context, and the kill that comes back from the DMA engine cancels the job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - port of ysr_svd
+     - dir
+     - use
+   * - ``preempt_enable``, ``preempt_slack`` [23:0], ``preemptible`` [C]
+     - in
+     - PREEMPT.ENABLE, PREEMPT.SLACK and PREEMPT_CFG.PREEMPTIBLE, to the scheduler
+   * - ``suspended`` [C], ``job_suspended`` [C], ``job_resumed`` [C], ``save_cut_count`` [C]
+     - out
+     - PREEMPT_STATUS.SUSPENDED and the pulses of JOBS_SUSPENDED, JOBS_RESUMED and SAVES_CUT
+   * - ``save_start_valid``, ``save_start_ctx``
+     - out
+     - one-cycle pulse before the first beat of a save
+   * - ``save_valid``, ``save_ready``, ``save_beat``
+     - out, in, out
+     - save image beats (``save_beat_t``, a type parameter)
+   * - ``save_abort_valid``, ``save_abort_ctx``
+     - out
+     - one-cycle pulse after a save was stopped, with no beat in that cycle or later
+   * - ``save_issued_valid``, ``save_issued_ctx``, ``save_cut_valid``, ``save_cut_ctx``, ``save_done_valid``,
+       ``save_done_ctx``
+     - in
+     - pulses of the DMA engine, to the scheduler
+   * - ``header_kill_valid``, ``header_kill_ctx``
+     - out
+     - one-cycle pulse when a restore header did not match
+
+A restore takes 4 save_chunks(N) beats from the Gram unit and needs at least one cycle per beat, plus the
+cycles of the fetch. The tests of the suites svd_save, svd_restore and svd_gram (restore_stream,
+restore_cancel) check the framing, the header check and the read-back alone, and the suite svd_preempt runs
+the whole engine with preemption.
 
 MAC array
 ---------
