@@ -171,7 +171,7 @@ class PreemptOffTest(PreemptTest):
             setups = [job_setup(contexts[0], preemptible=preemptible, hop=4),
                       job_setup(contexts[1], weight=2, hop=4, ensemble=False, velocity=False)]
             if frames is None:
-                frames = [self.make_frames(setup, 3) for setup in setups]
+                frames = [self.make_frames(setup, 4) for setup in setups]
             for setup, data in zip(setups, frames):
                 await self.start_context(setup, fixed(data), limit=len(data) - 4)
             count = len(self.env.jobs.order)
@@ -356,7 +356,8 @@ class FreshTagTest(PreemptTest):
                                  "stale job reading")
         stale_tag = int(sched.job_tag.value)
         assert stale_tag == first_tag, f"the stale job took tag {stale_tag}, the victim started with {first_tag}"
-        self.env.port.delay(2, 800)
+        # the late returns land while the victim restores
+        self.env.port.delay(2, 60)
         self.env.control.kill(2)
         await self.env.run_until(lambda: len(self.outputs(0)["filtered"]), 12_000, "victim job")
         self.env.watchers.clear()
