@@ -4,6 +4,7 @@ rtl/ysr_fp_seed_pkg.sv
 rtl/ysr_jacobi_pkg.sv
 rtl/ysr_ram_1r1w.sv
 rtl/ysr_sync.sv
+rtl/ysr_fifo.sv
 rtl/ysr_sram_1r1w_tiles.sv
 rtl/ysr_fp_add.sv
 rtl/ysr_fp_mul.sv
@@ -16,6 +17,7 @@ rtl/ysr_jacobi_unit.sv
 rtl/ysr_jacobi_issue.sv
 rtl/ysr_jacobi_apply.sv
 rtl/ysr_jacobi_access.sv
+rtl/ysr_jacobi_save.sv
 rtl/ysr_jacobi.sv
 rtl/ysr_svd_store.sv
 rtl/ysr_eigensolver.sv

@@ -3,37 +3,52 @@ module ysr_jacobi #(
     parameter type bank_req_t = ysr_jacobi_pkg::bank_req_t,
     parameter type bank_rsp_t = ysr_jacobi_pkg::bank_rsp_t
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
     // job
-    input  logic                                   start_valid,
-    output logic                                   start_ready,
-    input  logic      [ ysr_jacobi_pkg::SizeW-1:0] start_size,
-    input  logic      [                      31:0] start_threshold,
-    input  logic      [                      31:0] start_tolerance,
-    input  logic      [                       4:0] start_sweep_limit,
-    input  logic                                   kill,
-    output logic                                   done,
-    output logic      [                       4:0] done_sweeps,
-    output logic      [                      31:0] done_offdiag,
-    output logic                                   stopped,
-    output logic                                   busy,
+    input  logic                                                    start_valid,
+    output logic                                                    start_ready,
+    input  logic                       [ ysr_jacobi_pkg::SizeW-1:0] start_size,
+    input  logic                       [                      31:0] start_threshold,
+    input  logic                       [                      31:0] start_tolerance,
+    input  logic                       [                       4:0] start_sweep_limit,
+    input  logic                                                    start_resume,
+    input  ysr_svd_pkg::solver_state_t                              start_state,
+    input  logic                                                    kill,
+    output logic                                                    done,
+    output logic                       [                       4:0] done_sweeps,
+    output logic                       [                      31:0] done_offdiag,
+    output logic                                                    stopped,
+    output logic                                                    busy,
+    // hold at a sweep end, save and restore
+    input  logic                                                    hold_request,
+    output logic                                                    held,
+    output ysr_svd_pkg::solver_state_t                              held_state,
+    output logic                                                    save_valid,
+    input  logic                                                    save_ready,
+    output logic                       [     ysr_pkg::AxiDataW-1:0] save_data,
+    output logic                                                    save_last,
+    input  logic                                                    hold_release,
+    input  logic                                                    hold_continue,
+    input  logic                                                    restore_valid,
+    output logic                                                    restore_ready,
+    input  logic                       [     ysr_pkg::AxiDataW-1:0] restore_data,
     // store
-    output logic                                   solver_active,
-    output bank_req_t                              a_req,
-    input  bank_rsp_t                              a_rsp,
-    output bank_req_t                              v_req,
-    input  bank_rsp_t                              v_rsp,
-    output logic                                   d_wr_valid,
-    output logic      [ysr_jacobi_pkg::BlockW-1:0] d_wr_block,
-    output logic      [                      31:0] d_wr_data        [2],
-    output logic                                   map_reverse,
-    output logic      [ ysr_jacobi_pkg::SizeW-1:0] map_size,
+    output logic                                                    solver_active,
+    output bank_req_t                                               a_req,
+    input  bank_rsp_t                                               a_rsp,
+    output bank_req_t                                               v_req,
+    input  bank_rsp_t                                               v_rsp,
+    output logic                                                    d_wr_valid,
+    output logic                       [ysr_jacobi_pkg::BlockW-1:0] d_wr_block,
+    output logic                       [                      31:0] d_wr_data        [2],
+    output logic                                                    map_reverse,
+    output logic                       [ ysr_jacobi_pkg::SizeW-1:0] map_size,
     // statistics
-    output logic      [                      31:0] stat_steps,
-    output logic      [                      31:0] stat_skips,
-    output logic      [                      31:0] stat_cycles,
-    output logic      [                      31:0] stat_equal
+    output logic                       [                      31:0] stat_steps,
+    output logic                       [                      31:0] stat_skips,
+    output logic                       [                      31:0] stat_cycles,
+    output logic                       [                      31:0] stat_equal
 );
 
   import ysr_pkg::*;
@@ -64,6 +79,7 @@ module ysr_jacobi #(
   logic [31:0] sweep_max;
   logic [7:0] drain_count;
   logic step_begin;
+  logic [31:0] trace_value;
 
   // The per-bank flags of the store side take their reset from a register, so that their recovery path does not
   // start at the port. The copy is released two cycles after rst_n, and start_ready waits for it.
@@ -90,6 +106,8 @@ module ysr_jacobi #(
   logic a_landed;
   logic v_landed;
   logic reserve;
+  item_t save_item;
+  entry_t save_entry[EntriesPerUnit];
 
   ysr_jacobi_issue #(
       .ColGroups(ColGroups),
@@ -107,6 +125,8 @@ module ysr_jacobi #(
       .pairs           (pairs),
       .forward         (forward),
       .reserve         (reserve),
+      .save_item       (save_item),
+      .save_entry      (save_entry),
       .issue           (issue),
       .item_return     (item_return),
       .item_data       (item_data),
@@ -162,6 +182,38 @@ module ysr_jacobi #(
       .rotations_settled(rotations_settled)
   );
 
+  // save read-out and restore write-back
+  logic save_empty;
+  logic restore_done;
+  logic restore_write;
+  image_block_t restore_block;
+  logic [ImageHalfW-1:0] restore_words;
+
+  ysr_jacobi_save #(
+      .ColGroups(ColGroups)
+  ) u_save (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .kill         (kill),
+      .state        (state),
+      .blocks       (blocks),
+      .save_item    (save_item),
+      .save_entry   (save_entry),
+      .data         (data[0]),
+      .save_valid   (save_valid),
+      .save_ready   (save_ready),
+      .save_data    (save_data),
+      .save_last    (save_last),
+      .save_empty   (save_empty),
+      .restore_valid(restore_valid),
+      .restore_ready(restore_ready),
+      .restore_data (restore_data),
+      .restore_done (restore_done),
+      .restore_write(restore_write),
+      .restore_block(restore_block),
+      .restore_words(restore_words)
+  );
+
   // store access and write-back
   logic [31:0] trace;
 
@@ -192,6 +244,9 @@ module ysr_jacobi #(
       .param_app     (param_app),
       .param_aqq     (param_aqq),
       .param_offdiag (param_offdiag),
+      .restore_write (restore_write),
+      .restore_block (restore_block),
+      .restore_words (restore_words),
       .data          (data),
       .trace         (trace),
       .a_req         (a_req),
@@ -252,6 +307,8 @@ module ysr_jacobi #(
       sweep_max <= '0;
       drain_count <= '0;
       step_begin <= 1'b0;
+      trace_value <= '0;
+      held <= 1'b0;
       done <= 1'b0;
       done_sweeps <= '0;
       done_offdiag <= '0;
@@ -266,6 +323,7 @@ module ysr_jacobi #(
       done <= 1'b0;
       stopped <= 1'b0;
       step_begin <= 1'b0;
+      held <= 1'b0;
       if (drain_count != 0) begin
         drain_count <= drain_count - 1'b1;
       end
@@ -300,6 +358,28 @@ module ysr_jacobi #(
             stat_cycles <= '0;
             stat_equal <= '0;
             state <= StConvert;
+            // a resumed job writes the saved blocks back and goes on with the next sweep
+            if (start_resume) begin
+              sweeps <= start_state.sweeps;
+              trace_value <= start_state.trace;
+              skip_level <= start_state.skip_level;
+              stop_level <= start_state.stop_level;
+              stat_steps <= start_state.steps;
+              stat_skips <= start_state.skips;
+              stat_equal <= start_state.equal;
+              step <= '0;
+              odd <= 1'b0;
+              pairs <= block_t'((32'(start_size) + 1) >> 1);
+              state <= StRestore;
+            end
+          end
+        end
+
+        StRestore: begin
+          if (restore_done) begin
+            drain_count <= 8'(RestoreDrain);
+            after_drain <= StParam;
+            state <= StDrain;
           end
         end
 
@@ -312,6 +392,7 @@ module ysr_jacobi #(
         end
 
         StTrace: begin
+          trace_value <= trace;
           skip_level <= skip_product;
           stop_level <= stop_product;
           step <= '0;
@@ -351,6 +432,9 @@ module ysr_jacobi #(
                 map_reverse <= ~sweeps[0];
                 map_size <= size_padded;
                 state <= StDiagOut;
+              end else if (hold_request) begin
+                held  <= 1'b1;
+                state <= StHold;
               end else begin
                 state <= StParam;
               end
@@ -389,6 +473,15 @@ module ysr_jacobi #(
           state <= StIdle;
         end
 
+        // the store is handed over on a release, and a continue runs the next sweep as if nothing happened
+        StHold: begin
+          if (hold_continue) begin
+            state <= StParam;
+          end else if (hold_release) begin
+            state <= StIdle;
+          end
+        end
+
         default: state <= StIdle;
       endcase
 
@@ -411,6 +504,16 @@ module ysr_jacobi #(
   end
 
   assign start_ready = out_of_reset && (state == StIdle);
+
+  assign held_state = '{
+          sweeps: sweeps,
+          trace: trace_value,
+          skip_level: skip_level,
+          stop_level: stop_level,
+          steps: stat_steps,
+          skips: stat_skips,
+          equal: stat_equal
+      };
   assign busy = (state != StIdle);
   assign solver_active = busy;
 
@@ -434,6 +537,20 @@ module ysr_jacobi #(
   size_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       (start_valid && start_ready) |-> (start_size >= 2) && (32'(start_size) <= Cfg.max_frames));
+
+  // a hold leaves nothing in flight and every write landed
+  held_when_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held |-> (state == StHold) && a_landed && v_landed && rotations_settled && !param_valid && save_empty);
+
+  hold_pulses_when_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hold_release || hold_continue) |-> (state == StHold || kill) && !(hold_release && hold_continue));
+
+  // the restore writes are the only store writes of their phase
+  restore_writes_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      restore_write |-> !param_valid && !applied.valid && !issue.valid);
 
   // the stop test sees every rotation of the sweep
   sweep_end_settled :

@@ -28,6 +28,9 @@ module ysr_jacobi_access #(
     input logic [31:0] param_app,
     input logic [31:0] param_aqq,
     input ysr_pkg::cfp32_t param_offdiag,
+    input logic restore_write,
+    input ysr_jacobi_pkg::image_block_t restore_block,
+    input logic [ysr_jacobi_pkg::ImageHalfW-1:0] restore_words,
     output ysr_jacobi_pkg::store_word_t data[Units][ysr_jacobi_pkg::EntriesPerUnit],
     output logic [31:0] trace,
     output bank_req_t a_req,
@@ -256,6 +259,21 @@ module ysr_jacobi_access #(
             (convert_row == convert_col) ? 32'd0 : converted[slot][1], converted[slot][0]
           });
         end
+      end
+    end
+
+    // restored block, A on the lower slots and V on the upper ones as in the conversion
+    if (restore_write) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        entry_next[0][restore_block.in_v ? 4 + slot : slot] = index_entry(
+          SizeW'({restore_block.row, 1'(slot >> 1)}),
+          SizeW'({restore_block.col, 1'(slot & 1)}),
+          1'b1,
+          ColGroups
+        );
+        to_v_next[0][restore_block.in_v ? 4 + slot : slot] = restore_block.in_v;
+        word_next[0][restore_block.in_v ? 4 + slot : slot] =
+            StoreEntryW'(restore_words[slot*ImageWordW+:ImageWordW]);
       end
     end
 

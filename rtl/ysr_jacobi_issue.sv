@@ -14,6 +14,8 @@ module ysr_jacobi_issue #(
     input logic [ysr_jacobi_pkg::BlockW-1:0] pairs,
     input logic forward,
     input logic reserve,
+    input ysr_jacobi_pkg::item_t save_item,
+    input ysr_jacobi_pkg::entry_t save_entry[ysr_jacobi_pkg::EntriesPerUnit],
     output ysr_jacobi_pkg::item_t issue,
     output ysr_jacobi_pkg::item_t item_return,
     output ysr_jacobi_pkg::item_t item_data,
@@ -265,6 +267,7 @@ module ysr_jacobi_issue #(
         issue.kind  = KindCopy;
         phase_last  = (row == blocks - 1) && (32'(col) == ColGroups - 1);
       end
+      StHold: issue = save_item;
       default: issue = '0;
     endcase
   end
@@ -413,9 +416,9 @@ module ysr_jacobi_issue #(
   logic issue_reads_v;
   logic issue_copies;
 
-  assign issue_reads_v = issue.valid && (issue.kind == KindV);
+  assign issue_reads_v = issue.valid && ((issue.kind == KindV) || (issue.kind == KindSaveV));
   assign issue_copies  = issue.valid && (issue.kind == KindCopy);
-  assign issue_reads_a = issue.valid && (issue.kind != KindV) && (issue.kind != KindCopy);
+  assign issue_reads_a = issue.valid && !issue_reads_v && !issue_copies;
 
   always_ff @(posedge clk or negedge bank_rst_n) begin
     if (!bank_rst_n) begin
@@ -441,10 +444,15 @@ module ysr_jacobi_issue #(
     copy_read_addr <= bank_addr_t'(32'(issue.row) * ColGroups + 32'(issue.col));
   end
 
+  // the save read-out forms its own entries, two blocks on the first unit
   always_ff @(posedge clk) begin
     for (int unit = 0; unit < Units; unit++) begin
       for (int slot = 0; slot < EntriesPerUnit; slot++) begin
-        read_entry[unit][slot] <= item_entry(issue, Units, unit, slot, size_padded, ColGroups);
+        if (issue.kind == KindSaveA || issue.kind == KindSaveV) begin
+          read_entry[unit][slot] <= (unit == 0) ? save_entry[slot] : '0;
+        end else begin
+          read_entry[unit][slot] <= item_entry(issue, Units, unit, slot, size_padded, ColGroups);
+        end
       end
     end
   end

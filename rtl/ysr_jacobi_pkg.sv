@@ -22,6 +22,9 @@ package ysr_jacobi_pkg;
   localparam int unsigned DiagWriteDelay = 2;
   localparam int unsigned ReserveAhead = ParamLatency + DiagWriteDelay - WriteLatency;
 
+  // a restored block reaches its banks two cycles after it is taken, well inside this drain
+  localparam int unsigned RestoreDrain = 4;
+
   // store layout: 2x2 blocks, four quarter banks times sixteen groups
   localparam int unsigned BankGroups = 16;
   localparam int unsigned Quarters = 4;
@@ -62,7 +65,9 @@ package ysr_jacobi_pkg;
     StDrain,
     StDiagOut,
     StCopy,
-    StFinish
+    StFinish,
+    StHold,
+    StRestore
   } state_e;
 
   // solver items
@@ -75,7 +80,9 @@ package ysr_jacobi_pkg;
     KindDiagOut,
     KindCopy,
     KindEdgeRow,
-    KindEdgeCol
+    KindEdgeCol,
+    KindSaveA,
+    KindSaveV
   } kind_e;
 
   // an item carries the pair count of its step, because its writes may land after the next step began
@@ -95,9 +102,41 @@ package ysr_jacobi_pkg;
     bank_addr_t addr;
   } entry_t;
 
+  // block of the save image: the upper triangle of A row by row, then V row by row
+  typedef struct packed {
+    logic in_v;
+    logic [BlockW-1:0] row;
+    logic [BlockW-1:0] col;
+  } image_block_t;
+
+  // one 512-bit beat holds two blocks of four FP32 complex entries
+  localparam int unsigned ImageWordW = 64;
+  localparam int unsigned ImageHalfW = Quarters * ImageWordW;
+
   // group of block (row, col)
   function automatic logic [3:0] group_of(logic [3:0] row, logic [3:0] col);
     return row + 4'(3 * col);
+  endfunction
+
+  // block after the given one in the save image of a store of count x count blocks
+  function automatic image_block_t next_block(image_block_t at, logic [BlockW-1:0] count);
+    image_block_t after;
+    after = at;
+    if (at.col == count - 1'b1) begin
+      if (!at.in_v && at.row == count - 1'b1) begin
+        after = '{in_v: 1'b1, row: '0, col: '0};
+      end else begin
+        after.row = at.row + 1'b1;
+        after.col = at.in_v ? '0 : at.row + 1'b1;
+      end
+    end else begin
+      after.col = at.col + 1'b1;
+    end
+    return after;
+  endfunction
+
+  function automatic logic last_block(image_block_t at, logic [BlockW-1:0] count);
+    return at.in_v && (at.row == count - 1'b1) && (at.col == count - 1'b1);
   endfunction
 
   function automatic bank_addr_t addr_of(logic [BlockW-1:0] row, logic [BlockW-1:0] col,

@@ -58,6 +58,7 @@ rtl/ysr_jacobi_unit.sv
 rtl/ysr_jacobi_issue.sv
 rtl/ysr_jacobi_apply.sv
 rtl/ysr_jacobi_access.sv
+rtl/ysr_jacobi_save.sv
 rtl/ysr_jacobi.sv
 rtl/ysr_svd_store.sv
 rtl/ysr_eigensolver.sv
