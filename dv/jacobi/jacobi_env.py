@@ -19,6 +19,8 @@ STORE_READ_LATENCY = 4
 # a write driven in cycle t reaches its bank in cycle t + 2, and the solver must not start before
 STORE_WRITE_LATENCY = 2
 DEFAULT_TOLERANCE = 0x33D6BF95
+HOLD_INPUTS = ["hold_request", "hold_release", "hold_continue", "save_ready", "start_resume", "start_state",
+               "restore_valid", "restore_data"]
 
 
 def fp32(value):
@@ -56,6 +58,9 @@ class EigenBench:
             self.clock_started = True
         for name in ["start_valid", "kill", "g_rd_valid", "g_wr_valid", "p_rd_valid", "p_diag_valid"]:
             getattr(dut, name).value = 0
+        for name in HOLD_INPUTS:
+            if hasattr(dut, name):
+                getattr(dut, name).value = 0
         for name in ["start_size", "start_threshold", "start_tolerance", "start_sweep_limit", "g_rd_row", "g_rd_col",
                      "g_wr_row", "g_wr_col", "g_wr_mask", "p_rd_row", "p_rd_row_b", "p_rd_col_a", "p_rd_col_b",
                      "p_diag_index"]:
@@ -200,6 +205,160 @@ class EigenBench:
         return np.array(diag), vectors
 
 
+SOLVER_STATE_FIELDS = ["equal", "skips", "steps", "stop_level", "skip_level", "trace"]
+# the state value of the first step of a sweep in ysr_jacobi_pkg::state_e
+STATE_STEP = 5
+
+
+def unpack_state(value):
+    fields = {name: (value >> (32 * index)) & 0xFFFFFFFF for index, name in enumerate(SOLVER_STATE_FIELDS)}
+    fields["sweeps"] = (value >> 192) & 0x1F
+    return fields
+
+
+def pack_state(fields):
+    value = fields["sweeps"] << 192
+    for index, name in enumerate(SOLVER_STATE_FIELDS):
+        value |= (fields[name] & 0xFFFFFFFF) << (32 * index)
+    return value
+
+
+class HeldBench(EigenBench):
+    """Adds the hold, save and restore ports: one job, cycle by cycle, with its holds, saves and restore."""
+
+    def solver_sweeps(self):
+        return int(self.dut.u_eigen.u_jacobi.sweeps.value)
+
+    async def job(self, size, threshold=0.0, tolerance=DEFAULT_TOLERANCE, sweep_limit=8, hold=None,
+                  on_hold="release", beats_before=0, save_ready=None, resume=None, restore_valid=None,
+                  kill_in_restore=None):
+        """Runs one job to done, stopped or a release. hold(sweeps) gives hold_request from the solver's sweep
+        count, on_hold is release, continue or kill (the last two after beats_before beats), resume is
+        (state fields, block beats)."""
+        dut = self.dut
+        hold = hold or (lambda sweeps: False)
+        save_ready = save_ready or (lambda cycle: True)
+        restore_valid = restore_valid or (lambda cycle: True)
+        dut.start_size.value = size
+        dut.start_threshold.value = fp32(threshold)
+        dut.start_tolerance.value = tolerance if isinstance(tolerance, int) else fp32(tolerance)
+        dut.start_sweep_limit.value = sweep_limit
+        dut.start_resume.value = int(resume is not None)
+        dut.start_state.value = pack_state(resume[0]) if resume is not None else 0
+        restore_beats = resume[1] if resume is not None else []
+        dut.start_valid.value = 1
+        while not int(dut.start_ready.value):
+            await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.start_valid.value = 0
+        dut.start_resume.value = 0
+        begin = self.cycle - 1
+        result = dict(holds=[], image=[], save_cycles=[])
+        restored = 0
+        held_at = None
+        taken = 0
+        pulse = None
+        while True:
+            cycle = self.cycle - begin
+            assert cycle < WATCHDOG_CYCLES, "watchdog: the job did not end within the cycle limit"
+            for name in ("hold_release", "hold_continue", "kill", "save_ready", "restore_valid"):
+                getattr(dut, name).value = 0
+            if int(dut.done.value):
+                result.update(kind="done", sweeps=int(dut.done_sweeps.value), offdiag=int(dut.done_offdiag.value))
+                break
+            if int(dut.stopped.value):
+                result["kind"] = "stopped"
+                break
+            if resume is not None and "first_step" not in result and int(dut.u_eigen.u_jacobi.state.value) == STATE_STEP:
+                result["first_step"] = cycle
+            if int(dut.held.value):
+                held_at = cycle
+                taken = 0
+                result["holds"].append(unpack_state(int(dut.held_state.value)))
+                result["image"] = []
+            if pulse == "release":
+                # the solver has left the held state with the release of the cycle before
+                result["kind"] = "held"
+                break
+            if held_at is not None:
+                last_taken = False
+                if on_hold in ("continue", "kill") and taken >= beats_before:
+                    getattr(dut, "hold_continue" if on_hold == "continue" else "kill").value = 1
+                    held_at = None
+                elif pulse == "release_next":
+                    dut.hold_release.value = 1
+                    pulse = "release"
+                elif save_ready(cycle):
+                    dut.save_ready.value = 1
+                    if int(dut.save_valid.value):
+                        result["image"].append(int(dut.save_data.value))
+                        taken += 1
+                        last_taken = bool(int(dut.save_last.value))
+                if last_taken:
+                    result["save_cycles"].append(cycle + 1 - held_at)
+                    if on_hold == "release":
+                        pulse = "release_next"
+                    else:
+                        held_at = None
+            if restored < len(restore_beats):
+                if kill_in_restore is not None and restored >= kill_in_restore:
+                    dut.kill.value = 1
+                elif restore_valid(cycle):
+                    dut.restore_valid.value = 1
+                    dut.restore_data.value = restore_beats[restored]
+                    if int(dut.restore_ready.value):
+                        restored += 1
+                        if restored == len(restore_beats):
+                            result["restore_cycles"] = cycle + 1
+            dut.hold_request.value = int(bool(hold(self.solver_sweeps())))
+            await FallingEdge(dut.clk)
+        result["restored"] = restored
+        result["cycles"] = self.cycle - begin
+        result["stat_cycles"] = int(dut.stat_cycles.value)
+        result["steps"] = int(dut.stat_steps.value)
+        result["skips"] = int(dut.stat_skips.value)
+        result["equal"] = int(dut.stat_equal.value)
+        for name in HOLD_INPUTS + ["kill"]:
+            getattr(dut, name).value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        assert int(dut.busy.value) == 0
+        return result
+
+    async def read_store(self, size):
+        """Raw FP32 words of A through the Gram port and of V through the projection port, by store position.
+        Valid only while the store's reversal flag is clear, which holds from reset until a job ends."""
+        dut = self.dut
+        padded = size + (size % 2)
+        requests = [(row, col) for row in range(0, padded, 2) for col in range(padded)]
+        answers = await self.read_gram(requests)
+        a_words = [[0] * padded for _ in range(padded)]
+        for (row, col), words in zip(requests, answers):
+            for offset in range(2):
+                a_words[row + offset][col] = words[offset] & (2 ** 64 - 1)
+        v_words = [[0] * padded for _ in range(padded)]
+        lag = STORE_READ_LATENCY - 1
+        positions = [(t, k) for t in range(padded) for k in range(padded)]
+        for index in range(len(positions) + lag):
+            if index < len(positions):
+                t, k = positions[index]
+                dut.p_rd_valid.value = 1
+                dut.p_rd_row.value = t
+                dut.p_rd_row_b.value = t
+                dut.p_rd_col_a.value = k
+                dut.p_rd_col_b.value = k
+            else:
+                dut.p_rd_valid.value = 0
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if index >= lag:
+                t, k = positions[index - lag]
+                v_words[t][k] = int(dut.p_rd_a.value)
+            await FallingEdge(dut.clk)
+        dut.p_rd_valid.value = 0
+        return a_words, v_words
+
+
 def check_decomposition(dut, matrix, diag, vectors, sweeps, offdiag):
     size = matrix.shape[0]
     padded = size + (size % 2)
@@ -326,3 +485,14 @@ class JacobiTest(WatchedTest, uvm_test):
         lanes = int(dut.rot_lanes.value) if hasattr(dut, "rot_lanes") else 16
         record(name, size, dict(result, lanes=lanes, digest=hashlib.sha256(words.tobytes()).hexdigest()[:16]))
         return matrix, result
+
+
+class HeldAgent(EigenAgent):
+    def build_phase(self):
+        self.bench = HeldBench(ConfigDB().get(self, "", "DUT"))
+
+
+class HeldEnv(JacobiEnv):
+    def build_phase(self):
+        self.agent = HeldAgent("agent", self)
+        self.scoreboard = Scoreboard("scoreboard", self)

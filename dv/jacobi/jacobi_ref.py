@@ -1,5 +1,7 @@
 """Reference values for the eigensolver tests: ensembles, exact Gram matrices and float64 results."""
 
+import struct
+
 import numpy as np
 import scipy.linalg
 
@@ -111,3 +113,100 @@ def odd_even_model(matrix, threshold, tolerance, sweep_limit):
         sweeps += 1
         if largest == 0.0 or largest < tolerance * trace or sweeps >= sweep_limit:
             return sweeps, skips, largest
+
+
+def odd_even_state(matrix, threshold, sweeps):
+    """Float64 A and V after the given number of sweeps, both in store position order."""
+    size = matrix.shape[0]
+    padded = size + (size % 2)
+    work = np.zeros((padded, padded), dtype=complex)
+    work[:size, :size] = matrix
+    vectors = np.eye(padded, dtype=complex)
+    trace = float(np.real(np.trace(matrix)))
+    for _ in range(sweeps):
+        for step in range(padded):
+            for p in range(step % 2, padded - 1, 2):
+                q = p + 1
+                magnitude = abs(work[p, q])
+                if magnitude == 0.0 or magnitude < threshold * trace:
+                    c, sine = 1.0, 0.0
+                else:
+                    diff = work[q, q].real - work[p, p].real
+                    hypot = np.sqrt(diff * diff + 4 * magnitude * magnitude)
+                    tangent = 2 * magnitude * (1.0 if diff >= 0 else -1.0) / (abs(diff) + hypot)
+                    c = 1 / np.sqrt(1 + tangent * tangent)
+                    sine = tangent * c * work[p, q] / magnitude
+                rotation = np.array([[c, sine], [-np.conj(sine), c]])
+                index = [p, q]
+                work[:, index] = work[:, index] @ rotation
+                work[index, :] = rotation.conj().T @ work[index, :]
+                vectors[:, index] = vectors[:, index] @ rotation
+                work[:, index] = work[:, index[::-1]]
+                work[index, :] = work[index[::-1], :]
+                vectors[:, index] = vectors[:, index[::-1]]
+    return work, vectors
+
+
+# save image: the upper triangle of A by blocks row by row, then every block of V row by row, 32 bytes per block
+BLOCK_BYTES = 32
+BEAT_BYTES = 64
+HEADER_BYTES = 256
+
+
+def image_blocks(size):
+    """(store, a, b) of every block in image order, store 0 for A and 1 for V."""
+    count = (size + 1) // 2
+    order = [(0, a, b) for a in range(count) for b in range(a, count)]
+    order += [(1, a, b) for a in range(count) for b in range(count)]
+    return order
+
+
+def save_bytes(size):
+    """Bytes of the save area, header and padding included."""
+    blocks = len(image_blocks(size))
+    return HEADER_BYTES + 256 * ((blocks + 7) // 8)
+
+
+def block_bytes(words, a, b, spare):
+    """One block from a function (i, j) -> 64-bit word {imaginary, real}; quarter 2r+s at byte 8(2r+s)."""
+    out = b""
+    for quarter in range(4):
+        r, s = quarter >> 1, quarter & 1
+        value = 0 if (spare and quarter == 2) else words(2 * a + r, 2 * b + s)
+        out += struct.pack("<Q", value & (2 ** 64 - 1))
+    return out
+
+
+def save_image(a_words, v_words, size):
+    """Block part of the save image from the raw FP32 words of A and V by store position, as 512-bit beats."""
+    data = b""
+    for store, a, b in image_blocks(size):
+        words = (lambda i, j: v_words[i][j]) if store else (lambda i, j: a_words[i][j])
+        data += block_bytes(words, a, b, spare=(store == 0 and a == b))
+    if len(data) % BEAT_BYTES:
+        data += bytes(BEAT_BYTES - len(data) % BEAT_BYTES)
+    return [int.from_bytes(data[k:k + BEAT_BYTES], "little") for k in range(0, len(data), BEAT_BYTES)]
+
+
+def from_word(word):
+    real, imaginary = struct.unpack("<ff", struct.pack("<Q", word & (2 ** 64 - 1)))
+    return complex(real, imaginary)
+
+
+def unpack_image(beats, size):
+    """A (upper triangle, spare quarters left out) and V as complex arrays from the block beats of an image."""
+    padded = size + (size % 2)
+    data = b"".join(beat.to_bytes(BEAT_BYTES, "little") for beat in beats)
+    a_store = np.zeros((padded, padded), dtype=complex)
+    v_store = np.zeros((padded, padded), dtype=complex)
+    spares = []
+    for index, (store, a, b) in enumerate(image_blocks(size)):
+        block = data[index * BLOCK_BYTES:(index + 1) * BLOCK_BYTES]
+        for quarter in range(4):
+            r, s = quarter >> 1, quarter & 1
+            word = struct.unpack("<Q", block[8 * quarter:8 * quarter + 8])[0]
+            if store == 0 and a == b and quarter == 2:
+                spares.append(word)
+                continue
+            (v_store if store else a_store)[2 * a + r, 2 * b + s] = from_word(word)
+    return a_store, v_store, spares
