@@ -18,6 +18,7 @@ class HoldTest(JacobiTest):
 
     size = 8
     sweep_limit = 8
+    threshold = 0.0
     tolerance = DEFAULT_TOLERANCE
     kind = "random"
 
@@ -27,8 +28,8 @@ class HoldTest(JacobiTest):
         self.env = HeldEnv("env", self)
         self.rng = np.random.default_rng(self.seed)
 
-    def ensemble(self, size, kind=None):
-        re, im = jacobi_ref.ensemble(self.rng, 8 * size, size, kind or self.kind)
+    def ensemble(self, size, kind=None, amplitude=2000):
+        re, im = jacobi_ref.ensemble(self.rng, 8 * size, size, kind or self.kind, amplitude=amplitude)
         g_re, g_im = jacobi_ref.gram(re, im)
         return g_re, g_im, jacobi_ref.as_complex(g_re, g_im)
 
@@ -46,7 +47,7 @@ class HoldTest(JacobiTest):
         size = size or self.size
         await self.bench.start()
         await self.bench.load_gram(g_re, g_im, size)
-        result = await self.bench.job(size, tolerance=tolerance or self.tolerance,
+        result = await self.bench.job(size, threshold=self.threshold, tolerance=tolerance or self.tolerance,
                                       sweep_limit=sweep_limit or self.sweep_limit)
         assert result["kind"] == "done"
         outcome = await self.read_outcome(size, result)
@@ -77,7 +78,7 @@ class HoldTest(JacobiTest):
         a_store, v_store, spares = jacobi_ref.unpack_image(image, size)
         assert all(word == 0 for word in spares), "a spare quarter of a diagonal block is not zero"
         padded = size + (size % 2)
-        model_a, model_v = jacobi_ref.odd_even_state(matrix, 0.0, state["sweeps"])
+        model_a, model_v = jacobi_ref.odd_even_state(matrix, self.threshold, state["sweeps"])
         norm = float(np.linalg.norm(matrix, 2))
         allowance = STATE_FACTOR * state["sweeps"] * padded * jacobi_ref.UNIT_ROUNDOFF
         upper = np.triu(np.ones((padded, padded), dtype=bool))
@@ -102,7 +103,8 @@ class HoldTest(JacobiTest):
         resume = None
         holds = 0
         while True:
-            result = await self.bench.job(size, tolerance=self.tolerance, sweep_limit=self.sweep_limit, hold=hold,
+            result = await self.bench.job(size, threshold=self.threshold, tolerance=self.tolerance,
+                                          sweep_limit=self.sweep_limit, hold=hold,
                                           save_ready=save_ready, resume=resume, restore_valid=restore_valid)
             if result["kind"] == "done":
                 return result, holds
@@ -118,7 +120,8 @@ class HoldTest(JacobiTest):
             if other is not None:
                 o_re, o_im, o_matrix = other
                 await self.bench.load_gram(o_re, o_im, size)
-                between = await self.bench.job(size, tolerance=self.tolerance, sweep_limit=self.sweep_limit)
+                between = await self.bench.job(size, threshold=self.threshold, tolerance=self.tolerance,
+                                               sweep_limit=self.sweep_limit)
                 assert between["kind"] == "done"
             resume = (state, result["image"])
 
@@ -127,14 +130,18 @@ class HoldTest(JacobiTest):
 class HoldAndResume(HoldTest):
     """held after sweep 2, another job on the store, then resumed from the saved image: bit-identical"""
 
-    expected_cycles = {16: 33_000}
+    expected_cycles = {16: 43_500}
     seed = 31
     size = 16
+    # pairs are skipped from the third sweep on, so a skip level not taken from the saved state changes results
+    threshold = 1e-5
 
     async def scenario(self):
         gram = self.ensemble(self.size)
-        other = self.ensemble(self.size)
+        # the job in between has a trace a hundred times smaller, and with it its skip and stop levels
+        other = self.ensemble(self.size, amplitude=200)
         want = await self.reference(gram)
+        assert want["skips"] > 0
         result, holds = await self.hold_and_resume(gram, lambda sweeps: sweeps == 1, other=other)
         assert holds == 1
         self.same_outcome(await self.read_outcome(self.size, result), want, "resumed after sweep 2")
