@@ -149,6 +149,16 @@ Weaknesses found by reasoning
 
    * - item
      - reason
+   * - restore figure at full size and short memory latency
+     - The restore row of section Timing of the interface chapter Jacobi save and restore allows 2L + 128
+       cycles beyond the stream or the block count. The eigensolver alone needs about 85 + B of them after its
+       last block (drain, diagonal reads and rotations of the first step), measured at N = 8, 16 and 32 by
+       ``dv/run.py jacobi_hold`` (SaveRestoreCycles). At N = 200 (B = 100) that is about 185 cycles, so the
+       figure holds there only for a memory latency L of at least 29 cycles, before the header check of the
+       SVD engine is counted. The test checks N <= 32 only, where the figure holds at L = 0.
+   * - hold tests at 4 lanes
+     - The suite ``jacobi_hold`` runs at 16 lanes only. The read-out and the restore use the first block unit
+       alone and do not depend on the lane count, but the held and resumed sweeps at 4 lanes are not run.
    * - slow suites on the present RTL
      - The slow suites ``top_targets``, ``top_isolation_backlog`` and ``jacobi_slow`` pass on the present RTL,
        ``jacobi_slow`` before the store ports of the eigensolver were registered. ``top_layout_record`` has not
