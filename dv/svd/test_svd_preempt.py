@@ -393,3 +393,72 @@ class SuspendedReadyTest(PreemptTest):
         assert self.env.preempt.resumed[0] == 1
         self.compare(self.outputs(0), reference[2], "resumed job")
         record("svd_suspended_ready", "suspended job resumed with no ready ensemble of its context")
+
+
+@pyuvm.test()
+class SaveRestoreTimingTest(PreemptTest):
+    """Cycles from the preemption point to the hand-over and from the resume's selection to the first step of the
+    next sweep, against the bounds of the Timing section, with a fixed memory latency and nothing else on the
+    bus."""
+
+    latency = 40
+    writes = 8
+    # the tile port has no read limit, so it acts as the largest one
+    reads = 16
+    STATE_PARAM = 3
+
+    async def scenario(self):
+        env = self.env
+        env.port.ready_rate = 1.0
+        env.port.beat_rate = 1.0
+        env.port.latency = (self.latency, self.latency)
+        env.save_dma.ready_rate = 1.0
+        env.save_dma.latency = (self.latency, self.latency)
+        env.sink.ready_rate = 1.0
+        env.filtered.ready_rate = 1.0
+        sched = self.sched()
+        jacobi = self.dut.u_svd.u_eigen.u_jacobi
+        marks = {"held": [], "handover": [], "resume": [], "step": []}
+
+        def watch(cycle):
+            if int(self.dut.u_svd.jacobi_held.value):
+                marks["held"].append(cycle)
+            if int(self.dut.job_suspended.value) & 1:
+                marks["handover"].append(cycle)
+            if int(sched.gram_start.value) and int(sched.gram_mode.value) == MODE_RESTORE:
+                marks["resume"].append(cycle)
+            if len(marks["step"]) < len(marks["resume"]) and int(jacobi.state.value) == self.STATE_PARAM:
+                marks["step"].append(cycle)
+        env.watchers.append(watch)
+        lines = []
+        for frames, ctx, other_ctx in ((16, 0, 1), (8, 2, 3)):
+            victim = job_setup(ctx, frames=frames, hop=frames, preemptible=True, writes=self.writes, ring=32)
+            other = job_setup(other_ctx)
+            env.set_preempt(True, 0)
+            for key in marks:
+                marks[key].clear()
+            await self.start_context(victim, synthetic(self.np_rng, victim), limit=frames)
+            await self.env.run_until(lambda: self.running(ctx), 200, "victim job")
+            await self.start_context(other, synthetic(self.np_rng, other), limit=8)
+            await self.env.run_until(lambda: len(self.outputs(ctx)["filtered"]) and
+                                     len(self.outputs(other_ctx)["filtered"]), 12_000, "both jobs")
+            assert marks["handover"] and marks["resume"] and marks["step"], f"marks {marks}"
+            held = max(cycle for cycle in marks["held"] if cycle <= marks["handover"][0])
+            save_cycles = marks["handover"][0] - held
+            restore_cycles = marks["step"][0] - marks["resume"][0]
+            half = (frames + 1) // 2
+            blocks = half * (half + 1) // 2 + half * half
+            beats = 4 * save_chunks(frames)
+            latency = self.latency
+            save_bound = beats * max(1, (latency + 4) / (4 * self.writes)) + 2 * latency + 64
+            restore_bound = max(beats * max(1, (latency + 4) / (4 * self.reads)) + latency, blocks) + 2 * latency + 128
+            lines.append(f"N = {frames}: save {save_cycles} (bound {save_bound:.0f}), restore {restore_cycles} "
+                         f"(bound {restore_bound:.0f}, lower {half * half})")
+            assert save_cycles <= save_bound, lines[-1]
+            assert half * half <= restore_cycles <= restore_bound, lines[-1]
+            for stopped in (ctx, other_ctx):
+                env.control.clear_run(stopped)
+                env.source.stop(stopped)
+            await self.env.run_until(lambda: not int(self.dut.busy.value) >> ctx & 1, 200, "contexts idle")
+        env.watchers.clear()
+        record("svd_save_restore_cycles", f"L = {self.latency}, W = {self.writes}: " + ", ".join(lines))
