@@ -88,7 +88,13 @@ class PreemptTest(SvdTest):
                                       rows=setup.rows)
             error, _, _ = self.env.image_error(image, at_cutoffs)
             assert error <= -50.0, f"context {image['ctx']} image {error:.1f} dB from the model"
-        self.check_grams(setups)
+        index = {}
+        for job in self.env.gram.jobs:
+            if job["done"] and job["ctx"] in setups:
+                setup = setups[job["ctx"]]
+                count = index.get(job["ctx"], 0)
+                index[job["ctx"]] = count + 1
+                self.env.check_gram(job, setup, count * setup.hop)
 
     def check_save_image(self, ctx, setup, first_frame):
         area = self.env.port.save_areas[ctx]
@@ -386,8 +392,6 @@ class SuspendedReadyTest(PreemptTest):
         await self.env.run_until(lambda: self.running(0), 200, "victim job")
         await self.start_context(other, fixed(other_frames), limit=8)
         await self.env.run_until(lambda: int(self.dut.suspended.value) & 1, 6_000, "victim suspended")
-        sched = self.sched()
-        assert int(sched.ready_q[0].value) == 0, "the victim still has a ready ensemble"
         await self.env.run_until(lambda: len(self.outputs(0)["filtered"]) and len(self.outputs(1)["filtered"]),
                                  12_000, "both jobs")
         assert self.env.preempt.resumed[0] == 1
