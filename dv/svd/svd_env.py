@@ -22,6 +22,7 @@ ACQ_COLS_LSB = 111
 MODE_GRAM = 0
 EVENT_DATA_READ = 0x02
 EVENT_SAVE_WRITE = 0x07
+EVENT_RESTORE_READ = 0x08
 EVENT_SAVE_HEADER = 0x0B
 # cycles that a save burst may wait for its context's write limit (stream hold limit)
 HOLD_LIMIT = 256
@@ -435,6 +436,7 @@ class SaveDma(uvm_component):
         self.cuts = []
         self.header_kills = []
         self.dead = set()
+        port.on_read_error = lambda ctx: self.kill(ctx, EVENT_RESTORE_READ)
 
     def active(self):
         return self.open is not None or any(self.outstanding.values()) or any(self.pulses.values())

@@ -54,6 +54,9 @@ class TilePort:
         self.max_frames = max_frames
         # save areas by context: a list of 256-byte chunks as integers, byte 0 in the low bits
         self.save_areas = {}
+        # restore reads answered with an error, by context and chunk, and what the DMA does then
+        self.read_errors = set()
+        self.on_read_error = None
         self.rng = rng
         self.ready_rate = ready_rate
         self.latency = latency
@@ -97,6 +100,10 @@ class TilePort:
                 head = self.queues[self.current][0]
                 index = head["next"]
                 if head["flushed"] or head["ctx"] in self.flush_ctx:
+                    beat = tile_rsp_value(head["tag"], head["row"], index, True, 0)
+                elif head["restore"] and (head["ctx"], head["tile"] * self.max_frames + head["row"]) in self.read_errors:
+                    self.read_errors.discard((head["ctx"], head["tile"] * self.max_frames + head["row"]))
+                    self.on_read_error(head["ctx"])
                     beat = tile_rsp_value(head["tag"], head["row"], index, True, 0)
                 elif head["restore"]:
                     chunk = self.save_areas[head["ctx"]][head["tile"] * self.max_frames + head["row"]]

@@ -329,6 +329,52 @@ class RunClearInRestoreTest(StopTest):
     action, point = "clear", "restore"
 
 
+class ErrorTest(PreemptTest):
+    """An error response to a save write or a restore read kills the preempted context, and the other context's
+    job is bit-identical to its run alone."""
+
+    kind = "save"
+
+    async def scenario(self):
+        victim = job_setup(0, preemptible=True)
+        other = job_setup(1)
+        victim_frames = self.make_frames(victim)
+        other_frames = self.make_frames(other)
+        reference = await self.reference([(job_setup(3), other_frames)], 8_000)
+        if self.kind == "save":
+            self.env.save_dma.error_bursts.add((0, 2))
+        else:
+            self.env.port.read_errors.add((0, 1))
+        self.env.set_preempt(True, 0)
+        await self.start_context(victim, fixed(victim_frames), limit=8)
+        await self.env.run_until(lambda: self.running(0), 200, "victim job")
+        await self.start_context(other, fixed(other_frames), limit=8)
+        await self.env.run_until(lambda: self.env.control.dead & 1 and len(self.outputs(1)["filtered"]), 12_000,
+                                 "kill and other job")
+        assert not self.outputs(0)["power"], "the killed job wrote an image"
+        if self.kind == "save":
+            assert not any(save.get("done") for save in self.env.save_dma.saves if save["ctx"] == 0)
+        else:
+            assert self.env.preempt.resumed[0] == 1 and not self.env.port.read_errors
+        self.env.control.clear_run(0)
+        self.env.source.stop(0)
+        await self.env.run_until(lambda: not int(self.dut.busy.value) & 1 and self.env.source.held(0) == 0, 300,
+                                 "victim released")
+        assert not int(self.dut.suspended.value) & 1
+        self.compare(self.outputs(1), reference[3], "other job")
+        record(f"svd_{self.kind}_error", "victim killed and released, other context bit-identical")
+
+
+@pyuvm.test()
+class SaveWriteErrorTest(ErrorTest):
+    kind = "save"
+
+
+@pyuvm.test()
+class RestoreReadErrorTest(ErrorTest):
+    kind = "restore"
+
+
 @pyuvm.test()
 class FreshTagTest(PreemptTest):
     """The resumed job takes a fresh tag: its first tag has meanwhile been taken by another context's job, which
