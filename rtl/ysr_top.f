@@ -58,6 +58,7 @@ rtl/ysr_jacobi_unit.sv
 rtl/ysr_jacobi_issue.sv
 rtl/ysr_jacobi_apply.sv
 rtl/ysr_jacobi_access.sv
+rtl/ysr_jacobi_save.sv
 rtl/ysr_jacobi.sv
 rtl/ysr_svd_store.sv
 rtl/ysr_eigensolver.sv
@@ -81,5 +82,7 @@ rtl/ysr_svd_ring.sv
 rtl/ysr_svd_phase.sv
 rtl/ysr_svd_suspend.sv
 rtl/ysr_svd_sched.sv
+rtl/ysr_svd_save.sv
+rtl/ysr_svd_restore.sv
 rtl/ysr_svd.sv
 rtl/ysr_top.sv

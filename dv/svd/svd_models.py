@@ -32,7 +32,14 @@ def pack_pixels(pixels):
 
 def tile_req_fields(value):
     return dict(tile=value & 0x1FF, row=(value >> 9) & 0xFF, ring_index=(value >> 17) & 0x1FF,
-                tag=(value >> 26) & 0xF, ctx=(value >> 30) & 0x7)
+                tag=(value >> 26) & 0xF, ctx=(value >> 30) & 0x7, restore=(value >> 33) & 1)
+
+
+def save_chunks(frames):
+    # 256-byte chunks of a save area: header, A blocks with a <= b, every V block, padded to 256 bytes
+    half = (frames + 1) // 2
+    blocks = half * (half + 1) // 2 + half * half
+    return 1 + (blocks + 7) // 8
 
 
 def tile_rsp_value(tag, row, beat, flushed, data):
@@ -42,8 +49,14 @@ def tile_rsp_value(tag, row, beat, flushed, data):
 class TilePort:
     """DMA tile port: random ready, random latency, four beats per request, in order within a context."""
 
-    def __init__(self, dut, rng, ready_rate=0.7, latency=(4, 40), beat_rate=0.8):
+    def __init__(self, dut, rng, ready_rate=0.7, latency=(4, 40), beat_rate=0.8, max_frames=32):
         self.dut = dut
+        self.max_frames = max_frames
+        # save areas by context: a list of 256-byte chunks as integers, byte 0 in the low bits
+        self.save_areas = {}
+        # restore reads answered with an error, by context and chunk, and what the DMA does then
+        self.read_errors = set()
+        self.on_read_error = None
         self.rng = rng
         self.ready_rate = ready_rate
         self.latency = latency
@@ -88,6 +101,14 @@ class TilePort:
                 index = head["next"]
                 if head["flushed"] or head["ctx"] in self.flush_ctx:
                     beat = tile_rsp_value(head["tag"], head["row"], index, True, 0)
+                elif head["restore"] and (head["ctx"], head["tile"] * self.max_frames + head["row"]) in self.read_errors:
+                    self.read_errors.discard((head["ctx"], head["tile"] * self.max_frames + head["row"]))
+                    self.on_read_error(head["ctx"])
+                    beat = tile_rsp_value(head["tag"], head["row"], index, True, 0)
+                elif head["restore"]:
+                    chunk = self.save_areas[head["ctx"]][head["tile"] * self.max_frames + head["row"]]
+                    data = (chunk >> (512 * index)) & ((1 << 512) - 1)
+                    beat = tile_rsp_value(head["tag"], head["row"], index, False, data)
                 else:
                     pixels = self.frame_tile(head["ctx"], head["ring_index"], head["tile"])
                     data = pack_pixels(pixels[index * BEAT_PIXELS:(index + 1) * BEAT_PIXELS])
@@ -146,3 +167,45 @@ def nrmse_db(measured, reference):
     if error == 0.0:
         return float("-inf")
     return float(20.0 * np.log10(error / scale))
+
+
+SAVE_HEADER_WORDS = ("context", "ensemble", "frames", "sweeps", "trace", "skip_level", "stop_level", "steps", "skips",
+                     "equal")
+
+
+def save_block_beats(frames):
+    half = (frames + 1) // 2
+    blocks = half * (half + 1) // 2 + half * half
+    return (blocks + 1) // 2
+
+
+def save_header(fields):
+    # first beat of a save image: 32-bit little-endian words, unlisted words zero
+    word = 0
+    for index, name in enumerate(SAVE_HEADER_WORDS):
+        word |= (fields.get(name, 0) & 0xFFFFFFFF) << (32 * index)
+    return word
+
+
+def save_image(fields, block_beats):
+    # beats of a save image: the header, three zero beats, the block beats, zero beats to a multiple of four
+    beats = [save_header(fields), 0, 0, 0] + list(block_beats)
+    beats += [0] * (-len(beats) % 4)
+    return beats
+
+
+def solver_state_value(state):
+    # solver_state_t packed from sweeps (high) to equal (low)
+    value = state["sweeps"] & 0x1F
+    for name in ("trace", "skip_level", "stop_level", "steps", "skips", "equal"):
+        value = (value << 32) | (state[name] & 0xFFFFFFFF)
+    return value
+
+
+def solver_state_fields(value):
+    fields = {}
+    for name in ("equal", "skips", "steps", "stop_level", "skip_level", "trace"):
+        fields[name] = value & 0xFFFFFFFF
+        value >>= 32
+    fields["sweeps"] = value & 0x1F
+    return fields
