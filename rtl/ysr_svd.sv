@@ -316,6 +316,13 @@ module ysr_svd
   logic   [      31:0] stat_skips;
   logic   [      31:0] stat_cycles;
   logic   [      31:0] stat_equal;
+  // save and restore are not connected yet
+  logic                jacobi_held;
+  solver_state_t       jacobi_held_state;
+  logic                jacobi_save_valid;
+  logic [AxiDataW-1:0] jacobi_save_data;
+  logic                jacobi_save_last;
+  logic                jacobi_restore_ready;
 
   ysr_eigensolver #(
       .Cfg(Cfg)
@@ -328,12 +335,26 @@ module ysr_svd
       .start_threshold(job_threshold),
       .start_tolerance(job_tolerance),
       .start_sweep_limit(job_sweeps),
+      .start_resume(1'b0),
+      .start_state('0),
       .kill(unit_abort),
       .done(jacobi_done),
       .done_sweeps(jacobi_sweeps),
       .done_offdiag(jacobi_offdiag),
       .stopped(jacobi_stopped),
       .busy(jacobi_busy),
+      .hold_request(1'b0),
+      .held(jacobi_held),
+      .held_state(jacobi_held_state),
+      .save_valid(jacobi_save_valid),
+      .save_ready(1'b0),
+      .save_data(jacobi_save_data),
+      .save_last(jacobi_save_last),
+      .hold_release(1'b0),
+      .hold_continue(1'b0),
+      .restore_valid(1'b0),
+      .restore_ready(jacobi_restore_ready),
+      .restore_data('0),
       .g_rd_valid(g_rd_valid),
       .g_rd_row(g_rd_row),
       .g_rd_col(g_rd_col),
@@ -437,7 +458,8 @@ module ysr_svd
 
   // the kill code only matters to the registers
   logic unused_inputs;
-  assign unused_inputs = ^{kill_event, jacobi_stopped, jacobi_busy, stat_steps, stat_skips, stat_cycles, stat_equal};
+  assign unused_inputs = ^{kill_event, jacobi_stopped, jacobi_busy, stat_steps, stat_skips, stat_cycles, stat_equal,
+      jacobi_held, jacobi_held_state, jacobi_save_valid, jacobi_save_data, jacobi_save_last, jacobi_restore_ready};
 
 `ifndef SYNTHESIS
   tile_req_hold :
