@@ -22,6 +22,14 @@ module ysr_formal_dma
     input logic [FrameCountW-1:0] filt_start_frames,
     input logic filt_abort_valid,
     input ctx_t filt_abort_ctx,
+    input logic save_start_valid,
+    input ctx_t save_start_ctx,
+    input logic save_valid,
+    input save_beat_t save_beat,
+    input logic save_abort_valid,
+    input ctx_t save_abort_ctx,
+    input logic header_kill_valid,
+    input ctx_t header_kill_ctx,
     input logic tile_req_valid,
     input tile_req_t tile_req,
     input logic [YsrFormalCfg.num_contexts-1:0] run,
@@ -32,6 +40,7 @@ module ysr_formal_dma
     input logic [AxiAddrW-1:0] filter_cmdptr[YsrFormalCfg.num_contexts],
     input logic [AxiAddrW-1:0] window_base[YsrFormalCfg.num_contexts],
     input logic [AxiAddrW-1:0] window_limit[YsrFormalCfg.num_contexts],
+    input logic [AxiAddrW-1:0] save_base[YsrFormalCfg.num_contexts],
     input logic [LimitW-1:0] read_limit[YsrFormalCfg.num_contexts],
     input logic [LimitW-1:0] write_limit[YsrFormalCfg.num_contexts],
     input logic [RingCountW-1:0] ring_frames[YsrFormalCfg.num_contexts],
@@ -56,6 +65,13 @@ module ysr_formal_dma
   logic frame_ready;
   logic image_ready;
   logic filt_ready;
+  logic save_ready;
+  logic save_issued_valid;
+  ctx_t save_issued_ctx;
+  logic save_cut_valid;
+  ctx_t save_cut_ctx;
+  logic save_done_valid;
+  ctx_t save_done_ctx;
   logic tile_req_ready;
   logic tile_rsp_valid;
   tile_rsp_t tile_rsp;
@@ -113,6 +129,21 @@ module ysr_formal_dma
       .filt_start_frames(filt_start_frames),
       .filt_abort_valid(filt_abort_valid),
       .filt_abort_ctx(filt_abort_ctx),
+      .save_start_valid(save_start_valid),
+      .save_start_ctx(save_start_ctx),
+      .save_valid(save_valid),
+      .save_ready(save_ready),
+      .save_beat(save_beat),
+      .save_abort_valid(save_abort_valid),
+      .save_abort_ctx(save_abort_ctx),
+      .save_issued_valid(save_issued_valid),
+      .save_issued_ctx(save_issued_ctx),
+      .save_cut_valid(save_cut_valid),
+      .save_cut_ctx(save_cut_ctx),
+      .save_done_valid(save_done_valid),
+      .save_done_ctx(save_done_ctx),
+      .header_kill_valid(header_kill_valid),
+      .header_kill_ctx(header_kill_ctx),
       .tile_req_valid(tile_req_valid),
       .tile_req_ready(tile_req_ready),
       .tile_req(tile_req),
@@ -134,6 +165,7 @@ module ysr_formal_dma
       .filter_cmdptr(filter_cmdptr),
       .window_base(window_base),
       .window_limit(window_limit),
+      .save_base(save_base),
       .read_limit(read_limit),
       .write_limit(write_limit),
       .ring_frames(ring_frames),
@@ -254,10 +286,12 @@ module ysr_formal_dma
   logic frame_waiting;
   logic image_waiting;
   logic filt_waiting;
+  logic save_waiting;
   logic tile_waiting;
   frame_beat_t frame_last;
   image_beat_t image_last;
   filt_beat_t filt_last;
+  save_beat_t save_last;
   tile_req_t tile_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -265,11 +299,13 @@ module ysr_formal_dma
       frame_waiting <= 1'b0;
       image_waiting <= 1'b0;
       filt_waiting  <= 1'b0;
+      save_waiting  <= 1'b0;
       tile_waiting  <= 1'b0;
     end else begin
       frame_waiting <= frame_valid && !frame_ready;
       image_waiting <= image_valid && !image_ready;
       filt_waiting  <= filt_valid && !filt_ready;
+      save_waiting  <= save_valid && !save_ready;
       tile_waiting  <= tile_req_valid && !tile_req_ready;
     end
   end
@@ -278,6 +314,7 @@ module ysr_formal_dma
     frame_last <= frame_beat;
     image_last <= image_beat;
     filt_last  <= filt_beat;
+    save_last  <= save_beat;
     tile_last  <= tile_req;
   end
 
@@ -294,12 +331,14 @@ module ysr_formal_dma
   // window and limit registers of the context table, held for the run
   logic [AxiAddrW-1:0] base_last[Contexts];
   logic [AxiAddrW-1:0] limit_last[Contexts];
+  logic [AxiAddrW-1:0] save_base_last[Contexts];
   logic [LimitW-1:0] read_limit_last[Contexts];
   logic [LimitW-1:0] write_limit_last[Contexts];
 
   always_ff @(posedge clk) begin
     base_last <= window_base;
     limit_last <= window_limit;
+    save_base_last <= save_base;
     read_limit_last <= read_limit;
     write_limit_last <= write_limit;
   end
@@ -314,6 +353,7 @@ module ysr_formal_dma
         // run is set only on an inactive, live context
         assume (!run_set[c] || (!busy[c] && !dead[c]));
         assume (window_base[c] == base_last[c] && window_limit[c] == limit_last[c]);
+        assume (save_base[c] == save_base_last[c]);
         assume (read_limit[c] == read_limit_last[c] && write_limit[c] == write_limit_last[c]);
       end
       // the memory answers only open transactions, and holds a response until it is taken, its data
@@ -335,6 +375,9 @@ module ysr_formal_dma
                                 filt_beat.block_last == filt_last.block_last &&
                                 filt_beat.last == filt_last.last));
       assume (!filt_valid || 32'(filt_beat.ctx) < Contexts);
+      assume (!save_waiting || save_abort_valid || (save_valid && save_beat.ctx == save_last.ctx &&
+                                save_beat.last == save_last.last));
+      assume (!save_valid || 32'(save_beat.ctx) < Contexts);
       assume (!tile_waiting || (tile_req_valid && tile_req == tile_last));
       assume (!frame_valid || 32'(frame_beat.ctx) < Contexts);
       assume (!image_valid || 32'(image_beat.ctx) < Contexts);
@@ -371,7 +414,7 @@ module ysr_formal_dma
       assert (!m_axi_req.aw_valid || (aw_end[WideW-1:12] == WideW'(m_axi_req.aw.addr) >> 12) ||
               aw_end[11:0] == '0 && aw_end[WideW-1:12] == (WideW'(m_axi_req.aw.addr) >> 12) + 1'b1);
       data_write_in_page :
-      assert (!m_axi_req.aw_valid || !(m_axi_req.aw.id[2:0] inside {TcFrame, TcImage, TcFiltered}) ||
+      assert (!m_axi_req.aw_valid || !(m_axi_req.aw.id[2:0] inside {TcFrame, TcImage, TcFiltered, TcSave}) ||
               (m_axi_req.aw.addr[7:0] == '0 && m_axi_req.aw.size == BeatSize && m_axi_req.aw.len < 8'd4));
     end
   end
@@ -384,6 +427,8 @@ module ysr_formal_dma
       write_burst_accepted : cover (aw_take && m_axi_req.aw.len != '0);
       write_burst_answered : cover (b_take && m_axi_rsp.b.id[2:0] == TcFrame);
       filtered_burst_accepted : cover (aw_take && m_axi_req.aw.id[2:0] == TcFiltered);
+      save_burst_accepted : cover (aw_take && m_axi_req.aw.id[2:0] == TcSave);
+      restore_read_accepted : cover (ar_take && m_axi_req.ar.id[2:0] == TcRestore);
     end
   end
 `endif

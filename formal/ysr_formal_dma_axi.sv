@@ -36,6 +36,8 @@ module ysr_formal_dma_axi
   logic [AxiDataW-1:0] r_data;
   logic b_valid;
   dma_rsp_t b_info;
+  logic save_aw_taken;
+  ctx_t save_aw_ctx;
   logic [KillPorts-1:0] kill_valid;
   kill_t kill[KillPorts];
   logic [Contexts-1:0] write_full;
@@ -70,6 +72,8 @@ module ysr_formal_dma_axi
       .r_data       (r_data),
       .b_valid      (b_valid),
       .b_info       (b_info),
+      .save_aw_taken(save_aw_taken),
+      .save_aw_ctx  (save_aw_ctx),
       .kill_valid   (kill_valid),
       .kill         (kill),
       .write_full   (write_full),

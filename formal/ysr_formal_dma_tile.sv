@@ -10,6 +10,7 @@ module ysr_formal_dma_tile
     input ctx_t                                         start_ctx,
     input logic         [YsrFormalCfg.num_contexts-1:0] kill_now,
     input frame_entry_t                                 table_read_entry,
+    input logic         [                    PageW-1:0] save_page[YsrFormalCfg.num_contexts],
     input logic         [YsrFormalCfg.num_contexts-1:0] rd_ready,
     input logic                                         r_valid,
     input dma_rsp_t                                     r_info,
@@ -53,6 +54,7 @@ module ysr_formal_dma_tile
       .start_ctx(start_ctx),
       .dead(dead),
       .kill(kill),
+      .save_page(save_page),
       .table_read(table_read),
       .table_read_addr(table_read_addr),
       .table_read_entry(table_read_entry),
@@ -124,6 +126,9 @@ module ysr_formal_dma_tile
     if (rst_n) begin
       assume (!tile_req_valid || 32'(tile_req.ctx) < Contexts);
       assume (!start_valid || 32'(start_ctx) < Contexts);
+      // read data carries the class of its context's head read, as the engine routes it
+      assume (!r_valid || dead[r_info.ctx] || (r_info.cls == (dut.tags[r_info.ctx[CtxIndexW-1:0]][
+              dut.tag_head[r_info.ctx[CtxIndexW-1:0]]].restore ? TcRestore : TcTile)));
       // the bus answers only open reads, and sends no new beat the cycle after it was held
       assume (!r_valid || (32'(r_info.ctx) < Contexts && !r_hold_last &&
                            (dut.tag_count[r_info.ctx[CtxIndexW-1:0]] != '0 || dead[r_info.ctx])));

@@ -36,6 +36,21 @@ module ysr_dma
     input  logic          [ FrameCountW-1:0] filt_start_frames,
     input  logic                             filt_abort_valid,
     input  ctx_t                             filt_abort_ctx,
+    input  logic                             save_start_valid,
+    input  ctx_t                             save_start_ctx,
+    input  logic                             save_valid,
+    output logic                             save_ready,
+    input  save_beat_t                       save_beat,
+    input  logic                             save_abort_valid,
+    input  ctx_t                             save_abort_ctx,
+    output logic                             save_issued_valid,
+    output ctx_t                             save_issued_ctx,
+    output logic                             save_cut_valid,
+    output ctx_t                             save_cut_ctx,
+    output logic                             save_done_valid,
+    output ctx_t                             save_done_ctx,
+    input  logic                             header_kill_valid,
+    input  ctx_t                             header_kill_ctx,
     input  logic                             tile_req_valid,
     output logic                             tile_req_ready,
     input  tile_req_t                        tile_req,
@@ -57,6 +72,7 @@ module ysr_dma
     input  logic          [    AxiAddrW-1:0] filter_cmdptr           [Contexts],
     input  logic          [    AxiAddrW-1:0] window_base             [Contexts],
     input  logic          [    AxiAddrW-1:0] window_limit            [Contexts],
+    input  logic          [    AxiAddrW-1:0] save_base               [Contexts],
     input  logic          [      LimitW-1:0] read_limit              [Contexts],
     input  logic          [      LimitW-1:0] write_limit             [Contexts],
     input  logic          [  RingCountW-1:0] ring_frames             [Contexts],
@@ -83,13 +99,14 @@ module ysr_dma
 );
 
   localparam int unsigned ReadSources = 2 * Contexts;
-  localparam int unsigned WriteSources = Contexts + 3;
+  localparam int unsigned WriteSources = Contexts + 4;
   localparam int unsigned ReadProgram = 0;
   localparam int unsigned ReadTile = Contexts;
   localparam int unsigned WriteStatus = 0;
   localparam int unsigned WriteFrame = Contexts;
   localparam int unsigned WriteImage = Contexts + 1;
   localparam int unsigned WriteFiltered = Contexts + 2;
+  localparam int unsigned WriteSave = Contexts + 3;
 
   // frame size in 256-byte tiles
   logic [GridDimW-1:0] cols_q[Contexts];
@@ -119,6 +136,35 @@ module ysr_dma
     end
   end
 
+  // save area pages, registered at the port like the grid
+  logic [PageW-1:0] save_page[Contexts];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        save_page[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        save_page[c] <= save_base[c][AxiAddrW-1:8];
+      end
+    end
+  end
+
+  // a header mismatch found by the SVD engine kills the context as the engine's own events do
+  logic header_kill_q;
+  ctx_t header_kill_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_kill_q <= 1'b0;
+      header_kill_ctx_q <= '0;
+    end else begin
+      header_kill_q <= header_kill_valid;
+      header_kill_ctx_q <= header_kill_ctx;
+    end
+  end
+
   // dead state and kill events
   logic [Contexts-1:0] killed;
   logic [Contexts-1:0] dead_q;
@@ -135,8 +181,8 @@ module ysr_dma
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      kill_hit[c] = program_error[c] || ring_error[c];
-      kill_hit_code[c] = EvtProgram;
+      kill_hit[c] = program_error[c] || ring_error[c] || (header_kill_q && (header_kill_ctx_q == ctx_t'(c)));
+      kill_hit_code[c] = (program_error[c] || ring_error[c]) ? EvtProgram : EvtSaveHeader;
       for (int k = KillPorts - 1; k >= 0; k--) begin
         if (bus_kill_valid[k] && (bus_kill[k].ctx == ctx_t'(c))) begin
           kill_hit[c] = 1'b1;
@@ -207,6 +253,7 @@ module ysr_dma
   logic [Contexts-1:0] filtered_busy;
   logic [Contexts-1:0] tile_busy;
   logic [Contexts-1:0] status_busy;
+  logic [Contexts-1:0] save_busy;
   logic [Contexts-1:0] bus_busy;
   logic [Programs-1:0] head_valid;
   buffer_t head[Programs];
@@ -272,6 +319,8 @@ module ysr_dma
   logic r_hold;
   logic b_valid;
   dma_rsp_t b_info;
+  logic save_aw_taken;
+  ctx_t save_aw_ctx;
   logic [Contexts-1:0] write_full;
 
   // descriptor reads, tile reads and status writes enter as one source per context, and the status words
@@ -324,6 +373,8 @@ module ysr_dma
       .r_data       (r_data),
       .b_valid      (b_valid),
       .b_info       (b_info),
+      .save_aw_taken(save_aw_taken),
+      .save_aw_ctx  (save_aw_ctx),
       .kill_valid   (bus_kill_valid),
       .kill         (bus_kill),
       .write_full   (write_full),
@@ -503,6 +554,41 @@ module ysr_dma
       .busy          (filtered_busy)
   );
 
+  ysr_dma_save #(
+      .Contexts(Contexts)
+  ) u_save (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .save_valid  (save_valid),
+      .save_ready  (save_ready),
+      .save_beat   (save_beat),
+      .start_valid (save_start_valid),
+      .start_ctx   (save_start_ctx),
+      .abort_valid (save_abort_valid),
+      .abort_ctx   (save_abort_ctx),
+      .save_page   (save_page),
+      .dead        (dead_q),
+      .write_full  (write_full),
+      .wr_valid    (wr_valid[WriteSave]),
+      .wr_ready    (wr_ready[WriteSave]),
+      .wr_req      (wr_req[WriteSave]),
+      .data_valid  (wr_data_valid[WriteSave]),
+      .data        (wr_data[WriteSave]),
+      .data_pop    (wr_pop[WriteSave]),
+      .aw_valid    (save_aw_taken),
+      .aw_ctx      (save_aw_ctx),
+      .b_valid     (b_valid && (b_info.cls == TcSave)),
+      .b_ctx       (b_info.ctx),
+      .b_error     (b_info.error),
+      .issued_valid(save_issued_valid),
+      .issued_ctx  (save_issued_ctx),
+      .cut_valid   (save_cut_valid),
+      .cut_ctx     (save_cut_ctx),
+      .done_valid  (save_done_valid),
+      .done_ctx    (save_done_ctx),
+      .busy        (save_busy)
+  );
+
   ysr_dma_status #(
       .Cfg(Cfg)
   ) u_status (
@@ -549,13 +635,14 @@ module ysr_dma
       .start_ctx       (image_start_ctx),
       .dead            (dead_q),
       .kill            (kill_pulse),
+      .save_page       (save_page),
       .table_read      (table_read),
       .table_read_addr (table_read_addr),
       .table_read_entry(table_read_entry),
       .rd_valid        (tile_rd_valid),
       .rd_ready        (tile_rd_ready),
       .rd_req          (tile_rd_req),
-      .r_valid         (r_valid && (r_info.cls == TcTile)),
+      .r_valid         (r_valid && ((r_info.cls == TcTile) || (r_info.cls == TcRestore))),
       .r_info          (r_info),
       .r_data          (r_data),
       .r_hold          (r_hold),
@@ -587,7 +674,7 @@ module ysr_dma
   assign irq_block_dropped = blocks_dropped;
   assign irq_velocity_skipped = velocities_skipped;
   assign busy = program_busy | frame_busy | image_busy | filtered_busy | tile_busy | status_busy |
-      bus_busy | kill_pending;
+      save_busy | bus_busy | kill_pending;
 
 `ifndef SYNTHESIS
   kill_once :
@@ -605,7 +692,7 @@ module ysr_dma
 
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n && reset_seen |-> !frame_ready && !image_ready && !filt_ready &&
-                   !tile_req_ready &&
+                   !save_ready && !save_issued_valid && !save_cut_valid && !save_done_valid && !tile_req_ready &&
                    !tile_rsp_valid && !frame_event_valid && !ring_release_valid && !kill_valid &&
                    !m_axi_req.ar_valid && !m_axi_req.aw_valid && !m_axi_req.w_valid &&
                    !m_axi_req.r_ready && !m_axi_req.b_ready)
@@ -674,10 +761,10 @@ module ysr_dma
       port_aw_end <= PortEndW'(window_limit[port_aw_ctx]))
   else $error("ysr_dma: write request outside the window of its ID's context");
 
-  // frames, images and filtered blocks, whole or cut, stay inside one 256-byte page
+  // frames, images, filtered blocks and saves, whole or cut, stay inside one 256-byte page
   data_write_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_req.aw_valid && (m_axi_req.aw.id[2:0] inside {TcFrame, TcImage, TcFiltered}) |->
+      m_axi_req.aw_valid && (m_axi_req.aw.id[2:0] inside {TcFrame, TcImage, TcFiltered, TcSave}) |->
       m_axi_req.aw.addr[7:0] == '0 && m_axi_req.aw.size == BeatSize && m_axi_req.aw.len < 8'd4)
   else $error("ysr_dma: data burst outside its 256-byte page");
 

@@ -35,6 +35,8 @@ module ysr_dma_axi
     output logic     [    AxiDataW-1:0] r_data,
     output logic                        b_valid,
     output dma_rsp_t                    b_info,
+    output logic                        save_aw_taken,
+    output ctx_t                        save_aw_ctx,
     output logic     [   KillPorts-1:0] kill_valid,
     output kill_t                       kill         [   KillPorts],
     output logic     [    Contexts-1:0] write_full,
@@ -329,6 +331,9 @@ module ysr_dma_axi
     end
   end
 
+  assign save_aw_taken = aw_valid_q && m_axi_rsp.aw_ready && (aw_q.id[2:0] == TcSave);
+  assign save_aw_ctx   = aw_q.id[AxiIdW-1-:CtxW];
+
   // write responses
   axi_b_t b_q;
 
@@ -396,16 +401,27 @@ module ysr_dma_axi
   // kills: window on reads and writes, error responses
   always_comb begin
     kill_valid[0] = rd_out_valid && rd_out_ready && rd_out_violation;
-    kill[0] = '{ctx: rd_out_req.ctx, code: EvtWindow};
-    kill_valid[1] = order_push && wr_out_violation;
-    kill[1] = '{ctx: wr_out_req.ctx, code: EvtWindow};
-    kill_valid[2] = r_valid && r_info.error;
-    kill[2] = '{
-        ctx: r_info.ctx,
-        code: (r_info.cls == TcDescriptor) ? EvtDescriptorRead : EvtDataRead
+    kill[0] = '{
+        ctx: rd_out_req.ctx,
+        code: (rd_out_req.cls == TcRestore) ? EvtRestoreWindow : EvtWindow
     };
+    kill_valid[1] = order_push && wr_out_violation;
+    kill[1] = '{
+        ctx: wr_out_req.ctx,
+        code: (wr_out_req.cls == TcSave) ? EvtSaveWindow : EvtWindow
+    };
+    kill_valid[2] = r_valid && r_info.error;
+    unique case (r_info.cls)
+      TcDescriptor: kill[2] = '{ctx: r_info.ctx, code: EvtDescriptorRead};
+      TcRestore: kill[2] = '{ctx: r_info.ctx, code: EvtRestoreRead};
+      default: kill[2] = '{ctx: r_info.ctx, code: EvtDataRead};
+    endcase
     kill_valid[3] = b_valid && b_info.error;
-    kill[3] = '{ctx: b_info.ctx, code: (b_info.cls == TcStatus) ? EvtStatusWrite : EvtDataWrite};
+    unique case (b_info.cls)
+      TcStatus: kill[3] = '{ctx: b_info.ctx, code: EvtStatusWrite};
+      TcSave:   kill[3] = '{ctx: b_info.ctx, code: EvtSaveWrite};
+      default:  kill[3] = '{ctx: b_info.ctx, code: EvtDataWrite};
+    endcase
   end
 
 `ifndef SYNTHESIS

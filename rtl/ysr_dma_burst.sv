@@ -32,7 +32,8 @@ module ysr_dma_burst
     output ctx_t                       skip_ctx,
     output logic                       active,
     output logic                       drained,
-    output logic     [   Contexts-1:0] holding
+    output logic     [   Contexts-1:0] holding,
+    output logic     [            1:0] requests
 );
 
   logic [PageW-1:0] page;
@@ -166,9 +167,7 @@ module ysr_dma_burst
       .out_valid(wr_valid),
       .out_ready(wr_ready),
       .out_data (queue_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (requests)
   );
 
   ysr_fifo #(

@@ -5,6 +5,7 @@ module ysr_dma_intake
     parameter traffic_class_e Class = TcFrame,
     parameter int unsigned Contexts = 8,
     parameter bit HasAbort = 1'b1,
+    parameter bit BurstHold = 1'b0,
     localparam int unsigned CtxIndexW = clog2_min1(Contexts)
 ) (
     input  logic                       clk,
@@ -59,6 +60,12 @@ module ysr_dma_intake
   logic burst_beat_valid;
   logic burst_beat_ready;
   logic burst_abort;
+  logic burst_cut;
+  // the queued count serves the per-burst hold only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] requests;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic stall;
 
   ysr_dma_burst #(
       .Class    (Class),
@@ -77,7 +84,7 @@ module ysr_dma_intake
       .beat_last       (beat_last),
       .beat_second     (beat_second),
       .abort           (burst_abort),
-      .cut             (cut),
+      .cut             (burst_cut),
       .close_valid     (close_valid),
       .close_ctx       (close_ctx),
       .close_bursts    (close_bursts),
@@ -93,7 +100,8 @@ module ysr_dma_intake
       .skip_valid      (skip_valid),
       .skip_ctx        (skip_ctx),
       .drained         (drained),
-      .holding         (holding)
+      .holding         (holding),
+      .requests        (requests)
   );
 
   assign cur = current[CtxIndexW-1:0];
@@ -118,8 +126,54 @@ module ysr_dma_intake
     endcase
   end
 
-  assign late = (32'(hold) >= StreamHoldMax);
-  assign cut = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
+  // With BurstHold each burst keeps its own count, from the cycle its last beat is taken until it is
+  // issued, and a burst that waits at the write limit stops the intake until it leaves (credit pacing).
+  // At most two bursts are queued, and the older one has always waited at least as long.
+  if (BurstHold) begin : g_burst_hold
+    logic [HoldW-1:0] burst_hold[2];
+    logic waiting;
+    logic paused;
+    logic restart;
+
+    assign waiting = wr_valid && !wr_req.discard && write_full[cur];
+    // the second count is zero whenever fewer than two bursts are queued
+    assign restart = (requests == '0) || (wr_valid && wr_ready);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        burst_hold[0] <= '0;
+        burst_hold[1] <= '0;
+        paused <= 1'b0;
+      end else begin
+        paused <= waiting;
+        if (cut) begin
+          burst_hold[0] <= '0;
+          burst_hold[1] <= '0;
+        end else if (restart) begin
+          burst_hold[0] <= burst_hold[1];
+          burst_hold[1] <= '0;
+        end else if (waiting && !late) begin
+          burst_hold[0] <= burst_hold[0] + 1'b1;
+          if (requests == 2'd2) begin
+            burst_hold[1] <= burst_hold[1] + 1'b1;
+          end
+        end
+      end
+    end
+
+    assign late = (32'(burst_hold[0]) >= StreamHoldMax);
+    assign cut = late && !abandoned && !current_dead &&
+        ((intake == IntakeWrite) || (intake == IntakeDrain));
+    assign stall = paused || cut;
+    // an abort discards the bursts not yet issued, like a cut
+    assign burst_cut = cut || (abort_hit && (intake == IntakeWrite)) || abort_drain;
+  end else begin : g_object_hold
+    assign late = (32'(hold) >= StreamHoldMax);
+    assign cut = late && held && ((intake == IntakeWrite) || (intake == IntakeDrain));
+    assign stall = 1'b0;
+    assign burst_cut = cut;
+  end
+
   // the cut of an abandoned object only turns its bursts into discards
   assign cut_live = cut && !abandoned;
 
@@ -135,7 +189,7 @@ module ysr_dma_intake
 
   // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
   assign burst_beat_valid = stream_valid && (intake == IntakeWrite) && !current_dead && !abort_hit &&
-      !beat_skip;
+      !beat_skip && !stall;
   // a skipped last beat closes the packer through its flush, which finds no partial burst
   assign burst_abort = (intake == IntakeWrite) &&
       (current_dead || abort_hit || (stream_valid && beat_skip && beat_last));
@@ -144,7 +198,8 @@ module ysr_dma_intake
   always_comb begin
     unique case (intake)
       IntakeDecide: stream_ready = decide_take;
-      IntakeWrite: stream_ready = !abort_hit && (current_dead || beat_skip || burst_beat_ready);
+      IntakeWrite:
+      stream_ready = !abort_hit && (current_dead || beat_skip || (burst_beat_ready && !stall));
       IntakeDiscard: stream_ready = !abort_hit;
       default: stream_ready = 1'b0;
     endcase

@@ -6,7 +6,8 @@ module ysr_dma_tile
     localparam int unsigned Contexts = Cfg.num_contexts,
     localparam int unsigned CtxIndexW = clog2_min1(Contexts),
     localparam int unsigned RingIndexW = clog2_min1(Cfg.ring_frames),
-    localparam int unsigned TableAddrW = CtxIndexW + RingIndexW
+    localparam int unsigned TableAddrW = CtxIndexW + RingIndexW,
+    localparam int unsigned FrameShift = clog2_min1(Cfg.max_frames)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -17,6 +18,7 @@ module ysr_dma_tile
     input  ctx_t                          start_ctx,
     input  logic         [  Contexts-1:0] dead,
     input  logic         [  Contexts-1:0] kill,
+    input  logic         [     PageW-1:0] save_page       [Contexts],
     output logic                          table_read,
     output logic         [TableAddrW-1:0] table_read_addr,
     input  frame_entry_t                  table_read_entry,
@@ -38,8 +40,9 @@ module ysr_dma_tile
   localparam int unsigned TagPtrW = $clog2(TileTagDepth);
 
   typedef struct packed {
+    logic restore;
     logic [JobTagW-1:0] tag;
-    logic [FrameW-1:0]  row;
+    logic [FrameW-1:0] row;
   } tag_entry_t;
 
   // frame table lookup
@@ -51,6 +54,9 @@ module ysr_dma_tile
   logic [CtxIndexW-1:0] s1_ctx;
   logic [CtxIndexW-1:0] in_ctx;
   logic take;
+  logic [PageW-1:0] s1_save_page;
+  logic [PageW-1:0] s1_base;
+  logic [PageW-1:0] s1_offset;
 
   // one issue slot per context, so a context at its read limit holds only its own slot
   logic [Contexts-1:0] slot_valid;
@@ -92,13 +98,19 @@ module ysr_dma_tile
     end
   end
 
+  // a restore read takes request tile x max_frames + row of the save area instead of a frame table entry
+  assign s1_base = s1_req.restore ? s1_save_page : table_read_entry.page;
+  assign s1_offset = s1_req.restore ?
+      ((PageW'(s1_req.tile) << FrameShift) | PageW'(s1_req.row[FrameShift-1:0])) : PageW'(s1_req.tile);
+
   always_ff @(posedge clk) begin
     if (take) begin
       s1_req <= tile_req;
+      s1_save_page <= save_page[in_ctx];
     end
     if (s1_move) begin
       slot_req[s1_ctx]  <= s1_req;
-      slot_page[s1_ctx] <= table_read_entry.page + PageW'(s1_req.tile);
+      slot_page[s1_ctx] <= s1_base + s1_offset;
     end
   end
 
@@ -110,7 +122,7 @@ module ysr_dma_tile
       for (int c = 0; c < Contexts; c++) begin
         if (start_valid && (start_ctx == ctx_t'(c))) begin
           gap_seen[c] <= 1'b0;
-        end else if (s1_move && (s1_ctx == CtxIndexW'(c)) && (s1_req.row != '0) &&
+        end else if (s1_move && (s1_ctx == CtxIndexW'(c)) && !s1_req.restore && (s1_req.row != '0) &&
                      table_read_entry.gap) begin
           gap_seen[c] <= 1'b1;
         end
@@ -133,7 +145,7 @@ module ysr_dma_tile
       push[c] = rd_valid[c] && rd_ready[c];
       rd_req[c] = '0;
       rd_req[c].ctx = ctx_t'(c);
-      rd_req[c].cls = TcTile;
+      rd_req[c].cls = slot_req[c].restore ? TcRestore : TcTile;
       rd_req[c].addr = {slot_page[c], 8'h00};
       rd_req[c].len = 8'(TileBeats - 1);
       rd_req[c].size = BeatSize;
@@ -149,7 +161,9 @@ module ysr_dma_tile
   logic [CtxIndexW-1:0] flush_slot_index;
   logic [Contexts-1:0] pop;
   tag_entry_t forward_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
   tag_entry_t flush_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign r_ctx = r_info.ctx[CtxIndexW-1:0];
   assign forward = r_valid && !r_info.error && !dead[r_ctx] && (tag_count[r_ctx] != '0);
@@ -237,7 +251,11 @@ module ysr_dma_tile
   always_ff @(posedge clk) begin
     for (int c = 0; c < Contexts; c++) begin
       if (push[c]) begin
-        tags[c][tag_tail[c]] <= '{tag: slot_req[c].tag, row: slot_req[c].row};
+        tags[c][tag_tail[c]] <= '{
+            restore: slot_req[c].restore,
+            tag: slot_req[c].tag,
+            row: slot_req[c].row
+        };
       end
     end
   end
@@ -327,6 +345,12 @@ module ysr_dma_tile
   flush_only_when_dead :
   assert property (@(posedge clk) disable iff (!rst_n) flush_fifo |-> dead[flush_index])
   else $error("ysr_dma_tile: flushed completion for a live context");
+
+  // tile and restore reads of one context never overlap, because their responses may pass each other
+  data_of_its_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      forward |-> forward_entry.restore == (r_info.cls == TcRestore))
+  else $error("ysr_dma_tile: read data of another class than the head read");
 
   data_has_a_read :
   assert property (@(posedge clk) disable iff (!rst_n)

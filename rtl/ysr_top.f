@@ -44,6 +44,7 @@ rtl/ysr_dma_program.sv
 rtl/ysr_dma_frame.sv
 rtl/ysr_dma_image.sv
 rtl/ysr_dma_filtered.sv
+rtl/ysr_dma_save.sv
 rtl/ysr_dma_status.sv
 rtl/ysr_dma_tile.sv
 rtl/ysr_dma.sv

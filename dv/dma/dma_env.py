@@ -229,9 +229,9 @@ class Environment:
         self.reader = ReadResponder(dut, self.ram, self.rng)
         self.settings = {name: [0] * CONTEXTS for name in (
             "ring_cmdptr", "image_cmdptr", "filter_cmdptr", "window_base", "window_limit", "read_limit", "write_limit",
-            "ring_frames", "grid_cols", "grid_rows")}
+            "ring_frames", "grid_cols", "grid_rows", "save_base")}
         self.widths = dict(ring_cmdptr=32, image_cmdptr=32, filter_cmdptr=32, window_base=32, window_limit=32, read_limit=5,
-                           write_limit=5, ring_frames=10, grid_cols=9, grid_rows=9)
+                           write_limit=5, ring_frames=10, grid_cols=9, grid_rows=9, save_base=32)
         self.run = 0
         self.dead = 0
         self.clear_logs()
@@ -264,7 +264,9 @@ class Environment:
                      "image_start_velocity", "image_record", "image_start_record", "image_start_record_beats",
                      "filt_valid", "filt_ctx", "filt_data", "filt_block_last", "filt_last",
                      "filt_start_valid", "filt_start_ctx", "filt_start_frames", "filt_abort_valid",
-                     "filt_abort_ctx"):
+                     "filt_abort_ctx", "save_start_valid", "save_start_ctx", "save_valid", "save_ctx", "save_data",
+                     "save_last", "save_abort_valid", "save_abort_ctx", "header_kill_valid", "header_kill_ctx",
+                     "tile_restore"):
             getattr(dut, name).value = 0
         self.apply_settings()
         # a falling edge asserts the asynchronous reset before the first clock edge

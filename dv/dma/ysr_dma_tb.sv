@@ -70,8 +70,26 @@ module ysr_dma_tb
     input  logic [        FrameCountW-1:0] filt_start_frames,
     input  logic                           filt_abort_valid,
     input  logic [               CtxW-1:0] filt_abort_ctx,
+    input  logic                           save_start_valid,
+    input  logic [               CtxW-1:0] save_start_ctx,
+    input  logic                           save_valid,
+    output logic                           save_ready,
+    input  logic [               CtxW-1:0] save_ctx,
+    input  logic [           AxiDataW-1:0] save_data,
+    input  logic                           save_last,
+    input  logic                           save_abort_valid,
+    input  logic [               CtxW-1:0] save_abort_ctx,
+    output logic                           save_issued_valid,
+    output logic [               CtxW-1:0] save_issued_ctx,
+    output logic                           save_cut_valid,
+    output logic [               CtxW-1:0] save_cut_ctx,
+    output logic                           save_done_valid,
+    output logic [               CtxW-1:0] save_done_ctx,
+    input  logic                           header_kill_valid,
+    input  logic [               CtxW-1:0] header_kill_ctx,
     input  logic                           tile_req_valid,
     output logic                           tile_req_ready,
+    input  logic                           tile_restore,
     input  logic [               CtxW-1:0] tile_ctx,
     input  logic [            JobTagW-1:0] tile_tag,
     input  logic [              RingW-1:0] tile_ring_index,
@@ -101,6 +119,7 @@ module ysr_dma_tb
     input  logic [  Contexts*AxiAddrW-1:0] filter_cmdptr,
     input  logic [  Contexts*AxiAddrW-1:0] window_base,
     input  logic [  Contexts*AxiAddrW-1:0] window_limit,
+    input  logic [  Contexts*AxiAddrW-1:0] save_base,
     input  logic [    Contexts*LimitW-1:0] read_limit,
     input  logic [    Contexts*LimitW-1:0] write_limit,
     input  logic [Contexts*RingCountW-1:0] ring_frames,
@@ -150,6 +169,7 @@ module ysr_dma_tb
   logic [AxiAddrW-1:0] filter_cmdptr_array[Contexts];
   logic [AxiAddrW-1:0] window_base_array[Contexts];
   logic [AxiAddrW-1:0] window_limit_array[Contexts];
+  logic [AxiAddrW-1:0] save_base_array[Contexts];
   logic [LimitW-1:0] read_limit_array[Contexts];
   logic [LimitW-1:0] write_limit_array[Contexts];
   logic [RingCountW-1:0] ring_frames_array[Contexts];
@@ -165,6 +185,7 @@ module ysr_dma_tb
     assign filter_cmdptr_array[c] = filter_cmdptr[c*AxiAddrW+:AxiAddrW];
     assign window_base_array[c] = window_base[c*AxiAddrW+:AxiAddrW];
     assign window_limit_array[c] = window_limit[c*AxiAddrW+:AxiAddrW];
+    assign save_base_array[c] = save_base[c*AxiAddrW+:AxiAddrW];
     assign read_limit_array[c] = read_limit[c*LimitW+:LimitW];
     assign write_limit_array[c] = write_limit[c*LimitW+:LimitW];
     assign ring_frames_array[c] = ring_frames[c*RingCountW+:RingCountW];
@@ -176,6 +197,7 @@ module ysr_dma_tb
   end
 
   assign tile_req = '{
+          restore: tile_restore,
           ctx: tile_ctx,
           tag: tile_tag,
           ring_index: tile_ring_index,
@@ -259,6 +281,21 @@ module ysr_dma_tb
       .filt_start_frames(filt_start_frames),
       .filt_abort_valid(filt_abort_valid),
       .filt_abort_ctx(filt_abort_ctx),
+      .save_start_valid(save_start_valid),
+      .save_start_ctx(save_start_ctx),
+      .save_valid(save_valid),
+      .save_ready(save_ready),
+      .save_beat('{ctx: save_ctx, data: save_data, last: save_last}),
+      .save_abort_valid(save_abort_valid),
+      .save_abort_ctx(save_abort_ctx),
+      .save_issued_valid(save_issued_valid),
+      .save_issued_ctx(save_issued_ctx),
+      .save_cut_valid(save_cut_valid),
+      .save_cut_ctx(save_cut_ctx),
+      .save_done_valid(save_done_valid),
+      .save_done_ctx(save_done_ctx),
+      .header_kill_valid(header_kill_valid),
+      .header_kill_ctx(header_kill_ctx),
       .tile_req_valid(tile_req_valid),
       .tile_req_ready(tile_req_ready),
       .tile_req(tile_req),
@@ -280,6 +317,7 @@ module ysr_dma_tb
       .filter_cmdptr(filter_cmdptr_array),
       .window_base(window_base_array),
       .window_limit(window_limit_array),
+      .save_base(save_base_array),
       .read_limit(read_limit_array),
       .write_limit(write_limit_array),
       .ring_frames(ring_frames_array),
