@@ -250,3 +250,49 @@ class FilteredModel:
 
 def ensemble_gap(gap_by_number, first, frames):
     return any(gap_by_number.get(number, False) for number in range(first + 1, first + frames))
+
+
+# save and restore of a preempted job, from the chapter Jacobi save and restore
+SAVE_CLASS = 6
+RESTORE_CLASS = 7
+SAVE_EVENTS = dict(save_write=0x07, restore_read=0x08, save_window=0x09, restore_window=0x0A, save_header=0x0B)
+HOLD_LIMIT = 256
+SAVE_WRITES_MIN = 2
+
+# one kill is reported per context and cycle; the first cause present in this order gives its code
+KILL_ORDER = ("read_window", "write_window", "read_error", "write_error", "program", "save_header")
+
+
+def save_bytes(frames):
+    """Bytes of the save area of an ensemble of N frames: a 256-byte header, then the upper blocks of A and
+    every block of V, 32 bytes each, padded to whole 256-byte pages."""
+    half = (frames + 1) // 2
+    blocks = half * (half + 1) // 2 + half * half
+    return 256 + 256 * ((blocks + 7) // 8)
+
+
+def save_bursts(base, beats):
+    """Addresses of the 256-byte bursts of a save of the given beats, beat b at base + 64 b."""
+    return [base + 256 * index for index in range(beats // 4)]
+
+
+def restore_address(base, tile, row, max_frames):
+    return base + 256 * (tile * max_frames + row)
+
+
+def save_cut_burst(waits):
+    """Index of the burst that cuts the save, given the cycles each burst waited at its context's write limit
+    from the cycle its four beats were at the intake until its issue, or None. Each burst has its own count."""
+    for index, wait in enumerate(waits):
+        if wait >= HOLD_LIMIT:
+            return index
+    return None
+
+
+def kill_code(causes):
+    """Event code of the one kill reported for a context whose causes meet in one cycle. causes maps a name of
+    KILL_ORDER to the code that cause carries."""
+    for name in KILL_ORDER:
+        if name in causes:
+            return causes[name]
+    return None
