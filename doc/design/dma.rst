@@ -2,9 +2,10 @@ DMA context engine
 ==================
 
 ysr_dma runs the three descriptor programs of every context, writes compound frames, power Doppler and
-velocity images and filtered ensembles to host memory, reads frames back as tiles for the SVD engine, and is
-the block's only AXI4 master. Every unit inside it serves all contexts, and all per-context state sits in
-small tables indexed by context, so a context that dies or stalls holds nothing that another context needs.
+velocity images and filtered ensembles to host memory, reads frames back as tiles for the SVD engine, writes
+and reads the save area of a preempted Jacobi job, and is the block's only AXI4 master. Every unit inside it
+serves all contexts, and all per-context state sits in small tables indexed by context, so a context that
+dies or stalls holds nothing that another context needs.
 The behaviour seen at the ports is given in the interface chapter on descriptor programs and host memory.
 
 Structure
@@ -17,7 +18,8 @@ Structure
    * - module
      - job
    * - ysr_dma
-     - frame size per context, dead state and kill reporting, response routing by traffic class, busy
+     - frame size and save area page per context, dead state, header kill and kill reporting, response routing
+       by traffic class, busy
    * - ysr_dma_program
      - block fetch, prefetch, head buffer, end of program, wake and CommandPtr readback of the 24 programs
    * - ysr_dma_frame
@@ -30,13 +32,16 @@ Structure
      - per-context record queues of the frame, image and filtered paths, response counts, completion arbiter
    * - ysr_dma_intake
      - intake states, stream hold limit, cut and abort of one write stream, around its burst packer, used by
-       the frame, image and filtered paths
+       the frame, image, filtered and save paths
+   * - ysr_dma_save
+     - save intake, per-burst hold count and credit pacing, save_issued, save_cut and save_done
    * - ysr_dma_burst
      - packs a beat stream into 256-byte write bursts on one or two page runs
    * - ysr_dma_status
      - per-context status word queues, narrow status writes, interrupt causes after the write response
    * - ysr_dma_tile
-     - frame table lookup, per-context issue slots, read data by ID, flushed completions, gap tracking
+     - frame table lookup, restore addresses, per-context issue slots, read data by ID, flushed completions,
+       gap tracking
    * - ysr_dma_axi
      - outstanding limits, W ordering, R and B registers, around one request select per channel
    * - ysr_dma_select
@@ -101,10 +106,39 @@ Ports
      - in
      - logic, ctx_t
      - one-cycle pulse that ends the context's filtered ensemble. No further beat of it may follow.
+   * - save_start_valid, save_start_ctx
+     - in
+     - logic, ctx_t
+     - one-cycle pulse before the first beat of a save
+   * - save_valid, save_ready, save_beat
+     - in, out, in
+     - save_beat_t
+     - save image of a preempted job, whole bursts, last on the final beat
+   * - save_abort_valid, save_abort_ctx
+     - in
+     - logic, ctx_t
+     - one-cycle pulse that ends the context's save. No further beat of it may follow.
+   * - save_issued_valid, save_issued_ctx
+     - out
+     - logic, ctx_t
+     - one-cycle pulse when the last burst of a save has been accepted on AW
+   * - save_cut_valid, save_cut_ctx
+     - out
+     - logic, ctx_t
+     - one-cycle pulse when a save is cut by the hold limit
+   * - save_done_valid, save_done_ctx
+     - out
+     - logic, ctx_t
+     - one-cycle pulse when every write of an issued save has been answered with OKAY
+   * - header_kill_valid, header_kill_ctx
+     - in
+     - logic, ctx_t
+     - one-cycle pulse that kills the context with EvtSaveHeader
    * - tile_req_valid, tile_req_ready, tile_req
      - in, out, in
      - tile_req_t
-     - one 256-byte read at frame_table[ctx][ring_index] + 256 * tile
+     - one 256-byte read at frame_table[ctx][ring_index] + 256 * tile, or with restore set at
+       SAVE_BASE + 256 (tile x max_frames + row)
    * - tile_rsp_valid, tile_rsp
      - out
      - tile_rsp_t
@@ -133,6 +167,10 @@ Ports
      - in
      - [31:0] per context
      - address window
+   * - save_base
+     - in
+     - [31:0] per context
+     - SAVE_BASE, registered at the port
    * - read_limit, write_limit
      - in
      - [4:0] per context
@@ -297,6 +335,27 @@ fill offset and the flag.
 Status words of the filtered path have the filtered kind, so their write response raises filter-done instead
 of image-done.
 
+Save path
+---------
+
+ysr_dma_save runs the save stream through its own ysr_dma_intake, built with HasAbort and BurstHold set. A
+save has no program and no record queue. Its first beat is written at the context's save area page, which
+ysr_dma registers from save_base, as soon as the packer has drained the previous save, and a beat of a dead
+context is taken and discarded. The packer counts the bursts up to save_last and reports them at the close.
+
+One open save is tracked from save_start_valid: its context, its burst count once closed, and the number of
+its bursts accepted on AW, taken from ysr_dma_axi. save_issued pulses when the closed count has been
+accepted. A cut, an abort of the open context or a kill ends the open save without a pulse. Per context,
+AW acceptances and write responses of the save class are counted, and an error response is remembered until
+the next start. A context whose save was issued pulses save_done once its count is back to zero with no
+error, and one context is chosen per cycle if two are ready. The three pulses leave from registers and are
+masked by the dead state of their context, so a kill in the cycle of a cut, an issue or a last response
+wins.
+
+save_abort in the write state or in the drain turns the packer's queued bursts and its partial burst into
+discards, as a cut does, and the intake then drains them on the context's account. Bursts already in the
+window stage or on AW complete. An abort after save_issued finds no open save and is ignored.
+
 Stream hold limit
 -----------------
 
@@ -316,6 +375,16 @@ issued before the cut still write their data, which the next frame overwrites.
 
 A cut image is flagged as aborted in its record, so it writes no status and its buffer stays current. It
 is counted as a dropped image.
+
+The save intake (BurstHold) keeps a count per queued burst instead of one per object. A burst's count starts
+when its last beat enters the packer's request queue, rises in every cycle in which the head request is not
+a discard and its context is at its write limit, and ends when the burst leaves the queue, where the second
+count becomes the head's. The head's count is the larger, so only it is compared with StreamHoldMax. The
+intake stops taking beats in the cycle after the head request was found waiting at the limit (credit
+pacing), which keeps a second burst from starting its count behind the first. This pause is registered,
+because save_ready must come from registers, so one more beat can be taken. When the head's count reaches
+256 the save is cut in the next cycle. The intake refuses the beat of that cycle, turns the queued bursts
+into discards, takes the rest of the save at full rate in the discard state and pulses save_cut.
 
 Status writes and interrupts
 ----------------------------
@@ -340,10 +409,19 @@ offered to the read arbiter in the third from an issue slot of its context. Each
 is offered as its own read source, so a context at its read limit holds only its own slot. The request port
 takes a request of a live context only while that context has neither a slot nor a lookup in use, so the
 lookup stage never waits. A request of a dead context is taken whenever the lookup stage frees and is
-flushed from there. An issued read pushes its tag and row into a 16-entry queue of its context. Read data of the tile class is matched to the head of its context's queue, with a beat counter per
-context, and a last beat pops the queue. Because responses of one ID return in order and each context has
+flushed from there.
+
+An issued read pushes its tag and row into a 16-entry queue of its context. Read data of the tile class is
+matched to the head of its context's queue, with a beat counter per context, and a last beat pops the queue. Because responses of one ID return in order and each context has
 its own queue, interleaved read data of different contexts needs no reordering. The response register adds
 one cycle, so a beat reaches tile_rsp two cycles after it arrives on the bus.
+
+A request with restore set skips the frame table. The first cycle registers the context's save area page,
+and the second adds (tile << log2 max_frames) | row to it, so the offset needs no multiplier. A restore
+read leaves the gap tracking alone. The issue slot offers it with the restore class, and its tag entry keeps
+the class, so that an assertion checks read data against the class of the head read. The SVD engine never
+has tile and restore reads of one context outstanding together, because their responses could pass each
+other.
 
 On a kill the context's queue is emptied at one flushed response per cycle, then its slot and its request in
 the lookup stage. While a flush is waiting the read data channel is held (rready low), so
@@ -353,26 +431,29 @@ Bus interface
 -------------
 
 The read sources are one descriptor slot and one tile slot per context. The write sources are one status queue
-per context, the frame packer, the image packer and the filtered packer. Each presents one request with its
-context. A request is eligible when its context is below its outstanding limit, is dead, or the request is a
-discard. One ysr_dma_select per channel holds an eight-way round-robin arbiter that picks a context, and the
-source of every context is chosen beside it, so the grant only selects one choice. On the read side the
-lowest eligible source of a context wins. On the write side each context remembers the source it last sent,
-and the first eligible source after it wins, so the status words and the three streams of one
+per context, the frame packer, the image packer, the filtered packer and the save packer. Each presents one
+request with its context. A request is eligible when its context is below its outstanding limit, is dead, or
+the request is a discard. One ysr_dma_select per channel holds an eight-way round-robin arbiter that picks a
+context, and the source of every context is chosen beside it, so the grant only selects one choice. On the
+read side the lowest eligible source of a context wins. On the write side each context remembers the source it
+last sent, and the first eligible source after it wins, so the status words and the four streams of one
 context take turns by request, and a filtered stream that offers a burst in every cycle leaves every other
 burst to the frame stream. The winner goes through the window stage and is then issued, or dropped if it
 violates the window, is a discard or its context is dead. A dropped write still takes its place in the W order
 queue, which then drains the source's beats without sending them. Outstanding counts rise at the grant and
 fall at the drop or the response, discards excepted, so the limit is exact and covers the requests inside the
-window stage. The window stage registers the request and its context's window, then forms the end address
-and compares both ends in its second cycle. AR, AW and W leave from registers, and R and B are registered on
+window stage. The window stage registers the request and its context's window, then forms the end address and
+compares both ends in its second cycle. AR, AW and W leave from registers, and R and B are registered on
 entry.
 
 Kill and dead state
 -------------------
 
-The top collects kill requests from the window checks, error responses and program checks. The first one of
-a live context sets its dead state in the next cycle and queues one kill report. The same cycle's rising
+The top collects kill requests from the window checks, error responses, program checks and the header kill
+of the SVD engine, which is registered at the port. The window and error codes follow the traffic class
+(EvtSaveWindow and EvtSaveWrite for the save class, EvtRestoreWindow and EvtRestoreRead for the restore
+class), and a header kill carries EvtSaveHeader with the lowest priority. The first one of a live context
+sets its dead state in the next cycle and queues one kill report. The same cycle's rising
 edge of dead is the kill pulse that every unit uses to drop its records, flush its queues and switch its
 intake to discard. Dead also follows the registers' dead bit, so a kill raised elsewhere in the block stops
 this engine the same way. Run set clears the engine's own kill once the registers' dead bit is clear.
@@ -406,12 +487,14 @@ queued behind a cut, fetch and lookup stages that never wait for a live context,
 per cycle, every filtered block inside its buffer, a buffer retired only while it is current and a job end
 only for a used buffer, a job end that survives an abort of the next job, one decision per object in the
 shared intake, hold charges only while a burst waits, a cutoff record inside its buffer and never without
-its velocity image, one filtered record per cycle, and the block's handshakes low in reset.
+its velocity image, one filtered record per cycle, save beats only after a start, no more save bursts on AW
+than the save holds, read data of the class of its head read, and the block's handshakes low in reset.
 
 The formal proofs of the unit (formal/dma*.sby) check the window, the 4 KB rule and the outstanding limits on
-every AXI request at the ports, the filtered class included. A cover statement shows that a filtered burst
-reaches AW within the depth of the bounded proof. The image hold proof admits images that end with a
-cutoff record, and its cover run reaches a record beat written and one skipped.
+every AXI request at the ports, the filtered, save and restore classes included. Cover statements show that
+a filtered burst, a save burst and a restore read reach the bus within the depth of the bounded proof. The
+image hold proof admits images that end with a cutoff record, and its cover run reaches a record beat
+written and one skipped.
 
 Verification
 ------------
@@ -564,6 +647,35 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
    * - test_write_round_robin
      - frames of a context beside a filtered stream of the same context and then of another one, each
        offering a beat in every cycle, take at most one filtered burst more per frame burst than alone
+   * - test_save_write
+     - a save of 40 beats lands at SAVE_BASE + 64 b in bursts of the save class at a beat per cycle,
+       save_issued follows the last burst's AW and save_done its last write response, each within 4 cycles
+   * - test_save_pacing_slow_responses
+     - a write limit of 2 and write responses of 100 cycles: every burst waits about one response, the save
+       is not cut and is written in full, while the stream is refused for more than two hold limits in
+       all, so a count kept for the whole save would cut it
+   * - test_save_cut_held_response
+     - a write response held for 900 cycles at a write limit of 2: the save is cut 256 to 268 cycles after
+       the last burst issued, no later burst is issued, the rest is taken at a beat per cycle, no
+       save_issued or save_done, and the next save is written in full
+   * - test_save_error_response
+     - an error response to a save write kills with EvtSaveWrite, the rest is taken, no save_done
+   * - test_save_window_violation
+     - a save area that runs past the window kills with EvtSaveWindow at its first burst outside it, and
+       no burst outside the window is issued
+   * - test_save_abort
+     - save_abort while a burst waits for the write limit: the burst is never issued, the issued ones are
+       answered, no pulse, and the next save is written in full
+   * - test_save_kill_beside_frames
+     - a header kill in the middle of a save reports EvtSaveHeader once, and a second one of the dead context
+       none. The rest of the save is taken, no save burst is issued after the kill, and the frames and image
+       of another context follow the model.
+   * - test_restore_reads
+     - restore requests read SAVE_BASE + 256 (tile x max_frames + row) with the restore class and answer
+       four beats with their tag and row
+   * - test_restore_error_and_window
+     - a read error on a restore kills with EvtRestoreRead and flushes the later reads, and a restore
+       request past the window kills with EvtRestoreWindow, is not issued and completes flushed
 
 A status word cannot leave the window once its descriptor was fetched, so the status class has no window
 test. DECERR takes the same path as SLVERR (bit 1 of the response) and is not injected separately.

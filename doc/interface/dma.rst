@@ -5,8 +5,9 @@ Every context owns three descriptor programs in host memory. The ring program re
 frames in buffer-fill mode, the image program receives one power Doppler image per buffer, and the filtered
 program receives the filtered ensembles of the chapter Filtered ensemble and velocity. The engine
 fetches the programs, writes frames, images and status words, reads frames back as tiles for the SVD engine,
-and checks every bus request against the context's address window. The descriptor model follows the
-"1394 OpenHCI DMA Overview", sections Packet Descriptors and Common Context Registers. Its bus packet formats
+writes and reads the save area of a preempted Jacobi job (chapter Jacobi save and restore), and checks every
+bus request against the context's address window. The descriptor model follows the "1394 OpenHCI DMA
+Overview", sections Packet Descriptors and Common Context Registers. Its bus packet formats
 and status codes are not used.
 
 Descriptors
@@ -179,10 +180,22 @@ A frame or image of one context therefore delays the frames or images of other c
 current buffer and has record room waits only for the bus. A context whose descriptor reads or write
 responses are slower than the limit loses its own frames and images and no other context's.
 
+A save holds the save stream under a rule of its own, counted per burst, which is given in the chapter Jacobi
+save and restore, section Save pacing.
+
 The tile request port takes a tile request of a live context only while no earlier tile request of the same
 context waits to be issued. A tile request therefore waits at the port only behind its own context's read
 limit, and tile requests of other contexts are not delayed by it inside the engine. Descriptor fetches and
 status words likewise wait for their own context's limits only.
+
+Save area
+---------
+
+A save of a preempted job is written to the context's save area without a descriptor program and without a
+status word. Beat b of the save image lands at SAVE_BASE + 64 b, in 256-byte bursts of the save class. A
+restore reads the area through the tile request port, where a request with restore set reads 256 bytes at
+SAVE_BASE + 256 (tile x max_frames + row) with the restore class and is answered like a tile read, flushed
+responses on a kill included. Both classes are checked against the window like every other request.
 
 Ordering
 --------
@@ -214,16 +227,16 @@ Bus use
 The AXI ID is {ctx[2:0], class[2:0]} with the classes 0 descriptor, 1 status, 2 frame, 3 tile, 4 image,
 5 filtered, 6 save and 7 restore.
 Read responses of one ID return in order and responses of different IDs may interleave at any beat. Frames,
-images, filtered blocks and tiles move in 256-byte bursts of four 512-bit beats, descriptor blocks in bursts
-of up to three beats, and status words as single 4-byte writes (AWSIZE 2). No burst crosses a 4 KB line.
-Bursts are INCR, AxCACHE is 0011 and AxPROT is 000.
+images, filtered blocks, saves, tiles and restore reads move in 256-byte bursts of four 512-bit beats,
+descriptor blocks in bursts of up to three beats, and status words as single 4-byte writes (AWSIZE 2). No
+burst crosses a 4 KB line. Bursts are INCR, AxCACHE is 0011 and AxPROT is 000.
 
 BUS_LIMITS.READS and BUS_LIMITS.WRITES bound the requests of a context that have been issued and not answered.
 A limit of 0 acts as 1, and a read limit above 16 acts as 16. Read requests and write requests are each
 arbitrated round robin between contexts, so a context at its limit or with a slow stream never holds the bus
-for another. The write requests of one context (status words and bursts of the frame, image and filtered
-streams) also take turns, one request each, so a stream that offers a burst in every cycle delays a burst of
-another stream by at most one of its own.
+for another. The write requests of one context (status words and bursts of the frame, image, filtered and
+save streams) also take turns, one request each, so a stream that offers a burst in every cycle delays a
+burst of another stream by at most one of its own.
 
 Every request is compared with the context's window before it is issued. It must satisfy
 WINDOW_BASE <= address and address + bytes <= WINDOW_LIMIT, where bytes is the whole burst. Descriptor reads
@@ -254,12 +267,14 @@ Errors and kill
      - error response to a status write
    * - 0x05
      - EvtWindow
-     - a request outside the window, on any traffic class. The request is not issued.
+     - a request outside the window, on any traffic class but save and restore. The request is not issued.
    * - 0x06
      - EvtProgram
      - a malformed descriptor or branch, or a ring buffer that does not hold whole frames
 
-The first of these events kills the context. Dead is set with the event code, and the kill is reported once
+The codes 0x07 to 0x0B of the save and restore classes and of a save header mismatch are listed in the
+chapter Jacobi save and restore, section Event codes, and kill the context in the same way. The first of
+these events kills the context. Dead is set with the event code, and the kill is reported once
 to the register block and to the SVD scheduler. Later events of a dead context are not reported. From then
 on the engine issues no request for the context, absorbs the responses still due, and finishes its pending
 work locally. A request of the context already presented on the address channel of either direction when it
@@ -271,9 +286,10 @@ No request of a dead context is presented later. Pending work ends as follows:
   also ends this way. For one context these responses are all out within 20 cycles of the kill output, and
   each further context killed at the same time adds up to 18 cycles. A tile request of a dead context
   accepted later completes the same way, 3 cycles after it is accepted when no earlier flush is waiting.
-* Frames, images and filtered blocks of the context are accepted at one beat per cycle, with one idle cycle
-  at the start of each frame, image or block, and discarded. A frame in progress is cut off, and every frame
-  of the context that was numbered but not yet announced by a frame event is returned in a ring release.
+* Frames, images, filtered blocks and save beats of the context are accepted at one beat per cycle, with one
+  idle cycle at the start of each frame, image, block or save, and discarded. A frame in progress is cut
+  off, and every frame of the context that was numbered but not yet announced by a frame event is returned
+  in a ring release.
 * Status words, frame events and interrupt causes that were still waiting are dropped.
 
 Busy falls once the context holds no work and no outstanding bus transaction. Dead is cleared by software.
@@ -319,9 +335,11 @@ Where requests meet
        the bus
    * - kill with tile reads outstanding
      - all complete as flushed within the bound above. Their bus data, when it arrives, is discarded.
-   * - error response and window violation of one context in the same cycle
-     - one kill is reported. Its code is the first present in the order read window, write window, read
-       error response, write error response, program error.
+   * - error response, window violation, program error and save header mismatch of one context in the same
+       cycle
+     - one kill is reported. Its code is the first present in the order read window (EvtWindow or
+       EvtRestoreWindow), write window (EvtWindow or EvtSaveWindow), read error response, write error
+       response, program error, save header mismatch (EvtSaveHeader).
    * - program error in the next ring descriptor while the last frame of the previous buffer waits for its
        write responses
      - the frame is counted if its last write response arrived before the kill, and otherwise it is returned

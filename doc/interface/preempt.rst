@@ -109,8 +109,9 @@ Save pacing
 The save's bursts share the context's write limit with its frames and status words. A burst of the save is
 counted against the stream hold limit (DMA engine chapter, section Stream hold limit) from the cycle its four
 beats are at the intake until it is issued, and only cycles in which it waits for the context's
-BUS_LIMITS.WRITES limit count. Each burst has its own count. When one burst has waited 256 such cycles the
-save is cut: its remaining bursts are never issued, the rest of its beats are taken and discarded, SAVES_CUT
+BUS_LIMITS.WRITES limit count. Each burst has its own count. While a burst waits for the write limit, the
+DMA engine takes at most one more beat of the save, so the next burst is completed, and starts its count,
+only once the waiting burst has been issued. When one burst has waited 256 such cycles the save is cut: its remaining bursts are never issued, the rest of its beats are taken and discarded, SAVES_CUT
 counts, the preemption is cancelled, and the job continues in place with its next sweep. The store is intact,
 because the save only reads it. A job whose save was cut is not preempted again.
 
