@@ -168,13 +168,15 @@ Weaknesses found by reasoning
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
    * - timing of the DMA engine
-     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` misses the clock by 17 ps on the final RTL (137,401 cells),
-       from the read pointer of the frame packer's request queue into its per-context queued count. The best
-       figure, 4 ps to spare at 136,316 cells, was reached on the RTL with the shared intake and the corrected
-       hold rule, before the registered status beat and the cutoff record. Three later changes to the queued
-       count and the page counters of the burst packer missed by 27 to 58 ps, each on another path, and were
-       not kept (timing chapter, section Changes for timing). The layout of the final RTL (``make -f
-       tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``) meets setup at WC with 113.5 ps to spare.
+     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` misses the clock by 1 ps on the RTL with the save stream and
+       restore reads (151,149 cells), from the dead state of context 7 to frame_ready. Before the save stream
+       it missed by 17 ps (137,401 cells), from the read pointer of the frame packer's request queue into its
+       per-context queued count. The best figure, 4 ps to spare at 136,316 cells, was reached on the RTL with
+       the shared intake and the corrected hold rule, before the registered status beat and the cutoff record.
+       Three later changes to the queued count and the page counters of the burst packer missed by 27 to 58 ps,
+       each on another path, and were not kept (timing chapter, section Changes for timing). The layout of the
+       RTL before the save stream (``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``) meets setup at WC
+       with 113.5 ps to spare.
    * - synthesis of ysr_svd alone
      - ``make synth TOP=ysr_svd LIST=rtl/svd.f`` misses the clock by 217 ps, from the port ``svd_cfg`` into a
        context's first frame in the scheduler, behind the 500 ps input delay that ``syn/ysr_svd.sdc`` gives every
@@ -334,6 +336,13 @@ Weaknesses found by reasoning
        reads worse than it is at WC. A flop whose leaf is early or late against the rest of the tree moves the
        hold checks of every port by that skew, which the 50 ps minimum delay is meant to cover. The units
        laid out with this constraint meet hold at both corners.
+   * - kills of the save and restore classes that meet in one cycle
+     - The code order of kills of one context in the same cycle, which places the save and restore window
+       and error codes with the other window and error codes and the save header mismatch last, is set by the
+       priority in ysr_dma and ysr_dma_axi. No unit test brings two such causes into one cycle.
+   * - DMA save ports at the top level
+     - ysr_dma has the save stream, its pulses, the header kill and save_base, but ysr_top does not connect
+       them yet, so the top-level build leaves them unconnected and no top-level test saves or restores.
    * - top-level cover points
      - ``dv/coverage_exclusions.txt`` lists no cover point bin as a known gap. The bins that no test of
        ``make test`` hit, a stalled packet in contexts 1 to 7, an all-zero image and the Doppler and floor
@@ -345,14 +354,17 @@ Weaknesses found by reasoning
 Planted faults
 --------------
 
-The 38 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, later draws over the filtered
+The 39 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, later draws over the filtered
 stream, the reconstruction, the velocity unit and the cutoff unit, and replacements for rows whose lines were
 removed) are all of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``. Rows 42 to 44 are drawn over
 the cutoff unit, whose unit suite ``svd_cutoff`` passes. Rows 42 and 44 are killed by it on the present unit. Row
 43 changes a comparison that picks the larger of two codes, and it is proved equivalent by
 ``scripts/eqy_mutant.py 43`` (2,013 s). Rows 33 and 35 left the table when their lines moved out of the frame and
 image intakes into the shared intake, and rows 45 and 46 were drawn over the shared intake in their place. Rows 9,
-15 and 25 are proved equivalent and rows 21 and 30 are waived with their reasons. Since the reconstruction path
+15 and 25 are proved equivalent and rows 21 and 30 are waived with their reasons. Row 47 counts the hold of the
+save stream over the whole save instead of per burst, the fault that the save pacing rule removes, and
+test_save_pacing_slow_responses of ``dma`` kills it (run on a copy of rtl/ with that row applied, not yet in a
+``make mutants`` run). Since the reconstruction path
 was added, the start that row 30 moves clears the reconstruction and image units as well as the power unit. Its
 reasoning was checked again against that path by reading the RTL, and the SVD testbench now checks in every test
 that the three units are idle at each Gram start. No proof covers the row, because the equivalence rests on the

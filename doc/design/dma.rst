@@ -648,7 +648,7 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
      - frames of a context beside a filtered stream of the same context and then of another one, each
        offering a beat in every cycle, take at most one filtered burst more per frame burst than alone
    * - test_save_write
-     - a save of 40 beats lands at SAVE_BASE + 64 b in bursts of the save class at a beat per cycle,
+     - the 36 beats of a save at N = 12 land at SAVE_BASE + 64 b in bursts of the save class at a beat per cycle,
        save_issued follows the last burst's AW and save_done its last write response, each within 4 cycles
    * - test_save_pacing_slow_responses
      - a write limit of 2 and write responses of 100 cycles: every burst waits about one response, the save

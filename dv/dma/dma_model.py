@@ -257,10 +257,6 @@ SAVE_CLASS = 6
 RESTORE_CLASS = 7
 SAVE_EVENTS = dict(save_write=0x07, restore_read=0x08, save_window=0x09, restore_window=0x0A, save_header=0x0B)
 HOLD_LIMIT = 256
-SAVE_WRITES_MIN = 2
-
-# one kill is reported per context and cycle; the first cause present in this order gives its code
-KILL_ORDER = ("read_window", "write_window", "read_error", "write_error", "program", "save_header")
 
 
 def save_bytes(frames):
@@ -288,11 +284,3 @@ def save_cut_burst(waits):
             return index
     return None
 
-
-def kill_code(causes):
-    """Event code of the one kill reported for a context whose causes meet in one cycle. causes maps a name of
-    KILL_ORDER to the code that cause carries."""
-    for name in KILL_ORDER:
-        if name in causes:
-            return causes[name]
-    return None

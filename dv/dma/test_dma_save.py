@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from cycle_watchdog import watched
 from dma_env import FRAME, IMAGE, STATUS, TILE, Environment, beats_to_bytes
 from dma_model import (HOLD_LIMIT, RESTORE_CLASS, SAVE_CLASS, SAVE_EVENTS, ImageModel, Program, RingModel,
-                       restore_address, save_bursts, save_cut_burst)
+                       restore_address, save_bursts, save_bytes, save_cut_burst)
 from test_dma import COLS, FRAME_BEATS, FRAME_BYTES, ROWS, TILES, layout
 
 MAX_FRAMES = 256
@@ -135,7 +135,8 @@ async def test_save_write(dut):
     env, saves = await setup(dut, 101, latency=(20, 40))
     ctx = 3
     await configure_save(env, ctx, write_limit=16)
-    beats = env.random_beats(40)
+    # the save image of an ensemble of 12 frames
+    beats = env.random_beats(save_bytes(12) // 64)
     await save_start(env, ctx)
     taken = await send_save(env, ctx, beats)
     await env.settle(ctx, limit=2000)
