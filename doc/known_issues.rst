@@ -342,7 +342,8 @@ Weaknesses found by reasoning
        priority in ysr_dma and ysr_dma_axi. No unit test brings two such causes into one cycle.
    * - DMA save ports at the top level
      - ysr_dma has the save stream, its pulses, the header kill and save_base, but ysr_top does not connect
-       them yet, so the top-level build leaves them unconnected and no top-level test saves or restores.
+       them yet. The top-level build leaves them unconnected, ``make lint`` reports them as missing pins of
+       the DMA instance, and no top-level test saves or restores.
    * - top-level cover points
      - ``dv/coverage_exclusions.txt`` lists no cover point bin as a known gap. The bins that no test of
        ``make test`` hit, a stalled packet in contexts 1 to 7, an all-zero image and the Doppler and floor

@@ -187,7 +187,7 @@ module ysr_dma_intake
     end
   end
 
-  // a cut comes only in a cycle that the packer refuses, so the ready and valid need no cut term
+  // an object's cut comes only in a cycle that the packer refuses, and a burst's cut stalls the intake
   assign burst_beat_valid = stream_valid && (intake == IntakeWrite) && !current_dead && !abort_hit &&
       !beat_skip && !stall;
   // a skipped last beat closes the packer through its flush, which finds no partial burst
