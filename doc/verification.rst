@@ -1279,16 +1279,18 @@ reported as a known failure, and must keep failing by a counterexample. No proof
      - at the AXI port of the whole DMA engine: every read and write address and burst lies inside the
        window of the context named in its ID, no burst crosses 4 KB, and no context has more reads or writes
        open than its limits. The head buffers that the descriptor programs hand to the frame and image paths
-       are cut to free values, which only adds behaviour and lets frames and images reach the bus early.
+       are cut to free values, which only adds behaviour and lets frames and images reach the bus early. The
+       save stream, restore requests, save_base and the header kill are free inputs of the model.
      - bounded, depth 14 (abc bmc3)
      - pass
-     - 203.5 s
+     - 291.6 s
    * - dma_cover
-     - the model of the dma proof reaches, within its depth, a read accepted at the port (step 6), a write
-       burst of more than one beat accepted (step 9) and the write response of a frame burst (step 9).
+     - the model of the dma proof reaches, within its depth, a read accepted at the port (step 6), a restore
+       read accepted (step 6), a filtered and a save burst accepted (step 7), a write burst of more than one
+       beat accepted (step 8) and the write response of a frame burst (step 10).
      - cover, depth 14
      - pass
-     - 46.6 s
+     - 92.6 s
    * - dma_axi
      - at the AXI port of the bus unit, with every request source free: every read and write address and
        burst lies inside the window of the context named in its ID. With dma_filtered_place, which shows that
@@ -1384,7 +1386,10 @@ a time rather than the target's three) on the build machine, shared with other j
 wall-clock time, set by the DMA proof. The times of dma_filtered_place, dma_filtered_hold, dma_image_hold and
 dma_filtered_abort are from a later run of the six DMA proofs (``formal/run.py --jobs 1``) after the
 abandoned drain of the filtered and image units was added, in which dma_frame_hold and dma_axi passed as
-well. dma, dma_cover and the four DMA cover runs passed again after that change.
+well. dma, dma_cover and the four DMA cover runs passed again after that change. The times of dma and
+dma_cover are from a run of the two (``formal/run.py --jobs 2``) after the save stream and restore reads were
+added to the DMA engine. dma_tile, dma_axi, dma_axi_cover, dma_window and the eight proofs and cover runs of
+the frame, image and filtered units passed on the same RTL.
 
 The rules of each unit are also written as concurrent assertions at the end of its module, so that the tests
 check them in simulation: grant_becomes_issue, issue_from_grant, empty_issue_only_dead and the slot and ring
