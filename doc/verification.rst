@@ -1427,13 +1427,15 @@ block reaches it only after 256 cycles. After aborted blocks and images were mad
 context's account, the suite dma passed with 86 test runs (43 tests over two seeds), among them
 test_filtered_abort_beside_fast, test_filtered_abort_in_drain and test_image_abort_beside_fast. On the RTL
 before that change the two filtered tests failed on a block's data and stream_hold_bound stopped the image
-test.
+test. With the save stream and restore reads added, the suite dma passed with 120 test runs (60 tests over two
+seeds), and the planted fault of row 47 of ``dv/mutants.tsv``, a save hold counted over the whole save, made
+test_save_pacing_slow_responses fail by cutting the save.
 
 The harnesses assume the following interface rules. A slot or a ring frame is returned only by the unit that
 holds it, and a context's run is set only when it is inactive. FIRE_TIMEOUT is held at one value from 1 to 6
 in the ingress proof. The SVD scheduler sees an ensemble size from 1 to 4, a hop from 1 to the ensemble size,
 a ring of at least N + H frames, settings that do not change while the context is active, and a kill that sets
-dead until run is set again. The DMA proof holds the window and limit registers constant, drives dead as the
+dead until run is set again. The DMA proof holds the window, limit and save area registers constant, drives dead as the
 register block does, and has a memory that answers only open transactions and holds a response until it is
 taken. The data of a waiting read response, frame beat or image beat is left free, which only widens the
 proof. The bus proof holds the window registers constant and leaves every request source free. The filtered
