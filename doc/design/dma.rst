@@ -475,6 +475,10 @@ Latencies
      - 4
    * - frame or image first beat to first beat accepted
      - 2
+   * - last save burst accepted on AW to save_issued_valid
+     - 2
+   * - last save write response on the bus to save_done_valid
+     - 3
 
 Assertions
 ----------
