@@ -653,7 +653,7 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
        offering a beat in every cycle, take at most one filtered burst more per frame burst than alone
    * - test_save_write
      - the 36 beats of a save at N = 12 land at SAVE_BASE + 64 b in bursts of the save class at a beat per cycle,
-       save_issued follows the last burst's AW and save_done its last write response, each within 4 cycles
+       save_issued follows the last burst's AW by 2 cycles and save_done its last write response by 3
    * - test_save_pacing_slow_responses
      - a write limit of 2 and write responses of 100 cycles: every burst waits about one response, the save
        is not cut and is written in full, while the stream is refused for more than two hold limits in

@@ -151,9 +151,9 @@ async def test_save_write(dut):
     assert [c for _, c in saves.pulses["done"]] == [ctx], saves.pulses
     assert saves.pulses["cut"] == [] and env.kills == []
     issued, done = saves.pulses["issued"][0][0], saves.pulses["done"][0][0]
-    assert writes[-1].cycle < issued <= writes[-1].cycle + 4, (writes[-1].cycle, issued)
+    assert issued - writes[-1].cycle == 2, (writes[-1].cycle, issued)
     last_response = max(save_responses(env, ctx))
-    assert last_response < done <= last_response + 4, (last_response, done)
+    assert done - last_response == 3, (last_response, done)
     assert issued < done
     env.check_clean()
 
