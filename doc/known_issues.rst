@@ -339,7 +339,8 @@ Weaknesses found by reasoning
    * - kills of the save and restore classes that meet in one cycle
      - The code order of kills of one context in the same cycle, which places the save and restore window
        and error codes with the other window and error codes and the save header mismatch last, is set by the
-       priority in ysr_dma and ysr_dma_axi. No unit test brings two such causes into one cycle.
+       priority in ysr_dma and ysr_dma_axi. Only a save burst outside the window that meets a header kill is
+       tested (test_save_window_meets_header_kill of ``dma``). No test brings the other pairs into one cycle.
    * - DMA save ports at the top level
      - ysr_dma has the save stream, its pulses, the header kill and save_base, but ysr_top does not connect
        them yet. The top-level build leaves them unconnected, ``make lint`` reports them as missing pins of

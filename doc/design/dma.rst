@@ -674,6 +674,9 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
      - a header kill in the middle of a save reports EvtSaveHeader once, and a second one of the dead context
        none. The rest of the save is taken, no save burst is issued after the kill, and the frames and image
        of another context follow the model.
+   * - test_save_window_meets_header_kill
+     - a save burst outside the window and a header kill of its context in one cycle report one kill with
+       EvtSaveWindow
    * - test_restore_reads
      - restore requests read SAVE_BASE + 256 (tile x max_frames + row) with the restore class and answer
        four beats with their tag and row

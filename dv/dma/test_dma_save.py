@@ -446,3 +446,42 @@ async def test_restore_error_and_window(dut):
     flushed = [r for r in env.tile_responses if r["tag"] == 12]
     assert len(flushed) == 1 and flushed[0]["flushed"] and flushed[0]["beat"] == 3, flushed
     env.check_clean()
+
+
+@cocotb.test()
+@watched(300)
+async def test_save_window_meets_header_kill(dut):
+    """A save burst outside the window and a header kill of the same context in one cycle report one kill,
+    with the window code, which comes first in the order of the interface chapter."""
+    env, _ = await setup(dut, 110)
+    ctx = 4
+    limit = layout(ctx)["limit"]
+    await configure_save(env, ctx, base=limit - 256)
+    select = dut.u_dma.u_axi.u_write_select
+    window = select.u_window
+    beats = env.random_beats(8)
+    await save_start(env, ctx)
+    sender = cocotb.start_soon(send_save(env, ctx, beats))
+    takes = 0
+    met = False
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+        # the second save burst enters the window stage now, and both kills reach the engine in the cycle
+        # after next
+        if int(select.take.value) and int(select.take_ctx.value) == ctx:
+            takes += 1
+            if takes == 2:
+                dut.header_kill_valid.value = 1
+                dut.header_kill_ctx.value = ctx
+                await RisingEdge(dut.clk)
+                dut.header_kill_valid.value = 0
+                await RisingEdge(dut.clk)
+                met = bool(int(window.out_valid.value) and int(window.out_violation.value))
+                break
+    assert met, "the window violation did not meet the header kill"
+    await sender
+    await wait_for(env, lambda: env.kills, 50, "the kill")
+    mark_dead(env, ctx)
+    await env.settle(ctx, limit=1000)
+    assert [(c, e) for _, c, e in env.kills] == [(ctx, SAVE_EVENTS["save_window"])], env.kills
+    env.check_clean()
