@@ -322,13 +322,30 @@ module ysr_top
   logic [Contexts-1:0] svd_cycle_served;
   logic [Contexts-1:0] svd_job_completed;
 
-  // preemption settings and status; the SVD engine and the DMA engine do not take them yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  // preemption
   logic preempt_enable;
   logic [23:0] preempt_slack;
   logic [Contexts-1:0] preemptible;
   logic [31:0] save_base[Contexts];
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Contexts-1:0] suspended;
+  logic [Contexts-1:0] job_suspended;
+  logic [Contexts-1:0] job_resumed;
+  logic [Contexts-1:0] save_cut_count;
+  logic save_start_valid;
+  ctx_t save_start_ctx;
+  logic save_valid;
+  logic save_ready;
+  save_beat_t save_beat;
+  logic save_abort_valid;
+  ctx_t save_abort_ctx;
+  logic save_issued_valid;
+  ctx_t save_issued_ctx;
+  logic save_cut_valid;
+  ctx_t save_cut_ctx;
+  logic save_done_valid;
+  ctx_t save_done_ctx;
+  logic header_kill_valid;
+  ctx_t header_kill_ctx;
 
   // per-context views
   for (genvar c = 0; c < Contexts; c++) begin : g_context
@@ -407,10 +424,10 @@ module ysr_top
       .preempt_slack      (preempt_slack),
       .preemptible        (preemptible),
       .save_base          (save_base),
-      .suspended          ('0),
-      .job_suspended      ('0),
-      .job_resumed        ('0),
-      .save_cut_count     ('0),
+      .suspended          (suspended),
+      .job_suspended      (job_suspended),
+      .job_resumed        (job_resumed),
+      .save_cut_count     (save_cut_count),
       .count_inc          (count_inc),
       .counter_clear_pulse(counter_clear),
       .served_valid       (served_valid),
@@ -603,6 +620,22 @@ module ysr_top
       .filt_start_frames (filt_start_frames),
       .filt_abort_valid  (filt_abort_valid),
       .filt_abort_ctx    (filt_abort_ctx),
+      .save_start_valid  (save_start_valid),
+      .save_start_ctx    (save_start_ctx),
+      .save_valid        (save_valid),
+      .save_ready        (save_ready),
+      .save_beat         (save_beat),
+      .save_abort_valid  (save_abort_valid),
+      .save_abort_ctx    (save_abort_ctx),
+      .save_issued_valid (save_issued_valid),
+      .save_issued_ctx   (save_issued_ctx),
+      .save_cut_valid    (save_cut_valid),
+      .save_cut_ctx      (save_cut_ctx),
+      .save_done_valid   (save_done_valid),
+      .save_done_ctx     (save_done_ctx),
+      .header_kill_valid (header_kill_valid),
+      .header_kill_ctx   (header_kill_ctx),
+      .save_base         (save_base),
       .tile_req_valid    (tile_req_valid),
       .tile_req_ready    (tile_req_ready),
       .tile_req          (tile_req),
@@ -667,6 +700,13 @@ module ysr_top
       .kill_valid       (kill_valid),
       .kill_ctx         (kill_ctx),
       .kill_event       (kill_event),
+      .preempt_enable   (preempt_enable),
+      .preempt_slack    (preempt_slack),
+      .preemptible      (preemptible),
+      .suspended        (suspended),
+      .job_suspended    (job_suspended),
+      .job_resumed      (job_resumed),
+      .save_cut_count   (save_cut_count),
       .frame_valid      (frame_event_valid),
       .frame_event      (frame_event),
       .release_valid    (ring_release_valid[2]),
@@ -695,6 +735,21 @@ module ysr_top
       .filt_start_frames(filt_start_frames),
       .filt_abort_valid (filt_abort_valid),
       .filt_abort_ctx   (filt_abort_ctx),
+      .save_start_valid (save_start_valid),
+      .save_start_ctx   (save_start_ctx),
+      .save_valid       (save_valid),
+      .save_ready       (save_ready),
+      .save_beat        (save_beat),
+      .save_abort_valid (save_abort_valid),
+      .save_abort_ctx   (save_abort_ctx),
+      .save_issued_valid(save_issued_valid),
+      .save_issued_ctx  (save_issued_ctx),
+      .save_cut_valid   (save_cut_valid),
+      .save_cut_ctx     (save_cut_ctx),
+      .save_done_valid  (save_done_valid),
+      .save_done_ctx    (save_done_ctx),
+      .header_kill_valid(header_kill_valid),
+      .header_kill_ctx  (header_kill_ctx),
       .result_valid     (result_valid),
       .result_ctx       (result_ctx),
       .result_sweeps    (result_sweeps),
