@@ -1,3 +1,3 @@
-from . import acq, cutoff, ingress, memory, svd
+from . import acq, cutoff, ingress, memory, preempt, svd
 
-__all__ = ["acq", "cutoff", "ingress", "memory", "svd"]
+__all__ = ["acq", "cutoff", "ingress", "memory", "preempt", "svd"]
