@@ -68,6 +68,7 @@ class HostMemory(uvm_component):
         self.most_outstanding = {}
         self.write_responses = []
         self.presented = {"aw": None, "ar": None}
+        self.traffic_classes = dict(TRAFFIC_CLASSES)
 
     def build_phase(self):
         bus = AxiBus.from_prefix(self.dut, "m_axi")
@@ -258,7 +259,7 @@ class HostMemory(uvm_component):
             self.violations.append(f"{kind} from context {request.ctx} with no window: {request}")
         elif not memory.in_window(request.address, request.bytes, *window):
             self.violations.append(f"{kind} outside window {window[0]:#x}..{window[1]:#x}: {request}")
-        if request.traffic_class not in TRAFFIC_CLASSES:
+        if request.traffic_class not in self.traffic_classes:
             self.violations.append(f"unknown traffic class: {request}")
         if int(burst.value) != 1:
             self.violations.append(f"burst type not INCR: {request}")

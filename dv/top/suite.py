@@ -14,6 +14,10 @@ SUITES = [
          test_module="test_targets_faults", parameters={}, ports_only=True, timeout_minutes=60),
     dict(name="top_random_faults", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_random_faults",
          parameters={}, ports_only=True, timeout_minutes=30),
+    dict(name="top_preempt", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_top_preempt",
+         parameters={}, ports_only=True, timeout_minutes=60),
+    dict(name="top_preempt_slow", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
+         test_module="test_top_preempt_slow", parameters={}, ports_only=True, timeout_minutes=60, slow=True),
     dict(name="top_isolation_backlog", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
          test_module="test_isolation_backlog", parameters={}, ports_only=True, timeout_minutes=30, slow=True),
     # EndToEnd on the layout build, with every port written to a record for the replay of the netlist
