@@ -341,6 +341,28 @@ Weaknesses found by reasoning
        ZeroEnsemble of ``top`` and CutoffDopplerFloor of ``top_cutoff``, as read from the cover point files
        of their runs. ``make coverage``, which merges the files of every top-level test and fails on a bin
        that is neither hit nor a known gap, has not been run with these tests.
+   * - top-level tests of Jacobi save and restore
+     - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the RTL of the
+       extension was in the checkout and have not been run against it, so they have no result, their cycle
+       watchdogs are estimates and their cover point bins are not yet in any cover point file. Until they
+       run, ``make coverage`` reads the bins of ``top.preempt`` as missed.
+   * - save image against a bit-exact solver
+     - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
+       rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram
+       matrix within roundoff and not bit for bit. Bit-identity is checked on the job's outputs against the
+       same job run without preemption.
+   * - resumed job and its tag
+     - The rule that a resumed job takes a fresh tag with no returns outstanding has no top-level test. Tags
+       are not seen at the ports, and a faulty reuse shows only when the tag counter (four bits) wraps onto a
+       killed job with tile reads still flushing, which the test cannot place from the ports.
+   * - backlog of a context with a suspended job
+     - That a suspended job keeps its context backlogged changes only the lift of another context's virtual
+       time, which the ports do not show (as for the lift on restart above). ResumeWithoutEnsemble checks
+       the other half of the rule, that the suspended job counts as a ready ensemble for selection.
+   * - wait bound from port events
+     - WaitWithinBound takes the phases of T_wait from the bus (tile reads and image writes), not from the
+       engine, and adds a sweep to T_first and T_last for the conversion and the ranking, so its bound is
+       somewhat looser than the specification's.
 
 Planted faults
 --------------

@@ -45,6 +45,14 @@ specification (section Fixed decisions) bit for bit and is vectorized with numpy
        predicts lo and hi from the eigenvalues and eigenvectors of a scene with the margin of every deciding
        test, with the phase bound of section Phase accuracy of the chapter Adaptive cutoffs
      - decision, code, layout and outcome exact, phases and prediction float64
+   * - ``preempt``
+     - the save area size and block order, the save image (build and parse, header, zero quarters and
+       padding), the exact header words TRACE, SKIP_LEVEL, STOP_LEVEL and STEPS from the Gram matrix and the
+       registers, a float64 check of the saved solver state, the run check of REFUSE_CAUSE.SAVE, the
+       decision at a sweep boundary, selection, backlog and lift with a suspended job, the accounting of a
+       job's charges, the figures of section Timing, T_wait, and the counted waits of a save's bursts under
+       the write limit
+     - layout, header, run check, decision and figures exact, solver state float64
    * - ``ingress``
      - pairing of the packets seen on the RF stream with the grants seen on the fire port (section Channel
        data stream of the specification): packet ends, the grant a packet takes, the cycle in which every
@@ -853,6 +861,114 @@ and in the scan, reset in the pass) are sampled by the top-level tests. The unit
 ``cutoff.unit.enable``, ``cutoff.unit.lo`` (lo at LO, between, LO_MAX passing, LO_MAX with no rank
 passing, fixed), ``cutoff.unit.hi``, ``cutoff.unit.abort`` and the cross of enable and lo to its own files,
 which the coverage report does not merge. The model tests are ``dv/model/test_cutoff.py``.
+
+Jacobi save and restore
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The model module ``preempt`` implements the chapter Jacobi save and restore at the level of the ports and
+registers. The eigensolver's FP32 arithmetic is not modelled bit for bit (``dv/jacobi/jacobi_ref.py`` is a
+float64 model of the ordering, skip and stop rules), so a save image is checked in three ways. Its layout,
+padding, zero quarters and header words CONTEXT, ENSEMBLE, FRAMES, SWEEPS, TRACE, SKIP_LEVEL, STOP_LEVEL and
+STEPS are exact, and SKIPS and EQUAL are bounded by the pairs of the sweeps done. Its A and V blocks must
+satisfy A = V^H G V with V unitary against the converted Gram matrix of the ensemble that the design wrote,
+within 8 x sweeps x N' x 2^-24 (twice that times the norm of G for A), the allowance of the eigensolver unit
+tests. A preempted job must give outputs byte-identical to the same job run without preemption in the same
+test. The model's tests are ``dv/model/test_preempt.py`` (``python -m pytest dv/model/test_preempt.py``).
+
+The top-level tests are in ``dv/top/test_top_preempt.py`` (suite ``top_preempt``) with their helpers in
+``dv/top/preempt.py``, and the full fairness run is in ``dv/top/test_top_preempt_slow.py`` (slow suite
+``top_preempt_slow``). Most tests run a long context 1 (8x8 grid, one angle, N = H = 32, the largest ensemble
+of the simulation build, RING_FRAMES 64, tolerance and threshold 0, so that every job runs to its sweep
+limit, SAVE_BASE 0xE0000 into its window) beside a short context 2 (8x8, N = 8, one sweep, weight 8), whose
+run is set once the long job reads its first tile, so that its ensembles are ready at the long job's sweep
+boundaries. PREEMPT.SLACK is 0 unless stated. Saves and restores are followed on the bus by their classes 6
+and 7, and each save area is copied once all its bursts have been answered. The host memory accepts the two
+classes only in these tests, so every other test still fails on a request of class 6 or 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it checks
+   * - PreemptOnce, PreemptTwice, PreemptEverySweep
+     - the long context with FILTER.ENSEMBLE, FILTER.VELOCITY and every adaptive cutoff test, four sweeps,
+       first alone with the feature's registers untouched, then preempted at sweep 1, at sweeps 1 and 2 (by
+       clearing PREEMPT.ENABLE after the wanted number of saves) or at all three boundaries. Image buffer
+       (power, velocity and record, with its eigenvalues), image status, filtered buffer and status,
+       JACOBI_RESULT, JACOBI_OFFDIAG and CUTOFF_CHOSEN are byte-identical to the run alone. Every save writes
+       the save_chunks(32) = 50 chunks in address order, every restore reads them in order and only after
+       the save's last response, each save image passes the checks above with SWEEPS 1, 2 and 3, the record
+       passes the decision rerun, and JOBS_SUSPENDED and JOBS_RESUMED equal the saves, SAVES_CUT and
+       PREEMPT_STATUS read 0.
+   * - PreemptOffIdentical
+     - the long context (no extension) and the short one (hop 2) run four times after a reset each: with
+       the feature's registers untouched, with ENABLE set and no context preemptible, with the long context
+       preemptible and ENABLE clear, and with both and SLACK at its largest value. Against the first run,
+       the job order (from the image starts), every bus request relative to the first run set (cycle, ID,
+       address, length) and every image are identical, no class 6 or 7 request is seen and the counters read
+       0. The board and the memory draw from generators reseeded at the run set.
+   * - WaitWithinBound
+     - the long context with six sweeps and weight 1 beside the short one (weight 8, hop 8), once with
+       ENABLE clear and once set. For each ensemble of the short context that becomes ready while the long job
+       holds the engine, the wait from its last frame response to its job's first tile read is logged, and
+       with preemption it must be within T_wait. The phases of T_wait come from the run without preemption:
+       one sweep is the solve span over the sweeps, T_first the Gram span plus two sweeps and T_last the
+       power span plus two sweeps (the extra sweep covers the conversion and the ranking), with T_save from
+       the Timing figure at the measured latency.
+   * - SaveAtLongLatency
+     - WRITES and READS 8, every write response and read of the save area 100 cycles late, two sweeps and
+       one preemption. The model confirms that a save counted as one object against the stream hold limit
+       would be cut at the measured latency (its bursts wait 408 cycles in all, 68 at most each). The save is
+       not cut, the job is suspended and resumed once, and the span from the first to the last save burst,
+       and from the first restore read to its last answer, are within the Timing figures.
+   * - SaveCut
+     - WRITES 2 and the save area's write responses 600 cycles late. The one save is cut before its last
+       burst, SAVES_CUT reads 1, JOBS_SUSPENDED and JOBS_RESUMED 0, no restore read follows and no second
+       save starts at the later boundaries, and the job's outputs are byte-identical to its run alone.
+   * - ResumeWithoutEnsemble
+     - the long context writes exactly one ensemble and the short one two. Once the short jobs are done the
+       suspended job must resume with no ready ensemble of its context and write its image.
+   * - SaveRunRefused
+     - run set with PREEMPTIBLE and SAVE_BASE unaligned, the area one chunk past WINDOW_LIMIT, SAVE_BASE below
+       WINDOW_BASE, WRITES 1 and WRITES 0 reads REFUSE_CAUSE exactly bit 9, raises the run refused cause and
+       is followed by no bus request. The area ending at WINDOW_LIMIT with WRITES 2, and an unaligned SAVE_BASE
+       without PREEMPTIBLE, are accepted.
+   * - KillInSave, ClearInSave
+     - an SLVERR on the first save chunk (dead with event 0x07), or a run clear at the first save burst
+   * - KillSuspendedUnanswered, ClearSuspendedUnanswered
+     - the last save chunk answered 3,000 cycles late, with an SLVERR (event 0x07) or a run clear once
+       PREEMPT_STATUS reads 1. After the clear ACTIVE falls only after the last save response.
+   * - KillSuspendedAnswered, ClearSuspendedAnswered
+     - once the save has been answered and PREEMPT_STATUS reads 1, an SLVERR on the long context's ring
+       buffers (event 0x03 at its next frame, four angles so that frames still come) or a run clear
+   * - KillInRestore, ClearInRestore, SaveAreaOverwritten
+     - an SLVERR on the third chunk read by the restore (event 0x08), a run clear at the first restore read,
+       or the SWEEPS word of the save area changed by the host after the save's last response (event 0x0B)
+   * - ResetInSave
+     - reset 20 cycles after the first save burst, PREEMPT_STATUS read in the first cycle after it, every
+       register of the feature at its reset value, then the short context alone, identical to its solo run,
+       and no restore read after the reset
+
+In the abort tests the faulty context must end dead with its event and the dead cause, or stopped, with
+ACTIVE low within 20,000 cycles, the stopped cause raised, no image burst, IMAGES_WRITTEN and JOBS_DONE 0,
+and JOBS_SUSPENDED, JOBS_RESUMED, SAVES_CUT and PREEMPT_STATUS as the state of its job gives them. The short
+context's two images must equal those of its solo run. A save or restore request outside the window cannot be
+produced through the registers, because the run check refuses such a window, so events 0x09 and 0x0A have no
+top-level test and SaveRunRefused tests the refusal instead.
+
+PreemptFairnessShort and PreemptFairnessFull repeat FairnessSvdShort and FairnessSvd with two sweeps per
+job, ENABLE set, SLACK 0 and contexts 0 and 1 preemptible. SVD_CYCLES shares must be within 15% over 100 jobs
+and within 5% over 300 jobs (section Performance and fairness), at least one job must have been suspended,
+no context that is not preemptible may count a suspended job, and no save may be cut.
+
+Cover points ``top.preempt.outcome`` (preempted, slack, cut, last_sweep), ``top.preempt.abort`` (the eight
+kill and clear points and reset_save) and ``top.preempt.fault`` (save_write, restore_read, save_header,
+save_cut, run_refused) are sampled by these tests.
+
+The suite has not yet been run against RTL with the extension, so no result or run time is given and the
+``expected_cycles`` of its tests are estimates (known issues). A resumed job that takes a tag with returns
+outstanding has no top-level test, because the ports show no tag.
 
 Random faults
 -------------
