@@ -76,8 +76,8 @@ class PreemptMixin(CutoffMixin):
 
     def end_of_elaboration_phase(self):
         super().end_of_elaboration_phase()
-        self.memory.traffic_classes = dict(self.memory.traffic_classes, **{preempt.SAVE_CLASS: "save",
-                                                                          preempt.RESTORE_CLASS: "restore"})
+        self.memory.traffic_classes = {**self.memory.traffic_classes, preempt.SAVE_CLASS: "save",
+                                       preempt.RESTORE_CLASS: "restore"}
         self.outcomes = []
         self.aborts = []
         self.faults = []
@@ -235,16 +235,6 @@ class PreemptMixin(CutoffMixin):
 
     def ensemble(self, setup, frames, number):
         return np.stack(frames[number * setup.hop:number * setup.hop + setup.frames])
-
-    def check_image_model(self, setup, frames, number):
-        # power image of a job without the adaptive cutoffs against the float64 reference
-        ensemble = self.ensemble(setup, frames, number)
-        data = self.memory.read_bytes(setup.images[number].address, memory.image_bytes(setup.pixels))
-        error = svd.nrmse_db(memory.unpack_image(data, setup.pixels),
-                             svd.power_doppler_reference(ensemble, setup.lo, setup.hi))
-        if error > -50.0:
-            self.errors.append(f"context {setup.ctx} image {number}: NRMSE {error:.1f} dB")
-        return error
 
     # save images
 

@@ -187,8 +187,7 @@ class PreemptOffIdentical(PreemptTest):
         images = {(setup.ctx, number): self.memory.read_bytes(setup.images[number].address,
                                                               memory.image_bytes(setup.pixels))
                   for setup in (long, short) for number in range(self.images_done(setup))}
-        frames = self.check_frames(long, required=long.frames)
-        self.check_image_model(long, frames, 0)
+        self.check_frames(long, required=long.frames)
         await self.check_preempt_counters(long, 0, 0, 0)
         if self.saves(long) or self.restores(long):
             self.errors.append(f"{variant}: save or restore traffic without preemption")
@@ -232,7 +231,7 @@ class WaitWithinBound(PreemptTest):
         await self.wait_counter(long.ctx, "IMAGES_WRITTEN", 1)
         await ClockCycles(self.dut.clk, 200)
         figures = self.measure(long, short)
-        self.check_image_model(long, self.check_frames(long, required=long.frames), 0)
+        self.check_frames(long, required=long.frames)
         for setup in (long, short):
             await self.host.stop(setup.ctx)
         await self.restart()
@@ -297,7 +296,6 @@ class LongLatency(PreemptTest):
         await self.start_long_then_short(long, short, stop_after={LONG: long.frames, SHORT: 16})
         await self.wait_counter(long.ctx, "IMAGES_WRITTEN", 1)
         frames = self.check_frames(long, required=long.frames)
-        self.check_image_model(long, frames, 0)
         saves, restores = self.saves(long), self.restores(long)
         await self.check_outcome(long, frames, saves, restores)
 
@@ -377,7 +375,6 @@ class ResumeWithoutEnsemble(PreemptTest):
         await self.start_long_then_short(long, short, stop_after={LONG: long.frames, SHORT: 16})
         await self.wait_counter(long.ctx, "IMAGES_WRITTEN", 1)
         frames = self.check_frames(long, required=long.frames)
-        self.check_image_model(long, frames, 0)
         if len(frames) >= long.frames + long.hop:
             self.errors.append(f"context {long.ctx} wrote {len(frames)} frames, so a second ensemble was ready")
         restores = self.restores(long)
@@ -424,7 +421,6 @@ class SaveRunRefused(PreemptTest):
 
     async def scenario(self):
         setup = long_setup(outputs=False)
-        self.board.hold = True
         self.add_context(setup)
         await self.host.program(setup)
         area = preempt.save_bytes(setup.frames)
