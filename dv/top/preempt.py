@@ -128,16 +128,34 @@ class PreemptMixin(CutoffMixin):
         self.memory.write_responses.clear()
         self.memory.error_ranges.clear()
         self.images_saved = {}
+        self.indexed = None
 
     # bus observation
 
+    def by_kind(self, ctx, write, traffic_class):
+        # requests sorted by context, direction and class as they arrive, because the tests poll them often
+        if getattr(self, "indexed", None) is None:
+            self.indexed = [0, {}, 0, {}]
+        requests = self.memory.requests
+        for request in requests[self.indexed[0]:]:
+            self.indexed[1].setdefault((request.ctx, request.write, request.traffic_class), []).append(request)
+        self.indexed[0] = len(requests)
+        return self.indexed[1].get((ctx, write, traffic_class), [])
+
+    def responses_by_id(self, ctx, traffic_class):
+        if getattr(self, "indexed", None) is None:
+            self.indexed = [0, {}, 0, {}]
+        responses = self.memory.write_responses
+        for cycle, ident, resp in responses[self.indexed[2]:]:
+            self.indexed[3].setdefault(ident, []).append((cycle, resp))
+        self.indexed[2] = len(responses)
+        return self.indexed[3].get((ctx << 3) | traffic_class, [])
+
     def save_bursts(self, ctx, since=0):
-        return [r for r in self.memory.requests_of(ctx, write=True, traffic_class=preempt.SAVE_CLASS)
-                if r.cycle >= since]
+        return [r for r in self.by_kind(ctx, True, preempt.SAVE_CLASS) if r.cycle >= since]
 
     def restore_reads(self, ctx, since=0):
-        return [r for r in self.memory.requests_of(ctx, write=False, traffic_class=preempt.RESTORE_CLASS)
-                if r.cycle >= since]
+        return [r for r in self.by_kind(ctx, False, preempt.RESTORE_CLASS) if r.cycle >= since]
 
     @staticmethod
     def split_at_base(requests, base):
@@ -156,18 +174,17 @@ class PreemptMixin(CutoffMixin):
         return self.split_at_base(self.restore_reads(setup.ctx, since), setup.save_base)
 
     def save_responses(self, ctx):
-        return self.memory.responses_of(ctx, preempt.SAVE_CLASS)
+        return self.responses_by_id(ctx, preempt.SAVE_CLASS)
 
     def tile_reads(self, ctx, since=0):
-        return [r for r in self.memory.requests_of(ctx, write=False, traffic_class=TILE_READ_CLASS)
-                if r.cycle >= since]
+        return [r for r in self.by_kind(ctx, False, TILE_READ_CLASS) if r.cycle >= since]
 
     def image_starts(self, setups):
         # one entry per image, at the write of its buffer's first burst: (cycle, ctx, buffer)
         starts = []
         for setup in setups:
             first = {buffer.address: number for number, buffer in enumerate(setup.images)}
-            for request in self.memory.requests_of(setup.ctx, write=True, traffic_class=IMAGE_CLASS):
+            for request in self.by_kind(setup.ctx, True, IMAGE_CLASS):
                 if request.address in first:
                     starts.append((request.cycle, setup.ctx, first[request.address]))
         return sorted(starts)
@@ -177,7 +194,7 @@ class PreemptMixin(CutoffMixin):
 
     def frame_ready_cycles(self, ctx):
         # frames of one burst each: the k-th frame response of the context ends frame k
-        return [cycle for cycle, _ in self.memory.responses_of(ctx, FRAME_CLASS)]
+        return [cycle for cycle, _ in self.responses_by_id(ctx, FRAME_CLASS)]
 
     async def watch_saves(self, setup):
         # copies the save area once every burst of a save has been answered, before a later save overwrites it
@@ -286,6 +303,6 @@ class PreemptMixin(CutoffMixin):
 
     def latency(self, ctx, traffic_class):
         # longest cycles from a write request of the class to its response
-        requests = [r.cycle for r in self.memory.requests_of(ctx, write=True, traffic_class=traffic_class)]
-        answers = [cycle for cycle, _ in self.memory.responses_of(ctx, traffic_class)]
+        requests = [r.cycle for r in self.by_kind(ctx, True, traffic_class)]
+        answers = [cycle for cycle, _ in self.responses_by_id(ctx, traffic_class)]
         return max((answer - request for request, answer in zip(requests, answers)), default=0)
