@@ -349,10 +349,11 @@ Weaknesses found by reasoning
        of their runs. ``make coverage``, which merges the files of every top-level test and fails on a bin
        that is neither hit nor a known gap, has not been run with these tests.
    * - top-level tests of Jacobi save and restore
-     - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the RTL of the
-       extension was in the checkout and have not been run against it, so they have no result, their cycle
-       watchdogs are estimates and their cover point bins are not yet in any cover point file. Until they
-       run, ``make coverage`` reads the bins of ``top.preempt`` as missed.
+     - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
+       engines of the extension were connected at the top level. Only SaveRunRefused and
+       PreemptOffIdentical have run (on the register block alone) and pass. The other tests have no result,
+       their cycle watchdogs are estimates, and until they run ``make coverage`` reads the bins of
+       ``top.preempt`` other than slack and run_refused as missed.
    * - save image against a bit-exact solver
      - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
        rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram

@@ -966,8 +966,12 @@ Cover points ``top.preempt.outcome`` (preempted, slack, cut, last_sweep), ``top.
 kill and clear points and reset_save) and ``top.preempt.fault`` (save_write, restore_read, save_header,
 save_cut, run_refused) are sampled by these tests.
 
-The suite has not yet been run against RTL with the extension, so no result or run time is given and the
-``expected_cycles`` of its tests are estimates (known issues). A resumed job that takes a tag with returns
+On the RTL with the register block of the extension and the SVD and DMA engines not yet connected to it,
+``dv/run.py top_preempt --testcase SaveRunRefused`` passes (3,088 cycles, 10 s) and ``dv/run.py top_preempt
+--testcase PreemptOffIdentical`` passes (84,668 cycles, 87 s), where each of the four runs ends after 20,428
+cycles with the short context's first job still waiting behind the long one. The other tests need the engines
+and were not run, so no result or run time is given for them, and their ``expected_cycles`` are estimates
+(known issues). A resumed job that takes a tag with returns
 outstanding has no top-level test, because the ports show no tag.
 
 Random faults
