@@ -25,6 +25,12 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
+   * - ``top_preempt``, every test but SaveRunRefused and PreemptOffIdentical
+     - Each needs a save or a restore, and the SVD and DMA engines do not yet take the preemption registers
+       at the top level, so no job is ever preempted. ClearInSave was run and stops at its cycle watchdog
+       waiting for the first save burst. The others were not run and fail for the same reason, because each
+       waits for a save or requires JOBS_SUSPENDED above zero. They are listed as known failures of the
+       suite until the engines are connected, when ``dv/run.py`` reports each that passes.
    * - ``top_cutoff`` CutoffRandom, CutoffBesideOthers
      - The power image misses the -50 dB NRMSE limit at a selection of one rank whose eigenvalue lies close to
        the next one. Every other check of both tests passes. In CutoffRandom (seed 1) the second job of round
