@@ -30,7 +30,7 @@ Failing tests
        at the top level, so no job is ever preempted. ClearInSave was run and stops at its cycle watchdog
        waiting for the first save burst. The others were not run and fail for the same reason, because each
        waits for a save or requires JOBS_SUSPENDED above zero. They are listed as known failures of the
-       suite until the engines are connected, when ``dv/run.py`` reports each that passes.
+       suite until the engines are connected, and ``dv/run.py`` prints a note for each that passes.
    * - ``top_cutoff`` CutoffRandom, CutoffBesideOthers
      - The power image misses the -50 dB NRMSE limit at a selection of one rank whose eigenvalue lies close to
        the next one. Every other check of both tests passes. In CutoffRandom (seed 1) the second job of round
