@@ -25,6 +25,12 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
+   * - ``top_preempt``, every test but SaveRunRefused and PreemptOffIdentical
+     - Each needs a save or a restore, and the SVD and DMA engines do not yet take the preemption registers
+       at the top level, so no job is ever preempted. ClearInSave was run and stops at its cycle watchdog
+       waiting for the first save burst. The others were not run and fail for the same reason, because each
+       waits for a save or requires JOBS_SUSPENDED above zero. They are listed as known failures of the
+       suite until the engines are connected, and ``dv/run.py`` prints a note for each that passes.
    * - ``top_cutoff`` CutoffRandom, CutoffBesideOthers
      - The power image misses the -50 dB NRMSE limit at a selection of one rank whose eigenvalue lies close to
        the next one. Every other check of both tests passes. In CutoffRandom (seed 1) the second job of round
@@ -369,6 +375,29 @@ Weaknesses found by reasoning
        ZeroEnsemble of ``top`` and CutoffDopplerFloor of ``top_cutoff``, as read from the cover point files
        of their runs. ``make coverage``, which merges the files of every top-level test and fails on a bin
        that is neither hit nor a known gap, has not been run with these tests.
+   * - top-level tests of Jacobi save and restore
+     - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
+       engines of the extension were connected at the top level. Only SaveRunRefused and
+       PreemptOffIdentical have run (on the register block alone) and pass. The other tests have no result,
+       their cycle watchdogs are estimates, and until they run ``make coverage`` reads the bins of
+       ``top.preempt`` other than slack and run_refused as missed.
+   * - save image against a bit-exact solver
+     - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
+       rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram
+       matrix within roundoff and not bit for bit. Bit-identity is checked on the job's outputs against the
+       same job run without preemption.
+   * - resumed job and its tag
+     - The rule that a resumed job takes a fresh tag with no returns outstanding has no top-level test. Tags
+       are not seen at the ports, and a faulty reuse shows only when the tag counter (four bits) wraps onto a
+       killed job with tile reads still flushing, which the test cannot place from the ports.
+   * - backlog of a context with a suspended job
+     - That a suspended job keeps its context backlogged changes only the lift of another context's virtual
+       time, which the ports do not show (as for the lift on restart above). ResumeWithoutEnsemble checks
+       the other half of the rule, that the suspended job counts as a ready ensemble for selection.
+   * - wait bound from port events
+     - WaitWithinBound takes the phases of T_wait from the bus (tile reads and image writes), not from the
+       engine, and adds a sweep to T_first and T_last for the conversion and the ranking, so its bound is
+       somewhat looser than the specification's.
 
 Planted faults
 --------------
