@@ -255,16 +255,26 @@ class PreemptMixin(CutoffMixin):
 
     # save images
 
-    def check_saved_images(self, setup, frames, job, sweeps):
-        # every answered save of the job: layout, exact header and the solver state against the Gram matrix
+    def check_saved_images(self, setup, frames, job, saves):
+        # every answered save of the job: layout, exact header and the solver state against the Gram matrix.
+        # The sweep of a save is the first preemption point at which another context was selectable, which the
+        # ports do not show, so it is taken from the header. Later saves lie at later sweeps, every save lies
+        # before the last sweep, and a wrong count would change the sweeps of the resumed job's JACOBI_RESULT,
+        # which is compared with the job alone.
         ensemble = self.ensemble(setup, frames, job)
         gram_re, gram_im = svd.gram(ensemble)
-        for number, want in enumerate(sweeps):
+        previous = 0
+        for number in range(saves):
             data = self.images_saved.get(number)
             if data is None:
                 self.errors.append(f"context {setup.ctx}: save {number} was not answered in full")
                 continue
             image = preempt.parse_image(data, setup.frames)
+            want = image.header.sweeps
+            if not previous < want < setup.sweeps:
+                self.errors.append(f"context {setup.ctx} save {number}: header SWEEPS {want}, expected above "
+                                   f"{previous} and below the sweep limit {setup.sweeps}")
+            previous = max(previous, want)
             expected = preempt.expected_header(setup.ctx, job * setup.hop, setup.frames, want, gram_re,
                                                setup.threshold, setup.tolerance)
             problems = image.problems + preempt.check_header(image.header, expected)

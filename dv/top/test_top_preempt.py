@@ -93,7 +93,7 @@ class PreemptedJob(PreemptTest):
             self.errors.append(f"{len(restores)} restores for {len(saves)} saves")
         self.check_save_bursts(long, saves)
         self.check_restores(long, restores)
-        self.check_saved_images(long, frames, 0, list(range(1, len(saves) + 1)))
+        self.check_saved_images(long, frames, 0, len(saves))
         self.check_resume_after_answer(long, saves, restores)
         await self.check_preempt_counters(long, len(saves), len(restores), 0)
         self.outcomes += ["preempted"] * len(saves) + ["last_sweep"]
@@ -310,7 +310,7 @@ class LongLatency(PreemptTest):
         await self.check_preempt_counters(long, 1, 1, 0)
         self.check_save_bursts(long, saves)
         self.check_restores(long, restores)
-        self.check_saved_images(long, frames, 0, [1])
+        self.check_saved_images(long, frames, 0, 1)
         save_span = saves[0][-1].cycle - saves[0][0].cycle
         restore_span = restores[0][-1].cycle - restores[0][0].cycle + measured
         save_limit = preempt.save_cycles_max(long.frames, long.bus_writes, measured)
