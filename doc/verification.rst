@@ -1250,6 +1250,22 @@ reported as a known failure, and must keep failing by a counterexample. No proof
      - bounded, depth 12
      - pass
      - 6.1 s
+   * - svd_preempt
+     - with the preemption settings, the solver's hold, the save pulses of the DMA engine and the restore
+       header left free, a context holds at most one suspended job and runs no job beside it, a suspended
+       job's frames stay held and its context stays backlogged, every selection is charged once, the store is
+       handed over only in the cycle after the last burst of the save was issued, and a job whose save was cut
+       is not held again. The other immediate assertions of the scheduler modules hold as well. In svd_sched,
+       where these inputs are off, no job is held, saved or resumed.
+     - bounded, depth 22
+     - pass
+     - 160 s
+   * - svd_preempt_cover
+     - the environment of svd_preempt reaches a suspension and a cut save in step 13, a resume in step 21,
+       and a resumed job that is ranked in step 24 and releases its frames in step 26.
+     - cover, depth 30
+     - pass
+     - 23 s
    * - credit_loop
      - the scheduler and the ingress together, with a delay generator that returns the slots of full tokens
        it took: every slot is held by exactly one of the free set, the offered grant, the issue record, the
@@ -1391,7 +1407,7 @@ check them in simulation: grant_becomes_issue, issue_from_grant, empty_issue_onl
 assertions in ysr_fire_sched; open_packet_owns_entry, waiting_within_timeout, taken_before_timeout,
 stalled_packet_times_out, stalled_packet_released and late_beat_dropped with the table assertions in
 ysr_rf_ingress; one_buffer_per_group with open_once and close_once in ysr_compound; one_job_at_a_time,
-unit_starts_inside_job, job_frames_held and kill_aborts_job in ysr_svd_sched; request_inside_window in
+unit_starts_inside_job and kill_aborts_job in ysr_svd_phase, job_frames_held in ysr_svd_sched; request_inside_window in
 ysr_dma_window; flush_within_bound in ysr_dma_tile; read_inside_own_window, write_inside_own_window,
 reads_within_limit and writes_within_limit in ysr_dma; block_fits_buffer, job_starts_buffer,
 block_placed_in_order, burst_in_place and block_before_retire in ysr_dma_filtered_check, which the dma

@@ -280,9 +280,8 @@ module ysr_svd_phase
               result_valid <= 1'b1;
               rank_start <= 1'b1;
               phase_q <= PhaseRank;
-            end
-            // the solver holds only on request, so every hold is a preemption
-            if (jacobi_held && jacobi_launched_q) begin
+            end else if (jacobi_held && jacobi_launched_q) begin
+              // the solver holds only on request, so every hold is a preemption
               save_start <= 1'b1;
               held_sweeps <= jacobi_held_sweeps;
               phase_q <= PhaseSave;

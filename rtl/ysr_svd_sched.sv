@@ -444,6 +444,10 @@ module ysr_svd_sched
       job_active && !job_aborted_q |-> held_q[job_ctx] >= RingCountW'(job_frames))
   else $error("ysr_svd_sched: frames of the running ensemble were released");
 
+  // a resumed job takes its tag under the rule of a fresh one
+  fresh_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) do_select |-> !tag_pending[next_tag]);
+
   for (genvar c = 0; c < Contexts; c++) begin : g_assert
     logic [RingCountW-1:0] ready_count;
     assign ready_count = ready_q[c];
@@ -459,6 +463,11 @@ module ysr_svd_sched
     assert property (@(posedge clk) disable iff (!rst_n) job_is[c] && !launching && !job_end |-> !suspended[c])
     else $error("ysr_svd_sched: a context ran a job while it held a suspended one");
 
+    suspended_backlogged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        suspended[c] && run[c] && !dead[c] && !stopping_q[c] |-> backlog[c])
+    else $error("ysr_svd_sched: a context with a suspended job was not backlogged");
+
     suspended_frames_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         suspended[c] && !stopping_q[c] |-> held_q[c] >= RingCountW'(svd_cfg_q[c].frames))
@@ -470,6 +479,7 @@ module ysr_svd_sched
   always_comb begin
     if (rst_n) begin
       job_frames_held_proof : assert (!(job_active && !job_aborted_q) || held_q[job_ctx] >= RingCountW'(job_frames));
+      fresh_tag_proof : assert (!do_select || !tag_pending[next_tag]);
     end
   end
 
@@ -477,6 +487,7 @@ module ysr_svd_sched
     always_comb begin
       if (rst_n) begin
         suspended_not_running_proof : assert (!job_is[c] || launching || job_end || !suspended[c]);
+        suspended_backlogged_proof : assert (!(suspended[c] && run[c] && !dead[c] && !stopping_q[c]) || backlog[c]);
         suspended_frames_held_proof :
         assert (!suspended[c] || stopping_q[c] || held_q[c] >= RingCountW'(svd_cfg_q[c].frames));
       end
