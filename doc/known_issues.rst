@@ -176,11 +176,15 @@ Weaknesses found by reasoning
        not kept (timing chapter, section Changes for timing). The layout of the final RTL (``make -f
        tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``) meets setup at WC with 113.5 ps to spare.
    * - synthesis of ysr_svd alone
-     - ``make synth TOP=ysr_svd LIST=rtl/svd.f`` misses the clock by 217 ps, from the port ``svd_cfg`` into a
-       context's first frame in the scheduler, behind the 500 ps input delay that ``syn/ysr_svd.sdc`` gives every
-       port. In ``ysr_top`` the port is driven by registers of the register block, and the whole design meets
-       the clock. The unit was synthesized alone once on this RTL, and a register for the configuration at the
-       boundary of the SVD engine was not tried.
+     - ``make synth TOP=ysr_svd LIST=rtl/svd.f`` misses the clock by 56 ps on a path inside the eigensolver
+       (``read_odd`` into a multiplier of a rotation lane, timing chapter), which ysr_jacobi alone meets. The
+       paths from the ports into the scheduler that missed by 142 and 134 ps before are no longer the latest.
+       The run left the scheduler's preemption inputs open at ysr_svd, and it was made once on this RTL.
+   * - preemption ports of the scheduler open at ysr_svd
+     - ysr_svd does not yet connect the save and restore ports of ysr_svd_sched (design chapter Save and
+       restore). Lint reports the missing pins, and in the SVD suites Verilator gives the open inputs random
+       values (``--x-initial unique``), which can start a save. The svd suites were run with these inputs tied
+       off in a copy of ysr_svd that was not kept. The item is closed when ysr_svd wires the ports.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and

@@ -1257,7 +1257,7 @@ reported as a known failure, and must keep failing by a counterexample. No proof
        handed over only in the cycle after the last burst of the save was issued, and a job whose save was cut
        is not held again. The other immediate assertions of the scheduler modules hold as well. In svd_sched,
        where these inputs are off, no job is held, saved or resumed.
-     - bounded, depth 22
+     - bounded, depth 22 (28 once by hand, 1,305 s, before fresh_tag and suspended_backlogged were added)
      - pass
      - 160 s
    * - svd_preempt_cover

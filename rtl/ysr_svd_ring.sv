@@ -121,9 +121,6 @@ module ysr_svd_ring
           first_next = '0;
         end
 
-        if (frame_hit && !frame_held) begin
-          owed_next = owed_next + 1'b1;
-        end
         if (frame_held) begin
           held_next = held_next + 1'b1;
           if (!base_known_next) begin
@@ -154,13 +151,19 @@ module ysr_svd_ring
         if (run_clear[c] || (!run[c] && !stopping_q[c] && (held_q[c] != '0 || ready_q[c] != '0))) begin
           stopping_q[c] <= 1'b1;
         end else if (release_all[c]) begin
-          owed_next = owed_next + held_next;
+          // no frame is held and no job of the context ends in this cycle, so held_q[c] equals held_next
+          owed_next = owed_next + held_q[c];
           held_next = '0;
           ready_next = '0;
           to_ready_next = svd_cfg[c].frames;
           base_known_next = 1'b0;
           first_next = '0;
           stopping_q[c] <= 1'b0;
+        end
+
+        // a frame written while run is clear is owed at once, added last to keep the port path short
+        if (frame_hit && !frame_held) begin
+          owed_next = owed_next + 1'b1;
         end
 
         owed_q[c] <= owed_next;
@@ -200,6 +203,11 @@ module ysr_svd_ring
 
     no_run_set_while_stopping :
     assert property (@(posedge clk) disable iff (!rst_n) run_set[c] |-> !stopping_q[c]);
+
+    release_all_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_all[c] |-> !(job_release && job_ctx == ctx_t'(c)) &&
+        !(frame_valid && frame_event.ctx == ctx_t'(c) && run[c] && !stopping_q[c]));
 
     take_needs_ready :
     assert property (@(posedge clk) disable iff (!rst_n) take && take_index == CtxIndexW'(c) |-> ready_q[c] != '0);

@@ -271,7 +271,7 @@ from N and H at the port, because the ports of ysr_svd allow a setting to change
 removes the path from the port into the frame numbers of the contexts, which missed the clock when ysr_svd was
 synthesized alone (chapter Timing).
 
-Per context the scheduler keeps the ready-ensemble count, the frames to go until the next ensemble is ready, the held and owed frame counts, the ring index and frame number of the next ensemble, and a 48-bit virtual time. A frame event of a running context adds a held frame and counts down the frames to go. When that count reaches zero, the ready count increments and the count restarts at H (it starts at N after run set). A job start decrements the ready count and advances the ring index by H modulo RING_FRAMES. Releases are added into a per-context owed count and issued one context per cycle.
+Per context the scheduler keeps the ready-ensemble count, the frames to go until the next ensemble is ready, the held and owed frame counts, the ring index and frame number of the next ensemble, and a 48-bit virtual time. A frame event of a running context adds a held frame and counts down the frames to go. When that count reaches zero, the ready count increments and the count restarts at H (it starts at N after run set). A job start decrements the ready count and advances the ring index by H modulo RING_FRAMES. Releases are added into a per-context owed count and issued one context per cycle. At the end of a run clear the owed count adds the held count from its register, which then equals the new held count because no frame is held and no job of the context ends in that cycle. A frame written while run is clear is added last, so the frame event reaches the owed count through one increment.
 
 Virtual time. The stride per served cycle, round(65536 / weight), comes from a 256-entry constant table, so the per-cycle charge is a 48-bit add and no divider is needed. The charge of the running job is applied in the cycle after the job ends. Two pipelined least-value trees (three stages for eight contexts) run over the virtual times: one over the contexts that may be selected, other than the one whose job is running, and one over the backlogged contexts whose lift is not pending. The engine is idle for the whole settling time before a selection, so leaving the running context out changes no selection, and during a job the first tree gives the least value that the preemption test needs. The scheduler takes one action per cycle, in this priority:
 

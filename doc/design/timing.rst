@@ -17,7 +17,7 @@ three threads (``SYNTH_THREADS=3``), after the reconstruction and the velocity u
 ysr_svd_sched and ysr_pd once more with two and four threads after the filter shift moved into the coefficient
 conversion and a run clear was made to wait for the reconstruction of its tile. ysr_gram was synthesized once
 more, with four threads, after the Gram write-back and the projection accumulators were split (section
-Changes for timing).
+Changes for timing). ysr_svd_sched was synthesized once more, with two threads, after save and restore were added.
 
 .. list-table::
    :header-rows: 1
@@ -74,9 +74,9 @@ Changes for timing).
      - +6
      - ``make synth TOP=ysr_gram LIST=rtl/svd.f``
    * - ysr_svd_sched
-     - 12,618
-     - 1,616.8
-     - +31
+     - 16,762
+     - 2,425.0
+     - +8
      - ``make synth TOP=ysr_svd_sched LIST=rtl/svd.f``
    * - ysr_pd
      - 450,516
@@ -98,17 +98,23 @@ runs inside a multiplier of the second rank of a block unit, from the partial pr
 ysr_svd_sched and ysr_pd are parts of the SVD engine and are built from its file list. The latest path of ysr_pd
 runs in the velocity unit, from a tag register of stage 2 (``s2_tag``) into an accumulator (``acc_q``), that of
 ysr_gram from the pending carry of a projection accumulator into its high half (``acc_carry_re`` to
-``acc_high_re``), and that of ysr_svd_sched from the least-value tree (``u_floor_tree``) into a context's virtual
-time (``vtime_q``). The synthesis of ysr_delay_gen takes about 2 minutes with four threads, that of ysr_bf_datapath
+``acc_high_re``), and that of ysr_svd_sched, with save and restore, from the running job's context
+(``u_phase.job_ctx``) into a context's virtual time (``u_vtime.vtime_q``), where the charge is added. The synthesis of ysr_delay_gen takes about 2 minutes with four threads, that of ysr_bf_datapath
 about 2 minutes with eight, and that of ysr_gram about 3 minutes and of ysr_pd about 2.5 minutes with three.
 
 ysr_svd, which contains the eigensolver, the Gram accumulator and the power Doppler unit, is not in the table.
-With the registered store ports, ``make synth TOP=ysr_svd LIST=rtl/svd.f`` gives 2,411,440 cells, of which
-405,501 are registers, in 807,706.6 square micrometres, and misses the clock by 217 ps by its estimate. The
-latest path runs from the port ``svd_cfg`` into a context's first frame in the scheduler
-(``u_sched.first_frame_q``), behind the input delay of 500 ps that ``syn/ysr_svd.sdc`` gives every port. The
-RTL before that change misses by 268 ps on the same path (2,518,071 cells), so the miss does not come from the
-store. The whole design is synthesized in section Full-size synthesis below.
+``make synth TOP=ysr_svd LIST=rtl/svd.f`` (three threads) misses the clock by 56 ps on the present RTL, with
+2,480,506 cells, of which 406,326 are registers, in 812,524.3 square micrometres. The latest path runs inside
+the eigensolver, from a read-parity register of the rotation apply unit into a multiplier of a rotation lane
+(``read_odd`` to ``s1_low_low``), while ysr_jacobi alone meets the clock (table above). The preemption inputs of the
+scheduler are still open at ysr_svd in this run. Two earlier runs missed on paths from the ports into the
+scheduler, behind the input delay of 500 ps that ``syn/ysr_svd.sdc`` gives every port. Before the scheduler
+registered its settings the run missed by 142 ps (2,451,418 cells), from the port ``svd_cfg`` into a context's
+first frame (``u_sched.first_frame_q``), and an earlier release of the RTL by 217 ps on the same path. With the
+settings registered it missed by 134 ps (2,522,419 cells), from the port ``frame_valid`` into a context's owed
+frame count (``u_sched.owed_q``), through the held count and the add of a run clear. The held count is now
+taken from its register in that add, and a frame owed while run is clear is added last (design chapter on the
+SVD engine, section Scheduler). The whole design is synthesized in section Full-size synthesis below.
 
 Full-size synthesis
 -------------------
