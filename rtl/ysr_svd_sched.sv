@@ -484,8 +484,22 @@ module ysr_svd_sched
   end
 
   for (genvar c = 0; c < Contexts; c++) begin : g_proof
+    logic                  kept_last;
+    logic [RingCountW-1:0] ready_last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kept_last  <= 1'b0;
+        ready_last <= '0;
+      end else begin
+        kept_last  <= suspended[c] && !stopping_q[c] && !run_set[c];
+        ready_last <= ready_q[c];
+      end
+    end
+
     always_comb begin
       if (rst_n) begin
+        suspended_takes_no_ensemble_proof : assert (!kept_last || ready_q[c] >= ready_last);
         suspended_not_running_proof : assert (!job_is[c] || launching || job_end || !suspended[c]);
         suspended_backlogged_proof : assert (!(suspended[c] && run[c] && !dead[c] && !stopping_q[c]) || backlog[c]);
         suspended_frames_held_proof :
