@@ -182,9 +182,10 @@ Weaknesses found by reasoning
        The run left the scheduler's preemption inputs open at ysr_svd, and it was made once on this RTL.
    * - preemption ports of the scheduler open at ysr_svd
      - ysr_svd does not yet connect the save and restore ports of ysr_svd_sched (design chapter Save and
-       restore). Lint reports the missing pins, and in the SVD suites Verilator gives the open inputs random
-       values (``--x-initial unique``), which can start a save. The svd suites were run with these inputs tied
-       off in a copy of ysr_svd that was not kept. The item is closed when ysr_svd wires the ports.
+       restore). ``make lint`` reports the 25 missing pins and ``make elab`` the 13 undriven inputs, and in the
+       SVD suites Verilator gives the open inputs random values (``--x-initial unique``), which can start a
+       save. The svd suites were run with these inputs tied off in a copy of ysr_svd that was not kept. The
+       item is closed when ysr_svd wires the ports.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and
