@@ -53,6 +53,10 @@ class PreemptTest(SvdTest):
                     record=[image["record_beats"] for image in images], frame=[image["frame"] for image in images],
                     filtered=filtered, result=results, chosen=chosen, vectors=vectors)
 
+    def finished(self, ctx, count=1):
+        outputs = self.outputs(ctx)
+        return len(outputs["power"]) >= count and len(outputs["filtered"]) >= count
+
     def compare(self, got, reference, name):
         for key, values in reference.items():
             assert got[key] == values, f"{name}: {key} differs from the job run alone"
@@ -64,8 +68,7 @@ class PreemptTest(SvdTest):
             await self.start_context(setup, fixed(frames), limit=len(frames))
         contexts = [setup.ctx for setup, _ in setups_and_frames]
         counts = {setup.ctx: len(frames) // setup.frames for setup, frames in setups_and_frames}
-        await self.env.run_until(lambda: all(len(self.outputs(c)["filtered"]) >= counts[c] and
-                                             len(self.outputs(c)["power"]) >= counts[c] for c in contexts),
+        await self.env.run_until(lambda: all(self.finished(c, counts[c]) for c in contexts),
                                  expected, "reference jobs")
         outputs = {ctx: self.outputs(ctx) for ctx in contexts}
         for ctx in contexts:
@@ -127,7 +130,7 @@ class PreemptOnceTest(PreemptTest):
         await self.start_context(victim, fixed(victim_frames), limit=8)
         await self.env.run_until(lambda: self.running(0), 200, "victim job")
         await self.start_context(other, fixed(other_frames), limit=8)
-        await self.env.run_until(lambda: len(self.outputs(0)["filtered"]) and len(self.outputs(1)["filtered"]),
+        await self.env.run_until(lambda: self.finished(0) and self.finished(1),
                                  12_000, "both jobs")
         preempt = self.env.preempt
         assert preempt.suspended[0] >= 1, "the victim was never suspended"
@@ -155,7 +158,7 @@ class PreemptSeveralTest(PreemptTest):
         await self.start_context(victim, fixed(victim_frames), limit=8)
         await self.env.run_until(lambda: self.running(0), 200, "victim job")
         await self.start_context(other, fixed(other_frames), limit=len(other_frames))
-        await self.env.run_until(lambda: len(self.outputs(0)["filtered"]), 40_000, "victim job")
+        await self.env.run_until(lambda: self.finished(0), 40_000, "victim job")
         preempt = self.env.preempt
         assert preempt.suspended[0] >= 2, f"{preempt.suspended[0]} suspensions"
         assert preempt.resumed[0] == preempt.suspended[0]
@@ -214,7 +217,7 @@ class SaveCutTest(PreemptTest):
         await self.start_context(victim, fixed(victim_frames), limit=8)
         await self.env.run_until(lambda: self.running(0), 200, "victim job")
         await self.start_context(other, fixed(other_frames), limit=len(other_frames))
-        await self.env.run_until(lambda: len(self.outputs(0)["filtered"]), 20_000, "victim job")
+        await self.env.run_until(lambda: self.finished(0), 20_000, "victim job")
         preempt = self.env.preempt
         assert len(self.env.save_dma.cuts) == 1, f"{len(self.env.save_dma.cuts)} cut saves"
         assert preempt.cut[0] == 1 and preempt.suspended[0] == 0 and preempt.resumed[0] == 0
@@ -241,7 +244,7 @@ class HeaderMismatchTest(PreemptTest):
         await self.env.run_until(lambda: int(self.dut.suspended.value) & 1, 6_000, "victim suspended")
         area = self.env.port.save_areas[0]
         area[0] ^= 1 << 32
-        await self.env.run_until(lambda: self.env.save_dma.header_kills and len(self.outputs(1)["filtered"]), 12_000,
+        await self.env.run_until(lambda: self.env.save_dma.header_kills and self.finished(1), 12_000,
                                  "header kill and other job")
         assert self.env.save_dma.header_kills == [0]
         assert not self.outputs(0)["power"], "the killed job wrote an image"
@@ -285,7 +288,7 @@ class StopTest(PreemptTest):
             self.env.save_dma.kill(0, 0x02)
         self.env.control.clear_run(0)
         self.env.source.stop(0)
-        await self.env.run_until(lambda: len(self.outputs(1)["filtered"]) and not int(self.dut.busy.value) & 1 and
+        await self.env.run_until(lambda: self.finished(1) and not int(self.dut.busy.value) & 1 and
                                  self.env.source.held(0) == 0, 12_000, "other job and victim released")
         assert not self.outputs(0)["power"] and not self.outputs(0)["filtered"], "the stopped job wrote output"
         assert not int(self.dut.suspended.value) & 1, "suspended still set"
@@ -349,7 +352,7 @@ class ErrorTest(PreemptTest):
         await self.start_context(victim, fixed(victim_frames), limit=8)
         await self.env.run_until(lambda: self.running(0), 200, "victim job")
         await self.start_context(other, fixed(other_frames), limit=8)
-        await self.env.run_until(lambda: self.env.control.dead & 1 and len(self.outputs(1)["filtered"]), 12_000,
+        await self.env.run_until(lambda: self.env.control.dead & 1 and self.finished(1), 12_000,
                                  "kill and other job")
         assert not self.outputs(0)["power"], "the killed job wrote an image"
         if self.kind == "save":
@@ -411,7 +414,7 @@ class FreshTagTest(PreemptTest):
         # the late returns land while the victim restores
         self.env.port.delay(2, 60)
         self.env.control.kill(2)
-        await self.env.run_until(lambda: len(self.outputs(0)["filtered"]), 12_000, "victim job")
+        await self.env.run_until(lambda: self.finished(0), 12_000, "victim job")
         self.env.watchers.clear()
         resumed = [s for s in starts if s["ctx"] == 0 and s["mode"] == MODE_RESTORE]
         assert resumed, "the victim never resumed"
@@ -438,7 +441,7 @@ class SuspendedReadyTest(PreemptTest):
         await self.env.run_until(lambda: self.running(0), 200, "victim job")
         await self.start_context(other, fixed(other_frames), limit=8)
         await self.env.run_until(lambda: int(self.dut.suspended.value) & 1, 6_000, "victim suspended")
-        await self.env.run_until(lambda: len(self.outputs(0)["filtered"]) and len(self.outputs(1)["filtered"]),
+        await self.env.run_until(lambda: self.finished(0) and self.finished(1),
                                  12_000, "both jobs")
         assert self.env.preempt.resumed[0] == 1
         self.compare(self.outputs(0), reference[2], "resumed job")
@@ -490,8 +493,8 @@ class SaveRestoreTimingTest(PreemptTest):
             await self.start_context(victim, synthetic(self.np_rng, victim), limit=frames)
             await self.env.run_until(lambda: self.running(ctx), 200, "victim job")
             await self.start_context(other, synthetic(self.np_rng, other), limit=8)
-            await self.env.run_until(lambda: len(self.outputs(ctx)["filtered"]) and
-                                     len(self.outputs(other_ctx)["filtered"]), 12_000, "both jobs")
+            await self.env.run_until(lambda: self.finished(ctx) and
+                                     self.finished(other_ctx), 12_000, "both jobs")
             assert marks["handover"] and marks["resume"] and marks["step"], f"marks {marks}"
             held = max(cycle for cycle in marks["held"] if cycle <= marks["handover"][0])
             save_cycles = marks["handover"][0] - held
