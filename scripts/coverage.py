@@ -36,8 +36,7 @@ UNITS = [
     ("jacobi", ["ysr_fp_*.sv", "ysr_jacobi*.sv", "ysr_svd_store.sv", "ysr_eigensolver.sv"]),
     ("svd", ["ysr_svd.sv", "ysr_svd_sched.sv", "ysr_svd_vtime.sv", "ysr_svd_ring.sv", "ysr_svd_phase.sv",
              "ysr_svd_suspend.sv", "ysr_svd_save.sv", "ysr_svd_restore.sv", "ysr_gram.sv", "ysr_mac_array.sv",
-             "ysr_tile_*.sv", "ysr_pd*.sv",
-             "ysr_coef_convert.sv", "ysr_cordic.sv"]),
+             "ysr_tile_*.sv", "ysr_pd*.sv", "ysr_coef_convert.sv", "ysr_cordic.sv"]),
     ("top", ["ysr_top.sv"]),
 ]
 
