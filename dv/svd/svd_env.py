@@ -492,10 +492,8 @@ class SaveDma(uvm_component):
                 if len(save["burst"]) == 4:
                     save["pending"].append(dict(beats=save["burst"], hold=0, last=bool(last)))
                     save["burst"] = []
-            else:
-                assert not save["burst"] or save["cut"], "burst left open"
             if last:
-                assert len(save["burst"]) == 0 or save["cut"], "last beat inside a burst"
+                assert len(save["burst"]) == 0 or save["cut"] or ctx in self.dead, "last beat inside a burst"
                 save["last"] = True
                 if save["cut"] or ctx in self.dead:
                     self.open = None

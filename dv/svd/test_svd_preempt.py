@@ -54,8 +54,9 @@ class PreemptTest(SvdTest):
                     filtered=filtered, result=results, chosen=chosen, vectors=vectors)
 
     def finished(self, ctx, count=1):
+        # job_completed, which gives the chosen cutoffs, comes after the last beat of both streams
         outputs = self.outputs(ctx)
-        return len(outputs["power"]) >= count and len(outputs["filtered"]) >= count
+        return min(len(outputs["power"]), len(outputs["filtered"]), len(outputs["chosen"])) >= count
 
     def compare(self, got, reference, name):
         for key, values in reference.items():
@@ -244,7 +245,7 @@ class HeaderMismatchTest(PreemptTest):
         await self.env.run_until(lambda: int(self.dut.suspended.value) & 1, 6_000, "victim suspended")
         area = self.env.port.save_areas[0]
         area[0] ^= 1 << 32
-        await self.env.run_until(lambda: self.env.save_dma.header_kills and self.finished(1), 12_000,
+        await self.env.run_until(lambda: self.env.control.dead & 1 and self.finished(1), 12_000,
                                  "header kill and other job")
         assert self.env.save_dma.header_kills == [0]
         assert not self.outputs(0)["power"], "the killed job wrote an image"
@@ -476,15 +477,17 @@ class SaveRestoreTimingTest(PreemptTest):
         def watch(cycle):
             if int(self.dut.u_svd.jacobi_held.value):
                 marks["held"].append(cycle)
-            if int(self.dut.job_suspended.value) & 1:
+            if int(self.dut.job_suspended.value) >> victim_ctx["ctx"] & 1:
                 marks["handover"].append(cycle)
             if int(sched.gram_start.value) and int(sched.gram_mode.value) == MODE_RESTORE:
                 marks["resume"].append(cycle)
             if len(marks["step"]) < len(marks["resume"]) and int(jacobi.state.value) == self.STATE_PARAM:
                 marks["step"].append(cycle)
+        victim_ctx = {"ctx": 0}
         env.watchers.append(watch)
         lines = []
         for frames, ctx, other_ctx in ((16, 0, 1), (8, 2, 3)):
+            victim_ctx["ctx"] = ctx
             victim = job_setup(ctx, frames=frames, hop=frames, preemptible=True, writes=self.writes, ring=32)
             other = job_setup(other_ctx)
             env.set_preempt(True, 0)
