@@ -488,6 +488,7 @@ module ysr_jacobi #(
       if (kill && state != StIdle) begin
         state <= StIdle;
         stopped <= 1'b1;
+        held <= 1'b0;
         drain_count <= '0;
       end
     end
@@ -529,7 +530,7 @@ module ysr_jacobi #(
   assert property (@(posedge clk) disable iff (!rst_n) start_ready |-> !busy);
 
   one_ending_per_job :
-  assert property (@(posedge clk) disable iff (!rst_n) !(done && stopped));
+  assert property (@(posedge clk) disable iff (!rst_n) !(done && stopped) && !(held && (done || stopped)));
 
   kill_stops_at_once :
   assert property (@(posedge clk) disable iff (!rst_n) (kill && busy) |=> !busy && stopped);
