@@ -174,7 +174,7 @@ Run times
 ---------
 
 Both models run in less than five minutes on two threads (``make model``): the descriptor model explores
-5,239,756 states in about two minutes, the credit model with preemption 3,331,760 states in 207 seconds, and
+5,239,756 states in about two minutes, the credit model with preemption 3,331,760 states in 207 to 224 seconds, and
 the configurations without stops and kills less than five seconds each.
 
 Variants that must fail
