@@ -310,10 +310,13 @@ module ysr_pd_rank
   assign index_b = {lookup_pair, 1'b1};
   assign list_a = ListW'(index_a);
   assign list_b = ListW'(index_b);
-  assign column_a = column_q[list_a];
-  assign column_b = column_q[list_b];
   assign column_a_valid = (index_a < count_q);
   assign column_b_valid = (index_b < count_q);
+
+  // A slot past the selection names column 0, because the store reads both columns of every projection
+  // request and the list entries past the count may never have been written.
+  assign column_a = column_a_valid ? column_q[list_a] : '0;
+  assign column_b = column_b_valid ? column_q[list_b] : '0;
 
 `ifndef SYNTHESIS
   reselect_only_idle :
