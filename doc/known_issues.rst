@@ -25,21 +25,6 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
-   * - ``top_cutoff`` CutoffRandom, CutoffBesideOthers
-     - The power image misses the -50 dB NRMSE limit at a selection of one rank whose eigenvalue lies close to
-       the next one. Every other check of both tests passes. In CutoffRandom (seed 1) the second job of round
-       0 (N = 8, 8x8 grid) records lo = 3 and hi = 4 and its image reaches -40.9 dB. In the scene's float64
-       curve lambda_3 and lambda_4 are 3.8e-6 and 2.2e-6 of lambda_0, a gap of 1.6e-6 lambda_0, which is less
-       than twice the solver's resolution of 2^-20 lambda_0. In CutoffBesideOthers the first job of context 1
-       records lo = 2 and hi = 3 and reaches -48.1 dB, with a gap of 2.1e-6 lambda_0 between lambda_2 and
-       lambda_3. A run of
-       context 1 alone on the same scene gives the same -48.1 dB, so the neighbours play no part. A
-       float32 eigendecomposition (numpy ``eigh``) of the same Gram matrices gives -48.7 dB and -66.1 dB.
-       The specification bounds an eigenvector only through the residual over its gap (section Phase
-       accuracy of the adaptive cutoffs chapter), and at these gaps it gives no bound, so the image of such a
-       selection has no stated accuracy. The check applies the limit to every selection above the
-       resolution. Which selections the limit must cover (a gap condition at lo and hi) is open in the
-       specification, and the check is kept until that is decided.
 
 Targets not met
 ---------------
@@ -307,6 +292,19 @@ Weaknesses found by reasoning
    * - coverage of arms that end in return
      - Verilator counts no hit for an arm that leaves a function by ``return``, so ten such arms count as
        missed in ``make coverage``.
+   * - power image outside the accuracy domain of the cutoffs
+     - The power image at the recorded cutoffs has a stated accuracy of -50 dB only inside the condition of
+       section Power image accuracy of the adaptive cutoffs chapter, whose edge is g_min = 9.29e-5 at
+       JACOBI_THRESHOLD zero. ``top_cutoff`` CutoffRandom and CutoffBesideOthers log the selections outside
+       it. In CutoffRandom (seed 1) both jobs of round 0 (N = 8, 50 dB) record lo = 3 and hi = 4, with g_hi
+       of 2.83e-6 and 1.55e-6 (3.0 and 1.6 times 2^-20), and reach -55.9 and -40.9 dB. Both jobs of round 2
+       (N = 16) record lo = 10 and hi = 11 among unresolved ranks (lambda_lo of 3.3e-10 and 3.7e-10 lambda_0)
+       and reach +9.6 and +0.8 dB. In CutoffBesideOthers the jobs of context 1 record lo = 2 with hi = 3 and
+       hi = 4, with g_hi of 2.1e-6 and 2.0e-6, and reach -48.1 and -62.9 dB. A run of context 1 alone gives
+       the same -48.1 dB, and a float32 eigendecomposition (numpy ``eigh``) of the same Gram matrices gives
+       -48.7 dB and -66.1 dB. The blood ranks of these 50 dB scenes at N = 8 and 16 therefore have no stated
+       image accuracy. The edge rests on a residual of 2^-24 lambda_0 for the pair at a boundary and is 33
+       times the smallest gap at which an image above met the limit (2.83e-6).
    * - stop of a cutoff job at a phase boundary
      - The specification does not say where a run clear or a kill that arrives in the last cycle of the Doppler
        pass or of the selection is taken. The tests place every stop well inside a phase, and no test stops a

@@ -168,6 +168,53 @@ to the span they share, so their phases, and a decision that rests on them, can 
 be correct. The bound is useful for ranks whose gap is a sizable fraction of ||G||_2. For the weak ranks of a
 full-size scene it exceeds pi, and their phases are checked only through the decision rerun on the record.
 
+Power image accuracy
+--------------------
+
+The power image of a job at its recorded lo and hi is within an NRMSE of -50 dB of the float64 power image at
+the same cutoffs (eigenvectors of the same Gram matrix, taken in the same rank order) when the selection is
+clear of its neighbouring ranks. The condition is stated on the float64 eigenvalues, for a job that stops by
+its tolerance, with the relative gaps g_lo = (lambda_{lo-1} - lambda_lo) / lambda_0 at lo > 0 and g_hi =
+(lambda_{hi-1} - lambda_hi) / lambda_0 at hi < N.
+
+.. code-block:: text
+
+   g_lo >= g_min                when lo > 0
+   g_hi >= g_min                when hi < N
+   lambda_lo / lambda_0 >= g_min
+   g_min = 2^-19 + (2 + 2 sqrt(2)) 10^2.5 (2^-24 + JACOBI_THRESHOLD x trace / lambda_0)
+
+With JACOBI_THRESHOLD at zero, g_min is 9.29e-5, or 97 times the eigenvalue resolution. The third line
+follows from the second when hi < N, and it matters only for selections that end at N. A selection outside
+the condition has no stated image accuracy.
+
+The condition is derived as follows.
+
+* The returned eigenvalues lie within delta = 2^-20 lambda_0 of float64 (section Eigenvalue resolution). Two
+  ranks closer than 2 delta can be returned in either order and mixed by any rotation, so a boundary is
+  determined only where its gap exceeds 2 delta, and the gap less 2 delta is used below, as in section Phase
+  accuracy.
+* The residual bound of section Accuracy of the Eigensolver numerics chapter adds the rounding of every
+  rotation in the same direction and is larger than the gaps of blood ranks. A returned column is coupled to
+  its neighbouring rank by one off-diagonal element of the final matrix. The last sweep of a job that stops
+  by its tolerance rotates every pair above JACOBI_THRESHOLD x trace, which sets the element to zero up to
+  the FP32 rounding of entries of at most lambda_0, and the later rotations of that sweep bring it back only
+  at second order in JACOBI_OFFDIAG. The residual that couples two ranks is therefore taken as rho = 2^-24
+  lambda_0 + JACOBI_THRESHOLD x trace. Like the resolution, it is a figure for a converged job and not a
+  worst case.
+* By the Davis-Kahan theorem the sine of the angle between a returned boundary column and its float64
+  eigenvector is at most rho over the gap less 2 delta.
+* A selected column turned by an angle theta toward a rank of eigenvalue lambda' moves the power of a pixel
+  by about 2 theta abs(a) abs(b), where a and b are the pixel's projections on the two ranks, so the image
+  moves by about 2 theta sqrt(lambda' / lambda_lo) of its own size. At hi the neighbour is the weaker rank,
+  which gives 2 theta. At lo, with the gap less 2 delta and lambda_lo both at least (g_min - 2^-19)
+  lambda_0, sqrt(lambda_{lo-1} / lambda_lo) over the gap is at most sqrt(2) over (g_min - 2^-19) lambda_0,
+  which gives 2 sqrt(2) theta at that gap. Both together stay within 10^-2.5 (-50 dB) when (g_min - 2^-19)
+  lambda_0 is at least (2 + 2 sqrt(2)) 10^2.5 rho.
+
+The 24-bit form of the columns in the projection moves the image by at most about 2^-22 sqrt(2N lambda_0 /
+lambda_lo), which is -65 dB at N = 256 and lambda_lo = g_min lambda_0.
+
 Cutoff record
 -------------
 

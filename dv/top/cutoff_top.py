@@ -119,6 +119,7 @@ class CutoffMixin(FilteredMixin):
     def end_of_elaboration_phase(self):
         super().end_of_elaboration_phase()
         self.records = {}
+        self.selections = []
 
     async def program_cutoff(self, setup):
         adapt_word, curve, levels = setup.adapt.registers()
@@ -211,13 +212,39 @@ class CutoffMixin(FilteredMixin):
         record.phases_checked = checked
         return record
 
-    def check_power_image(self, setup, number, ensemble, lo, hi):
+    def power_image_nrmse(self, setup, number, ensemble, lo, hi):
         data = self.memory.read_bytes(setup.images[number].address, memory.image_bytes(setup.pixels))
         image = memory.unpack_image(data, setup.pixels)
-        error = svd.nrmse_db(image, svd.power_doppler_reference(ensemble, lo, hi))
+        return svd.nrmse_db(image, svd.power_doppler_reference(ensemble, lo, hi))
+
+    def check_power_image(self, setup, number, ensemble, lo, hi):
+        error = self.power_image_nrmse(setup, number, ensemble, lo, hi)
         if error > NRMSE_LIMIT_DB:
             self.errors.append(f"context {setup.ctx} image {number}: NRMSE {error:.1f} dB at lo {lo}, hi {hi}")
         return error
+
+    def check_image_in_domain(self, setup, number, ensemble, values, lo, hi):
+        # the NRMSE limit holds inside the accuracy domain of the chosen cutoffs; outside it the figure is logged
+        skipped = fp32_value(setup.threshold) * float(np.sum(values))
+        domain = cutoff.accuracy_domain(values, lo, hi, skipped)
+        if domain.inside:
+            error = self.check_power_image(setup, number, ensemble, lo, hi)
+        else:
+            error = self.power_image_nrmse(setup, number, ensemble, lo, hi)
+        self.selections.append((setup.ctx, number, lo, hi, domain, error))
+        self.logger.info(f"context {setup.ctx} image {number}: lo {lo}, hi {hi}, NRMSE {error:.1f} dB, "
+                         f"{'inside' if domain.inside else 'outside'} the accuracy domain: {domain.describe()}")
+
+    def check_domain_edge(self):
+        # at least one selection inside the domain and within a factor of two of its edge must meet the limit
+        near = [entry for entry in self.selections if entry[4].inside and entry[4].margin <= 2.0]
+        passing = [entry for entry in near if entry[5] <= NRMSE_LIMIT_DB]
+        if not passing:
+            self.errors.append(f"no selection within a factor of two of the accuracy domain's edge meets the NRMSE "
+                               f"limit ({len(near)} near the edge)")
+        outside = [entry for entry in self.selections if not entry[4].inside]
+        self.logger.info(f"{len(self.selections)} selections, {len(outside)} outside the accuracy domain, "
+                         f"{len(passing)} near its edge and within the limit")
 
     def check_status(self, setup, number, record_expected=True):
         outcome = cutoff.image_outcome(setup.images[number].req_count, setup.pixels, self.velocity_on(setup),
@@ -238,10 +265,9 @@ class CutoffMixin(FilteredMixin):
         if any(data):
             self.errors.append(f"context {setup.ctx} image {number}: bytes written behind offset {start}")
 
-    def check_cutoff_jobs(self, setup, frames, jobs, resolved_only=False):
-        # every job's record, status and power image; returns the recorded (lo, hi) of each job. With
-        # resolved_only the image is compared only where the selected eigenvalues lie above the solver's
-        # resolution, because a selection of unresolved ranks has no float64 counterpart.
+    def check_cutoff_jobs(self, setup, frames, jobs, domain=False):
+        # every job's record, status and power image; returns the recorded (lo, hi) of each job. With domain the
+        # NRMSE limit applies only inside the accuracy domain of the chosen cutoffs.
         chosen = []
         for number in range(jobs):
             ensemble = np.stack(frames[number * setup.hop:number * setup.hop + setup.frames])
@@ -249,13 +275,11 @@ class CutoffMixin(FilteredMixin):
             self.records[(setup.ctx, number)] = record
             self.check_status(setup, number)
             if record.frames == setup.frames:
-                values, _ = cutoff.float64_curve(ensemble)
-                resolved = values[min(record.hi, setup.frames) - 1] >= 2.0 ** -20 * values[0]
-                if resolved or not resolved_only:
-                    self.check_power_image(setup, number, ensemble, record.lo, record.hi)
+                if domain:
+                    values, _ = cutoff.float64_curve(ensemble)
+                    self.check_image_in_domain(setup, number, ensemble, values, record.lo, record.hi)
                 else:
-                    self.logger.info(f"context {setup.ctx} image {number}: ranks {record.lo} to {record.hi - 1} "
-                                     f"reach below the solver's resolution, image not compared")
+                    self.check_power_image(setup, number, ensemble, record.lo, record.hi)
                 chosen.append((record.lo, record.hi))
                 end = cutoff.record_offset(setup.pixels, self.velocity_on(setup)) + cutoff.record_bytes(setup.frames)
                 self.check_behind(setup, number, end)

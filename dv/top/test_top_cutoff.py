@@ -20,6 +20,8 @@ FLOOR_MARGIN = 8
 PASS_EXTRA = 35
 SCAN_EXTRA = 14
 RECORD_BEAT_CYCLES = 11
+# scene of the directed job near the edge of the accuracy domain
+EDGE_SCENE_SEED = 6
 
 
 def scene_shift(scene, setup):
@@ -52,6 +54,18 @@ class CutoffTopTest(CutoffMixin, TopTest):
                                        ("floor", prediction.floor_margin, FLOOR_MARGIN, adapt.floor)):
             if on and value < limit:
                 self.errors.append(f"scene: the {name} test is decided by {value:.1f}, below the margin {limit}")
+
+    async def edge_job(self, ctx):
+        # a one-rank selection [2, 3) whose gaps at lo and hi are 1.79 and 1.69 times the edge of the accuracy
+        # domain; no rank passes the depth test, so lo is LO_MAX and hi is HI
+        setup = cutoff_setup(ctx, frames=8, cols=8, rows=8, lo=2, hi=3,
+                             adapt=Adapt(depth=True, lo_max=2, clutter_depth=4095))
+        scene = CutoffScene(EDGE_SCENE_SEED, setup, clutter_rank=1, clutter_to_blood_db=30.0)
+        frames = await self.run_cutoff_jobs(setup, 1, scene)
+        chosen = self.check_cutoff_jobs(setup, frames, 1, domain=True)
+        if chosen[0] is not None and chosen[0] != (2, 3):
+            self.errors.append(f"directed job: lo, hi {chosen[0]}, expected 2, 3")
+        await self.recover(setup)
 
     async def one_clean_job(self, ctx, scene_seed=5):
         # a job of another context after an abort, checked in full
@@ -430,7 +444,7 @@ class CutoffResetInPass(AbortTest):
 
 @pyuvm.test()
 class CutoffRandom(CutoffTopTest):
-    expected_cycles = 89_000
+    expected_cycles = 89_100
 
     async def scenario(self):
         rng = np.random.default_rng([self.seed, 77])
@@ -452,13 +466,16 @@ class CutoffRandom(CutoffTopTest):
             scene = CutoffScene(self.seed + round_number, setup, clutter_rank=int(rng.integers(1, 4)),
                                 clutter_to_blood_db=float(rng.choice([30.0, 50.0])))
             frames_written = await self.run_cutoff_jobs(setup, 2, scene)
-            chosen = self.check_cutoff_jobs(setup, frames_written, 2, resolved_only=True)
+            chosen = self.check_cutoff_jobs(setup, frames_written, 2, domain=True)
             if chosen[-1] is not None:
                 await self.check_chosen(setup, chosen[-1])
+            sweeps = await self.host.read_context(ctx, "JACOBI_RESULT")
             self.logger.info(f"round {round_number}: N {frames}, LO {lo}, LO_MAX {lo_max}, HI {hi}, enables "
-                             f"{enables}, velocity {velocity}, ensemble {ensemble}, chosen {chosen}")
+                             f"{enables}, velocity {velocity}, ensemble {ensemble}, chosen {chosen}, last job "
+                             f"{sweeps} sweeps")
             await self.recover(setup)
             cover_cutoff_outcome("consistent")
+        self.check_domain_edge()
 
 
 @pyuvm.test()
@@ -522,7 +539,7 @@ class CutoffFilteredK20(CutoffTopTest):
 
 @pyuvm.test()
 class CutoffBesideOthers(CutoffTopTest):
-    expected_cycles = 79_700
+    expected_cycles = 95_900
 
     # contexts 2 and 3 alone, then beside context 1 using the extension: their bytes are unchanged
     async def scenario(self):
@@ -554,8 +571,15 @@ class CutoffBesideOthers(CutoffTopTest):
             await self.wait_images(setup, 2)
         await ClockCycles(self.dut.clk, 600)
         frames = self.check_frames(user, required=32)
-        self.check_cutoff_jobs(user, frames, 2)
+        self.check_cutoff_jobs(user, frames, 2, domain=True)
         for ctx in (2, 3):
             for number in range(2):
                 if self.image_words(self.setups[ctx], number) != solo[ctx][number]:
                     self.errors.append(f"context {ctx} image buffer {number} differs from its solo run")
+
+        # the selections of context 1 lie outside the accuracy domain, so a directed job adds one near its edge
+        for setup in setups:
+            await self.recover(setup)
+        self.board.stop_together = False
+        await self.edge_job(4)
+        self.check_domain_edge()

@@ -336,6 +336,56 @@ def phase_bounds(values, vectors, lo_bound, lo_max, sweeps, offdiag):
     return bounds
 
 
+# accuracy domain of the power image at the chosen cutoffs
+RESOLUTION = 2.0 ** -20
+IMAGE_NRMSE_DB = -50.0
+# the image moves by about 2 sin(theta) from the hi side and 2 sqrt(2) sin(theta) from the lo side
+IMAGE_ANGLE_FACTOR = 2 + 2 * np.sqrt(2)
+
+
+def accuracy_edge(skipped_relative):
+    # least relative gap, and least lambda_lo / lambda_0, of the accuracy domain; skipped_relative is
+    # JACOBI_THRESHOLD x trace / lambda_0
+    residual = UNIT_ROUNDOFF + skipped_relative
+    return 2 * RESOLUTION + IMAGE_ANGLE_FACTOR * 10 ** (-IMAGE_NRMSE_DB / 20) * residual
+
+
+@dataclass
+class Domain:
+    gap_lo: float
+    gap_hi: float
+    level_lo: float
+    edge: float
+
+    @property
+    def margin(self):
+        # the smallest of the three figures over the edge; at least 1 inside the domain
+        figures = [figure for figure in (self.gap_lo, self.gap_hi, self.level_lo) if figure is not None]
+        return min(figures) / self.edge
+
+    @property
+    def inside(self):
+        return self.margin >= 1.0
+
+    def describe(self):
+        def text(figure):
+            return "none" if figure is None else f"{figure:.3g}"
+
+        return (f"gaps at lo {text(self.gap_lo)} and hi {text(self.gap_hi)}, lambda_lo {text(self.level_lo)}, "
+                f"edge {self.edge:.3g} (of lambda_0), margin {self.margin:.2f}")
+
+
+def accuracy_domain(values, lo, hi, skipped):
+    # relative gaps at lo and hi of the float64 curve (None where the selection has no neighbour on that side);
+    # skipped is JACOBI_THRESHOLD x trace
+    largest = float(values[0])
+    size = values.size
+    gap_lo = (values[lo - 1] - values[lo]) / largest if lo > 0 else None
+    gap_hi = (values[hi - 1] - values[hi]) / largest if hi < size else None
+    return Domain(None if gap_lo is None else float(gap_lo), None if gap_hi is None else float(gap_hi),
+                  float(values[lo] / largest), accuracy_edge(skipped / largest))
+
+
 @dataclass
 class Prediction:
     lo: int
