@@ -313,10 +313,9 @@ Weaknesses found by reasoning
      - The specification gives the solver's eigenvalue resolution as 2^-20 of the largest eigenvalue and bounds
        the floor depth by it, but no test measures that resolution. Only the prediction of CutoffScene30dB rests
        on it, and the numerics chapter bounds eigenvalues more loosely.
-   * - counters of the cutoff extension
-     - COUNTER_CLEAR clears RECORDS_SKIPPED with the other counters and keeps CUTOFF_CHOSEN, but no test
-       writes COUNTER_CLEAR with the extension in use. CutoffCycles checks the pass and scan cycles at the
-       top level against a range, and their exact figures only in the unit suites.
+   * - cycles of the cutoff extension at the top level
+     - CutoffCycles checks the pass and scan cycles at the top level against a range, and their exact figures
+       are checked only in the unit suites.
    * - 16-pixel layout build of the Gram accumulator
      - ``YsrLayoutGramCfg`` serves the layout alone. A tile of 16 pixels is a quarter of the 256-byte burst that
        the DMA engine returns, and the tile fetch then writes the first beat of each return as the row. The

@@ -801,6 +801,12 @@ The top-level suite ``top_cutoff`` (``dv/top/test_top_cutoff.py``, helpers in ``
        and less: status bits 27 and 28, RECORDS_SKIPPED 3, VELOCITIES_SKIPPED 1, the causes, nothing behind
        the images
      -
+   * - CutoffCounterClear
+     - 8x8 grid at N = 8, the first image buffer without room for the record and the second with it:
+       RECORDS_SKIPPED 1 and CUTOFF_CHOSEN equal to the second record, then, with the next grant held,
+       COUNTER_CLEAR clears RECORDS_SKIPPED, JOBS_DONE and IMAGES_WRITTEN and keeps CUTOFF_CHOSEN and the
+       record-skipped cause
+     -
    * - CutoffRefused
      - LO_MAX below LO, LO_MAX at or above HI and FLOOR_DEPTH 321 refused with REFUSE_CAUSE exactly CUTOFF,
        and the same values accepted where the rule does not apply
@@ -853,7 +859,7 @@ CutoffRandom and CutoffBesideOthers pass with the NRMSE limit applied inside the
 (``dv/run.py top_cutoff --testcase CutoffRandom,CutoffBesideOthers``). Four selections of CutoffRandom and two
 of CutoffBesideOthers lie outside it and are listed with their figures in the known issues. Inside it, the
 first job of round 1 of CutoffRandom (1.84 times the edge) reaches -82.4 dB and the directed job of
-CutoffBesideOthers (1.69 times the edge) -69.9 dB. The jobs of FairnessSvdCutoff stop after one sweep, before the eigensolver converges, so its records
+CutoffBesideOthers (1.69 times the edge) -69.9 dB. CutoffCounterClear passes in 15,068 cycles. The jobs of FairnessSvdCutoff stop after one sweep, before the eigensolver converges, so its records
 are rerun through the decision and not compared with float64. Each record is read once its image status is
 written and then cleared with the status, because the looped image program reuses the buffer eight jobs
 later.

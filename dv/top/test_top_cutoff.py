@@ -283,6 +283,40 @@ class CutoffRecordSkipped(CutoffTopTest):
 
 
 @pyuvm.test()
+class CutoffCounterClear(CutoffTopTest):
+    expected_cycles = 15_100
+
+    # the first buffer holds the power image but not the record, the second both; with the next grant held,
+    # COUNTER_CLEAR must clear RECORDS_SKIPPED and keep CUTOFF_CHOSEN of the second job
+    async def scenario(self):
+        setup = cutoff_setup(0, frames=8, cols=8, rows=8, lo=0,
+                             adapt=Adapt(depth=True, doppler=True, lo_max=4, clutter_depth=100,
+                                         doppler_threshold=1600))
+        power = memory.image_bytes(setup.pixels)
+        rebuild_images(setup, 0, sizes=[power, power + cutoff.record_bytes(8)])
+        frames = await self.run_cutoff_jobs(setup, 2, CutoffScene(self.seed, setup, clutter_rank=2))
+        outcomes = [self.check_status(setup, number) for number in range(2)]
+        if not outcomes[0]["record_skipped"] or not outcomes[1]["record"]:
+            self.errors.append("the image buffers do not give one skipped and one written record")
+        ensemble = np.stack(frames[8:16])
+        record = self.check_record(setup, 1, ensemble)
+        self.check_power_image(setup, 1, ensemble, record.lo, record.hi)
+        self.check_behind(setup, 0, power)
+        await self.check_chosen(setup, (record.lo, record.hi))
+        await self.check_counters(0, records_skipped=1, images_written=2, jobs_done=2)
+
+        chosen = await self.host.read_context(0, "CUTOFF_CHOSEN")
+        await self.host.write_global("COUNTER_CLEAR", 1)
+        await self.check_counters(0, records_skipped=0, images_written=0, jobs_done=0, cutoff_chosen=chosen)
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if not cause & IRQ_RECORD_SKIPPED:
+            self.errors.append(f"IRQ_CAUSE {cause:#x} lost the record-skipped cause at COUNTER_CLEAR")
+        self.logger.info(f"CUTOFF_CHOSEN {chosen:#010x} kept across COUNTER_CLEAR, lo, hi {record.lo}, "
+                         f"{record.hi}")
+        cover_cutoff_outcome("skipped")
+
+
+@pyuvm.test()
 class CutoffRefused(CutoffTopTest):
     expected_cycles = 6_340
 
