@@ -304,15 +304,13 @@ Weaknesses found by reasoning
        the same -48.1 dB, and a float32 eigendecomposition (numpy ``eigh``) of the same Gram matrices gives
        -48.7 dB and -66.1 dB. The blood ranks of these 50 dB scenes at N = 8 and 16 therefore have no stated
        image accuracy. The edge rests on a residual of 2^-24 lambda_0 for the pair at a boundary and is 33
-       times the smallest gap at which an image above met the limit (2.83e-6).
+       times the smallest gap at which an image above met the limit (2.83e-6). The eigensolver testbench
+       (``jacobi`` EigenvalueResolution) measures the sine of the angle to float64 times the gap at 4.7e-8
+       lambda_0 or less for every rank below 0.01 lambda_0.
    * - stop of a cutoff job at a phase boundary
      - The specification does not say where a run clear or a kill that arrives in the last cycle of the Doppler
        pass or of the selection is taken. The tests place every stop well inside a phase, and no test stops a
        job during its record beats.
-   * - eigenvalue resolution of the cutoff scan
-     - The specification gives the solver's eigenvalue resolution as 2^-20 of the largest eigenvalue and bounds
-       the floor depth by it, but no test measures that resolution. Only the prediction of CutoffScene30dB rests
-       on it, and the numerics chapter bounds eigenvalues more loosely.
    * - cycles of the cutoff extension at the top level
      - CutoffCycles checks the pass and scan cycles at the top level against a range, and their exact figures
        are checked only in the unit suites.

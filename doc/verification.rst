@@ -871,6 +871,20 @@ and in the scan, reset in the pass) are sampled by the top-level tests. The unit
 passing, fixed), ``cutoff.unit.hi``, ``cutoff.unit.abort`` and the cross of enable and lo to its own files,
 which the coverage report does not merge. The model tests are ``dv/model/test_cutoff.py``.
 
+EigenvalueResolution of the eigensolver testbench (suites ``jacobi`` and ``jacobi_lanes4``) measures the
+resolution on which the noise floor test and the accuracy domain rest. It loads three Hermitian matrices
+round(U diag(lambda) U^H) with a random unitary U and lambda_0 = 2^40: eight eigenvalues spread evenly in
+octaves from lambda_0 to 2^-28 lambda_0, sixteen with two clutter ranks, five blood ranks from 1e-4 lambda_0,
+six noise ranks from 2^-19 to 2^-22 lambda_0 and a tail down to zero, and twelve in pairs 6% apart from
+2^-14 to 2^-22 lambda_0. Each is solved at the default tolerance with a sweep limit of 10, the decomposition
+is checked as in the other Jacobi tests, and every returned eigenvalue, sorted, must lie within 2^-20 lambda_0
+of the float64 eigenvalue of the same rank. The test logs the error of every rank and the sine of the angle
+between each returned column and its float64 eigenvector times the distance to the nearest other eigenvalue.
+The worst errors are 0.019, 0.063 and 0.25 times 2^-20 lambda_0 (the largest on lambda_0 itself), and 0.045
+times 2^-20 lambda_0 below the resolution, in both suites. The sine times the gap is at most 4.7e-8 lambda_0
+for every rank below 0.01 lambda_0, and up to 2.5e-7 lambda_0 for the largest ranks, where it is the angle of
+the FP32 column itself.
+
 Random faults
 -------------
 

@@ -212,8 +212,9 @@ The condition is derived as follows.
   which gives 2 sqrt(2) theta at that gap. Both together stay within 10^-2.5 (-50 dB) when (g_min - 2^-19)
   lambda_0 is at least (2 + 2 sqrt(2)) 10^2.5 rho.
 
-The 24-bit form of the columns in the projection moves the image by at most about 2^-22 sqrt(2N lambda_0 /
-lambda_lo), which is -65 dB at N = 256 and lambda_lo = g_min lambda_0.
+The rounding of the columns, to FP32 in the solver and to 24 bits in the projection, moves each entry by
+about 1.5 x 2^-23 and the image by at most about 3 x 2^-23 sqrt(2N lambda_0 / lambda_lo), which is -61.5 dB at
+N = 256 and lambda_lo = g_min lambda_0.
 
 Cutoff record
 -------------

@@ -111,3 +111,16 @@ def odd_even_model(matrix, threshold, tolerance, sweep_limit):
         sweeps += 1
         if largest == 0.0 or largest < tolerance * trace or sweeps >= sweep_limit:
             return sweeps, skips, largest
+
+
+def spectrum_gram(rng, values, scale=2.0 ** 40):
+    """Integer Hermitian matrix round(U diag(values) U^H) x scale for a random unitary U, as 48-bit parts."""
+    size = len(values)
+    start = rng.standard_normal((size, size)) + 1j * rng.standard_normal((size, size))
+    unitary, upper = np.linalg.qr(start)
+    unitary = unitary * (np.diag(upper) / np.abs(np.diag(upper)))[None, :]
+    matrix = (unitary * (np.asarray(values, dtype=np.float64) * scale)[None, :]) @ unitary.conj().T
+    matrix = (matrix + matrix.conj().T) / 2
+    g_re = [[int(round(matrix[i, j].real)) for j in range(size)] for i in range(size)]
+    g_im = [[0 if i == j else int(round(matrix[i, j].imag)) for j in range(size)] for i in range(size)]
+    return g_re, g_im

@@ -4,6 +4,9 @@ import pyuvm
 import jacobi_ref
 from jacobi_env import DEFAULT_TOLERANCE, MASK48, JacobiTest, from_fp32
 
+# eigenvalue resolution of the solver, relative to the largest eigenvalue
+RESOLUTION = 2.0 ** -20
+
 
 @pyuvm.test()
 class GramPortRoundTrip(JacobiTest):
@@ -219,3 +222,59 @@ class KillAndRestart(JacobiTest):
         assert result["kind"] == "done"
         diag, vectors = await self.bench.read_results(size)
         self.env.scoreboard.decomposition(matrix, diag, vectors, result["sweeps"], from_fp32(result["offdiag"]))
+
+
+@pyuvm.test()
+class EigenvalueResolution(JacobiTest):
+    """eigenvalues spread from lambda_0 to below 2^-20 lambda_0, against float64 at the resolution"""
+
+    expected_cycles = {16: 24_800, 4: 25_300}
+    seed = 25
+
+    def spectra(self):
+        # a geometric curve through the resolution, and clutter over blood, noise near the resolution and a
+        # tail below it
+        yield "geometric_8", 2.0 ** -np.linspace(0, 28, 8)
+        yield "clutter_16", np.concatenate([[1.0, 0.3], 1e-4 * 10 ** (-0.2 * np.arange(5)),
+                                            2.0 ** -np.array([19.0, 19.5, 20.0, 20.5, 21.0, 22.0]),
+                                            [2.0 ** -24, 2.0 ** -30, 0.0]])
+        yield "close_pairs_12", np.concatenate([[1.0, 0.5], np.repeat(2.0 ** -np.arange(14.0, 23.0, 2.0), 2)[:10]
+                                                * (1 + 2.0 ** -4 * np.tile([0.0, 1.0], 5))])
+
+    async def scenario(self):
+        worst = {}
+        for name, values in self.spectra():
+            size = len(values)
+            g_re, g_im = jacobi_ref.spectrum_gram(self.rng, values)
+            matrix = jacobi_ref.as_complex(g_re, g_im)
+            await self.bench.start()
+            await self.bench.load_gram(g_re, g_im, size)
+            result = await self.bench.run(size, sweep_limit=10)
+            assert result["kind"] == "done"
+            diag, vectors = await self.bench.read_results(size)
+            self.env.scoreboard.decomposition(matrix, diag, vectors, result["sweeps"], from_fp32(result["offdiag"]))
+
+            reference, reference_vectors = np.linalg.eigh(matrix)
+            reference, reference_vectors = reference[::-1], reference_vectors[:, ::-1]
+            order = np.argsort(-diag, kind="stable")
+            largest = reference[0]
+            errors = np.abs(diag[order] - reference) / largest
+            resolved = reference >= RESOLUTION * largest
+            # angle of each returned column to the float64 eigenvector, and the distance to the nearest
+            # other eigenvalue
+            columns = vectors[:, order] / np.linalg.norm(vectors[:, order], axis=0)
+            overlap = np.abs(np.sum(reference_vectors.conj() * columns, axis=0))
+            sines = np.sqrt(np.clip(1 - overlap ** 2, 0, None))
+            gaps = np.array([np.min(np.abs(np.delete(reference, k) - reference[k])) for k in range(size)]) / largest
+            self.dut._log.info("%s: %d sweeps; eigenvalue error in units of 2^-20 lambda_0, rank by rank: %s",
+                               name, result["sweeps"], " ".join(f"{e / RESOLUTION:.3g}" for e in errors))
+            self.dut._log.info("%s: relative eigenvalues %s", name, " ".join(f"{v:.3g}" for v in reference / largest))
+            self.dut._log.info("%s: sine to float64 x gap / lambda_0, rank by rank: %s", name,
+                               " ".join(f"{s * g:.3g}" for s, g in zip(sines, gaps)))
+            assert (~resolved).any() and resolved.sum() >= 2, f"{name}: the spectrum does not reach both sides"
+            worst[name] = (float(errors[resolved].max()), float(errors[~resolved].max()))
+            assert errors.max() <= RESOLUTION, (f"{name}: eigenvalue error {errors.max() / RESOLUTION:.3g} x 2^-20 "
+                                                f"lambda_0 at rank {int(np.argmax(errors))}")
+        for name, (above, below) in worst.items():
+            self.dut._log.info("%s: worst error %.3g x 2^-20 lambda_0 above the resolution, %.3g below it", name,
+                               above / RESOLUTION, below / RESOLUTION)
