@@ -559,8 +559,10 @@ FairnessSvdFilteredHeavy, are in ``dv/top/test_targets.py`` (slow suite ``top_ta
        error. After the run clear, buffer 0 holds both blocks of job 0 with its status, job 1's first block
        opens buffer 1, which keeps no status and stays current (FILTER_CMDPTR), no block of job 0 is written
        over, and BLOCKS_WRITTEN, JOBS_DONE and IMAGES_WRITTEN follow the program model. After the kill, event
-       2, no request of the dead context, the first block of job 0 exact and not written over, no status
-       after buffer 0 and no write of job 1.
+       2, the dead cause, no request presented by the dead context after it reads dead, the first block of
+       job 0 exact and not written over, no status after buffer 0 and no write of job 1. The kill of these
+       tests and of the three below is one method, and a request whose valid rose before the context read dead
+       does not count against it.
      -
    * - FilteredKillWhilePreviousWaitsForLimit, FilteredGramClearWhilePreviousWaitsForLimit,
        FilteredClearWhilePreviousWaitsForLimit

@@ -3,6 +3,7 @@ from cocotb.triggers import ClockCycles
 from cocotb_coverage.coverage import CoverPoint
 
 from regmap import REGMAP
+from targets import looped
 from ysr_model import memory, svd
 
 FILTER_BLOCK_OFFSET = 0x12000
@@ -158,6 +159,16 @@ class FilteredMixin:
                 await self.program_filter(setup)
         for setup in setups:
             await self.host.run(setup.ctx)
+
+    async def start_all_looped(self, setups, ctx):
+        # context ctx writes its filtered ensemble and velocity, and its programs loop for a long run
+        setups = list(setups)
+        for setup in setups:
+            if setup.ctx == ctx:
+                with_filter(setup, shift=4, buffers=8, buffer_blocks=1, block=4)
+                looped(setup)
+                loop_filtered(setup)
+        await self.start_all_filtered(setups)
 
     # observation
 

@@ -3,7 +3,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from cutoff_top import CutoffMixin
-from filtered import FilteredMixin, loop_filtered, rebuild_images, with_filter
+from filtered import FilteredMixin, rebuild_images
 from targets import (BUSY_TARGET, SHARE_TOLERANCE, START_LIMIT, TargetTest, group_cost, looped, shares,
                      small_acq, snapshot, steady_setup)
 from tb import cover_scenario
@@ -234,13 +234,7 @@ class FairnessSvdFiltered(FilteredMixin, ExtendedWindow, FairnessSvd):
     extended_ctx = 0
 
     async def start_all(self, setups):
-        setups = list(setups)
-        for setup in setups:
-            if setup.ctx == self.extended_ctx:
-                with_filter(setup, shift=4, buffers=8, buffer_blocks=1, block=4)
-                looped(setup)
-                loop_filtered(setup)
-        await self.start_all_filtered(setups)
+        await self.start_all_looped(setups, self.extended_ctx)
 
     async def check_window(self, seen):
         self.record_windows(seen)

@@ -2,10 +2,9 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 import test_targets_ci
-from filtered import (FILTER_DATA_OFFSET, FilteredMixin, cover_filter_drop, loop_filtered, scene_shift,
-                      with_filter)
+from filtered import FILTER_DATA_OFFSET, FilteredMixin, cover_filter_drop, scene_shift, with_filter
 from scene import ContextSetup, Scene
-from targets import TargetTest, looped
+from targets import TargetTest
 from ysr_model import memory
 
 HOLD_LIMIT = 256
@@ -127,13 +126,7 @@ class FairnessSvdFilteredShort(FilteredMixin, test_targets_ci.FairnessSvdShort):
     filtered_ctx = 2
 
     async def start_all(self, setups):
-        setups = list(setups)
-        for setup in setups:
-            if setup.ctx == self.filtered_ctx:
-                with_filter(setup, shift=4, buffers=8, buffer_blocks=1, block=4)
-                looped(setup)
-                loop_filtered(setup)
-        await self.start_all_filtered(setups)
+        await self.start_all_looped(setups, self.filtered_ctx)
 
     def check_phase(self):
         blocks = [r for r in self.memory.requests_of(self.filtered_ctx, write=True, traffic_class=5)]

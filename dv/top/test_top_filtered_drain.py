@@ -21,7 +21,33 @@ def drain_setup(seed, **options):
     return with_filter(setup, ensemble=True, velocity=False, shift=shift, buffers=3, buffer_blocks=3, block=1)
 
 
-class PreviousBlockDrains(FilteredTopTest):
+class DrainTest(FilteredTopTest):
+    async def kill(self, setup, armed, job_start):
+        # a read error on the ring kills context 0 in the projection of job 1
+        ring = setup.ring[0].address
+        self.memory.error_ranges.append((ring, ring + len(setup.ring) * setup.ring[0].req_count, "read"))
+
+        async def dead():
+            return (await self.host.control(0))["dead"]
+
+        await self.wait_for(dead, "context 0 dead", 50_000, step=16)
+        seen_at = self.memory.cycle
+        state = await self.host.control(0)
+        self.note_kill(0, state["event"], armed)
+        phase = self.note_filter_abort("kill", 0, self.kills[-1][2], job_start)
+        if state["event"] != EVENT_DATA_READ:
+            self.errors.append(f"event {state['event']:#x}, expected {EVENT_DATA_READ:#x}")
+        cause = await self.host.read_context(0, "IRQ_CAUSE")
+        if not cause & IRQ_DEAD:
+            self.errors.append(f"dead cause not raised: IRQ_CAUSE {cause:#x}")
+        await ClockCycles(self.dut.clk, 2000)
+        late = self.memory.presented_after(0, seen_at)
+        if late:
+            self.errors.append(f"{len(late)} bus requests presented by the dead context, first {late[0]}")
+        return phase, seen_at
+
+
+class PreviousBlockDrains(DrainTest):
     # job 1 of context 0 reaches its projection while the last burst of job 0 still waits for a slow write
     # channel, and is then stopped by a kill or a run clear
     action = None
@@ -51,37 +77,16 @@ class PreviousBlockDrains(FilteredTopTest):
             2 * setup.frames * tiles].cycle
         draining = not self.memory.region_written(last_block, block)
         jobs_at_abort = await self.host.read_context(0, "JOBS_DONE")
-        if self.action == "clear":
-            await self.host.stop(0)
-        else:
-            ring = setup.ring[0].address
-            self.memory.error_ranges.append((ring, ring + len(setup.ring) * setup.ring[0].req_count, "read"))
         if not draining:
             self.errors.append("the last block of job 0 was written before job 1 reached its projection; the "
                                "test needs it still in the write channel")
         if jobs_at_abort != 1:
             self.errors.append(f"JOBS_DONE {jobs_at_abort} when job 1 reached its projection, expected 1")
-
-        if self.action == "kill":
-            async def dead():
-                return (await self.host.control(0))["dead"]
-
-            await self.wait_for(dead, "context 0 dead", 50_000, step=16)
-            seen_at = self.memory.cycle
-            state = await self.host.control(0)
-            self.note_kill(0, state["event"], armed)
-            phase = self.note_filter_abort("kill", 0, self.kills[-1][2], job_start)
-            if state["event"] != EVENT_DATA_READ:
-                self.errors.append(f"event {state['event']:#x}, expected {EVENT_DATA_READ:#x}")
-            cause = await self.host.read_context(0, "IRQ_CAUSE")
-            if not cause & IRQ_DEAD:
-                self.errors.append(f"dead cause not raised: IRQ_CAUSE {cause:#x}")
-            await ClockCycles(self.dut.clk, 2000)
-            late = [r for r in self.memory.requests_of(0) if r.cycle > seen_at]
-            if late:
-                self.errors.append(f"{len(late)} bus requests of the dead context, first {late[0]}")
-        else:
+        if self.action == "clear":
+            await self.host.stop(0)
             phase = self.note_filter_abort("clear", 0, self.clears[-1][1], job_start)
+        else:
+            phase, _ = await self.kill(setup, armed, job_start)
         reads = self.memory.requests_of(0, write=False, traffic_class=TILE_READ_CLASS)
         bursts = [r.cycle for r in self.filtered_writes(0) if last_block <= r.address < last_block + block]
         self.logger.info(f"{self.action} at cycle {armed} in the {phase} of job 1, which started at cycle "
@@ -156,7 +161,7 @@ class FilteredKillWhilePreviousDrains(PreviousBlockDrains):
     action = "kill"
 
 
-class PreviousBlockWaitsForLimit(FilteredTopTest):
+class PreviousBlockWaitsForLimit(DrainTest):
     # at a write limit of 1 the last burst of job 0 waits in the engine for the held response of the burst before
     # it, so every beat of job 0 is taken and job 1 starts; job 1 is stopped, and the next job resumes the
     # filtered program at the position read back
@@ -247,26 +252,6 @@ class PreviousBlockWaitsForLimit(FilteredTopTest):
             first = program.job(tiles, frames, cut_at=tiles - 1)
             program.job(tiles, frames, cut_at=0, stop_after=1)
         return first
-
-    async def kill(self, setup, armed, job_start):
-        ring = setup.ring[0].address
-        self.memory.error_ranges.append((ring, ring + len(setup.ring) * setup.ring[0].req_count, "read"))
-
-        async def dead():
-            return (await self.host.control(0))["dead"]
-
-        await self.wait_for(dead, "context 0 dead", 50_000, step=16)
-        seen_at = self.memory.cycle
-        state = await self.host.control(0)
-        self.note_kill(0, state["event"], armed)
-        phase = self.note_filter_abort("kill", 0, self.kills[-1][2], job_start)
-        if state["event"] != EVENT_DATA_READ:
-            self.errors.append(f"event {state['event']:#x}, expected {EVENT_DATA_READ:#x}")
-        await ClockCycles(self.dut.clk, 2000)
-        late = [r for r in self.memory.requests_of(0) if r.cycle > seen_at]
-        if late:
-            self.errors.append(f"{len(late)} bus requests of the dead context, first {late[0]}")
-        return phase, seen_at
 
     async def resume(self, setup, program, pointer, before):
         # one more job on new ring and image programs, with FILTER_CMDPTR written back from its read-back; run
