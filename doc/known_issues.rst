@@ -25,6 +25,18 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
+   * - ``svd`` PhaseEndStopTest
+     - A run clear in the last cycle of a phase is taken at a later point in four of the seven places.
+       In the last cycle of ranking the job goes on through the Doppler pass and leaves the engine 54 cycles
+       after the clear, where the SVD engine chapter abandons it at once. In the last cycle of the scan and
+       selection the job enters its projection, announces its image and aborts it at the end of its first
+       tile, 74 cycles after the clear, where the adaptive cutoffs chapter abandons it at the end of the
+       selection with nothing announced and no abort. In the last cycle of the projection phase, with and
+       without the reconstruction, the job completes with ``job_completed``, where the SVD engine chapter
+       abandons it at the end of the tile in use. The kills in all seven places and the run clears in the last
+       cycle of the Gram phase, the Jacobi sweeps and the pass behave as specified, and the witness job after
+       every stop is bit-identical to its solo run. Either the scheduler must take a run clear in the last
+       cycle of a phase with the phase it ends, or the specification must give the boundary.
 
 Targets not met
 ---------------
@@ -307,10 +319,9 @@ Weaknesses found by reasoning
        times the smallest gap at which an image above met the limit (2.83e-6). The eigensolver testbench
        (``jacobi`` EigenvalueResolution) measures the sine of the angle to float64 times the gap at 4.7e-8
        lambda_0 or less for every rank below 0.01 lambda_0.
-   * - stop of a cutoff job at a phase boundary
-     - The specification does not say where a run clear or a kill that arrives in the last cycle of the Doppler
-       pass or of the selection is taken. The tests place every stop well inside a phase, and no test stops a
-       job during its record beats.
+   * - stop of a cutoff job during its record beats
+     - No test stops a job during its record beats. PhaseEndStopTest of ``svd`` places stops in the last
+       cycle of every phase (failing tests above), and the other tests place them well inside a phase.
    * - cycles of the cutoff extension at the top level
      - CutoffCycles checks the pass and scan cycles at the top level against a range, and their exact figures
        are checked only in the unit suites.

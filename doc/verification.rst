@@ -887,6 +887,21 @@ times 2^-20 lambda_0 below the resolution, in both suites. The sine times the ga
 for every rank below 0.01 lambda_0, and up to 2.5e-7 lambda_0 for the largest ranks, where it is the angle of
 the FP32 column itself.
 
+PhaseEndStopTest of the SVD testbench (suite ``svd``) places a kill and a run clear in the last cycle of each
+phase of a job with the adaptive cutoffs: the Gram phase, the Jacobi sweeps, ranking, the Doppler pass, the
+scan and selection, the projection, and the projection of a job with FILTER.ENSEMBLE set, whose last cycle
+ends the reconstruction of its last tile. The doomed job has N = 8 on an 8x8 grid, LO = 1, LO_MAX = 3, the
+depth and Doppler tests and a sweep limit of 2. The tile port, the image sink and the filtered sink answer at
+once with a fixed latency, so the job's phases take the same cycles in every run. Two runs of the job alone
+give the cycles of each phase from the scheduler's phase register, with the pass taken as its
+ceil((LO_MAX - LO + 1) / 2) N + 35 cycles from the start of the cutoff phase, and each stop is then driven
+in the last cycle of its phase and checked to have landed there. After each stop the test clears run and
+requires that the job did not complete, that no image or filtered ensemble completed after the stop, that
+every frame was released, that nothing was announced for a stop before the projection, that a stop in the
+Gram phase gave no eigensolver result, and that the job left the engine within 4 cycles of the stop. A
+witness job of context 7 (N = 8, 8x16 grid) then runs, and its image must be bit-identical to that of its
+solo run at the start of the test, which is checked against float64 at -50 dB.
+
 Random faults
 -------------
 

@@ -479,3 +479,194 @@ class FilteredAbortTest(SvdTest):
         record("svd_filtered_abort", f"run clear after {len(aborted[5]['blocks'])} whole blocks, kill after "
                f"{len(aborted[6]['blocks'])}, both streams aborted, frames released, next filtered job complete, "
                f"NRMSE {error:.1f} dB")
+
+
+# scheduler phases as the harness shows them
+PHASE_GRAM = 2
+PHASE_JACOBI = 3
+PHASE_RANK = 4
+PHASE_PROJECT = 5
+PHASE_CUTOFF = 7
+PHASE_NAMES = {PHASE_GRAM: "gram", PHASE_JACOBI: "jacobi", PHASE_RANK: "rank", PHASE_CUTOFF: "cutoff",
+               PHASE_PROJECT: "projection"}
+STOP_POINTS = ("gram", "jacobi", "rank", "pass", "scan", "projection", "reconstruction")
+# cycles from a stop in the last cycle of a phase to the end of the job
+STOP_LATENCY = 4
+
+
+@pyuvm.test()
+class PhaseEndStopTest(SvdTest):
+    """Kill and run clear in the last cycle of every phase of a job with the adaptive cutoffs: the job stopped,
+    no image or filtered ensemble completed after the stop, the frames released, and the next job of another
+    context bit-identical to its solo run."""
+
+    async def scenario(self):
+        port, sink, filtered = self.env.port, self.env.sink, self.env.filtered
+        # every model answers at once, so a job's phases take the same cycles in every run
+        port.ready_rate, port.latency, port.beat_rate = 1.0, (6, 6), 1.0
+        sink.ready_rate = filtered.ready_rate = 1.0
+        sched = self.dut.u_svd.u_sched
+        adapt = dict(depth=True, doppler=True, lo_max=3, clutter_depth=64, doppler_threshold=3000)
+        shape = dict(frames=8, hop=8, lo=1, hi=8, cols=8, rows=8, ring=16, sweeps=2, adapt=adapt)
+        # the pass takes ceil((LO_MAX - LO + 1) / 2) N + 35 cycles from the start of the cutoff phase
+        pass_cycles = -(-(adapt["lo_max"] - shape["lo"] + 1) // 2) * shape["frames"] + 35
+        doomed_frames = rank_one(self.np_rng, ContextSetup(0, **shape))(0)
+        witness = ContextSetup(7, frames=8, hop=8, lo=1, hi=8, cols=8, rows=16, ring=16, sweeps=6)
+        witness_frames = synthetic(self.np_rng, witness)(7)
+
+        def fixed(frames):
+            return lambda ctx: list(frames)
+
+        # the stop point of every cycle, with the first cycle of the job's cutoff phase
+        now = dict(name=None, ctx=None, cutoff_start=None)
+        log = []
+
+        def track(cycle):
+            name = PHASE_NAMES.get(int(sched.phase_q.value)) if int(sched.job_active.value) else None
+            if name == "cutoff":
+                if now["cutoff_start"] is None:
+                    now["cutoff_start"] = cycle
+                name = "pass" if cycle - now["cutoff_start"] < pass_cycles else "scan"
+            else:
+                now["cutoff_start"] = None
+            ctx = int(sched.job_ctx.value)
+            if (name, ctx) != (now["name"], now["ctx"]):
+                log.append((cycle, name, ctx))
+            now.update(name=name, ctx=ctx)
+
+        def spans(ctx):
+            # first and last cycle of every stop point of the context's job in the log
+            result = {}
+            for index, (cycle, name, owner) in enumerate(log):
+                if owner == ctx and name is not None and index + 1 < len(log):
+                    result[name] = (cycle, log[index + 1][0] - 1)
+            return result
+
+        def count(items, ctx):
+            return len([item for item in items if item.get("ctx") == ctx])
+
+        async def run_job(setup, frames, expected, name, tracked=False):
+            # the witness runs untracked, so that the testbench can pass over the cycles of its sweeps
+            if tracked:
+                self.env.watchers.append(track)
+            ctx = setup.ctx
+            images = count(sink.images, ctx)
+            await self.start_context(setup, fixed(frames), limit=setup.frames)
+            await self.env.run_until(lambda: count(sink.images, ctx) > images and ctx not in filtered.open,
+                                     expected, name)
+            self.env.control.clear_run(ctx)
+            self.env.source.stop(ctx)
+            await self.env.run_until(lambda: not (int(self.dut.busy.value) >> ctx) & 1 and
+                                     self.env.source.held(ctx) == 0, 100, f"{name}: idle")
+            if tracked:
+                self.env.watchers.remove(track)
+            return [image for image in sink.images if image["ctx"] == ctx][-1]
+
+        # the witness alone, against the model, and the doomed job alone without and with the filtered
+        # ensemble, for the cycles of its phases
+        solo = await run_job(witness, witness_frames, 3_800, "witness alone")
+        error, _, _ = self.env.image_error(dict(solo, frame=0), witness)
+        assert error <= NRMSE_LIMIT_DB, f"witness image {error:.1f} dB"
+        lengths = {}
+        for ensemble in (False, True):
+            log.clear()
+            await run_job(ContextSetup(0, ensemble=ensemble, shift=4, **shape), doomed_frames, 2_450,
+                          "doomed job alone", tracked=True)
+            found = spans(0)
+            points = ("reconstruction",) if ensemble else STOP_POINTS[:-1]
+            for point in points:
+                phase = "projection" if point == "reconstruction" else point
+                assert phase in found, f"no {phase} in {log}"
+                lengths[point] = (phase, found[phase][1] - found[phase][0])
+        assert lengths["pass"][1] == pass_cycles - 1, f"pass of {lengths['pass'][1] + 1} cycles"
+        self.dut._log.info(f"phase lengths of the doomed job, last cycle less first: {lengths}")
+
+        outcomes = []
+        problems = []
+        outcomes_aborts = {}
+        for point in STOP_POINTS:
+            for action in ("kill", "clear"):
+                ctx = 1 + len(outcomes) % 6
+                phase, length = lengths[point]
+                setup = ContextSetup(ctx, ensemble=point == "reconstruction", shift=4, **shape)
+                where = f"{action} in the last cycle of the {point}"
+                marks = {}
+
+                def arm(cycle, ctx=ctx, phase=phase, length=length, action=action, marks=marks):
+                    # the stop is asked for one cycle ahead, so that it is driven in the phase's last cycle
+                    if "armed" in marks:
+                        if cycle == marks["armed"] + 1:
+                            marks["at"] = (cycle, now["name"])
+                        elif cycle == marks["armed"] + 2:
+                            marks["after"] = now["name"]
+                        if "at" in marks and "end" not in marks and \
+                                not (int(sched.job_active.value) and int(sched.job_ctx.value) == ctx):
+                            marks["end"] = cycle
+                        return
+                    if now["ctx"] != ctx or now["name"] != phase:
+                        return
+                    marks.setdefault("start", cycle)
+                    if cycle == marks["start"] + length - 1:
+                        marks["armed"] = cycle
+                        if action == "kill":
+                            self.env.control.kill(ctx)
+                        else:
+                            self.env.control.clear_run(ctx)
+
+                before = dict(images=count(sink.images, ctx), jobs=self.env.jobs.jobs[ctx],
+                              starts=len([c for c, _ in sink.starts if c == ctx]),
+                              results=len([r for r in self.env.jobs.results if r[0] == ctx]))
+                self.env.watchers += [track, arm]
+                await self.start_context(setup, fixed(doomed_frames), limit=setup.frames)
+                await self.env.run_until(lambda: "end" in marks, 2_450, where)
+                self.env.watchers.clear()
+                self.env.source.stop(ctx)
+                if action == "kill":
+                    self.env.control.clear_run(ctx)
+                await self.env.run_until(lambda: not (int(self.dut.busy.value) >> ctx) & 1 and
+                                         self.env.source.held(ctx) == 0 and ctx not in sink.open and
+                                         ctx not in filtered.open, 300, f"{where}: idle")
+                self.env.control.dead &= ~(1 << ctx)
+                self.env.control.last = None
+
+                at_cycle, at_phase = marks["at"]
+                found = []
+                if at_phase != phase:
+                    found.append(f"the stop came in the {at_phase}")
+                if self.env.jobs.jobs[ctx] != before["jobs"]:
+                    found.append("the job completed")
+                # a stream whose last beat was taken before the stop is not aborted
+                late = [item for item in sink.images if item["ctx"] == ctx and item["end"] >= at_cycle]
+                if late:
+                    found.append(f"its image completed in cycle {late[0]['end']}, {late[0]['end'] - at_cycle} "
+                                 f"after the stop")
+                late = [item for item in filtered.jobs if item["ctx"] == ctx and item["end"] >= at_cycle]
+                if late:
+                    found.append(f"its filtered ensemble completed {late[0]['end'] - at_cycle} cycles after the "
+                                 f"stop")
+                if not self.env.source.released[ctx] == self.env.source.written[ctx] == setup.frames:
+                    found.append(f"{self.env.source.released[ctx]} of {setup.frames} frames released")
+                # before the projection nothing has been announced, so nothing is aborted
+                starts = len([c for c, _ in sink.starts if c == ctx]) - before["starts"]
+                if point not in ("projection", "reconstruction") and starts:
+                    found.append("its image was announced after the stop")
+                # at once, or at the end of the phase that is ending: the job leaves the engine within a few cycles
+                if marks["end"] - at_cycle > STOP_LATENCY:
+                    found.append(f"the job went on into the {marks['after']} and ended {marks['end'] - at_cycle} "
+                                 f"cycles after the stop")
+                results = len([r for r in self.env.jobs.results if r[0] == ctx]) - before["results"]
+                if point == "gram" and results:
+                    found.append("the eigensolver gave a result")
+                problems += [f"{where}: {text}" for text in found]
+                completed = count(sink.images, ctx) - before["images"]
+                aborts = count(sink.aborted, ctx) - outcomes_aborts.get(ctx, 0)
+                outcomes_aborts[ctx] = count(sink.aborted, ctx)
+
+                image = await run_job(witness, witness_frames, 3_800, f"witness after the {where}")
+                if not np.array_equal(image["power"].view(np.uint32), solo["power"].view(np.uint32)):
+                    problems.append(f"witness image after the {where} differs from its solo run")
+                outcomes.append(f"{where}: next cycle in {marks['after']}, job ended {marks['end'] - at_cycle} "
+                                f"cycles after the stop, {results} results, {starts} image starts, {completed} "
+                                f"completed, {aborts} aborted")
+        record("svd_phase_end_stops", "; ".join(outcomes))
+        assert not problems, "; ".join(problems)
