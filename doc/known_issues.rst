@@ -284,13 +284,15 @@ Weaknesses found by reasoning
      - Every filtered test of ``top`` passes, FilteredAbortPoints and FilteredEnsembleOnly among them.
        FilteredKillPhases and FilteredIsolationBacklog of ``top_multi`` pass. FilteredSlowResponses and
        FairnessSvdFilteredShort of ``top_targets_faults`` pass. The short fairness run, with context 2 using the
-       extension, gives a worst deviation of -5.80% from the share, inside the allowance of the short run. The
+       extension, gives a worst deviation of -4.79% from the share, inside the allowance of the short run. The
        full-length runs of the slow suite ``top_targets`` pass on the present RTL, FairnessSvdFiltered with
-       context 0 (weight 1) using the extension and a worst deviation of +2.13% over 394 jobs, and
-       FairnessSvdFilteredHeavy with context 3 (weight 8) and a worst deviation of -1.16% over 302 jobs, both
-       within the 5% of the requirements. The window of FairnessSvdFiltered is closed at 20 jobs of context 0
-       rather than at 300 jobs in all (section Performance and fairness of the test plan). No full-length test
-       runs the extension on the contexts of weight 2 or 4.
+       context 0 (weight 1) using the extension and a worst deviation of +2.99%, and FairnessSvdFilteredHeavy
+       with context 3 (weight 8) and a worst deviation of +1.46%, both within the 5% of the requirements.
+       These three figures were measured after their looped filtered setup moved into FilteredMixin, by
+       ``dv/run.py top_targets_faults --testcase FairnessSvdFilteredShort`` and ``dv/run.py top_targets
+       --testcase FairnessSvdFiltered,FairnessSvdFilteredHeavy``. The window of FairnessSvdFiltered is closed
+       at 20 jobs of context 0 rather than at 300 jobs in all (section Performance and fairness of the test
+       plan). No full-length test runs the extension on the contexts of weight 2 or 4.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in

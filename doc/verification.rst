@@ -1860,3 +1860,13 @@ write limit (FilteredKillWhilePreviousWaitsForLimit, FilteredGramClearWhilePrevi
 FilteredClearWhilePreviousWaitsForLimit). On a copy of the checkout with the fix of the abort in the previous
 job's last drain reverted, they pass as well, while the dma unit test test_filtered_abort_after_last_block
 fails on both seeds, so no top-level test shows that fault (known issues).
+
+On the RTL of this version, ``dv/run.py top_cutoff`` passes all 17 tests, CutoffRandom and CutoffBesideOthers
+with the NRMSE limit inside the accuracy domain of the cutoffs. ``dv/run.py jacobi jacobi_lanes4 --testcase
+EigenvalueResolution`` passes. ``dv/run.py svd --testcase PhaseEndStopTest`` fails on the run clears listed in
+the known issues. The filtered drain tests of ``top`` (FilteredClearWhilePreviousDrains,
+FilteredKillWhilePreviousDrains and the three WaitsForLimit tests), FairnessSvdFilteredShort of
+``top_targets_faults`` and FairnessSvdFiltered and FairnessSvdFilteredHeavy of ``top_targets`` pass with their
+shared kill and setup. On a copy of the checkout whose kill appends one request of the dead context presented
+five cycles after it reads dead, FilteredKillWhilePreviousDrains and FilteredKillWhilePreviousWaitsForLimit
+each fail on that request alone. The other suites were not run on this version.

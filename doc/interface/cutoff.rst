@@ -207,9 +207,9 @@ The condition is derived as follows.
 * A selected column turned by an angle theta toward a rank of eigenvalue lambda' moves the power of a pixel
   by about 2 theta abs(a) abs(b), where a and b are the pixel's projections on the two ranks, so the image
   moves by about 2 theta sqrt(lambda' / lambda_lo) of its own size. At hi the neighbour is the weaker rank,
-  which gives 2 theta. At lo, with the gap less 2 delta and lambda_lo both at least (g_min - 2^-19)
-  lambda_0, sqrt(lambda_{lo-1} / lambda_lo) over the gap is at most sqrt(2) over (g_min - 2^-19) lambda_0,
-  which gives 2 sqrt(2) theta at that gap. Both together stay within 10^-2.5 (-50 dB) when (g_min - 2^-19)
+  which gives 2 theta. At lo, with the gap less 2 delta at least (g_min - 2^-19) lambda_0 and lambda_lo
+  at least g_min lambda_0, sqrt(lambda_{lo-1} / lambda_lo) over the gap less 2 delta is at most sqrt(2) over
+  (g_min - 2^-19) lambda_0, which gives 2 sqrt(2) theta at that gap. Both together stay within 10^-2.5 (-50 dB) when (g_min - 2^-19)
   lambda_0 is at least (2 + 2 sqrt(2)) 10^2.5 rho.
 
 The rounding of the columns, to FP32 in the solver and to 24 bits in the projection, moves each entry by
