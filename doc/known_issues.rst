@@ -25,18 +25,6 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
-   * - ``svd`` PhaseEndStopTest
-     - A run clear in the last cycle of a phase is taken at a later point in four of the seven places.
-       In the last cycle of ranking the job goes on through the Doppler pass and leaves the engine 54 cycles
-       after the clear, where the SVD engine chapter abandons it at once. In the last cycle of the scan and
-       selection the job enters its projection, announces its image and aborts it at the end of its first
-       tile, 74 cycles after the clear, where the adaptive cutoffs chapter abandons it at the end of the
-       selection with nothing announced and no abort. In the last cycle of the projection phase, with and
-       without the reconstruction, the job completes with ``job_completed``, where the SVD engine chapter
-       abandons it at the end of the tile in use. The kills in all seven places and the run clears in the last
-       cycle of the Gram phase, the Jacobi sweeps and the pass behave as specified, and the witness job after
-       every stop is bit-identical to its solo run. Either the scheduler must take a run clear in the last
-       cycle of a phase with the phase it ends, or the specification must give the boundary.
 
 Targets not met
 ---------------

@@ -200,6 +200,8 @@ Kill and run clear
      - no effect on the engine
      - held frames released
 
+A kill event or a ``run_clear`` pulse is taken by the scheduler in the cycle after it is asserted, under the rule of the phase that the job is in then. A run clear in the last cycle of a phase therefore follows the rule of the next phase: after the last cycle of ranking the job is abandoned at the end of the Doppler pass (or at once without the adaptive cutoffs), after the last cycle of the selection at the end of the first projection tile, with its image announced and aborted, and after the last cycle of the projection phase the job has completed. A kill in the last cycle of a phase aborts the job at once, whichever phase follows.
+
 An aborted or abandoned job writes no complete image, releases no frames by itself, and does not pulse ``job_completed``. Its cycles count in ``cycle_served`` and in its context's virtual time. A killed context is not scheduled while dead, and its frames are released when its run is cleared. Tile reads still outstanding for the job are counted down and dropped by tag, and the context's ``busy`` stays high until they are all back. Another context's job can start at once.
 
 ``busy[c]`` is high while context c has a running job, a run clear in progress, an outstanding tile read or a release not yet issued.

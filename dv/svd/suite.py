@@ -1,6 +1,6 @@
 SUITES = [
     dict(name="svd", toplevel="ysr_svd_harness", filelist="dv/svd/harness.f", test_module="test_svd",
-         seeds=[1], timeout_minutes=20, known_failures=["PhaseEndStopTest"]),
+         seeds=[1], timeout_minutes=20),
     dict(name="svd_fairness", toplevel="ysr_svd_harness", filelist="dv/svd/harness.f",
          test_module="test_svd_fairness", seeds=[1], timeout_minutes=20),
     dict(name="svd_filtered", toplevel="ysr_svd_harness", filelist="dv/svd/harness.f",

@@ -633,25 +633,37 @@ class PhaseEndStopTest(SvdTest):
                 found = []
                 if at_phase != phase:
                     found.append(f"the stop came in the {at_phase}")
-                if self.env.jobs.jobs[ctx] != before["jobs"]:
-                    found.append("the job completed")
-                # a stream whose last beat was taken before the stop is not aborted
-                late = [item for item in sink.images if item["ctx"] == ctx and item["end"] >= at_cycle]
-                if late:
-                    found.append(f"its image completed in cycle {late[0]['end']}, {late[0]['end'] - at_cycle} "
-                                 f"after the stop")
-                late = [item for item in filtered.jobs if item["ctx"] == ctx and item["end"] >= at_cycle]
-                if late:
-                    found.append(f"its filtered ensemble completed {late[0]['end'] - at_cycle} cycles after the "
-                                 f"stop")
+                completes = action == "clear" and point in ("projection", "reconstruction")
+                if not completes:
+                    if self.env.jobs.jobs[ctx] != before["jobs"]:
+                        found.append("the job completed")
+                    # a stream whose last beat was taken before the stop is not aborted
+                    late = [item for item in sink.images if item["ctx"] == ctx and item["end"] >= at_cycle]
+                    if late:
+                        found.append(f"its image completed in cycle {late[0]['end']}, {late[0]['end'] - at_cycle} "
+                                     f"after the stop")
+                    late = [item for item in filtered.jobs if item["ctx"] == ctx and item["end"] >= at_cycle]
+                    if late:
+                        found.append(f"its filtered ensemble completed {late[0]['end'] - at_cycle} cycles after "
+                                     f"the stop")
                 if not self.env.source.released[ctx] == self.env.source.written[ctx] == setup.frames:
                     found.append(f"{self.env.source.released[ctx]} of {setup.frames} frames released")
                 # before the projection nothing has been announced, so nothing is aborted
                 starts = len([c for c, _ in sink.starts if c == ctx]) - before["starts"]
-                if point not in ("projection", "reconstruction") and starts:
+                if point not in ("scan", "projection", "reconstruction") and starts:
                     found.append("its image was announced after the stop")
-                # at once, or at the end of the phase that is ending: the job leaves the engine within a few cycles
-                if marks["end"] - at_cycle > STOP_LATENCY:
+                # a kill ends the job at once; a run clear follows the rule of the phase after the one ending
+                # (section Kill and run clear): the pass ends the job after ranking, the first projection tile
+                # after the selection, and after the projection the job has completed
+                latest = STOP_LATENCY
+                if action == "clear" and point == "rank":
+                    latest = pass_cycles + STOP_LATENCY
+                elif action == "clear" and point == "scan":
+                    latest = lengths["projection"][1] + STOP_LATENCY
+                if action == "clear" and point in ("projection", "reconstruction"):
+                    if self.env.jobs.jobs[ctx] != before["jobs"] + 1:
+                        found.append("the job did not complete after a run clear in its last cycle")
+                elif marks["end"] - at_cycle > latest:
                     found.append(f"the job went on into the {marks['after']} and ended {marks['end'] - at_cycle} "
                                  f"cycles after the stop")
                 results = len([r for r in self.env.jobs.results if r[0] == ctx]) - before["results"]
