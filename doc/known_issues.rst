@@ -31,21 +31,6 @@ Failing tests
        waiting for the first save burst. The others were not run and fail for the same reason, because each
        waits for a save or requires JOBS_SUSPENDED above zero. They are listed as known failures of the
        suite until the engines are connected, and ``dv/run.py`` prints a note for each that passes.
-   * - ``top_cutoff`` CutoffRandom, CutoffBesideOthers
-     - The power image misses the -50 dB NRMSE limit at a selection of one rank whose eigenvalue lies close to
-       the next one. Every other check of both tests passes. In CutoffRandom (seed 1) the second job of round
-       0 (N = 8, 8x8 grid) records lo = 3 and hi = 4 and its image reaches -40.9 dB. In the scene's float64
-       curve lambda_3 and lambda_4 are 3.8e-6 and 2.2e-6 of lambda_0, a gap of 1.6e-6 lambda_0, which is less
-       than twice the solver's resolution of 2^-20 lambda_0. In CutoffBesideOthers the first job of context 1
-       records lo = 2 and hi = 3 and reaches -48.1 dB, with a gap of 2.1e-6 lambda_0 between lambda_2 and
-       lambda_3. A run of
-       context 1 alone on the same scene gives the same -48.1 dB, so the neighbours play no part. A
-       float32 eigendecomposition (numpy ``eigh``) of the same Gram matrices gives -48.7 dB and -66.1 dB.
-       The specification bounds an eigenvector only through the residual over its gap (section Phase
-       accuracy of the adaptive cutoffs chapter), and at these gaps it gives no bound, so the image of such a
-       selection has no stated accuracy. The check applies the limit to every selection above the
-       resolution. Which selections the limit must cover (a gap condition at lo and hi) is open in the
-       specification, and the check is kept until that is decided.
    * - ``regs`` SaveFramesBeyondBuild
      - With ENSEMBLE.FRAMES above 294 the save area takes more than 4,095 chunks of 256 bytes, and the run
        check takes its size from ``ysr_svd_pkg::save_chunks``, whose 12-bit result wraps. REFUSE_CAUSE.SAVE
@@ -317,13 +302,15 @@ Weaknesses found by reasoning
      - Every filtered test of ``top`` passes, FilteredAbortPoints and FilteredEnsembleOnly among them.
        FilteredKillPhases and FilteredIsolationBacklog of ``top_multi`` pass. FilteredSlowResponses and
        FairnessSvdFilteredShort of ``top_targets_faults`` pass. The short fairness run, with context 2 using the
-       extension, gives a worst deviation of -5.80% from the share, inside the allowance of the short run. The
+       extension, gives a worst deviation of -4.79% from the share, inside the allowance of the short run. The
        full-length runs of the slow suite ``top_targets`` pass on the present RTL, FairnessSvdFiltered with
-       context 0 (weight 1) using the extension and a worst deviation of +2.13% over 394 jobs, and
-       FairnessSvdFilteredHeavy with context 3 (weight 8) and a worst deviation of -1.16% over 302 jobs, both
-       within the 5% of the requirements. The window of FairnessSvdFiltered is closed at 20 jobs of context 0
-       rather than at 300 jobs in all (section Performance and fairness of the test plan). No full-length test
-       runs the extension on the contexts of weight 2 or 4.
+       context 0 (weight 1) using the extension and a worst deviation of +2.99%, and FairnessSvdFilteredHeavy
+       with context 3 (weight 8) and a worst deviation of +1.46%, both within the 5% of the requirements.
+       These three figures were measured after their looped filtered setup moved into FilteredMixin, by
+       ``dv/run.py top_targets_faults --testcase FairnessSvdFilteredShort`` and ``dv/run.py top_targets
+       --testcase FairnessSvdFiltered,FairnessSvdFilteredHeavy``. The window of FairnessSvdFiltered is closed
+       at 20 jobs of context 0 rather than at 300 jobs in all (section Performance and fairness of the test
+       plan). No full-length test runs the extension on the contexts of weight 2 or 4.
    * - rules without a top-level test
      - Some rules of the specification are checked by no top-level test, among them the stream hold limit,
        the gap bit set on an image, a second kill of a dead context and the table of requests that meet in
@@ -337,18 +324,27 @@ Weaknesses found by reasoning
    * - coverage of arms that end in return
      - Verilator counts no hit for an arm that leaves a function by ``return``, so ten such arms count as
        missed in ``make coverage``.
-   * - stop of a cutoff job at a phase boundary
-     - The specification does not say where a run clear or a kill that arrives in the last cycle of the Doppler
-       pass or of the selection is taken. The tests place every stop well inside a phase, and no test stops a
-       job during its record beats.
-   * - eigenvalue resolution of the cutoff scan
-     - The specification gives the solver's eigenvalue resolution as 2^-20 of the largest eigenvalue and bounds
-       the floor depth by it, but no test measures that resolution. Only the prediction of CutoffScene30dB rests
-       on it, and the numerics chapter bounds eigenvalues more loosely.
-   * - counters of the cutoff extension
-     - COUNTER_CLEAR clears RECORDS_SKIPPED with the other counters and keeps CUTOFF_CHOSEN, but no test
-       writes COUNTER_CLEAR with the extension in use. CutoffCycles checks the pass and scan cycles at the
-       top level against a range, and their exact figures only in the unit suites.
+   * - power image outside the accuracy domain of the cutoffs
+     - The power image at the recorded cutoffs has a stated accuracy of -50 dB only inside the condition of
+       section Power image accuracy of the adaptive cutoffs chapter, whose edge is g_min = 9.29e-5 at
+       JACOBI_THRESHOLD zero. ``top_cutoff`` CutoffRandom and CutoffBesideOthers log the selections outside
+       it. In CutoffRandom (seed 1) both jobs of round 0 (N = 8, 50 dB) record lo = 3 and hi = 4, with g_hi
+       of 2.83e-6 and 1.55e-6 (3.0 and 1.6 times 2^-20), and reach -55.9 and -40.9 dB. Both jobs of round 2
+       (N = 16) record lo = 10 and hi = 11 among unresolved ranks (lambda_lo of 3.3e-10 and 3.7e-10 lambda_0)
+       and reach +9.6 and +0.8 dB. In CutoffBesideOthers the jobs of context 1 record lo = 2 with hi = 3 and
+       hi = 4, with g_hi of 2.1e-6 and 2.0e-6, and reach -48.1 and -62.9 dB. A run of context 1 alone gives
+       the same -48.1 dB, and a float32 eigendecomposition (numpy ``eigh``) of the same Gram matrices gives
+       -48.7 dB and -66.1 dB. The blood ranks of these 50 dB scenes at N = 8 and 16 therefore have no stated
+       image accuracy. The edge rests on a residual of 2^-24 lambda_0 for the pair at a boundary and is 33
+       times the smallest gap at which an image above met the limit (2.83e-6). The eigensolver testbench
+       (``jacobi`` EigenvalueResolution) measures the sine of the angle to float64 times the gap at 4.7e-8
+       lambda_0 or less for every rank below 0.01 lambda_0.
+   * - stop of a cutoff job during its record beats
+     - No test stops a job during its record beats. PhaseEndStopTest of ``svd`` places stops in the last
+       cycle of every phase (failing tests above), and the other tests place them well inside a phase.
+   * - cycles of the cutoff extension at the top level
+     - CutoffCycles checks the pass and scan cycles at the top level against a range, and their exact figures
+       are checked only in the unit suites.
    * - 16-pixel layout build of the Gram accumulator
      - ``YsrLayoutGramCfg`` serves the layout alone. A tile of 16 pixels is a quarter of the 256-byte burst that
        the DMA engine returns, and the tile fetch then writes the first beat of each return as the row. The

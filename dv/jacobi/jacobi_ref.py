@@ -210,3 +210,16 @@ def unpack_image(beats, size):
                 continue
             (v_store if store else a_store)[2 * a + r, 2 * b + s] = from_word(word)
     return a_store, v_store, spares
+
+
+def spectrum_gram(rng, values, scale=2.0 ** 40):
+    """Integer Hermitian matrix round(U diag(values) U^H) x scale for a random unitary U, as 48-bit parts."""
+    size = len(values)
+    start = rng.standard_normal((size, size)) + 1j * rng.standard_normal((size, size))
+    unitary, upper = np.linalg.qr(start)
+    unitary = unitary * (np.diag(upper) / np.abs(np.diag(upper)))[None, :]
+    matrix = (unitary * (np.asarray(values, dtype=np.float64) * scale)[None, :]) @ unitary.conj().T
+    matrix = (matrix + matrix.conj().T) / 2
+    g_re = [[int(round(matrix[i, j].real)) for j in range(size)] for i in range(size)]
+    g_im = [[0 if i == j else int(round(matrix[i, j].imag)) for j in range(size)] for i in range(size)]
+    return g_re, g_im
