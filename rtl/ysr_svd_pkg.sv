@@ -86,7 +86,7 @@ package ysr_svd_pkg;
   localparam int unsigned SaveWritesMin = 2;
   localparam int unsigned SaveHeaderBeats = 4;
   localparam int unsigned SaveBlockBytes = 32;
-  localparam int unsigned SaveChunkW = 12;
+  localparam int unsigned SaveChunkW = 14;
 
   // solver registers that the next sweep reads, as the save header carries them
   typedef struct packed {
