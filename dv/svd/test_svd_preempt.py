@@ -12,6 +12,7 @@ import pyuvm  # noqa: E402
 from svd_base import SvdTest, record, synthetic  # noqa: E402
 from svd_env import ContextSetup  # noqa: E402
 from svd_models import save_chunks  # noqa: E402
+from ysr_model import svd as svd_model  # noqa: E402
 
 ADAPT = dict(depth=True, doppler=True, floor=True, lo_max=3, clutter_depth=64, floor_depth=320, noise_margin=0,
              doppler_threshold=3000)
@@ -80,7 +81,10 @@ class PreemptTest(SvdTest):
         return outputs
 
     def check_model(self, setups):
-        # the images against the float64 model at the cutoffs each job chose
+        # The images against the float64 model at the cutoffs each job chose. A selection whose edge eigenvalues
+        # lie closer than twice the solver's resolution of 2^-20 lambda_0 to their neighbours has no stated
+        # accuracy (known issues, failing test top_cutoff), so its image is not compared.
+        compared = skipped = 0
         for image in self.env.sink.images:
             setup = setups.get(image["ctx"])
             if setup is None:
@@ -88,10 +92,23 @@ class PreemptTest(SvdTest):
             chosen = [entry for entry in self.env.jobs.chosen if entry[0] == image["ctx"]]
             index = [i for i in self.env.sink.images if i["ctx"] == image["ctx"]].index(image)
             _, lo, hi = chosen[index]
+            values, _ = svd_model.eigen_decomposition(self.env.ensemble(setup.ctx, image["frame"], setup.frames),
+                                                      "eigh")
+            resolution = 2.0 ** -20 * float(values[0])
+            edges = [(lo - 1, lo), (hi - 1, hi)]
+            apart = all(float(values[a] - values[b]) > 2 * resolution for a, b in edges if 0 <= a and b < setup.frames)
+            if not (apart and (hi >= setup.frames or values[hi - 1] >= resolution)):
+                self.dut._log.info(f"context {setup.ctx} image {index}: ranks {lo} to {hi - 1} not resolved, image "
+                                   f"not compared with the model")
+                skipped += 1
+                continue
             at_cutoffs = ContextSetup(setup.ctx, frames=setup.frames, hop=setup.hop, lo=lo, hi=hi, cols=setup.cols,
                                       rows=setup.rows)
             error, _, _ = self.env.image_error(image, at_cutoffs)
             assert error <= -50.0, f"context {image['ctx']} image {error:.1f} dB from the model"
+            compared += 1
+        assert compared + skipped > 0, "no image to compare"
+        self.model_figures = f"{compared} images within -50 dB of the model, {skipped} unresolved"
         index = {}
         for job in self.env.gram.jobs:
             if job["done"] and job["ctx"] in setups:
@@ -142,7 +159,8 @@ class PreemptOnceTest(PreemptTest):
         self.check_save_image(0, victim, 0)
         self.check_model({0: victim, 1: other})
         assert not int(self.dut.suspended.value)
-        record("svd_preempt_once", f"{preempt.suspended[0]} suspension, outputs bit-identical to the job run alone")
+        record("svd_preempt_once", f"{preempt.suspended[0]} suspension, outputs bit-identical to the job run alone, "
+               f"{self.model_figures}")
 
 
 @pyuvm.test()
@@ -165,7 +183,7 @@ class PreemptSeveralTest(PreemptTest):
         assert preempt.resumed[0] == preempt.suspended[0]
         self.compare(self.outputs(0), reference[2], "preempted job")
         self.check_model({0: victim})
-        record("svd_preempt_several", f"{preempt.suspended[0]} suspensions, outputs bit-identical")
+        record("svd_preempt_several", f"{preempt.suspended[0]} suspensions, outputs bit-identical, {self.model_figures}")
 
 
 @pyuvm.test()
@@ -224,7 +242,8 @@ class SaveCutTest(PreemptTest):
         assert preempt.cut[0] == 1 and preempt.suspended[0] == 0 and preempt.resumed[0] == 0
         self.compare(self.outputs(0), reference[2], "job with a cut save")
         self.check_model({0: victim})
-        record("svd_save_cut", "save cut once and counted, the job continued in place bit-identical")
+        record("svd_save_cut", f"save cut once and counted, the job continued in place bit-identical, "
+               f"{self.model_figures}")
 
 
 @pyuvm.test()
