@@ -191,13 +191,15 @@ class PreemptOffTest(PreemptTest):
     """PREEMPT clear with a preemptible context, and PREEMPT set with none: the same job order and outputs, and no
     suspension."""
 
+    options = ({}, dict(ensemble=False, velocity=False))
+
     async def scenario(self):
         runs = []
         frames = None
         for enable, contexts, preemptible in ((False, (0, 1), True), (True, (2, 3), False)):
             self.env.set_preempt(enable, 0)
-            setups = [job_setup(contexts[0], preemptible=preemptible, hop=4),
-                      job_setup(contexts[1], weight=2, hop=4, ensemble=False, velocity=False)]
+            setups = [job_setup(contexts[0], preemptible=preemptible, hop=4, **self.options[0]),
+                      job_setup(contexts[1], weight=2, hop=4, **self.options[1])]
             if frames is None:
                 frames = [self.make_frames(setup, 4) for setup in setups]
             for setup, data in zip(setups, frames):
@@ -217,7 +219,15 @@ class PreemptOffTest(PreemptTest):
                          {key: value[:5] for key, value in first.items()}, "second run")
         assert not any(self.env.preempt.suspended) and not any(self.env.preempt.cut)
         assert not self.env.save_dma.saves and not self.env.save_dma.aborts
-        record("svd_preempt_off", f"job order {runs[0][0]} in both runs, outputs equal, no save")
+        record(f"svd_{type(self).__name__}", f"job order {runs[0][0]} in both runs, outputs equal, no save")
+
+
+@pyuvm.test()
+class PreemptOffFixedTest(PreemptOffTest):
+    """The same two runs on fixed cutoffs, without the filtered ensemble and velocity image."""
+
+    options = (dict(adapt=None, lo=1, ensemble=False, velocity=False, sweeps=12),
+               dict(adapt=None, lo=1, ensemble=False, velocity=False, sweeps=12))
 
 
 @pyuvm.test()
