@@ -40,6 +40,15 @@ Failing tests
        selection has no stated accuracy. The check applies the limit to every selection above the
        resolution. Which selections the limit must cover (a gap condition at lo and hi) is open in the
        specification, and the check is kept until that is decided.
+   * - ``svd_preempt`` PreemptOffTest
+     - The fourth job of context 0 (N = 8, H = 4, 8x8 grid, every cutoff test on, filtered ensemble and
+       velocity image) never leaves the eigensolver. It stays in its step state in sweep 3, and the cycle
+       watchdog ends the test after 9 of the 10 jobs. The same scenario, copied onto the design before the
+       save and restore changes, stops in the same state after the same 9 jobs, so the hang does not come from
+       preemption. The eigensolver testbench finishes the same Gram matrix in 5 sweeps (4,205 cycles), with and
+       without the save and restore changes. That testbench builds the solver with the full-size configuration
+       (256 frames) and the SVD testbench with 32 frames, and the cause has not been found. PreemptOffFixedTest makes the same
+       comparison on fixed cutoffs.
 
 Targets not met
 ---------------
@@ -366,6 +375,21 @@ Weaknesses found by reasoning
        ZeroEnsemble of ``top`` and CutoffDopplerFloor of ``top_cutoff``, as read from the cover point files
        of their runs. ``make coverage``, which merges the files of every top-level test and fails on a bin
        that is neither hit nor a known gap, has not been run with these tests.
+   * - suspended context kept backlogged
+     - The SVD testbench shows that a context whose only work is a suspended job is selected again
+       (svd_preempt SuspendedReadyTest). That it counts as backlogged while suspended, which only changes the
+       lift of a virtual time, is not observed there.
+   * - kill and run clear of a resumable suspended job
+     - KillSuspendedTest and RunClearSuspendedTest act when PREEMPT_STATUS.SUSPENDED rises, at the hand-over,
+       when the write responses of the save are still outstanding. The row of a suspended job whose save has
+       been answered is not tested at the SVD level.
+   * - restore across buffer halves in the SVD testbench
+     - At N = 8 to 16 a restore reads at most 14 chunks, which fit one half of the tile buffer of the
+       32-frame build. The change of half is tested at full size in svd_gram restore_stream (N = 96, 436
+       chunks) only.
+   * - timing of the restore read-out
+     - The restore path from the solver's restore_ready through the header check to the read enable of the
+       tile buffer has not been synthesized.
 
 Planted faults
 --------------

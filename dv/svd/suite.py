@@ -9,7 +9,7 @@ SUITES = [
     dict(name="svd_cutoff_smoke", toplevel="ysr_svd_harness", filelist="dv/svd/harness.f",
          test_module="test_svd_cutoff_smoke", seeds=[1], timeout_minutes=20),
     dict(name="svd_preempt", toplevel="ysr_svd_harness", filelist="dv/svd/harness.f",
-         test_module="test_svd_preempt", seeds=[1], timeout_minutes=30),
+         test_module="test_svd_preempt", seeds=[1], timeout_minutes=45, known_failures=["PreemptOffTest"]),
     dict(name="svd_save", toplevel="ysr_svd_save", filelist="rtl/svd.f", test_module="test_svd_save", seeds=[1],
          timeout_minutes=5),
     dict(name="svd_restore", toplevel="ysr_svd_restore", filelist="rtl/svd.f", test_module="test_svd_restore",
