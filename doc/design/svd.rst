@@ -471,6 +471,18 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - -43 cycles (no pass waited on the streams)
      - at most 64
      - svd, FilteredEnsembleTest
+   * - preemption point to hand-over, L = 40, W = 8, nothing else on the bus
+     - 69 cycles at N = 16, 24 at N = 8
+     - at most 221 and 172 (interface chapter Jacobi save and restore, section Timing)
+     - svd_preempt, SaveRestoreTimingTest
+   * - resume selection to the first step of the next sweep, same bus
+     - 213 cycles at N = 16, 103 at N = 8
+     - at most 308 and 268, at least B^2 (64 and 16)
+     - svd_preempt, SaveRestoreTimingTest
+   * - job resumed while its first tag is held by a killed job with 5 reads late
+     - fresh tag, outputs bit-identical to the job run alone
+     - bit-identical
+     - svd_preempt, FreshTagTest
 
 The Gram and projection datapaths are also tested alone at full size (suite svd_gram): exact Gram entries for N = 4, 5 and 8 with random and extreme pixels, and exact projection accumulators against integer sums. In the same suite, stale_returns_dropped cancels a job with reads in flight and starts the next job at once. The old returns arrive during the next job, with random beat fields on the idle bus. The next job's Gram matrix must be exact, and the pending outputs per tag and per context must follow the returns counted by the testbench.
 
