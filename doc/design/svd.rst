@@ -475,7 +475,7 @@ The testbench runs ysr_svd in a reduced build (32 frames, 1,024 pixels, eight co
      - 69 cycles at N = 16, 24 at N = 8
      - at most 221 and 172 (interface chapter Jacobi save and restore, section Timing)
      - svd_preempt, SaveRestoreTimingTest
-   * - resume selection to the first step of the next sweep, same bus
+   * - start of the restore (Gram unit in ModeRestore) to the first step of the next sweep, same bus
      - 213 cycles at N = 16, 103 at N = 8
      - at most 308 and 268, at least B^2 (64 and 16)
      - svd_preempt, SaveRestoreTimingTest

@@ -480,7 +480,7 @@ class SuspendedReadyTest(PreemptTest):
 
 @pyuvm.test()
 class SaveRestoreTimingTest(PreemptTest):
-    """Cycles from the preemption point to the hand-over and from the resume's selection to the first step of the
+    """Cycles from the preemption point to the hand-over and from the restore's start to the first step of the
     next sweep, against the bounds of the Timing section, with a fixed memory latency and nothing else on the
     bus."""
 
