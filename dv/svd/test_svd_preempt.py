@@ -168,11 +168,13 @@ class PreemptSeveralTest(PreemptTest):
     """A job preempted at several sweep boundaries by a context of higher weight with ensembles always ready."""
 
     async def scenario(self):
-        victim = job_setup(0, preemptible=True, tolerance=0, sweeps=8)
+        # fixed cutoffs above the clutter rank, so that the preempted job's image is compared with the model
+        fixed_cutoffs = dict(tolerance=0, sweeps=8, adapt=None, lo=2, hi=8)
+        victim = job_setup(0, preemptible=True, **fixed_cutoffs)
         other = job_setup(1, weight=8, sweeps=2, ensemble=False, velocity=False, adapt=None, lo=1)
         victim_frames = self.make_frames(victim)
         other_frames = self.make_frames(other, 12)
-        reference = await self.reference([(job_setup(2, tolerance=0, sweeps=8), victim_frames)], 8_000)
+        reference = await self.reference([(job_setup(2, **fixed_cutoffs), victim_frames)], 8_000)
         self.env.set_preempt(True, 0)
         await self.start_context(victim, fixed(victim_frames), limit=8)
         await self.env.run_until(lambda: self.running(0), 200, "victim job")
@@ -236,11 +238,12 @@ class SaveCutTest(PreemptTest):
     the cut is counted, and the job is not preempted again."""
 
     async def scenario(self):
-        victim = job_setup(0, preemptible=True, writes=2, tolerance=0, sweeps=6)
+        fixed_cutoffs = dict(tolerance=0, sweeps=6, adapt=None, lo=2, hi=8)
+        victim = job_setup(0, preemptible=True, writes=2, **fixed_cutoffs)
         other = job_setup(1, weight=8, sweeps=2, ensemble=False, velocity=False, adapt=None, lo=1)
         victim_frames = self.make_frames(victim)
         other_frames = self.make_frames(other, 6)
-        reference = await self.reference([(job_setup(2, tolerance=0, sweeps=6), victim_frames)], 8_000)
+        reference = await self.reference([(job_setup(2, **fixed_cutoffs), victim_frames)], 8_000)
         self.env.save_dma.latency = (600, 700)
         self.env.set_preempt(True, 0)
         await self.start_context(victim, fixed(victim_frames), limit=8)
