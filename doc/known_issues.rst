@@ -201,12 +201,11 @@ Weaknesses found by reasoning
        (``read_odd`` into a multiplier of a rotation lane, timing chapter), which ysr_jacobi alone meets. The
        paths from the ports into the scheduler that missed by 142 and 134 ps before are no longer the latest.
        The run left the scheduler's preemption inputs open at ysr_svd, and it was made once on this RTL.
-   * - preemption ports of the scheduler open at ysr_svd
-     - ysr_svd does not yet connect the save and restore ports of ysr_svd_sched (design chapter Save and
-       restore). ``make lint`` reports the 25 missing pins and ``make elab`` the 13 undriven inputs, and in the
-       SVD suites Verilator gives the open inputs random values (``--x-initial unique``), which can start a
-       save. The svd suites were run with these inputs tied off in a copy of ysr_svd that was not kept. The
-       item is closed when ysr_svd wires the ports.
+   * - preemption ports of ysr_svd open at the top level
+     - ysr_svd connects the save and restore ports of the scheduler, the eigensolver, the save framing and the
+       restore check, but ysr_top does not yet connect the new ports of ysr_svd (the preemption settings, the
+       status pulses, the save stream and its DMA pulses, the header kill). ``make lint`` then reports them as
+       missing pins of the SVD instance, and no top-level test saves or restores.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and
