@@ -40,15 +40,16 @@ Failing tests
        selection has no stated accuracy. The check applies the limit to every selection above the
        resolution. Which selections the limit must cover (a gap condition at lo and hi) is open in the
        specification, and the check is kept until that is decided.
-   * - ``svd_preempt`` PreemptOffTest
+   * - ``svd_preempt`` PreemptOffTest, PreemptOffFixedTest
      - The fourth job of context 0 (N = 8, H = 4, 8x8 grid, every cutoff test on, filtered ensemble and
        velocity image) never leaves the eigensolver. It stays in its step state in sweep 3, and the cycle
-       watchdog ends the test after 9 of the 10 jobs. The same scenario, copied onto the design before the
+       watchdog ends the test after 9 of the 10 jobs. On the same frames with fixed cutoffs, a sweep limit of
+       12 and both filters off (PreemptOffFixedTest) the same job passes the eigensolver and stops in the
+       ranking phase instead, again after 9 jobs. The same scenario, copied onto the design before the
        save and restore changes, stops in the same state after the same 9 jobs, so the hang does not come from
        preemption. The eigensolver testbench finishes the same Gram matrix in 5 sweeps (4,205 cycles), with and
        without the save and restore changes. That testbench builds the solver with the full-size configuration
-       (256 frames) and the SVD testbench with 32 frames, and the cause has not been found. PreemptOffFixedTest makes the same
-       comparison on fixed cutoffs.
+       (256 frames) and the SVD testbench with 32 frames, and the cause has not been found.
 
 Targets not met
 ---------------
