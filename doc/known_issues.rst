@@ -45,7 +45,7 @@ Failing tests
        velocity image) never leaves the eigensolver. It stays in its step state in sweep 3, and the cycle
        watchdog ends the test after 9 of the 10 jobs. On the same frames with fixed cutoffs, a sweep limit of
        12 and both filters off (PreemptOffFixedTest) the same job passes the eigensolver and stops in the
-       ranking phase instead, again after 9 jobs. The same scenario, copied onto the design before the
+       ranking phase instead, again after 9 jobs. The scenario of PreemptOffTest, copied onto the design before the
        save and restore changes, stops in the same state after the same 9 jobs, so the hang does not come from
        preemption. The eigensolver testbench finishes the same Gram matrix in 5 sweeps (4,205 cycles), with and
        without the save and restore changes. That testbench builds the solver with the full-size configuration
