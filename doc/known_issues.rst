@@ -25,19 +25,26 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
-   * - ``top_preempt``, every test but SaveRunRefused and PreemptOffIdentical
-     - Each needs a save or a restore, and the SVD and DMA engines do not yet take the preemption registers
-       at the top level, so no job is ever preempted. ClearInSave was run and stops at its cycle watchdog
-       waiting for the first save burst. The others were not run and fail for the same reason, because each
-       waits for a save or requires JOBS_SUSPENDED above zero. They are listed as known failures of the
-       suite until the engines are connected, and ``dv/run.py`` prints a note for each that passes.
-   * - ``regs`` SaveFramesBeyondBuild
-     - With ENSEMBLE.FRAMES above 294 the save area takes more than 4,095 chunks of 256 bytes, and the run
-       check takes its size from ``ysr_svd_pkg::save_chunks``, whose 12-bit result wraps. REFUSE_CAUSE.SAVE
-       then follows the wrapped size (FRAMES = 511 gives 17 chunks for 12,305) and can be clear although the
-       area leaves the window. Such a run set is always refused for SIZE, so no context runs with it. A
-       14-bit SaveChunkW would give the exact size for every FRAMES value, and the shared package is left
-       unchanged because the SVD engine builds against it.
+   * - ``top_preempt`` PreemptTwice, PreemptEverySweep, ResumeWithoutEnsemble, SaveAtLongLatency,
+       PreemptFairnessShort
+     - PreemptTwice and PreemptEverySweep see one save of the long job where they want two and three. The
+       first save comes at the end of sweep 2 and the resumed job is not preempted at the end of sweep 3,
+       and whether the rule holds there in this stimulus has not been determined. ResumeWithoutEnsemble
+       lets the long context go on acquiring, so a second ensemble is ready when its suspended job resumes
+       and the test cannot show what it claims. SaveAtLongLatency stops on an error of the test itself.
+       PreemptFairnessShort stops on the scheduler assertion suspended_takes_no_ensemble (a context with a
+       suspended job took a fresh ensemble) in context 1, which has not been analysed and may be a fault of
+       the scheduler.
+   * - ``svd_preempt`` PreemptOffTest, PreemptOffFixedTest
+     - The fourth job of context 0 (N = 8, H = 4, 8x8 grid, every cutoff test on, filtered ensemble and
+       velocity image) never leaves the eigensolver. It stays in its step state in sweep 3, and the cycle
+       watchdog ends the test after 9 of the 10 jobs. On the same frames with fixed cutoffs, a sweep limit of
+       12 and both filters off (PreemptOffFixedTest) the same job passes the eigensolver and stops in the
+       ranking phase instead, again after 9 jobs. The scenario of PreemptOffTest, copied onto the design before the
+       save and restore changes, stops in the same state after the same 9 jobs, so the hang does not come from
+       preemption. The eigensolver testbench finishes the same Gram matrix in 5 sweeps (4,205 cycles), with and
+       without the save and restore changes. That testbench builds the solver with the full-size configuration
+       (256 frames) and the SVD testbench with 32 frames, and the cause has not been found.
 
 Targets not met
 ---------------
@@ -190,12 +197,11 @@ Weaknesses found by reasoning
        (``read_odd`` into a multiplier of a rotation lane, timing chapter), which ysr_jacobi alone meets. The
        paths from the ports into the scheduler that missed by 142 and 134 ps before are no longer the latest.
        The run left the scheduler's preemption inputs open at ysr_svd, and it was made once on this RTL.
-   * - preemption ports of the scheduler open at ysr_svd
-     - ysr_svd does not yet connect the save and restore ports of ysr_svd_sched (design chapter Save and
-       restore). ``make lint`` reports the 25 missing pins and ``make elab`` the 13 undriven inputs, and in the
-       SVD suites Verilator gives the open inputs random values (``--x-initial unique``), which can start a
-       save. The svd suites were run with these inputs tied off in a copy of ysr_svd that was not kept. The
-       item is closed when ysr_svd wires the ports.
+   * - preemption ports of ysr_svd open at the top level
+     - ysr_svd connects the save and restore ports of the scheduler, the eigensolver, the save framing and the
+       restore check, but ysr_top does not yet connect the new ports of ysr_svd (the preemption settings, the
+       status pulses, the save stream and its DMA pulses, the header kill). ``make lint`` then reports them as
+       missing pins of the SVD instance, and no top-level test saves or restores.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and
@@ -376,12 +382,6 @@ Weaknesses found by reasoning
        ZeroEnsemble of ``top`` and CutoffDopplerFloor of ``top_cutoff``, as read from the cover point files
        of their runs. ``make coverage``, which merges the files of every top-level test and fails on a bin
        that is neither hit nor a known gap, has not been run with these tests.
-   * - top-level tests of Jacobi save and restore
-     - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
-       engines of the extension were connected at the top level. Only SaveRunRefused and
-       PreemptOffIdentical have run (on the register block alone) and pass. The other tests have no result,
-       their cycle watchdogs are estimates, and until they run ``make coverage`` reads the bins of
-       ``top.preempt`` other than slack and run_refused as missed.
    * - save image against a bit-exact solver
      - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
        rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram
@@ -399,6 +399,21 @@ Weaknesses found by reasoning
      - WaitWithinBound takes the phases of T_wait from the bus (tile reads and image writes), not from the
        engine, and adds a sweep to T_first and T_last for the conversion and the ranking, so its bound is
        somewhat looser than the specification's.
+   * - suspended context kept backlogged
+     - The SVD testbench shows that a context whose only work is a suspended job is selected again
+       (svd_preempt SuspendedReadyTest). That it counts as backlogged while suspended, which only changes the
+       lift of a virtual time, is not observed there.
+   * - kill and run clear of a resumable suspended job
+     - KillSuspendedTest and RunClearSuspendedTest act when PREEMPT_STATUS.SUSPENDED rises, at the hand-over,
+       when the write responses of the save are still outstanding. The row of a suspended job whose save has
+       been answered is not tested at the SVD level.
+   * - restore across buffer halves in the SVD testbench
+     - At N = 8 to 16 a restore reads at most 14 chunks, which fit one half of the tile buffer of the
+       32-frame build. The change of half is tested at full size in svd_gram restore_stream (N = 96, 436
+       chunks) only.
+   * - timing of the restore read-out
+     - The restore path from the solver's restore_ready through the header check to the read enable of the
+       tile buffer has not been synthesized.
 
 Planted faults
 --------------
