@@ -259,7 +259,8 @@ Protocol models).
        it is issued, and the save is paced by the write limit. Run set of a preemptible context is refused
        with REFUSE_CAUSE.SAVE when WRITES is below 2, because with one write a save burst can wait for a frame
        burst's response and then for its own turn.
-     - regs SaveRefuse, SaveNotCheckedUnlessPreemptible
+     - dma test_save_pacing_slow_responses (fails with the hold counted over the whole save, planted fault 47);
+       regs SaveRefuse, SaveNotCheckedUnlessPreemptible
    * - 27
      - The wait bound of a context behind a preemptible job was too short. A context that becomes selectable
        just after a preemption point waits for a whole sweep and the save at the next point, one that becomes
@@ -269,7 +270,7 @@ Protocol models).
      - The bound is the longest stretch between two preemption points (with the save at its end, or the
        restore before the first sweep after a resume, or the last sweep and the phases after it) plus the
        selection latency of 16 cycles.
-     - no test yet
+     - top_preempt WaitWithinBound (4,702 cycles against a bound of 8,416, and 19,386 with preemption off)
    * - 28
      - A suspended job did not count for selection. With a ring of N + H frames the suspended ensemble holds
        N frames and the acquisition fills the other H, so the context never has a ready ensemble of its own
@@ -279,14 +280,14 @@ Protocol models).
      - A resumable suspended job makes its context selectable as a ready ensemble does, its selection resumes
        the job before any ready ensemble, and the context counts as backlogged while it holds the job.
      - make model credit, credit-preempt (no deadlock and every ensemble filtered at R = N + H), credit-stuck
-       (the selection without the fix starves)
+       (the selection without the fix starves); svd_preempt SuspendedReadyTest
    * - 29
      - A resumed job kept the tag it had before its suspension. Tile returns of another job with that tag,
        still outstanding after a kill, could then be taken as restore data.
      - medium
      - A resumed job takes a fresh tag under the rule of a start, that is only a tag with no returns
        outstanding.
-     - no test yet
+     - svd_preempt FreshTagTest
    * - 30
      - The plan gave no budget for the cycles of a save and a restore, so the cost of a preemption and the
        SLACK that keeps it small could not be checked.
@@ -294,4 +295,5 @@ Protocol models).
      - The specification bounds the save and the restore in cycles from the save size, the bus limits and
        the latency (chapter Jacobi save and restore, section Timing), about 49,600 engine cycles for one
        preemption at N = 200 with both limits at 8 and a latency of 100 cycles.
-     - no test yet
+     - jacobi_hold SaveRestoreCycles (fails with a read-out of one block per cycle); top_preempt PreemptOnce
+       logs the save and restore spans against the figures
