@@ -67,17 +67,12 @@ Targets not met
        at WC by 56.8 ps from the input ``adaptive`` to the output ``image_beat``. The image stream settings of
        ysr_pd are now registered, and its second run by its own target passes (timing chapter, section Layouts
        that miss), so every unit of the list passes on the present RTL, but not all in one run of ``make pnr``.
-       ysr_svd and ``ysr_top`` are not laid out whole. ``make pnr-top`` fails on the present RTL (see the row on
-       the netlist of the reduced top).
+       ysr_svd and ``ysr_top`` are not laid out whole (see the row on the netlist of the reduced top).
    * - netlist of the reduced top
-     - ``make pnr-top`` on the present RTL synthesizes the reduced ``ysr_top`` (2,386,919 cells, estimate 9 ps
-       short of the clock on the low half of a projection accumulator), passes the reset check, and replays
-       EndToEnd on the netlist over 22,251 cycles with no mismatch. It fails in the replay of the record on the
-       RTL, which also matches every cycle, because the simulator reports failures of the store assertion
-       port_requests_follow_port (``rtl/ysr_svd_store.sv``) in bursts of consecutive cycles. The Verilator runs of
-       the same build, and every SVD suite, pass with that assertion, so the assertion or its reading by one of
-       the two simulators is wrong, and which has not been found. The checks of the replay on a changed, a short
-       and a missing record did not run after that failure.
+     - ``make pnr-top`` passes on the present RTL, but its netlist is synthesized and not laid out. The
+       synthesis estimates a miss of 29 ps on the low half of a projection accumulator of the Gram multiply
+       array (``acc_low_im``), which meets when ysr_gram is synthesized alone (timing chapter, section Netlist of
+       the reduced top).
    * - hold buffers of the unit layouts
      - The target is a share under 5% of the cells of every unit. ysr_rf_ingress has 512 hold buffers (6.0%),
        each between a bit of ``beat_data`` and the same bit of ``wr_data``, two registers joined by one
@@ -109,8 +104,7 @@ Targets not met
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The
        netlist is checked instead by a replay of EndToEnd's ports, recorded on the RTL of the layout build,
        which passes with no mismatch over 22,251 cycles (``make pnr-top``). It compares with the RTL at the
-       ports only, and timing is not simulated. The synthesis of the reduced top estimates a miss of 9 ps on
-       a projection accumulator of the Gram multiply array, which meets when the unit is synthesized alone.
+       ports only, and timing is not simulated.
 
 Deviations from the plan
 ------------------------
@@ -151,9 +145,14 @@ Weaknesses found by reasoning
      - reason
    * - slow suites on the present RTL
      - The slow suites ``top_targets``, ``top_isolation_backlog`` and ``jacobi_slow`` pass on the present RTL,
-       ``jacobi_slow`` before the store ports of the eigensolver were registered. ``top_layout_record`` has not
-       been run on the RTL with the shared DMA intake, the registered read word and store ports of the
-       eigensolver, the split Gram write-back and the adaptive cutoffs.
+       ``jacobi_slow`` before the store ports of the eigensolver were registered. ``top_layout_record`` passes on
+       the present RTL (``make pnr-top``).
+   * - unknown values in two-state runs
+     - Verilator gives every register a value, so a request that carries a register no job has written passes
+       the unit and top-level suites. The column of a projection slot past the selection count was such a case,
+       found by the four-state replay of EndToEnd on the RTL (``make pnr-top``) and now fixed. That replay and the
+       unit suites on the team simulator are the only four-state runs, and the svd, svd_gram and jacobi suites
+       have not been run there.
    * - fairness run with the adaptive cutoffs
      - FairnessSvdCutoff checks the shares with the pass, the scan and the record on, but its context 0 jobs
        are hardly longer than the others (1,185 SVD cycles against 1,174 to 1,180). By section Job timing of

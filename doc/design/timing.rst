@@ -1355,8 +1355,34 @@ On the present RTL, with the registered store ports and the split Gram write-bac
 minutes. Its synthesis step gives 2,386,919 cells, of which 480,238 are registers, and estimates a miss of 9 ps
 on the low half of a projection accumulator (``acc_low_re``), against 89 ps before the split. The reset check
 passes, and the replay of EndToEnd on the netlist runs 22,251 cycles with no mismatch (137 s at a peak of 4.0
-GB). The replay on the RTL also matches every cycle, but the simulator reports failures of the store assertion
-port_requests_follow_port during it, so that step and the target fail (known issues).
+GB). The replay on the RTL also matched every cycle, but the simulator reported 64 failures of the store
+assertion port_requests_follow_port, in eight bursts of eight consecutive cycles, so that step and the target
+failed.
+
+The first failure came at 21,131 ns, two cycles after a projection read whose second column (``p_rd_col_b``)
+was unknown. Every failure followed such a read. Each burst is the last pair of a projection pass over an odd
+selection of 7 columns, whose second slot lies past the selection count (``column_b_valid`` low). ysr_pd_rank
+took the column of that slot from an entry of its column list that no job had written, so the four-state
+simulator carried X through the bank decode of the store into the read flag of every A bank
+(``port_a_rd_q``), and the assertion found no bank read. Verilator gives the entry a value, so one bank was
+read and its word was dropped by the coefficient path. The assertion states the projection port as
+it is specified (Jacobi eigensolver and SVD store, section Ports), where every request reads both columns, and
+it was not changed. ysr_pd_rank now names column 0 for a slot past the selection count, so every projection
+request carries a known column. ``dv/run.py svd_pd`` and ``dv/run.py svd`` pass with this change.
+
+The assertion still catches a fault in the store's port stages. A copy of ysr_svd_store with one deliberate
+test fault, the V read flag of every odd-numbered bank held low in the second port stage, was replayed by hand
+with the command of ``pnr-top-replay-rtl`` against the record of EndToEnd. The assertion failed from 21,023 ns
+on, and the replay reported its first mismatch on ``m_axi_wdata`` in cycle 17,610.
+
+``make pnr-top BUILD=build`` then passed on the RTL with this change, in 94 minutes on a machine loaded far
+beyond its cores. The synthesis step gives 2,366,913 cells, of which 480,238 are registers, and estimates a miss
+of 29 ps on the low half of a projection accumulator (``acc_low_im``), and its largest resident size was 13.4
+GB when read. The reset check passes, and the rate runs give 267.5 cycles per second out of reset. The suite
+``top_layout_record`` passes and records 22,251 cycles. The replay on the RTL matches every cycle with no
+assertion failure (13 s, 0.7 GB), and the changed, the short and the missing record each fail with their own
+message (the planted change on ``m_axi_wdata`` in cycle 5083). The replay on the netlist runs all 22,251 cycles
+with no mismatch, in 684 s at a peak of 4.6 GB.
 
 ``make pnr-top BUILD=build`` was run once more after the last run of ``make pnr``, on the same RTL, and failed.
 Its synthesis step was stopped by the kernel for lack of memory after 3 minutes, at 12.3 GB resident, while
