@@ -71,11 +71,12 @@ Targets not met
        ysr_eigensolver, which is laid out by its own target. Ten units passed every check, and ysr_pd missed setup
        at WC by 56.8 ps from the input ``adaptive`` to the output ``image_beat``. The image stream settings of
        ysr_pd are now registered, and its second run by its own target passes (timing chapter, section Layouts
-       that miss), so every unit of the list passes on the present RTL, but not all in one run of ``make pnr``.
+       that miss), so every unit of the list passed on the RTL before Jacobi save and restore, but not all in one
+       run of ``make pnr``. No layout has been made of the RTL with save and restore.
        ysr_svd and ``ysr_top`` are not laid out whole (see the row on the netlist of the reduced top).
    * - netlist of the reduced top
-     - ``make pnr-top`` passes on the present RTL, but its netlist is synthesized and not laid out. The
-       synthesis estimates a miss of 29 ps on the low half of a projection accumulator of the Gram multiply
+     - ``make pnr-top`` passed on the RTL before Jacobi save and restore and has not been rerun since. Its
+       netlist is synthesized and not laid out. The synthesis estimates a miss of 29 ps on the low half of a projection accumulator of the Gram multiply
        array (``acc_low_im``), which meets when ysr_gram is synthesized alone (timing chapter, section Netlist of
        the reduced top).
    * - hold buffers of the unit layouts

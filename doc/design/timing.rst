@@ -1381,7 +1381,7 @@ test fault, the V read flag of every odd-numbered bank held low in the second po
 with the command of ``pnr-top-replay-rtl`` against the record of EndToEnd. The assertion failed from 21,023 ns
 on, and the replay reported its first mismatch on ``m_axi_wdata`` in cycle 17,610.
 
-``make pnr-top BUILD=build`` then passed on the RTL with this change, in 94 minutes on a machine loaded far
+``make pnr-top BUILD=build`` then passed on the RTL with this change and before Jacobi save and restore, in 94 minutes on a machine loaded far
 beyond its cores. The synthesis step gives 2,366,913 cells, of which 480,238 are registers, and estimates a miss
 of 29 ps on the low half of a projection accumulator (``acc_low_im``), and its largest resident size was 13.4
 GB when read. The reset check passes, and the rate runs give 267.5 cycles per second out of reset. The suite
