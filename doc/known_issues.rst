@@ -36,15 +36,13 @@ Failing tests
        suspended job took a fresh ensemble) in context 1, which has not been analysed and may be a fault of
        the scheduler.
    * - ``svd_preempt`` PreemptOffTest, PreemptOffFixedTest
-     - The fourth job of context 0 (N = 8, H = 4, 8x8 grid, every cutoff test on, filtered ensemble and
-       velocity image) never leaves the eigensolver. It stays in its step state in sweep 3, and the cycle
-       watchdog ends the test after 9 of the 10 jobs. On the same frames with fixed cutoffs, a sweep limit of
-       12 and both filters off (PreemptOffFixedTest) the same job passes the eigensolver and stops in the
-       ranking phase instead, again after 9 jobs. The scenario of PreemptOffTest, copied onto the design before the
-       save and restore changes, stops in the same state after the same 9 jobs, so the hang does not come from
-       preemption. The eigensolver testbench finishes the same Gram matrix in 5 sweeps (4,205 cycles), with and
-       without the save and restore changes. That testbench builds the solver with the full-size configuration
-       (256 frames) and the SVD testbench with 32 frames, and the cause has not been found.
+     - Both tests fail at the comparison of the job order. With PREEMPT clear, contexts 0 and 1 run in the
+       order 0, 1, 1, 0, 1, 1, 1, 0, 1, 0 (PreemptOffTest) and 0, 1, 1, 0, 1, 1, 0, 1, 1, 0
+       (PreemptOffFixedTest). With PREEMPT set, contexts 2 and 3 run in the order 1, 1, 0, 1, 1, 0, 1, 1, 0, 0
+       in both tests, so the weight-2 context goes first. Whether the scheduler or the stimulus causes the
+       difference has not been analysed. No job hangs. The ten jobs of one run take 42,211 to 44,623 cycles
+       (``dv/run.py svd_preempt --testcase PreemptOffTest`` and ``--testcase PreemptOffFixedTest``), and the
+       eigensolver runs four sweeps of about 825 cycles for each job of context 0.
 
 Targets not met
 ---------------

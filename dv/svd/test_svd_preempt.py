@@ -207,7 +207,7 @@ class PreemptOffTest(PreemptTest):
             for setup, data in zip(setups, frames):
                 await self.start_context(setup, fixed(data), limit=len(data) - 4)
             count = len(self.env.jobs.order)
-            await self.env.run_until(lambda: len(self.env.jobs.order) - count >= 10, 14_000, "ten jobs")
+            await self.env.run_until(lambda: len(self.env.jobs.order) - count >= 10, 45_000, "ten jobs")
             order = [contexts.index(ctx) for ctx in self.env.jobs.order[count:count + 10]]
             runs.append((order, [self.outputs(ctx) for ctx in contexts]))
             for ctx in contexts:
