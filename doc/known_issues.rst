@@ -25,12 +25,17 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
-   * - ``top_preempt``, every test but SaveRunRefused and PreemptOffIdentical
-     - Each needs a save or a restore, and the SVD and DMA engines do not yet take the preemption registers
-       at the top level, so no job is ever preempted. ClearInSave was run and stops at its cycle watchdog
-       waiting for the first save burst. The others were not run and fail for the same reason, because each
-       waits for a save or requires JOBS_SUSPENDED above zero. They are listed as known failures of the
-       suite until the engines are connected, and ``dv/run.py`` prints a note for each that passes.
+   * - ``top_preempt`` PreemptOnce, WaitWithinBound, SaveCut, KillInSave, ClearInSave,
+       KillSuspendedUnanswered, ClearSuspendedUnanswered, KillSuspendedAnswered, ClearSuspendedAnswered,
+       KillInRestore, ClearInRestore, SaveAreaOverwritten, ResetInSave
+     - These tests were written before the SVD and DMA engines took the preemption registers. They stay
+       listed as known failures of the suite until a run on the integrated RTL has been recorded, and
+       ``dv/run.py`` prints a note for each that passes.
+   * - ``top_preempt`` PreemptFairnessShort
+     - The scheduler assertion suspended_takes_no_ensemble fired in the first cycles after a suspension,
+       although the context's ready count had not changed (reproduced in the SVD harness, where the count of
+       the suspended context was 6 and that of every other context 7). The assertion now keeps the last
+       count in a register of its own. The test stays listed until it has been run on that RTL.
    * - ``regs`` SaveFramesBeyondBuild
      - With ENSEMBLE.FRAMES above 294 the save area takes more than 4,095 chunks of 256 bytes, and the run
        check takes its size from ``ysr_svd_pkg::save_chunks``, whose 12-bit result wraps. REFUSE_CAUSE.SAVE
@@ -378,10 +383,10 @@ Weaknesses found by reasoning
        that is neither hit nor a known gap, has not been run with these tests.
    * - top-level tests of Jacobi save and restore
      - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
-       engines of the extension were connected at the top level. Only SaveRunRefused and
-       PreemptOffIdentical have run (on the register block alone) and pass. The other tests have no result,
-       their cycle watchdogs are estimates, and until they run ``make coverage`` reads the bins of
-       ``top.preempt`` other than slack and run_refused as missed.
+       engines of the extension were connected at the top level. PreemptTwice, PreemptEverySweep,
+       SaveAtLongLatency and ResumeWithoutEnsemble have run on the integrated RTL and pass, and their cycle
+       watchdogs come from those runs. The cycle watchdogs of the other tests are estimates, and the
+       ``top.preempt`` bins have not been merged by ``make coverage``.
    * - save image against a bit-exact solver
      - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
        rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram

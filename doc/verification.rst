@@ -913,7 +913,12 @@ classes only in these tests, so every other test still fails on a request of cla
    * - PreemptOnce, PreemptTwice, PreemptEverySweep
      - the long context with FILTER.ENSEMBLE, FILTER.VELOCITY and every adaptive cutoff test, four sweeps,
        first alone with the feature's registers untouched, then preempted at sweep 1, at sweeps 1 and 2 (by
-       clearing PREEMPT.ENABLE after the wanted number of saves) or at all three boundaries. Image buffer
+       clearing PREEMPT.ENABLE after the wanted number of saves) or at all three boundaries. QUANTUM is one
+       group, so that the contexts are admitted in turn and the short context's first ensemble is ready by the
+       end of the first sweep, and the short context's programs are looped, so that it has a ready ensemble at
+       every later boundary. The short context then stays backlogged, the long job resumes only once the short
+       context's virtual time has reached its own, and at the next boundary the live charge of the restore and
+       one sweep exceeds the charge of one short job, so the rule of section Decision holds at every boundary. Image buffer
        (power, velocity and record, with its eigenvalues), image status, filtered buffer and status,
        JACOBI_RESULT, JACOBI_OFFDIAG and CUTOFF_CHOSEN are byte-identical to the run alone. Every save writes
        the save_chunks(32) = 50 chunks in address order, every restore reads them in order and only after
@@ -936,8 +941,9 @@ classes only in these tests, so every other test still fails on a request of cla
        power span plus two sweeps (the extra sweep covers the conversion and the ranking), with T_save from
        the Timing figure at the measured latency.
    * - SaveAtLongLatency
-     - WRITES and READS 8, every write response and read of the save area 100 cycles late, two sweeps and
-       one preemption. The model confirms that a save counted as one object against the stream hold limit
+     - WRITES and READS 8, every write response and read of the save area 100 cycles late, four sweeps and
+       one preemption (ENABLE is cleared after the first save). The short context has no ready ensemble at
+       the end of the first sweep, so a two-sweep job has no point at which the rule of section Decision holds. The model confirms that a save counted as one object against the stream hold limit
        would be cut at the measured latency (its bursts wait 408 cycles in all, 68 at most each). The save is
        not cut, the job is suspended and resumed once, and the span from the first to the last save burst,
        and from the first restore read to its last answer, are within the Timing figures.
@@ -946,8 +952,12 @@ classes only in these tests, so every other test still fails on a request of cla
        burst, SAVES_CUT reads 1, JOBS_SUSPENDED and JOBS_RESUMED 0, no restore read follows and no second
        save starts at the later boundaries, and the job's outputs are byte-identical to its run alone.
    * - ResumeWithoutEnsemble
-     - the long context writes exactly one ensemble and the short one two. Once the short jobs are done the
-       suspended job must resume with no ready ensemble of its context and write its image.
+     - the long context writes fewer than N + H frames, so exactly one ensemble, and the short one two. The
+       board stops both contexts together once each has its frames, so QUANTUM is one group with WEIGHT.ACQ 1
+       for the long context and 8 for the short one, which keeps the long context's frames written while the
+       short one fills well below N + H. The test fails when the long context writes N + H frames. Once the
+       short jobs are done the suspended job must resume with no ready ensemble of its context and write its
+       image.
    * - SaveRunRefused
      - run set with PREEMPTIBLE and SAVE_BASE unaligned, the area one chunk past WINDOW_LIMIT, SAVE_BASE below
        WINDOW_BASE, WRITES 1 and WRITES 0 reads REFUSE_CAUSE exactly bit 9, raises the run refused cause and
@@ -992,6 +1002,30 @@ cycles with the short context's first job still waiting behind the long one. The
 and were not run, so no result or run time is given for them, and their ``expected_cycles`` are estimates
 (known issues). A resumed job that takes a tag with returns
 outstanding has no top-level test, because the ports show no tag.
+
+On the integrated RTL, ``dv/run.py top_preempt --testcase PreemptTwice,PreemptEverySweep,SaveAtLongLatency,
+ResumeWithoutEnsemble`` passes. The results are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - test
+     - cycles
+     - result
+   * - PreemptTwice
+     - 120,921
+     - two saves and two restores, outputs identical to the run alone
+   * - PreemptEverySweep
+     - 157,573
+     - three saves and three restores, outputs identical to the run alone
+   * - SaveAtLongLatency
+     - 25,149
+     - write latency 106, save 670 cycles from its first to its last burst (figure 964), restore 773 cycles
+       from its first read to its last answer (figure 1134), at most 8 save writes open, no cut
+   * - ResumeWithoutEnsemble
+     - 20,605
+     - the suspended job resumed with no second ensemble of its context
 
 The register block's part of preemption is tested in the suite ``regs``. Expected refusals come from the
 save area size computed in the testbench from the formula of the chapter Jacobi save and restore (section

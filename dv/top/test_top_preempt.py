@@ -58,6 +58,11 @@ class PreemptTest(PreemptMixin, TopTest):
         await self.wait_first_read(long)
         await self.host.run(short.ctx)
 
+    async def limit_saves(self, setup, count):
+        while len(self.saves(setup)) < count:
+            await ClockCycles(self.dut.clk, 4)
+        await self.program_preempt(False)
+
     async def wait_inactive(self, ctx, cycles=KILL_SETTLE):
         async def inactive():
             return not (await self.host.control(ctx))["active"]
@@ -74,7 +79,11 @@ class PreemptedJob(PreemptTest):
         alone, _ = await self.run_alone(long_setup())
 
         long = long_setup()
-        short = short_setup(hop=2)
+        # One group per visit for each context, so that the short context's first ensemble is ready by the end of
+        # the first sweep, and looped programs, so that the short context has a ready ensemble at every later
+        # boundary. Its virtual time then lies within one short job of the long one's at each resume.
+        short = looped(short_setup(hop=2))
+        await self.host.write_global("QUANTUM", group_cost(long))
         await self.program_preempt(True, 0)
         cocotb.start_soon(self.limit_saves(long, self.saves_wanted))
         await self.start_long_then_short(long, short)
@@ -98,11 +107,6 @@ class PreemptedJob(PreemptTest):
         await self.check_preempt_counters(long, len(saves), len(restores), 0)
         self.outcomes += ["preempted"] * len(saves) + ["last_sweep"]
         self.record_timing(long, saves, restores)
-
-    async def limit_saves(self, setup, count):
-        while len(self.saves(setup)) < count:
-            await ClockCycles(self.dut.clk, 4)
-        await self.program_preempt(False)
 
     def check_resume_after_answer(self, setup, saves, restores):
         # a suspended job is resumable only once its save has been answered
@@ -139,13 +143,13 @@ class PreemptOnce(PreemptedJob):
 
 @pyuvm.test()
 class PreemptTwice(PreemptedJob):
-    expected_cycles = 70_000
+    expected_cycles = 121_000
     saves_wanted = 2
 
 
 @pyuvm.test()
 class PreemptEverySweep(PreemptedJob):
-    expected_cycles = 80_000
+    expected_cycles = 158_000
     saves_wanted = 99
 
 
@@ -284,15 +288,18 @@ class WaitWithinBound(PreemptTest):
 # save and restore at a long write and read latency
 
 class LongLatency(PreemptTest):
-    latency = 100
+    slow_latency = 100
     writes = 8
 
     async def scenario(self):
-        long = long_setup(outputs=False, sweeps=2, writes=self.writes)
+        # The short context has no ready ensemble yet at the end of the first sweep, so the job runs four sweeps
+        # and ENABLE is cleared after the first save.
+        long = long_setup(outputs=False, sweeps=4, writes=self.writes)
         short = short_setup(hop=8)
         area = (long.save_base, long.save_base + preempt.save_bytes(long.frames))
-        self.memory.slow_down(reads=[(*area, self.latency)], responses=[(*area, self.latency)])
+        self.memory.slow_down(reads=[(*area, self.slow_latency)], responses=[(*area, self.slow_latency)])
         await self.program_preempt(True, 0)
+        cocotb.start_soon(self.limit_saves(long, 1))
         await self.start_long_then_short(long, short, stop_after={LONG: long.frames, SHORT: 16})
         await self.wait_counter(long.ctx, "IMAGES_WRITTEN", 1)
         frames = self.check_frames(long, required=long.frames)
@@ -328,7 +335,7 @@ class LongLatency(PreemptTest):
 
 @pyuvm.test()
 class SaveAtLongLatency(LongLatency):
-    expected_cycles = 40_000
+    expected_cycles = 25_000
 
 
 # a save cut by slow write responses
@@ -366,11 +373,17 @@ class SaveCut(PreemptTest):
 
 @pyuvm.test()
 class ResumeWithoutEnsemble(PreemptTest):
-    expected_cycles = 40_000
+    expected_cycles = 21_000
 
     async def scenario(self):
         long = long_setup(outputs=False, sweeps=3)
         short = short_setup(hop=8)
+        # The board stops the contexts together, so the long context keeps firing until the short one has its
+        # 16 frames. Admission at one group per visit for the long context and eight for the short one keeps
+        # the long context well below the N + H frames of a second ensemble.
+        long.weight_acq = 1
+        short.weight_acq = 8
+        await self.host.write_global("QUANTUM", group_cost(long))
         await self.program_preempt(True, 0)
         await self.start_long_then_short(long, short, stop_after={LONG: long.frames, SHORT: 16})
         await self.wait_counter(long.ctx, "IMAGES_WRITTEN", 1)
