@@ -25,7 +25,7 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
-   * - ``top_preempt`` PreemptOnce, WaitWithinBound, SaveCut, KillInSave, ClearInSave,
+   * - ``top_preempt`` WaitWithinBound, SaveCut, KillInSave, ClearInSave,
        KillSuspendedUnanswered, ClearSuspendedUnanswered, KillSuspendedAnswered, ClearSuspendedAnswered,
        KillInRestore, ClearInRestore, SaveAreaOverwritten, ResetInSave
      - These tests were written before the SVD and DMA engines took the preemption registers. They stay
@@ -383,7 +383,7 @@ Weaknesses found by reasoning
        that is neither hit nor a known gap, has not been run with these tests.
    * - top-level tests of Jacobi save and restore
      - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
-       engines of the extension were connected at the top level. PreemptTwice, PreemptEverySweep,
+       engines of the extension were connected at the top level. PreemptOnce, PreemptTwice, PreemptEverySweep,
        SaveAtLongLatency and ResumeWithoutEnsemble have run on the integrated RTL and pass, and their cycle
        watchdogs come from those runs. The cycle watchdogs of the other tests are estimates, and the
        ``top.preempt`` bins have not been merged by ``make coverage``.

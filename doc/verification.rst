@@ -1003,8 +1003,8 @@ and were not run, so no result or run time is given for them, and their ``expect
 (known issues). A resumed job that takes a tag with returns
 outstanding has no top-level test, because the ports show no tag.
 
-On the integrated RTL, ``dv/run.py top_preempt --testcase PreemptTwice,PreemptEverySweep,SaveAtLongLatency,
-ResumeWithoutEnsemble`` passes. The results are given below.
+On the integrated RTL, ``dv/run.py top_preempt --testcase PreemptOnce,PreemptTwice,PreemptEverySweep,
+SaveAtLongLatency,ResumeWithoutEnsemble`` passes. The results are given below.
 
 .. list-table::
    :header-rows: 1
@@ -1013,6 +1013,9 @@ ResumeWithoutEnsemble`` passes. The results are given below.
    * - test
      - cycles
      - result
+   * - PreemptOnce
+     - 84,269
+     - one save and one restore, outputs identical to the run alone
    * - PreemptTwice
      - 120,921
      - two saves and two restores, outputs identical to the run alone

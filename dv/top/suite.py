@@ -16,7 +16,7 @@ SUITES = [
     # tests not yet run on the connected engines stay listed (known issues)
     dict(name="top_preempt", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_top_preempt",
          parameters={}, ports_only=True, timeout_minutes=60,
-         known_failures=["PreemptOnce", "WaitWithinBound", "SaveCut", "KillInSave", "ClearInSave",
+         known_failures=["WaitWithinBound", "SaveCut", "KillInSave", "ClearInSave",
                          "KillSuspendedUnanswered", "ClearSuspendedUnanswered", "KillSuspendedAnswered",
                          "ClearSuspendedAnswered", "KillInRestore", "ClearInRestore", "SaveAreaOverwritten",
                          "ResetInSave", "PreemptFairnessShort"]),

@@ -137,7 +137,7 @@ class PreemptedJob(PreemptTest):
 
 @pyuvm.test()
 class PreemptOnce(PreemptedJob):
-    expected_cycles = 60_000
+    expected_cycles = 85_000
     saves_wanted = 1
 
 
