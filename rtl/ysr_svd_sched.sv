@@ -449,14 +449,23 @@ module ysr_svd_sched
   assert property (@(posedge clk) disable iff (!rst_n) do_select |-> !tag_pending[next_tag]);
 
   for (genvar c = 0; c < Contexts; c++) begin : g_assert
-    logic [RingCountW-1:0] ready_count;
-    assign ready_count = ready_q[c];
+    // In simulation, $past of a count declared in this loop was compared with another context's count, so the
+    // last count is kept in a register of its own.
+    logic                  kept_last;
+    logic [RingCountW-1:0] ready_last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kept_last  <= 1'b0;
+        ready_last <= '0;
+      end else begin
+        kept_last  <= suspended[c] && !stopping_q[c] && !run_set[c];
+        ready_last <= ready_q[c];
+      end
+    end
 
     suspended_takes_no_ensemble :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        suspended[c] && !stopping_q[c] && !run_set[c] |=> ready_count >= $past(
-        ready_count
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) kept_last |-> ready_q[c] >= ready_last)
     else $error("ysr_svd_sched: a context with a suspended job started a fresh ensemble");
 
     suspended_not_running :
