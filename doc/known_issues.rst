@@ -31,11 +31,6 @@ Failing tests
      - These tests were written before the SVD and DMA engines took the preemption registers. They stay
        listed as known failures of the suite until a run on the integrated RTL has been recorded, and
        ``dv/run.py`` prints a note for each that passes.
-   * - ``top_preempt`` PreemptFairnessShort
-     - The scheduler assertion suspended_takes_no_ensemble fired in the first cycles after a suspension,
-       although the context's ready count had not changed (reproduced in the SVD harness, where the count of
-       the suspended context was 6 and that of every other context 7). The assertion now keeps the last
-       count in a register of its own. The test stays listed until it has been run on that RTL.
    * - ``regs`` SaveFramesBeyondBuild
      - With ENSEMBLE.FRAMES above 294 the save area takes more than 4,095 chunks of 256 bytes, and the run
        check takes its size from ``ysr_svd_pkg::save_chunks``, whose 12-bit result wraps. REFUSE_CAUSE.SAVE
@@ -384,9 +379,9 @@ Weaknesses found by reasoning
    * - top-level tests of Jacobi save and restore
      - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
        engines of the extension were connected at the top level. PreemptOnce, PreemptTwice, PreemptEverySweep,
-       SaveAtLongLatency and ResumeWithoutEnsemble have run on the integrated RTL and pass, and their cycle
-       watchdogs come from those runs. The cycle watchdogs of the other tests are estimates, and the
-       ``top.preempt`` bins have not been merged by ``make coverage``.
+       SaveAtLongLatency, ResumeWithoutEnsemble and PreemptFairnessShort have run on the integrated RTL and
+       pass, and their cycle watchdogs come from those runs. The cycle watchdogs of the other tests are
+       estimates, and the ``top.preempt`` bins have not been merged by ``make coverage``.
    * - save image against a bit-exact solver
      - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
        rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram

@@ -19,7 +19,7 @@ SUITES = [
          known_failures=["WaitWithinBound", "SaveCut", "KillInSave", "ClearInSave",
                          "KillSuspendedUnanswered", "ClearSuspendedUnanswered", "KillSuspendedAnswered",
                          "ClearSuspendedAnswered", "KillInRestore", "ClearInRestore", "SaveAreaOverwritten",
-                         "ResetInSave", "PreemptFairnessShort"]),
+                         "ResetInSave"]),
     dict(name="top_preempt_slow", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
          test_module="test_top_preempt_slow", parameters={}, ports_only=True, timeout_minutes=60, slow=True),
     dict(name="top_isolation_backlog", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",

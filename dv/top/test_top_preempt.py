@@ -822,6 +822,6 @@ class PreemptFairness(PreemptTest):
 
 @pyuvm.test()
 class PreemptFairnessShort(PreemptFairness):
-    expected_cycles = 200_000
+    expected_cycles = 261_000
     window_jobs = 100
     share_limit = 0.15
