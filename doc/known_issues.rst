@@ -25,13 +25,6 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
-   * - ``top_preempt`` WaitWithinBound, SaveCut, KillInSave, ClearInSave,
-       KillSuspendedUnanswered, ClearSuspendedUnanswered, KillSuspendedAnswered, ClearSuspendedAnswered,
-       KillInRestore, ClearInRestore, SaveAreaOverwritten, ResetInSave
-     - Each of these passed in a run of the whole suite on the integrated RTL before the last changes to the
-       suite's stimulus and to a scheduler assertion, and has not been run since. They stay listed as known
-       failures until a run on the present RTL is recorded, and ``dv/run.py`` prints a note for each that
-       passes.
    * - ``svd_preempt`` PreemptOffTest, PreemptOffFixedTest
      - Both tests fail at the comparison of the job order. With PREEMPT clear, contexts 0 and 1 run in the
        order 0, 1, 1, 0, 1, 1, 1, 0, 1, 0 (PreemptOffTest) and 0, 1, 1, 0, 1, 1, 0, 1, 1, 0
@@ -379,10 +372,9 @@ Weaknesses found by reasoning
        that is neither hit nor a known gap, has not been run with these tests.
    * - top-level tests of Jacobi save and restore
      - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
-       engines of the extension were connected at the top level. PreemptOnce, PreemptTwice, PreemptEverySweep,
-       SaveAtLongLatency, ResumeWithoutEnsemble and PreemptFairnessShort have run on the integrated RTL and
-       pass, and their cycle watchdogs come from those runs. The cycle watchdogs of the other tests come from
-       the earlier run, and the ``top.preempt`` bins have not been merged by ``make coverage``.
+       engines of the extension were connected at the top level. Every test of ``top_preempt`` has since run
+       and passed on the integrated RTL, with the save area chunk count at 12 bits, and the cycle watchdogs
+       come from those runs. The ``top.preempt`` bins have not yet been merged by ``make coverage``.
    * - save image against a bit-exact solver
      - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
        rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram
