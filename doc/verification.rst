@@ -998,13 +998,12 @@ save_cut, run_refused) are sampled by these tests.
 On the RTL with the register block of the extension and the SVD and DMA engines not yet connected to it,
 ``dv/run.py top_preempt --testcase SaveRunRefused`` passes (3,088 cycles, 10 s) and ``dv/run.py top_preempt
 --testcase PreemptOffIdentical`` passes (84,668 cycles, 87 s), where each of the four runs ends after 20,428
-cycles with the short context's first job still waiting behind the long one. The other tests need the engines
-and were not run, so no result or run time is given for them, and their ``expected_cycles`` are estimates
-(known issues). A resumed job that takes a tag with returns
+cycles with the short context's first job still waiting behind the long one. A resumed job that takes a tag with returns
 outstanding has no top-level test, because the ports show no tag.
 
-On the integrated RTL, ``dv/run.py top_preempt --testcase PreemptOnce,PreemptTwice,PreemptEverySweep,
-SaveAtLongLatency,ResumeWithoutEnsemble`` passes. The results are given below.
+On the integrated RTL every test of ``dv/run.py top_preempt`` passes, the abort and fault tests and
+WaitWithinBound among them (the latter with a longest wait of 4,702 cycles against a bound of 8,416, and 19,386
+cycles with preemption off). The results of the preemption tests are given below.
 
 .. list-table::
    :header-rows: 1
