@@ -411,7 +411,7 @@ Weaknesses found by reasoning
 Planted faults
 --------------
 
-The 39 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, later draws over the filtered
+The 44 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, later draws over the filtered
 stream, the reconstruction, the velocity unit and the cutoff unit, and replacements for rows whose lines were
 removed) are all of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``. Rows 42 to 44 are drawn over
 the cutoff unit, whose unit suite ``svd_cutoff`` passes. Rows 42 and 44 are killed by it on the present unit. Row
@@ -421,7 +421,11 @@ image intakes into the shared intake, and rows 45 and 46 were drawn over the sha
 15 and 25 are proved equivalent and rows 21 and 30 are waived with their reasons. Row 47 counts the hold of the
 save stream over the whole save instead of per burst, the fault that the save pacing rule removes, and
 test_save_pacing_slow_responses of ``dma`` kills it (run on a copy of rtl/ with that row applied, not yet in a
-``make mutants`` run). Since the reconstruction path
+``make mutants`` run). Rows 47 to 50 were chosen by hand for the save pacing rule and the save run check and not drawn by the
+script. Rows 51 to 53 were drawn by the script over the scheduler's phase logic, the eigensolver's save
+read-out and the DMA's save stream, and each was killed by its test in a run of those three rows on a copy of
+the checkout. Row 29 left the table because its line left the scheduler when the scheduler was split, and no
+replacement was drawn. Rows 24, 25 and 30 follow their text to new lines. Since the reconstruction path
 was added, the start that row 30 moves clears the reconstruction and image units as well as the power unit. Its
 reasoning was checked again against that path by reading the RTL, and the SVD testbench now checks in every test
 that the three units are idle at each Gram start. No proof covers the row, because the equivalence rests on the
