@@ -47,9 +47,6 @@ export CORE_UTILIZATION = 30
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# the flops of the reset synchronizers are left as they are by every step
-export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)/keep_synchronizers.tcl
-
 # hold is repaired 10 ps past zero to cover the step from estimated to extracted wires
 export HOLD_SLACK_MARGIN ?= 10
 
