@@ -95,10 +95,13 @@ Targets not met
      - The second run (``make -f tools/pnr.mk pnr-unit-ysr_eigensolver LAYOUT_CORES=4``), on the RTL with the
        registered store ports, is routed with no violation, meets setup at WC with 32.6 ps and hold at BC with
        8.2 ps to spare, has 10,722 hold buffers (0.9%) and passes the reset check. Its equivalence check ends
-       undecided (exit 2), because the routed netlist holds the first stage of the solver's reset copy twice and
-       the checker's control rule finds no partner for the second stage. With the control rule off the same job
-       proves the netlists equal, without the check for glitches on clocks and clears (timing chapter, section
-       Layouts that miss).
+       undecided (exit 2), because the checker's control rule finds no partner of its own in the reference for
+       the second stage of the solver's reset copy (``u_jacobi.u_bank_reset``, a ysr_sync). The routed netlist
+       holds no copy of that stage, and a small design with one ysr_sync that clears other flops ends the same
+       way against its synthesized netlist, so the layout is not the cause. No job setting that decides the
+       strict check has been found. With the control rule off the same job proves the netlists equal, without
+       the check for glitches on clocks and clears. The third run, in ``make pnr``, misses setup at WC by
+       10.5 ps on the projection return of the store (timing chapter, section Layouts that miss).
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The
