@@ -1312,8 +1312,10 @@ design outside the repository, one ysr_sync whose output clears 16 flops, compar
 and with no layout at all, ends the same way in one second, also with the two stages written as two separate
 registers and with ``controls: plain`` or ``keep_registered`` added to the job. The undecided check therefore
 comes from the way the check pairs a register that drives clears, not from the layout, and the marking was
-taken out of the layout settings again. No job setting that decides the strict check was found, and the check
-of ``make -f tools/pnr.mk pnr-unit-ysr_eigensolver`` still fails on it.
+taken out of the layout settings again. The reference holds its flops as cells with generated names, with the
+register's name on the output net only, and the check finds no flop of the reference whose name begins with
+``u_bank_reset``. No job setting that decides the strict check was found, and the check of ``make -f
+tools/pnr.mk pnr-unit-ysr_eigensolver`` still fails on it.
 
 The third layout is routed with no violation and no open net and passes the reset check, but it misses setup
 at WC by 10.5 ps, from the bank select of the projection return (``u_store.proj_bank_held``) to ``p_rd_b[6]``.
