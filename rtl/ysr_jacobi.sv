@@ -81,8 +81,9 @@ module ysr_jacobi #(
   logic step_begin;
   logic [31:0] trace_value;
 
-  // The per-bank flags of the store side take their reset from a register, so that their recovery path does not
-  // start at the port. The copy is released two cycles after rst_n, and start_ready waits for it.
+  // The per-bank flags of the store side are cleared at the clock edge by a registered copy of rst_n, so that
+  // their reset has no recovery path from the port and no register of the unit drives an asynchronous clear.
+  // The copy is released two cycles after rst_n, and start_ready waits for it.
   logic bank_rst_n;
 
   ysr_sync u_bank_reset (

@@ -69,10 +69,8 @@ module ysr_jacobi_access #(
   store_word_t selected_word[Banks];
   store_word_t read_word[Banks];
 
-  always_ff @(posedge clk or negedge bank_rst_n) begin
-    if (!bank_rst_n) begin
-      read_from_v <= '0;
-    end else if (kill) begin
+  always_ff @(posedge clk) begin
+    if (!bank_rst_n || kill) begin
       read_from_v <= '0;
     end else begin
       read_from_v <= read_v;
@@ -106,11 +104,8 @@ module ysr_jacobi_access #(
   bank_addr_t copy_write_addr;
   logic [2*Fp32W-1:0] copy_word[Banks];
 
-  always_ff @(posedge clk or negedge bank_rst_n) begin
-    if (!bank_rst_n) begin
-      copy_read_done <= '0;
-      copy_write <= '0;
-    end else if (kill) begin
+  always_ff @(posedge clk) begin
+    if (!bank_rst_n || kill) begin
       copy_read_done <= '0;
       copy_write <= '0;
     end else begin

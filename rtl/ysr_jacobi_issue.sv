@@ -420,12 +420,8 @@ module ysr_jacobi_issue #(
   assign issue_copies  = issue.valid && (issue.kind == KindCopy);
   assign issue_reads_a = issue.valid && !issue_reads_v && !issue_copies;
 
-  always_ff @(posedge clk or negedge bank_rst_n) begin
-    if (!bank_rst_n) begin
-      a_read_held <= '0;
-      v_read_held <= '0;
-      copy_read_held <= '0;
-    end else if (kill) begin
+  always_ff @(posedge clk) begin
+    if (!bank_rst_n || kill) begin
       a_read_held <= '0;
       v_read_held <= '0;
       copy_read_held <= '0;

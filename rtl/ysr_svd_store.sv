@@ -281,22 +281,51 @@ module ysr_svd_store #(
   end
 
   // return path, registered
-  bank_index_t gram_bank_held[2][2];
-  bank_index_t proj_bank_held[2][2];
+  // the bank of each return is held as one pick flag per bank, kept apart in synthesis, because a single
+  // bank index in front of the 64-to-1 select of every bit misses the clock after layout
+  bank_index_t gram_bank_held[2];
+  bank_index_t proj_bank_held[2];
+  (* keep *) logic [Banks-1:0] gram_pick[2];
+  (* keep *) logic [Banks-1:0] proj_pick_v;
+  (* keep *) logic [Banks-1:0] proj_pick_a;
   logic diag_odd_held[2];
+  store_word_t gram_word[2];
+  cfp32_t proj_word_a;
+  cfp32_t proj_word_b;
 
   always_ff @(posedge clk) begin
-    gram_bank_held[0] <= gram_rd_bank_q;
-    gram_bank_held[1] <= gram_bank_held[0];
-    proj_bank_held[0] <= proj_bank_q;
-    proj_bank_held[1] <= proj_bank_held[0];
+    gram_bank_held <= gram_rd_bank_q;
+    proj_bank_held <= proj_bank_q;
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int half = 0; half < 2; half++) begin
+        gram_pick[half][bank] <= gram_bank_held[half] == bank_index_t'(bank);
+      end
+      proj_pick_v[bank] <= proj_bank_held[0] == bank_index_t'(bank);
+      proj_pick_a[bank] <= proj_bank_held[1] == bank_index_t'(bank);
+    end
     diag_odd_held[0] <= diag_index_q[0];
     diag_odd_held[1] <= diag_odd_held[0];
-    for (int half = 0; half < 2; half++) begin
-      g_rd_data[half] <= a_rd_data[gram_bank_held[1][half]];
+  end
+
+  always_comb begin
+    gram_word = '{default: '0};
+    proj_word_a = '0;
+    proj_word_b = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int half = 0; half < 2; half++) begin
+        gram_word[half] |= a_rd_data[bank] & {StoreEntryW{gram_pick[half][bank]}};
+      end
+      proj_word_a |= v_rd_data[bank][2*Fp32W-1:0] & {(2 * Fp32W) {proj_pick_v[bank]}};
+      proj_word_b |= a_rd_data[bank][2*Fp32W-1:0] & {(2 * Fp32W) {proj_pick_a[bank]}};
     end
-    p_rd_a <= v_rd_data[proj_bank_held[1][0]][2*Fp32W-1:0];
-    p_rd_b <= a_rd_data[proj_bank_held[1][1]][2*Fp32W-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    for (int half = 0; half < 2; half++) begin
+      g_rd_data[half] <= gram_entry_t'(gram_word[half]);
+    end
+    p_rd_a <= proj_word_a;
+    p_rd_b <= proj_word_b;
     p_diag <= diag_word[diag_odd_held[1]];
   end
 
