@@ -1312,23 +1312,29 @@ the copied reset stage are not checked.
 The routed netlist does not in fact hold a copy. The synthesized netlist of the unit has one flop for each of
 the two stages of ``u_jacobi.u_bank_reset``, and so has the routed netlist of a third layout in ``make pnr
 BUILD=build LAYOUT_CORES=3 -j2``, which was made with both flops marked by ``set_dont_touch`` after the
-floorplan. Its equivalence check still ends undecided (exit 2) with the same finding, that the second stage has
-no partner of its own in the reference, after 26 minutes at a peak of 14.1 GB. The same job on a small test
-design outside the repository, one ysr_sync whose output clears 16 flops, compared with its synthesized netlist
-and with no layout at all, ends the same way in one second, also with the two stages written as two separate
-registers and with ``controls: plain`` or ``keep_registered`` added to the job. The undecided check therefore
-comes from the way the check pairs a register that drives clears, not from the layout, and the marking was
-taken out of the layout settings again. The reference holds its flops as cells with generated names, with the
-register's name on the output net only, and the check finds no flop of the reference whose name begins with
-``u_bank_reset``. No job setting that decides the strict check was found, and the check of ``make -f
-tools/pnr.mk pnr-unit-ysr_eigensolver`` still fails on it.
+floorplan. Its equivalence check still ends undecided (exit 2) with the same finding, after 26 minutes at a
+peak of 14.1 GB. A small design with one ysr_sync whose output clears 16 flops, compared with its own
+synthesized netlist and with no layout at all, ends the same way in one second, also with the two stages
+written as two separate registers and with every job setting that concerns clears and synchronizers. The
+same design with the 16 flops cleared at the clock edge by the synchronizer's output is proved equal. The
+undecided check therefore comes from a register inside the unit that drives asynchronous clears, which the
+check cannot pair with the reference, where such a register is a word cell with a generated name. The marking
+was taken out of the layout settings again.
 
 The third layout is routed with no violation and no open net and passes the reset check, but it misses setup
 at WC by 10.5 ps, from the bank select of the projection return (``u_store.proj_bank_held``) to ``p_rd_b[6]``.
 Hold is met at BC with 7.4 ps and at WC with 1.0 ps to spare, and hold repair added 10,567 buffers (0.9%). Its
 synthesized netlist is the one of the second run, which met setup with 32.6 ps to spare. The third run differs
-from it in the marked flops and in three cores in place of four, and which of the two moved the path was not
-looked into. The layout flow took 138.9 minutes on a machine loaded well beyond its cores.
+from it in the marked flops and in three cores in place of four. The layout flow took 138.9 minutes on a
+machine loaded well beyond its cores.
+
+Two changes in the RTL follow from these runs. The per-bank flags of the solver's read side and copy are now
+cleared at the clock edge while the reset copy is low (chapter Jacobi eigensolver and SVD store, section Store access), so no
+register of the unit drives an asynchronous clear and the flags still have no recovery path from the port. The
+returns of the Gram and projection ports of ysr_svd_store now hold their bank as one pick flag per bank and per
+return, registered one cycle before the data and kept apart in synthesis, in place of one bank index in front
+of the 64-to-1 select of every bit. The select is an AND-OR of the bank words with their pick flags, and the
+return latency is unchanged.
 
 In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
 and returns are registered before they reach the pending count of their tag, so no port reaches
