@@ -244,19 +244,39 @@ module ysr_jacobi_save #(
   // outside the held state the buffer drains without a valid beat at the port
   assign buffer_out_ready = save_ready || !holding;
 
+  // the last flags have a buffer of their own, so that no flop memory exceeds 4,096 bits
+  logic last_in_ready;
+  logic last_out_valid;
+  logic [CountW-1:0] last_count;
+
   ysr_fifo #(
-      .T    (beat_t),
+      .T    (logic [AxiDataW-1:0]),
       .Depth(BufferDepth)
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (beat_push),
       .in_ready (buffer_in_ready),
-      .in_data  (beat_in),
+      .in_data  (beat_in.data),
       .out_valid(buffer_out_valid),
       .out_ready(buffer_out_ready),
-      .out_data (buffer_out),
+      .out_data (buffer_out.data),
       .count    (buffer_count)
+  );
+
+  ysr_fifo #(
+      .T    (logic),
+      .Depth(BufferDepth)
+  ) u_lasts (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_push),
+      .in_ready (last_in_ready),
+      .in_data  (beat_in.last),
+      .out_valid(last_out_valid),
+      .out_ready(buffer_out_ready),
+      .out_data (buffer_out.last),
+      .count    (last_count)
   );
 
   assign save_valid = buffer_out_valid && holding;
@@ -330,5 +350,10 @@ module ysr_jacobi_save #(
 
   restore_only_when_restoring :
   assert property (@(posedge clk) disable iff (!rst_n) restore_ready |-> restoring);
+
+  beat_buffers_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_count == buffer_count && last_out_valid == buffer_out_valid && last_in_ready == buffer_in_ready)
+  else $error("ysr_jacobi_save: the beat and last buffers differ");
 
 endmodule
