@@ -188,11 +188,6 @@ Weaknesses found by reasoning
        (``read_odd`` into a multiplier of a rotation lane, timing chapter), which ysr_jacobi alone meets. The
        paths from the ports into the scheduler that missed by 142 and 134 ps before are no longer the latest.
        The run left the scheduler's preemption inputs open at ysr_svd, and it was made once on this RTL.
-   * - preemption ports of ysr_svd open at the top level
-     - ysr_svd connects the save and restore ports of the scheduler, the eigensolver, the save framing and the
-       restore check, but ysr_top does not yet connect the new ports of ysr_svd (the preemption settings, the
-       status pulses, the save stream and its DMA pulses, the header kill). ``make lint`` then reports them as
-       missing pins of the SVD instance, and no top-level test saves or restores.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and
@@ -362,10 +357,6 @@ Weaknesses found by reasoning
        and error codes with the other window and error codes and the save header mismatch last, is set by the
        priority in ysr_dma and ysr_dma_axi. Only a save burst outside the window that meets a header kill is
        tested (test_save_window_meets_header_kill of ``dma``). No test brings the other pairs into one cycle.
-   * - DMA save ports at the top level
-     - ysr_dma has the save stream, its pulses, the header kill and save_base, but ysr_top does not connect
-       them yet. The top-level build leaves them unconnected, ``make lint`` reports them as missing pins of
-       the DMA instance, and no top-level test saves or restores.
    * - top-level cover points
      - ``dv/coverage_exclusions.txt`` lists no cover point bin as a known gap. The bins that no test of
        ``make test`` hit, a stalled packet in contexts 1 to 7, an all-zero image and the Doppler and floor
