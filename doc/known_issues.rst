@@ -30,7 +30,8 @@ Failing tests
        order 0, 1, 1, 0, 1, 1, 1, 0, 1, 0 (PreemptOffTest) and 0, 1, 1, 0, 1, 1, 0, 1, 1, 0
        (PreemptOffFixedTest). With PREEMPT set, contexts 2 and 3 run in the order 1, 1, 0, 1, 1, 0, 1, 1, 0, 0
        in both tests, so the weight-2 context goes first. Whether the scheduler or the stimulus causes the
-       difference has not been analysed. No job hangs. The ten jobs of one run take 42,211 to 44,623 cycles
+       difference has not been analysed (see also the PREEMPTIBLE setting of the SVD testbench below). No job
+       hangs. The ten jobs of one run take 42,211 to 44,623 cycles
        (``dv/run.py svd_preempt --testcase PreemptOffTest`` and ``--testcase PreemptOffFixedTest``), and the
        eigensolver runs four sweeps of about 825 cycles for each job of context 0.
 
@@ -150,10 +151,11 @@ Weaknesses found by reasoning
    * - hold tests at 4 lanes
      - The suite ``jacobi_hold`` runs at 16 lanes only. The read-out and the restore use the first block unit
        alone and do not depend on the lane count, but the held and resumed sweeps at 4 lanes are not run.
-   * - slow suites on the present RTL
-     - The slow suites ``top_targets``, ``top_isolation_backlog`` and ``jacobi_slow`` pass on the present RTL,
-       ``jacobi_slow`` before the store ports of the eigensolver were registered. ``top_layout_record`` passes on
-       the present RTL (``make pnr-top``).
+   * - slow suites on the RTL with save and restore
+     - The slow suites ``top_targets`` and ``top_isolation_backlog`` pass on the RTL before Jacobi save and
+       restore, and ``jacobi_slow`` on the RTL before the store ports of the eigensolver were registered.
+       ``top_layout_record`` passes on the RTL before save and restore (``make pnr-top``). None of them has been
+       run since, and the slow suite ``top_preempt_slow`` (PreemptFairnessFull) has not been run.
    * - unknown values in two-state runs
      - Verilator gives every register a value, so a request that carries a register no job has written passes
        the unit and top-level suites. The column of a projection slot past the selection count was such a case,
@@ -368,7 +370,9 @@ Weaknesses found by reasoning
      - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
        engines of the extension were connected at the top level. Every test of ``top_preempt`` has since run
        and passed on the integrated RTL, with the save area chunk count at 12 bits, and the cycle watchdogs
-       come from those runs. The ``top.preempt`` bins have not yet been merged by ``make coverage``.
+       come from those runs. The count is now 14 bits wide. ``make lint`` and the suite ``regs`` pass with it,
+       and the SVD and top-level suites have not been run again on that change. The ``top.preempt`` bins have
+       not yet been merged by ``make coverage``.
    * - save image against a bit-exact solver
      - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
        rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram
@@ -393,7 +397,16 @@ Weaknesses found by reasoning
    * - kill and run clear of a resumable suspended job
      - KillSuspendedTest and RunClearSuspendedTest act when PREEMPT_STATUS.SUSPENDED rises, at the hand-over,
        when the write responses of the save are still outstanding. The row of a suspended job whose save has
-       been answered is not tested at the SVD level.
+       been answered is not tested at the SVD level. At the top level KillSuspendedAnswered and
+       ClearSuspendedAnswered of ``top_preempt`` test it.
+   * - PREEMPTIBLE setting of the SVD testbench
+     - The SVD testbench sets the bit of one context on the harness's ``preemptible`` port by reading the port
+       and writing it back. A write takes effect only at the end of the time step, so when several contexts
+       are configured in one time step, as all eight are at reset and the two of each run of PreemptOffTest
+       and PreemptOffFixedTest are, only the last write counts and the other contexts keep the bit the port
+       held before. A context can then be preemptible against its setup, or not preemptible although its setup
+       asks for it. This was found by reading the testbench. Whether it bears on the job order of the two
+       failing tests has not been analysed.
    * - restore across buffer halves in the SVD testbench
      - At N = 8 to 16 a restore reads at most 14 chunks, which fit one half of the tile buffer of the
        32-frame build. The change of half is tested at full size in svd_gram restore_stream (N = 96, 436
