@@ -1060,7 +1060,7 @@ N = 256.
    * - SaveNotCheckedUnlessPreemptible
      - every SAVE condition accepted with PREEMPTIBLE clear, also with PREEMPT.ENABLE set
    * - SaveFramesBeyondBuild
-     - REFUSE_CAUSE.SAVE with FRAMES = 511 (fails, known issues)
+     - REFUSE_CAUSE.SAVE with FRAMES = 511, whose save area of 12,305 chunks needs the 14-bit chunk count
 
 On copies of the checkout, planted faults were run with seed 1. No WRITES check and a save area end that
 wraps at 2^32 each failed SaveRefuse and SaveNotCheckedUnlessPreemptible. The check made with PREEMPTIBLE
@@ -1345,7 +1345,7 @@ The figures below were measured with the simulation build (32 lanes), random ini
 testbench seed 41, by ``python dv/run.py top_targets --build-root build --jobs 2`` (full runs),
 ``python dv/run.py top_targets_ci`` (154 s), ``python dv/run.py top_targets_faults`` and
 ``python dv/run.py top_isolation_backlog --build-root build``. The rows of ``top_targets`` and
-``top_isolation_backlog`` were measured on the present RTL, and both suites pass. Under a load of about 20 on
+``top_isolation_backlog`` were measured on the RTL before Jacobi save and restore, and both suites pass. Under a load of about 20 on
 the 8-core machine the six tests of ``top_targets`` took 812 s with two simulators (1,560 s summed), the
 longest being FairnessSvdFiltered at 361 s, FairnessSvdFilteredHeavy at 324 s, FairnessSvd at 279 s and
 FairnessSvdCutoff at 260 s of simulation. SlowNeighbourBacklog took 55 s. The rows of ``top_targets_ci`` and
@@ -2081,7 +2081,13 @@ whole of ``.ci/run`` has not been run on it.
 The slow suites ``top_targets`` (six tests, with FairnessSvdFilteredHeavy and FairnessSvdCutoff) and
 ``top_isolation_backlog`` pass on the RTL before the store ports were registered (section Measured figures),
 and ``jacobi_slow`` passes on the RTL with the registered read word (design chapter on the Jacobi eigensolver).
-``top_layout_record`` was last run on the first release. No other seed was run.
+``top_layout_record`` passed in the run of ``make pnr-top`` on the RTL before Jacobi save and restore (timing
+chapter, section Netlist of the reduced top). No other seed was run.
+
+On the RTL with Jacobi save and restore, every test of ``top_preempt`` passes (section Jacobi save and
+restore), and ``svd_preempt`` passes apart from PreemptOffTest and PreemptOffFixedTest, which are listed as
+known failures. The slow suites above have not been run on it, and no complete run of ``.ci/run`` on it is
+recorded.
 
 Three top-level tests stop a filtered job while the last burst of the context's previous job waits for the
 write limit (FilteredKillWhilePreviousWaitsForLimit, FilteredGramClearWhilePreviousWaitsForLimit and
