@@ -365,7 +365,9 @@ Weaknesses found by reasoning
        cutoff enables without depth, are hit by StalledPacketEachContext of ``top_targets_faults``,
        ZeroEnsemble of ``top`` and CutoffDopplerFloor of ``top_cutoff``, as read from the cover point files
        of their runs. ``make coverage``, which merges the files of every top-level test and fails on a bin
-       that is neither hit nor a known gap, has not been run with these tests.
+       that is neither hit nor a known gap, read every bin as hit in the clean-clone run of the test plan
+       (section Status), on the RTL before Jacobi save and restore. It has not been run with the bins of
+       ``top.preempt``.
    * - top-level tests of Jacobi save and restore
      - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
        engines of the extension were connected at the top level. Every test of ``top_preempt`` has since run
