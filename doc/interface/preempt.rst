@@ -51,6 +51,13 @@ registers of the context (cfg in the register tables), so they change only while
 The three counters are cleared by COUNTER_CLEAR like the other context counters. PREEMPT_STATUS is not a
 counter and is not changed by COUNTER_CLEAR.
 
+To make a context preemptible, software writes SAVE_BASE and PREEMPT_CFG.PREEMPTIBLE with the rest of the
+context's configuration while the context is inactive, and then sets RUN. PREEMPT.ENABLE can be set before or
+after the run set. Clearing it stops further preemptions, and a job that is already suspended is still resumed
+and finished. The save area must lie inside the context's window and apart from its rings, buffers and
+descriptors, because the block checks it only against the window. The block may write and read the area from
+the run set until ACTIVE falls, and software must not write it in that time.
+
 With PREEMPTIBLE set, run set is refused with REFUSE_CAUSE.SAVE (bit 9) when any of the following holds:
 
 * SAVE_BASE is not a multiple of 256.
@@ -107,13 +114,14 @@ Save pacing
 -----------
 
 The save's bursts share the context's write limit with its frames and status words. A burst of the save is
-counted against the stream hold limit (DMA engine chapter, section Stream hold limit) from the cycle its four
-beats are at the intake until it is issued, and only cycles in which it waits for the context's
-BUS_LIMITS.WRITES limit count. Each burst has its own count. While a burst waits for the write limit, the
-DMA engine takes at most one more beat of the save, so the next burst is completed, and starts its count,
-only once the waiting burst has been issued. When one burst has waited 256 such cycles the save is cut: its remaining bursts are never issued, the rest of its beats are taken and discarded, SAVES_CUT
-counts, the preemption is cancelled, and the job continues in place with its next sweep. The store is intact,
-because the save only reads it. A job whose save was cut is not preempted again.
+counted against the stream hold limit (chapter Descriptor programs and host memory, section Stream hold limit)
+from the cycle its four beats are at the intake until it is issued, and only cycles in which it waits for the
+context's BUS_LIMITS.WRITES limit count. Each burst has its own count. While a burst waits for the write
+limit, the DMA engine takes at most one more beat of the save, so the next burst is completed, and starts its
+count, only once the waiting burst has been issued. When one burst has waited 256 such cycles the save is cut:
+its remaining bursts are never issued, the rest of its beats are taken and discarded, SAVES_CUT counts, the
+preemption is cancelled, and the job continues in place with its next sweep. The store is intact, because the
+save only reads it. A job whose save was cut is not preempted again.
 
 A save burst waits for the write limit behind at most the context's own outstanding bursts and status words,
 and the write requests of one context take turns one request each. With WRITES >= 2 one of the writes that
@@ -125,8 +133,8 @@ response and then for its own turn, and a save would be cut at half that latency
 Save image
 ----------
 
-With N' = N rounded up to even and B = N' / 2, the save image is a 256-byte header followed by the blocks of
-the store, 32 bytes each:
+With N = ENSEMBLE.FRAMES, N' = N rounded up to even and B = N' / 2, the save image is a 256-byte header
+followed by the blocks of the store, 32 bytes each:
 
 * the blocks (a, b) of A with a <= b, row by row (a from 0 to B - 1, and b from a to B - 1), B (B + 1) / 2
   blocks,
@@ -138,7 +146,10 @@ padded with zero bytes to a multiple of 256 bytes. The save area therefore takes
    save_bytes = 256 + 256 x ceil((B (B + 1) / 2 + B^2) / 8)
 
 bytes, which is 481,792 + 256 = 482,048 at N = 200 (the unpadded image is 481,856 bytes) and 788,736 at
-N = 256. Block (a, b) holds the entries (2a + r, 2b + s) of the store for r and s in {0, 1}, the entry with
+N = 256. At N = 32 (B = 16) the store has 136 blocks of A and 256 of V, 392 blocks or 12,544 bytes, which
+fill 49 chunks of 256 bytes, so save_bytes = 256 + 256 x 49 = 12,800 bytes, or 50 chunks and 200 beats. At
+N = 17 (N' = 18, B = 9) the 45 + 81 = 126 blocks take 16 chunks with 64 bytes of padding, and save_bytes is
+4,352. Block (a, b) holds the entries (2a + r, 2b + s) of the store for r and s in {0, 1}, the entry with
 quarter index 2r + s at bytes 8 (2r + s) to 8 (2r + s) + 7 of the block, with the FP32 real part in the low
 four bytes and the imaginary part in the high four. The blocks are stored by store position. After an odd
 number of sweeps the store holds the indices in reverse order (microarchitecture manual, chapter Jacobi
@@ -194,20 +205,23 @@ start (section Job order of the SVD engine chapter), and reads the save area thr
 256-byte requests of the restore class, in address order, with the context's read limit. Request r of the
 restore reads SAVE_BASE + 256 r.
 
-The header words CONTEXT, ENSEMBLE, FRAMES and SWEEPS are compared in full with the scheduler's record of
-the suspended job. A mismatch kills the context with event code 0x0B (EvtSaveHeader), and the job ends as
-killed. Otherwise the store is written back from the blocks, the solver takes TRACE, SKIP_LEVEL, STOP_LEVEL,
-STEPS, SKIPS and EQUAL from the header, and the sweeps continue from sweep SWEEPS + 1. Ranking, the cutoff
-phase, the projection and the reconstruction then run as in a job that was never preempted. The job releases
-its ring frames at its end as any job does. It can be preempted again at a later preemption point.
+The header words CONTEXT, ENSEMBLE, FRAMES and SWEEPS are compared in full with the scheduler's record of the
+suspended job. A mismatch kills the context with event code 0x0B (EvtSaveHeader), and the job ends as killed.
+Otherwise the store is written back from the blocks, the solver takes TRACE, SKIP_LEVEL, STOP_LEVEL, STEPS,
+SKIPS and EQUAL from the header, and the sweeps continue from sweep SWEEPS + 1. The other header words and the
+blocks are taken as they are, so a change to them after the save goes undetected, and the job's outputs then
+differ from those of a run without preemption. Ranking, the cutoff phase, the projection and the
+reconstruction then run as in a job that was never preempted. The job releases its ring frames at its end as
+any job does. It can be preempted again at a later preemption point.
 
 Timing
 ------
 
-W and R are the context's BUS_LIMITS.WRITES and BUS_LIMITS.READS and L is the memory latency from a request's
-issue to its response. The save sends beats_s = save_bytes / 64 beats (7,532 at N = 200) and the restore
-reads as many. At least one beat per cycle moves in each direction, and a context's bursts are limited to W
-(or R) per L + 4 cycles, four beats each.
+W and R are the context's BUS_LIMITS.WRITES and BUS_LIMITS.READS as they act (a limit of 0 acts as 1, and a
+read limit above 16 as 16, chapter Descriptor programs and host memory, section Bus use), and L is the
+memory latency from a request's issue to its response. The save sends beats_s = save_bytes / 64 beats (7,532
+at N = 200) and the restore reads as many. Each direction moves one beat per cycle unless its limit holds it,
+and the limit allows W (or R) bursts of four beats per L + 4 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -224,10 +238,11 @@ reads as many. At least one beat per cycle moves in each direction, and a contex
      - B^2, because the store takes at most one block of V per cycle
 
 At N = 200 with W = R = 8 and L = 100, the save takes about 24,700 cycles and the restore about 24,900, so one
-preemption costs some 49,600 engine cycles, about 10% of a 510,000-cycle sweep. Preemption happens only when
-another context lies more than SLACK x S(c) behind, so the running context has used at least SLACK cycles
-beyond its share before each preemption. With SLACK at least 20 times the save and restore cycles (about one
-million cycles at N = 200 with these limits) the overhead stays under 5% of the engine's time.
+preemption costs some 49,600 engine cycles, about 10% of a 510,000-cycle sweep. At N = 32 with W = R = 8 and
+L = 6 the two figures are 276 and 532 cycles. Preemption happens only when another context lies more than
+SLACK x S(c) behind, so the running context has used at least SLACK cycles beyond its share before each
+preemption. With SLACK at least 20 times the save and restore cycles (about one million cycles at N = 200 with
+these limits) the overhead stays under 5% of the engine's time.
 
 Accounting and wait bound
 -------------------------
@@ -271,11 +286,15 @@ Kill, run clear and reset
      - aborted at once, restore reads counted down by tag before the frames are released
 
 A dropped or aborted job clears PREEMPT_STATUS.SUSPENDED, writes no image, and its frames are released when
-run is cleared, as for any stopped job. A write error on the save kills the context with EvtSaveWrite, a read
-error on the restore with EvtRestoreRead, a save request outside the window with EvtSaveWindow and a restore
-request outside the window with EvtRestoreWindow. In every case the other contexts' outputs are the same as
-in their solo runs. Reset clears every suspended job and every count. A save area written before the reset
-is never read after it.
+run is cleared, as for any stopped job. A kill clears PREEMPT_STATUS.SUSPENDED at once, and a run clear once
+the save's writes have been answered. JOBS_SUSPENDED and JOBS_RESUMED keep their counts, and the job is not
+counted in JOBS_DONE. Once ACTIVE has fallen the context holds no suspended job, the block no longer writes or
+reads its save area, and a later run starts with no job to resume. A write error on the save kills the context
+with EvtSaveWrite, a read error on the restore with EvtRestoreRead, a save request outside the window with
+EvtSaveWindow and a restore request outside the window with EvtRestoreWindow. In every case the other
+contexts' outputs are the same as in their solo runs. Reset (rst_n) clears every suspended job, and every
+register of this chapter returns to its reset value of zero. A save area written before the reset is never
+read after it.
 
 Event codes
 -----------
