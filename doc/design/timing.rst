@@ -12,12 +12,14 @@ Results
 
 The target for every unit is a worst slack of 0 ps or more at 600 MHz. Area is in square micrometres and
 includes the SRAM macros. Cells count standard cells and macros. Every unit of the table was synthesized once
-on the RTL of this release. ysr_gram, ysr_svd_sched and ysr_pd were synthesized again, one at a time with
-three threads (``SYNTH_THREADS=3``), after the reconstruction and the velocity unit were added, and
+on the RTL before Jacobi save and restore. ysr_gram, ysr_svd_sched and ysr_pd were synthesized again, one at a
+time with three threads (``SYNTH_THREADS=3``), after the reconstruction and the velocity unit were added, and
 ysr_svd_sched and ysr_pd once more with two and four threads after the filter shift moved into the coefficient
 conversion and a run clear was made to wait for the reconstruction of its tile. ysr_gram was synthesized once
-more, with four threads, after the Gram write-back and the projection accumulators were split (section
-Changes for timing). ysr_svd_sched was synthesized once more, with two threads, after save and restore were added.
+more, with four threads, after the Gram write-back and the projection accumulators were split (section Changes
+for timing). ysr_svd_sched and ysr_dma were synthesized once more after save and restore were added,
+ysr_svd_sched with two threads. Before the save stream and the restore reads, ysr_dma missed the clock by
+17 ps with 137,401 cells in 29,786.4 square micrometres, and the area of its later run was not recorded.
 
 .. list-table::
    :header-rows: 1
@@ -59,9 +61,9 @@ Changes for timing). ysr_svd_sched was synthesized once more, with two threads, 
      - +45
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 137,401
-     - 29,786.4
-     - -17
+     - 151,149
+     - not recorded
+     - -1
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
      - 67,879
@@ -119,18 +121,18 @@ SVD engine, section Scheduler). The whole design is synthesized in section Full-
 Full-size synthesis
 -------------------
 
-``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the present RTL,
-with the registered store ports of the eigensolver and the registered image stream settings of ysr_pd, the
-whole design has 4,744,229 cells, of which 826,257 are registers and 2,658 are macros (64 fakeram7_2048x39, 897
-fakeram7_256x32, 1,688 fakeregfile_128x64 and 9 fakeregfile_64x64). The estimate meets the clock with 21 ps to
-spare. The latest path runs in the Gram multiply array, from a high partial product of stage 1 into stage 2
-(``s1_high`` to ``s2_high_im``). The run took 21 minutes with four threads at a peak of 15.0 GB on a shared
-machine. The run before these two changes, with the shared DMA intake, the registered read word of the
-eigensolver, the split Gram write-back and the adaptive cutoffs, gave 4,785,373 cells and met the clock with
-5 ps to spare, its latest path in a multiplier of an eigensolver rotation lane. ysr_pd and
-ysr_svd_sched with the adaptive cutoffs meet the clock alone with 3 ps (487,486 cells, latest path in the
-velocity unit's accumulator) and 1 ps (13,114 cells, from the floor tree into a virtual time) to spare, and
-ysr_dma alone misses by 17 ps (section Paths that miss).
+``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the RTL before
+Jacobi save and restore, with the registered store ports of the eigensolver and the registered image stream
+settings of ysr_pd, the whole design has 4,744,229 cells, of which 826,257 are registers and 2,658 are macros
+(64 fakeram7_2048x39, 897 fakeram7_256x32, 1,688 fakeregfile_128x64 and 9 fakeregfile_64x64). The estimate
+meets the clock with 21 ps to spare. The latest path runs in the Gram multiply array, from a high partial
+product of stage 1 into stage 2 (``s1_high`` to ``s2_high_im``). The run took 21 minutes with four threads at
+a peak of 15.0 GB on a shared machine. The run before these two changes, with the shared DMA intake, the
+registered read word of the eigensolver, the split Gram write-back and the adaptive cutoffs, gave 4,785,373
+cells and met the clock with 5 ps to spare, its latest path in a multiplier of an eigensolver rotation lane.
+ysr_pd and ysr_svd_sched with the adaptive cutoffs meet the clock alone with 3 ps (487,486 cells, latest path
+in the velocity unit's accumulator) and 1 ps (13,114 cells, from the floor tree into a virtual time) to spare,
+and ysr_dma alone misses by 17 ps (section Paths that miss).
 
 On the RTL of release 1.0 with the filtered ensemble, the whole design had 4,736,836 cells, of which 794,262 are registers and 2,657 are macros (64
 fakeram7_2048x39, 896 fakeram7_256x32, 1,688 fakeregfile_128x64 and 9 fakeregfile_64x64), in 1,596,313.1 square
@@ -157,10 +159,12 @@ has not been run, is needed to judge it.
 Paths that miss
 ---------------
 
-Of the units, only ysr_dma misses the clock in its latest full-size synthesis, by 17 ps (section Changes for
-timing), and the whole design meets it (section Full-size synthesis). The margins of the other units are small,
-from 1 to 45 ps, and the estimate moved by tens of picoseconds between runs of the same unit, so the layouts of
-the reduced build (section Layout results) remain the better judge of a path.
+Of the units of the table, only ysr_dma misses the clock in its latest synthesis, by 1 ps with the save stream
+and the restore reads and by 17 ps before them (section Changes for timing), and ysr_svd synthesized whole
+misses by 56 ps (section Results). The whole design meets the clock on the RTL before Jacobi save and restore
+(section Full-size synthesis). The margins of the other units are small, from 1 to 45 ps, and the estimate
+moved by tens of picoseconds between runs of the same unit, so the layouts of the reduced build (section
+Layout results) remain the better judge of a path.
 
 Changes for timing
 ------------------
