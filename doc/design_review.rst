@@ -270,7 +270,8 @@ Protocol models).
      - The bound is the longest stretch between two preemption points (with the save at its end, or the
        restore before the first sweep after a resume, or the last sweep and the phases after it) plus the
        selection latency of 16 cycles.
-     - top_preempt WaitWithinBound (4,702 cycles against a bound of 8,416, and 19,386 with preemption off)
+     - top_preempt WaitWithinBound (4,702 cycles against a bound of 8,416, and 19,386 with preemption off),
+       with a bound taken from bus events that is somewhat looser than the specification's (known issues)
    * - 28
      - A suspended job did not count for selection. With a ring of N + H frames the suspended ensemble holds
        N frames and the acquisition fills the other H, so the context never has a ready ensemble of its own
