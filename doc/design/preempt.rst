@@ -97,7 +97,7 @@ beat of the stream has been taken.
    * - ``restore_header_ok``, ``restore_header_bad``
      - to sched
      - one-cycle pulse when ysr_svd has compared the header of the restore stream. ``ok`` comes with the solver
-       registers latched for ``start_state``, and the sched then starts the solver. ``bad`` is followed by
+       registers latched for ``start_state``, and the scheduler then starts the solver. ``bad`` is followed by
        ``header_kill_valid`` towards the DMA engine, and the job ends when the kill comes back.
    * - ``suspended`` [C], ``job_suspended`` [C], ``job_resumed`` [C], ``save_cut_count`` [C]
      - from sched

@@ -14,7 +14,8 @@ Registers
 ---------
 
 PREEMPT is a global register and may be written at any time. PREEMPT_CFG and SAVE_BASE are configuration
-registers of the context (cfg in the register tables), so they change only while the context is stopped.
+registers of the context (cfg in the register tables), so a write to them while the context's RUN or ACTIVE
+bit is set is refused with SLVERR.
 
 .. list-table::
    :header-rows: 1
