@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases
-through it and reported only faults they could show. A second reading of the plan and the requirements added
+The plan was reviewed independently of its writing before design work. Concrete cases were worked through it,
+and only faults that could be shown were reported. A second reading of the plan and the requirements added
 four cases. Each row gives the failing case, its severity, the fix, and the test or run that covers it, as
 suite and test name of ``dv/run.py``, or as a proof of ``make formal``. Suites marked slow are run by name and
 not by ``make test``.
@@ -133,8 +133,8 @@ Filtered ensemble and velocity
 ------------------------------
 
 The plan's section on the filtered ensemble and the velocity image was reviewed in the same way before its
-design work, by one reviewer who had no part in it and read the requirements, the whole plan and the
-specification of the DMA and SVD interfaces as built. The rows continue the numbering above. Tests of
+design work, against the requirements, the whole plan and the specification of the DMA and SVD interfaces as
+built. The rows continue the numbering above. Tests of
 ``dv/model/test_model.py`` are model tests run with pytest, outside ``make test``.
 
 .. list-table::
@@ -189,8 +189,8 @@ specification of the DMA and SVD interfaces as built. The rows continue the numb
 Adaptive cutoffs
 ----------------
 
-The plan's section on the adaptive cutoffs was reviewed in the same way before its design work, by one
-reviewer who had no part in it and read the requirements and the whole plan. The rows continue the numbering
+The plan's section on the adaptive cutoffs was reviewed in the same way before its design work, against the
+requirements and the whole plan. The rows continue the numbering
 above. The cutoff unit's own testbench is the suite svd_cutoff.
 
 .. list-table::
