@@ -297,9 +297,10 @@ Weaknesses found by reasoning
        FilteredKillPhases and FilteredIsolationBacklog of ``top_multi`` pass. FilteredSlowResponses and
        FairnessSvdFilteredShort of ``top_targets_faults`` pass. The short fairness run, with context 2 using the
        extension, gives a worst deviation of -4.79% from the share, inside the allowance of the short run. The
-       full-length runs of the slow suite ``top_targets`` pass on the present RTL, FairnessSvdFiltered with
-       context 0 (weight 1) using the extension and a worst deviation of +2.99%, and FairnessSvdFilteredHeavy
-       with context 3 (weight 8) and a worst deviation of +1.46%, both within the 5% of the requirements.
+       full-length runs of the slow suite ``top_targets`` pass on the RTL before Jacobi save and restore,
+       FairnessSvdFiltered with context 0 (weight 1) using the extension and a worst deviation of +2.99%, and
+       FairnessSvdFilteredHeavy with context 3 (weight 8) and a worst deviation of +1.46%, both within the 5%
+       of the requirements.
        These three figures were measured after their looped filtered setup moved into FilteredMixin, by
        ``dv/run.py top_targets_faults --testcase FairnessSvdFilteredShort`` and ``dv/run.py top_targets
        --testcase FairnessSvdFiltered,FairnessSvdFilteredHeavy``. The window of FairnessSvdFiltered is closed

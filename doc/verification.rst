@@ -1349,7 +1349,10 @@ testbench seed 41, by ``python dv/run.py top_targets --build-root build --jobs 2
 the 8-core machine the six tests of ``top_targets`` took 812 s with two simulators (1,560 s summed), the
 longest being FairnessSvdFiltered at 361 s, FairnessSvdFilteredHeavy at 324 s, FairnessSvd at 279 s and
 FairnessSvdCutoff at 260 s of simulation. SlowNeighbourBacklog took 55 s. The rows of ``top_targets_ci`` and
-``top_targets_faults`` were not run again with them.
+``top_targets_faults`` were not run again with them. FairnessSvdFiltered, FairnessSvdFilteredHeavy and
+FairnessSvdFilteredShort were run again after their filtered setup moved into FilteredMixin, and then gave
+worst deviations of +2.99%, +1.46% and -4.79% (known issues, row on the top-level tests of the filtered
+ensemble).
 
 .. list-table::
    :header-rows: 1
