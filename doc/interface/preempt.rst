@@ -56,8 +56,9 @@ To make a context preemptible, software writes SAVE_BASE and PREEMPT_CFG.PREEMPT
 context's configuration while the context is inactive, and then sets RUN. PREEMPT.ENABLE can be set before or
 after the run set. Clearing it stops further preemptions, and a job that is already suspended is still resumed
 and finished. The save area must lie inside the context's window and apart from its rings, buffers and
-descriptors, because the block checks it only against the window. The block may write and read the area from
-the run set until ACTIVE falls, and software must not write it in that time.
+descriptors and from the save areas of other contexts, because the block checks it only against the window.
+The block may write and read the area from the run set until ACTIVE falls, and software must not write it in
+that time.
 
 With PREEMPTIBLE set, run set is refused with REFUSE_CAUSE.SAVE (bit 9) when any of the following holds:
 
