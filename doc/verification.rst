@@ -1345,8 +1345,8 @@ The figures below were measured with the simulation build (32 lanes), random ini
 testbench seed 41, by ``python dv/run.py top_targets --build-root build --jobs 2`` (full runs),
 ``python dv/run.py top_targets_ci`` (154 s), ``python dv/run.py top_targets_faults`` and
 ``python dv/run.py top_isolation_backlog --build-root build``. The rows of ``top_targets`` and
-``top_isolation_backlog`` were measured on the RTL before Jacobi save and restore, and both suites pass. Under a load of about 20 on
-the 8-core machine the six tests of ``top_targets`` took 812 s with two simulators (1,560 s summed), the
+``top_isolation_backlog`` were measured on the RTL before Jacobi save and restore, and both suites pass.
+Under a load of about 20 on the 8-core machine the six tests of ``top_targets`` took 812 s with two simulators (1,560 s summed), the
 longest being FairnessSvdFiltered at 361 s, FairnessSvdFilteredHeavy at 324 s, FairnessSvd at 279 s and
 FairnessSvdCutoff at 260 s of simulation. SlowNeighbourBacklog took 55 s. The rows of ``top_targets_ci`` and
 ``top_targets_faults`` were not run again with them. FairnessSvdFiltered, FairnessSvdFilteredHeavy and
