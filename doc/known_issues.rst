@@ -30,7 +30,8 @@ Failing tests
        order 0, 1, 1, 0, 1, 1, 1, 0, 1, 0 (PreemptOffTest) and 0, 1, 1, 0, 1, 1, 0, 1, 1, 0
        (PreemptOffFixedTest). With PREEMPT set, contexts 2 and 3 run in the order 1, 1, 0, 1, 1, 0, 1, 1, 0, 0
        in both tests, so the weight-2 context goes first. Whether the scheduler or the stimulus causes the
-       difference has not been analysed. No job hangs. The ten jobs of one run take 42,211 to 44,623 cycles
+       difference has not been analysed (see also the PREEMPTIBLE setting of the SVD testbench below). No job
+       hangs. The ten jobs of one run take 42,211 to 44,623 cycles
        (``dv/run.py svd_preempt --testcase PreemptOffTest`` and ``--testcase PreemptOffFixedTest``), and the
        eigensolver runs four sweeps of about 825 cycles for each job of context 0.
 
@@ -150,10 +151,11 @@ Weaknesses found by reasoning
    * - hold tests at 4 lanes
      - The suite ``jacobi_hold`` runs at 16 lanes only. The read-out and the restore use the first block unit
        alone and do not depend on the lane count, but the held and resumed sweeps at 4 lanes are not run.
-   * - slow suites on the present RTL
-     - The slow suites ``top_targets``, ``top_isolation_backlog`` and ``jacobi_slow`` pass on the present RTL,
-       ``jacobi_slow`` before the store ports of the eigensolver were registered. ``top_layout_record`` passes on
-       the present RTL (``make pnr-top``).
+   * - slow suites on the RTL with save and restore
+     - The slow suites ``top_targets`` and ``top_isolation_backlog`` pass on the RTL before Jacobi save and
+       restore, and ``jacobi_slow`` on the RTL before the store ports of the eigensolver were registered.
+       ``top_layout_record`` passes on the RTL before save and restore (``make pnr-top``). None of them has been
+       run since, and the slow suite ``top_preempt_slow`` (PreemptFairnessFull) has not been run.
    * - unknown values in two-state runs
      - Verilator gives every register a value, so a request that carries a register no job has written passes
        the unit and top-level suites. The column of a projection slot past the selection count was such a case,
@@ -188,11 +190,6 @@ Weaknesses found by reasoning
        (``read_odd`` into a multiplier of a rotation lane, timing chapter), which ysr_jacobi alone meets. The
        paths from the ports into the scheduler that missed by 142 and 134 ps before are no longer the latest.
        The run left the scheduler's preemption inputs open at ysr_svd, and it was made once on this RTL.
-   * - preemption ports of ysr_svd open at the top level
-     - ysr_svd connects the save and restore ports of the scheduler, the eigensolver, the save framing and the
-       restore check, but ysr_top does not yet connect the new ports of ysr_svd (the preemption settings, the
-       status pulses, the save stream and its DMA pulses, the header kill). ``make lint`` then reports them as
-       missing pins of the SVD instance, and no top-level test saves or restores.
    * - write turns within a context
      - The status words and the frame, image and filtered bursts of one context take turns on the write
        channel. Before the filtered stream the lowest source of a context went first, so the issue order, and
@@ -300,9 +297,10 @@ Weaknesses found by reasoning
        FilteredKillPhases and FilteredIsolationBacklog of ``top_multi`` pass. FilteredSlowResponses and
        FairnessSvdFilteredShort of ``top_targets_faults`` pass. The short fairness run, with context 2 using the
        extension, gives a worst deviation of -4.79% from the share, inside the allowance of the short run. The
-       full-length runs of the slow suite ``top_targets`` pass on the present RTL, FairnessSvdFiltered with
-       context 0 (weight 1) using the extension and a worst deviation of +2.99%, and FairnessSvdFilteredHeavy
-       with context 3 (weight 8) and a worst deviation of +1.46%, both within the 5% of the requirements.
+       full-length runs of the slow suite ``top_targets`` pass on the RTL before Jacobi save and restore,
+       FairnessSvdFiltered with context 0 (weight 1) using the extension and a worst deviation of +2.99%, and
+       FairnessSvdFilteredHeavy with context 3 (weight 8) and a worst deviation of +1.46%, both within the 5%
+       of the requirements.
        These three figures were measured after their looped filtered setup moved into FilteredMixin, by
        ``dv/run.py top_targets_faults --testcase FairnessSvdFilteredShort`` and ``dv/run.py top_targets
        --testcase FairnessSvdFiltered,FairnessSvdFilteredHeavy``. The window of FairnessSvdFiltered is closed
@@ -362,22 +360,22 @@ Weaknesses found by reasoning
        and error codes with the other window and error codes and the save header mismatch last, is set by the
        priority in ysr_dma and ysr_dma_axi. Only a save burst outside the window that meets a header kill is
        tested (test_save_window_meets_header_kill of ``dma``). No test brings the other pairs into one cycle.
-   * - DMA save ports at the top level
-     - ysr_dma has the save stream, its pulses, the header kill and save_base, but ysr_top does not connect
-       them yet. The top-level build leaves them unconnected, ``make lint`` reports them as missing pins of
-       the DMA instance, and no top-level test saves or restores.
    * - top-level cover points
      - ``dv/coverage_exclusions.txt`` lists no cover point bin as a known gap. The bins that no test of
        ``make test`` hit, a stalled packet in contexts 1 to 7, an all-zero image and the Doppler and floor
        cutoff enables without depth, are hit by StalledPacketEachContext of ``top_targets_faults``,
        ZeroEnsemble of ``top`` and CutoffDopplerFloor of ``top_cutoff``, as read from the cover point files
        of their runs. ``make coverage``, which merges the files of every top-level test and fails on a bin
-       that is neither hit nor a known gap, has not been run with these tests.
+       that is neither hit nor a known gap, read every bin as hit in the clean-clone run of the test plan
+       (section Status), on the RTL before Jacobi save and restore. It has not been run with the bins of
+       ``top.preempt``.
    * - top-level tests of Jacobi save and restore
      - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
        engines of the extension were connected at the top level. Every test of ``top_preempt`` has since run
        and passed on the integrated RTL, with the save area chunk count at 12 bits, and the cycle watchdogs
-       come from those runs. The ``top.preempt`` bins have not yet been merged by ``make coverage``.
+       come from those runs. The count is now 14 bits wide. ``make lint`` and the suite ``regs`` pass with it,
+       and the SVD and top-level suites have not been run again on that change. The ``top.preempt`` bins have
+       not yet been merged by ``make coverage``.
    * - save image against a bit-exact solver
      - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
        rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram
@@ -402,7 +400,16 @@ Weaknesses found by reasoning
    * - kill and run clear of a resumable suspended job
      - KillSuspendedTest and RunClearSuspendedTest act when PREEMPT_STATUS.SUSPENDED rises, at the hand-over,
        when the write responses of the save are still outstanding. The row of a suspended job whose save has
-       been answered is not tested at the SVD level.
+       been answered is not tested at the SVD level. At the top level KillSuspendedAnswered and
+       ClearSuspendedAnswered of ``top_preempt`` test it.
+   * - PREEMPTIBLE setting of the SVD testbench
+     - The SVD testbench sets the bit of one context on the harness's ``preemptible`` port by reading the port
+       and writing it back. A write takes effect only at the end of the time step, so when several contexts
+       are configured in one time step, as all eight are at reset and the two of each run of PreemptOffTest
+       and PreemptOffFixedTest are, only the last write counts and the other contexts keep the bit the port
+       held before. A context can then be preemptible against its setup, or not preemptible although its setup
+       asks for it. This was found by reading the testbench. Whether it bears on the job order of the two
+       failing tests has not been analysed.
    * - restore across buffer halves in the SVD testbench
      - At N = 8 to 16 a restore reads at most 14 chunks, which fit one half of the tile buffer of the
        32-frame build. The change of half is tested at full size in svd_gram restore_stream (N = 96, 436
