@@ -1055,8 +1055,9 @@ N = 256.
    * - SaveRefuse
      - each SAVE condition alone at its edge: the area ending exactly at WINDOW_LIMIT and one 256-byte chunk
        beyond, starting at WINDOW_BASE and one chunk below, each of SAVE_BASE bits 0 to 7, WRITES = 0, 1 and
-       2, areas whose end passes 2^32, odd N, N from 2 to 256, a FRAMES write just before run set, and 40
-       random settings with other checks failing alongside
+       2 (and READS = 0, which is not checked), areas whose end passes 2^32 and one at N = 200 that ends at
+       the top of a window reaching 0xFFFF_FF00, odd N, N from 2 to 256, a FRAMES write just before run set,
+       and 40 random settings with other checks failing alongside
    * - SaveNotCheckedUnlessPreemptible
      - every SAVE condition accepted with PREEMPTIBLE clear, also with PREEMPT.ENABLE set
    * - SaveFramesBeyondBuild
@@ -1067,6 +1068,325 @@ wraps at 2^32 each failed SaveRefuse and SaveNotCheckedUnlessPreemptible. The ch
 clear failed SaveNotCheckedUnlessPreemptible and five older tests, RunRefuse among them. Rows 48 to 50 of the
 planted faults of ``make mutants`` (the WRITES limit one lower, the 24-bit end and the check made without
 PREEMPTIBLE) are killed by the named tests (``scripts/mutants.py run --units regs``, with rows 16 and 17). The register tests do not show the pulses and levels of the SVD engine at the top level.
+
+The eigensolver's part is tested in the suite ``jacobi_hold`` (``dv/jacobi/test_jacobi_hold.py``), which drives
+the hold, save and restore ports of ysr_eigensolver in the harness of the suite ``jacobi`` at 16 lanes. The
+testbench takes the block beats of a hold and gives them back as the restore stream of the same job, with the
+solver's own ``held_state`` as ``start_state``, so the header, the SVD scheduler and the DMA engine take no
+part. Each test first runs its job without a hold from reset and checks the result against float64 as the
+suite ``jacobi`` does. A held job must then end with done_sweeps, done_offdiag, stat_steps, stat_skips,
+stat_equal, every eigenvalue and every entry of V read through the projection port equal to that job bit for
+bit. Where a test checks the image of a hold, the reference is ``dv/jacobi/jacobi_ref.py``, and the checks are
+these:
+
+* the image has ceil(blocks / 2) beats, the high half of the last beat is zero when the block count is odd,
+  and the spare quarter of every diagonal block of A is zero,
+* at the first hold of a job, every beat equals the model's packing of the store words that the Gram and
+  projection ports read after the hold,
+* the upper triangle of A and all of V lie within 64 x sweeps x N' x 2^-24 of the float64 state of the same
+  ordering after the same sweeps, times the norm of G for A,
+* ``held_state.steps`` is sweeps x N' and ``held_state.trace`` is within 2^-23 of the float64 trace,
+  relative.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 30 8
+
+   * - test
+     - stimulus
+     - checks
+     - design review faults
+   * - HoldAndResume
+     - N = 16 with a threshold of 1e-5, so that pairs are skipped from the third sweep on. Held after
+       sweep 2, then a job on a Gram matrix with a hundredfold smaller trace runs on the store, then the
+       resume.
+     - the unheld job skips pairs, one hold, the image, the result equal to the unheld job
+     -
+   * - HoldEverySweep
+     - N = 10, held at every sweep boundary and resumed each time after another job on the store, with
+       save_ready and restore_valid from a random pattern
+     - one hold fewer than the sweeps of the unheld job, every image (the store words at the first hold
+       only), the result equal
+     -
+   * - HoldThenContinue
+     - N = 12, save_ready one cycle in three, hold_continue after three beats at the end of sweep 1 and at
+       once at the end of sweep 2
+     - one hold at the wanted sweep, exactly three or no beats taken, the result equal. The beats are not
+       compared.
+     -
+   * - HoldOddAndTwo
+     - N = 13 held after sweep 2, and N = 2 with tolerance 0 and a sweep limit of 3 held after sweep 1 (its
+       two blocks are one beat), each with another job on the store before the resume
+     - one hold, the image, the result equal
+     -
+   * - KillWhileHeldOrRestoring
+     - N = 8. A kill after two save beats, and a kill after three restore beats of a resume, each followed
+       without a reset by a fresh job on the same Gram matrix. The image saved before the second kill is then
+       resumed.
+     - ``stopped`` after each kill with three restore beats taken in the second, both fresh jobs and the late
+       resume equal to the unheld job
+     -
+   * - HoldAtLastSweep
+     - N = 8 at sweep limits 1 and 8, hold_request high through the last sweep
+     - no hold, the result equal. The job at limit 8 is meant to end by the stop test, which the test does
+       not check (known issues).
+     -
+   * - SaveRestoreCycles
+     - N = 8, 16 and 32 at sweep limit 2 and tolerance 0, held after sweep 1, save_ready and restore_valid
+       always high
+     - the read-out from the held pulse to the cycle after its last beat within beats_s + 64 cycles, the
+       restore from the start handshake to the solver's step state of the first step within
+       max(beats_s, B (B + 1) / 2 + B^2) + 128 cycles and to its last beat no faster than B^2, the figures
+       of section Timing at zero latency. The resumed job is checked against float64, not against an
+       unheld run.
+     - 30
+
+The cycles that SaveRestoreCycles measured are given in the microarchitecture manual (chapter Jacobi
+eigensolver and SVD store, section Save and restore cycles). The suite does not run at 4 lanes (known issues).
+
+The framing of the save image and the header check of the restore are tested alone in the suites
+``svd_save`` (ysr_svd_save) and ``svd_restore`` (ysr_svd_restore), and the read-back of the save area by the
+tile fetch in two tests of ``svd_gram`` (ysr_gram). Their expected streams come from ``dv/svd/svd_models.py``,
+which builds an image from the header words at the offsets of section Save image, three zero beats, the block
+beats and zero beats to a multiple of four, and gives save_chunks(N) from the formula of that section. The
+testbenches drive the units' ports with random valid and ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - test
+     - stimulus
+     - checks
+   * - save_framing (``svd_save``)
+     - N = 8, 9, 16, 2 and 13 in contexts 1, 7, 3, 5 and 0, random header registers, first frame and block
+       beats, block_valid at 0.7 and save_ready at 0.6. The job and ``held_state`` are driven only in the
+       cycle of ``start``.
+     - 4 save_chunks(N) beats, each equal to the model's image, ``last`` on the final one, the job's context
+       on every beat, every block beat taken, no beat in the cycle of ``save_start_valid``, a refused beat
+       held unchanged, no abort
+   * - save_abort_flushes (``svd_save``)
+     - N = 16 with save_ready at 0.3, ``stop`` once six beats are taken and a beat waits
+     - ``save_abort_valid`` with the context in the next cycle and no beat in it, no beat and no block_ready
+       in the 20 cycles after, then a save at N = 8 equal to the model's image
+   * - restore_header_accepted (``svd_restore``)
+     - N = 8, 11 and 16, every header word random, the padding beats random, in_valid at 0.8 and held until
+       taken, out_ready at 0.6
+     - one header_ok, no header_bad and no kill, ``start_state`` equal to SWEEPS and TRACE to EQUAL of the
+       header, exactly the block beats passed on unchanged and none before header_ok, every beat of the
+       stream taken
+   * - restore_header_mismatch (``svd_restore``)
+     - N = 8, one header bit changed in each run: bits 0 and 3 of CONTEXT, bit 31 of ENSEMBLE, bit 20 of
+       FRAMES and bits 0 and 5 of SWEEPS
+     - no header_ok, one header_bad, header_kill_valid one cycle later with the context, no block beat and
+       in_ready low for ten cycles, then cancel. Only these six bits are tried (known issues).
+   * - restore_stream (``svd_gram``)
+     - restores at N = 96 (436 chunks, across both halves of the tile buffer and into a part-filled one) and
+       N = 9, random request ready, latency and beat gaps, restore_ready at 0.7
+     - save_chunks(N) requests with ``restore`` set, the job's context and tag, request r at tile
+       r / max_frames and row r mod max_frames (max_frames 256), the stream equal to the chunks with the low
+       512 bits first, a refused beat held, ``done`` once and in the cycle after the last beat
+   * - restore_cancel (``svd_gram``)
+     - a restore at N = 16 cancelled with six reads outstanding (latency 40 to 80 cycles) before its first
+       beat, then at once another restore of another context and tag, on a port that leaves random beat
+       fields on the bus while idle
+     - returns of the old tag arrive during the new restore, which is checked as in restore_stream, and no tag
+       is pending at the end
+
+``cancel`` of ysr_svd_save is held low in ``svd_save``. In the SVD engine it is driven by a kill, which in the
+save phase comes with ``save_abort`` (microarchitecture manual, chapter Save and restore, section Scheduler
+sequencing), so a flush by ``cancel`` alone is not tested.
+
+The suite ``svd_preempt`` (``dv/svd/test_svd_preempt.py``) runs the whole SVD engine in the SVD harness. The
+testbench's tile port answers restore reads from the save areas that it keeps, and the save side of the DMA
+engine is a model in the testbench as well. It takes the save stream with a ready of 0.9, forms bursts of four
+beats that wait for the context's write limit (8 unless stated), cuts a save when one burst has waited 256
+cycles, appends a burst to the save area when it is issued, answers after 20 to 60 cycles, and gives the issued,
+cut and done pulses and the kill of a refused header. Error responses and their kills come from the same model,
+so these tests check the engine's answer to the DMA pulses and not the DMA engine.
+
+Most tests run a preemptible context 0 (8x8 grid, N = H = 8, sweep limit 15 at the default tolerance, LO 0,
+HI 8, the filtered ensemble and velocity at shift 4, and all three cutoff tests) beside context 1 with the same
+settings, whose run is set once the job of context 0 has started, with PREEMPT.ENABLE set and SLACK 0. The
+reference is the same ensembles run alone on spare contexts with PREEMPT.ENABLE clear at the start of the
+test. The outputs compared with it are the power, velocity and record beats with the frame number of each
+image, the filtered blocks, the eigensolver results (sweeps and off-diagonal), the chosen cutoffs and every
+eigenvector entry read through the projection port. Suspensions, resumptions and cut saves are counted from
+``job_suspended``, ``job_resumed`` and ``save_cut_count``. Where a test checks against the model, every image
+of the context must lie within -50 dB of the float64 reference at the cutoffs that its job chose, unless an
+edge of the selection lies within twice 2^-20 lambda_0 of its neighbour or its last selected eigenvalue below
+that, and every Gram entry must equal the model's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 34 8
+
+   * - test
+     - stimulus
+     - checks
+     - design review faults
+   * - PreemptOnceTest
+     - contexts 0 and 1 as above, one ensemble each
+     - context 0 suspended at least once and resumed as often, no cut, context 1 never suspended, both
+       contexts' outputs equal to the reference, a save area of save_chunks(8) = 5 chunks whose header holds
+       CONTEXT, ENSEMBLE 0, FRAMES 8, SWEEPS from 1 to below the sweep limit and zero words past EQUAL, the
+       model, PREEMPT_STATUS clear at the end
+     -
+   * - PreemptSeveralTest
+     - context 0 at LO 2 and HI 8 without the cutoff tests, tolerance 0 and 8 sweeps, beside context 1 of
+       weight 8 with twelve ensembles of two sweeps, LO 1 and neither filter enable
+     - at least two suspensions and as many resumptions, context 0 equal to the reference and against the
+       model. The outputs of context 1 are not checked.
+     -
+   * - PreemptOffTest, PreemptOffFixedTest
+     - two runs with 28 frames per context (six ensembles at hop 4), each after the contexts of the run
+       before are idle: contexts 0 (preemptible, weight 1) and 1 (weight 2) with PREEMPT.ENABLE clear, then
+       contexts 2 and 3 (neither preemptible) with it set. PreemptOffFixedTest runs both contexts at LO 1 and
+       12 sweeps without the cutoff tests and the filter enables, and PreemptOffTest leaves the filter
+       enables off on its weight-2 context.
+     - the order of the first ten jobs equal in both runs, the first five outputs of each context equal, no
+       suspension, cut or save. The two runs are compared with each other, not with a run that leaves the
+       extension's settings untouched (known issues). Both tests are known failures.
+     -
+   * - SaveCutTest
+     - context 0 at WRITES 2, LO 2, HI 8 and 6 sweeps beside context 1 of weight 8 with six ensembles, every
+       save write answered after 600 to 700 cycles
+     - exactly one save cut by the model, one save_cut_count pulse, no suspension or resumption, context 0
+       equal to the reference and against the model
+     -
+   * - HeaderMismatchTest
+     - bit 0 of ENSEMBLE in the save area changed once PREEMPT_STATUS of context 0 rises
+     - a header kill of context 0 alone, no image of context 0, context 1 equal to the reference, and after
+       run clear context 0 idle with every frame released and PREEMPT_STATUS clear
+     -
+   * - KillInSaveTest, RunClearInSaveTest, KillSuspendedTest, RunClearSuspendedTest, KillInRestoreTest,
+       RunClearInRestoreTest
+     - a kill (event 0x02 from the model, then a run clear) or a run clear of context 0 once six beats of its
+       save are taken, once PREEMPT_STATUS rises while context 0 does not run, or once its resumed job has a
+       restore read outstanding. The suspended point comes at the hand-over, before the save is answered
+       (known issues).
+     - no image and no filtered job of context 0, PREEMPT_STATUS clear, context 0 idle with every frame
+       released and no read outstanding, a save abort and no suspension in the save, one resumption in the
+       restore, context 1 equal to the reference
+     -
+   * - SaveWriteErrorTest, RestoreReadErrorTest
+     - an error response to the third save burst (EvtSaveWrite), or to the second restore read, which is
+       answered flushed (EvtRestoreRead)
+     - context 0 dead with no image, no save of it answered, or one resumption and the failing read answered,
+       and after run clear idle with every frame released, PREEMPT_STATUS clear, context 1 equal to the
+       reference
+     -
+   * - FreshTagTest
+     - context 1 (weight 255, two sweeps) runs 15 jobs beside the preempted context 0, so that the tag comes
+       round to the first tag of context 0. A job of context 2 (16x16) takes that tag and is killed with at
+       least three reads outstanding, which are delayed by 60 cycles.
+     - the killed job held the first tag of context 0, a read of context 2 was outstanding at the resume,
+       the resumed job's tag differs from its first one, context 0 equal to the reference
+     - 29
+   * - SuspendedReadyTest
+     - one ensemble per context, so that context 0 has no ready ensemble once it is suspended
+     - one resumption, context 0 equal to the reference. That the context stays backlogged is not observed
+       (known issues).
+     - 28
+   * - SaveRestoreTimingTest
+     - N = 16 (contexts 0 and 1) and N = 8 (contexts 2 and 3, ring 32), WRITES 8, the tile port and the model
+       with ready always high and a fixed latency L of 40 cycles
+     - the save from the solver's held pulse to job_suspended within
+       beats_s x max(1, (L + 4) / (4 W)) + 2 L + 64, and the restore from the Gram start in ModeRestore to
+       the solver's entry into the first step between B^2 and
+       max(beats_s x max(1, (L + 4) / (4 R)) + L, B (B + 1) / 2 + B^2) + 2 L + 128, the figures of section
+       Timing with R = 16, because the tile port has no read limit. The save side is the testbench's model
+       (known issues).
+     - 30
+   * - SuspendedCountTest
+     - four contexts of weights 1, 2, 4 and 8 (8x8, N = 8, H = 4, ring 32, two sweeps, tolerance 0, LO 1,
+       HI 8), contexts 1 and 2 preemptible, a frame of each context every 60 cycles without a limit, so that
+       ensembles are always ready
+     - runs until contexts 1 and 2 have resumed two jobs between them, then no suspension of contexts 0 and
+       3 and no cut save. A suspended context's ready count is checked only by the scheduler assertion
+       suspended_takes_no_ensemble, and no output is compared (known issues).
+     -
+
+The measured figures of SaveRestoreTimingTest and FreshTagTest are given in the chapter SVD engine of the
+microarchitecture manual.
+
+The DMA engine's part is tested by ``dv/dma/test_dma_save.py`` in the suite ``dma`` (seeds 1 and 2). The
+testbench drives the save stream, ``save_start_valid``, ``save_abort_valid``, the header kill and restore
+tile requests of ysr_dma directly, and the suite's monitor checks in every test that each request lies inside
+its context's window, that no burst crosses 4 KB and that the ports are quiet in reset. Expected addresses
+come from the formulas of the chapter, SAVE_BASE + 64 b for save beat b and SAVE_BASE + 256 (tile x
+max_frames + row) for a restore request (max_frames 256), and expected memory contents from the beats sent.
+The save area lies 0x24000 into the context's window unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 32 8
+
+   * - test
+     - stimulus
+     - checks
+     - design review faults
+   * - test_save_write
+     - the 36 beats of a save at N = 12, WRITES 16, write responses after 20 to 40 cycles
+     - 256-byte bursts of the save class at SAVE_BASE + 256 k in order, the memory equal to the beats, a beat
+       taken every cycle, one save_issued 2 cycles after the last burst's address and one save_done 3 cycles
+       after its last write response, no cut and no kill. The two latencies are the design's, the
+       specification gives none.
+     -
+   * - test_save_pacing_slow_responses
+     - 64 beats at WRITES 2, every write response after 100 cycles
+     - the save written in full at the formula's addresses, no cut, one issued and one done pulse, no kill.
+       The waits at the limit that the model derives from the issue cycles cut no burst, while the stream was
+       refused for more than two hold limits in all.
+     - 26
+   * - test_save_cut_held_response
+     - WRITES 2, the response of burst 4 held for 900 cycles and the others after 10 to 20, 48 beats
+     - bursts 0 to 5 issued and no later one, one cut pulse 256 to 268 cycles after the address of burst 5,
+       the beats after the cut taken one per cycle, no issued, done or kill, then a 16-beat save of the same
+       context written in full with its done pulse
+     -
+   * - test_save_error_response
+     - an SLVERR on burst 3 of a 32-beat save
+     - one kill with EvtSaveWrite, no done or cut pulse, every beat taken and the context idle
+     -
+   * - test_save_window_violation
+     - SAVE_BASE three chunks below WINDOW_LIMIT, 24 beats
+     - one kill with EvtSaveWindow, only the three bursts inside the window issued, no issued or done pulse
+     -
+   * - test_save_abort
+     - WRITES 2 and responses after 150 cycles, save_abort 60 cycles into a 32-beat save while burst 2 waits
+       for the limit
+     - bursts 0 and 1 only, both answered, no pulse, then a 16-beat save written in full with its issued and
+       done pulses
+     -
+   * - test_save_kill_beside_frames
+     - a header kill of context 0 30 cycles into a 48-beat save at WRITES 2, beside context 7 writing four
+       frames and an image, and a second header kill once context 0 reads dead
+     - one kill with EvtSaveHeader, the save beats after it taken at full rate, no save burst more than four
+       cycles after it, no pulse, and the frame events, frames, image and status words of context 7 equal
+       to the ring and image models with one image written
+     -
+   * - test_save_window_meets_header_kill
+     - SAVE_BASE one chunk below WINDOW_LIMIT, the header kill driven for one cycle from the edge at which
+       the write select takes the second save burst
+     - the window stage holds a valid violation two edges after the header kill was driven, and one kill
+       with EvtSaveWindow follows. The meeting is taken from the window stage and not from the kill logic
+       (known issues).
+     -
+   * - test_restore_reads
+     - five restore requests of context 2 (tiles 0 and 1, rows 0, 1, 3 and 7)
+     - reads of the restore class at the formula's addresses, four 64-byte beats each, and every answer with
+       its tag, row and beat order carrying the memory's data, no kill. No tile read of another context is
+       made beside them (known issues).
+     -
+   * - test_restore_error_and_window
+     - six restore reads of context 3 with an SLVERR on row 2, then for context 5 SAVE_BASE one chunk below
+       WINDOW_LIMIT and reads of rows 0 and 1
+     - one kill with EvtRestoreRead and every row answered with four beats, the last beat of rows 2 to 5
+       flushed with zero data (the data of rows 0 and 1 is not compared). Then one kill with
+       EvtRestoreWindow, only row 0 on the bus, and the request outside answered by one flushed response at
+       beat 3.
+     -
 
 The credit model (``make model``, chapter Protocol models) holds a suspended job that keeps its N frames in
 a ring of N + H frames, with two contexts, N = 2 and H = 1, the smallest size at which one context's
@@ -2090,7 +2410,13 @@ chapter, section Netlist of the reduced top). No other seed was run.
 On the RTL with Jacobi save and restore, every test of ``top_preempt`` passes (section Jacobi save and
 restore), and ``svd_preempt`` passes apart from PreemptOffTest and PreemptOffFixedTest, which are listed as
 known failures. The slow suites above have not been run on it, and no complete run of ``.ci/run`` on it is
-recorded.
+recorded. SuspendedCountTest of ``svd_preempt`` came later and has not been run.
+
+Of the unit suites of save and restore, ``dma`` passed with the save stream and restore reads (120 test runs
+over two seeds, section Formal proofs), and a run of ``jacobi_hold`` measured the cycles of SaveRestoreCycles
+that the microarchitecture manual gives (chapter Jacobi eigensolver and SVD store). The plan records no result
+of the other tests of ``jacobi_hold``, of ``svd_save`` and ``svd_restore``, or of restore_stream and
+restore_cancel of ``svd_gram``.
 
 Three top-level tests stop a filtered job while the last burst of the context's previous job waits for the
 write limit (FilteredKillWhilePreviousWaitsForLimit, FilteredGramClearWhilePreviousWaitsForLimit and
