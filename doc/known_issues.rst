@@ -360,6 +360,9 @@ Weaknesses found by reasoning
        and error codes with the other window and error codes and the save header mismatch last, is set by the
        priority in ysr_dma and ysr_dma_axi. Only a save burst outside the window that meets a header kill is
        tested (test_save_window_meets_header_kill of ``dma``). No test brings the other pairs into one cycle.
+       That test takes the meeting from the window stage's output in one sampled cycle and not from the kill
+       logic of ysr_dma, and a window kill that reached the kill logic a cycle before the header kill would
+       give the same single EvtSaveWindow.
    * - top-level cover points
      - ``dv/coverage_exclusions.txt`` lists no cover point bin as a known gap. The bins that no test of
        ``make test`` hit, a stalled packet in contexts 1 to 7, an all-zero image and the Doppler and floor
@@ -417,6 +420,37 @@ Weaknesses found by reasoning
    * - timing of the restore read-out
      - The restore path from the solver's restore_ready through the header check to the read enable of the
        tile buffer has not been synthesized.
+   * - last sweep ended by the stop test in ``jacobi_hold``
+     - HoldAtLastSweep holds through the last sweep at sweep limits 1 and 8, and the job at limit 8 is meant
+       to end by the stop test. The test does not check that this job ends before its limit, so both cases
+       may be last sweeps by the limit.
+   * - save and restore cycles in the SVD testbench
+     - SaveRestoreTimingTest of ``svd_preempt`` counts the save from the solver's held pulse and the restore
+       from the Gram start in ModeRestore, a few cycles after the selection, to the cycle in which the solver
+       begins the first step. The restore count of SaveRestoreCycles (``jacobi_hold``) also takes in that
+       step's diagonal reads and rotations. The save side of the DMA engine is the testbench's model, so the
+       figures of section Timing are checked on the SVD engine and not on the block.
+   * - preemption off in the SVD testbench
+     - PreemptOffTest and PreemptOffFixedTest compare a run with PREEMPT.ENABLE clear and a preemptible
+       context against a run with it set and no preemptible context, on other context numbers, and compare
+       only the first five outputs of each context. Neither run leaves the extension's settings untouched,
+       so a change that both settings share is not seen. PreemptOffIdentical of ``top_preempt`` makes that
+       comparison at the top level.
+   * - ready count of a suspended context
+     - SuspendedCountTest of ``svd_preempt`` checks that the two contexts that are not preemptible are never
+       suspended and that no save is cut. That a suspended context starts no fresh ensemble is checked only
+       by the scheduler assertion suspended_takes_no_ensemble, and no output is compared. The test has not
+       been run.
+   * - header bits in ``svd_restore``
+     - restore_header_mismatch changes six chosen bits (bits 0 and 3 of CONTEXT, bit 31 of ENSEMBLE, bit 20
+       of FRAMES, bits 0 and 5 of SWEEPS), so a comparison that left out other bits of these words would
+       pass the unit suite.
+   * - flush of the save framing by a kill
+     - ``svd_save`` holds the kill input ``cancel`` of ysr_svd_save low. In the SVD engine a kill in the save
+       phase comes with ``save_abort``, so a flush by ``cancel`` alone is not tested.
+   * - tile read beside restore reads in ``dma``
+     - The description of test_restore_reads names a tile read of another context beside the restore reads,
+       which keeps the tile class, but the test makes restore reads only.
 
 Planted faults
 --------------

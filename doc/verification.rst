@@ -2410,7 +2410,7 @@ chapter, section Netlist of the reduced top). No other seed was run.
 On the RTL with Jacobi save and restore, every test of ``top_preempt`` passes (section Jacobi save and
 restore), and ``svd_preempt`` passes apart from PreemptOffTest and PreemptOffFixedTest, which are listed as
 known failures. The slow suites above have not been run on it, and no complete run of ``.ci/run`` on it is
-recorded. SuspendedCountTest of ``svd_preempt`` came later and has not been run.
+recorded. SuspendedCountTest of ``svd_preempt`` has not been run.
 
 Of the unit suites of save and restore, ``dma`` passed with the save stream and restore reads (120 test runs
 over two seeds, section Formal proofs), and a run of ``jacobi_hold`` measured the cycles of SaveRestoreCycles
