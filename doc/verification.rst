@@ -1105,8 +1105,8 @@ these:
    * - HoldEverySweep
      - N = 10, held at every sweep boundary and resumed each time after another job on the store, with
        save_ready and restore_valid from a random pattern
-     - one hold fewer than the sweeps of the unheld job, every image (the store words at the first hold
-       only), the result equal
+     - one hold fewer than the sweeps of the unheld job, every image (against the store words at the first
+       hold only), the result equal
      -
    * - HoldThenContinue
      - N = 12, save_ready one cycle in three, hold_continue after three beats at the end of sweep 1 and at
@@ -1135,8 +1135,8 @@ these:
      - N = 8, 16 and 32 at sweep limit 2 and tolerance 0, held after sweep 1, save_ready and restore_valid
        always high
      - the read-out from the held pulse to the cycle after its last beat within beats_s + 64 cycles, the
-       restore from the start handshake to the solver's step state of the first step within
-       max(beats_s, B (B + 1) / 2 + B^2) + 128 cycles and to its last beat no faster than B^2, the figures
+       restore from the start handshake to the solver's StStep of the first step, after its diagonal reads
+       and rotations, within max(beats_s, B (B + 1) / 2 + B^2) + 128 cycles and to its last beat no faster than B^2, the figures
        of section Timing at zero latency. The resumed job is checked against float64, not against an
        unheld run.
      - 30
@@ -1166,7 +1166,8 @@ testbenches drive the units' ports with random valid and ready.
        on every beat, every block beat taken, no beat in the cycle of ``save_start_valid``, a refused beat
        held unchanged, no abort
    * - save_abort_flushes (``svd_save``)
-     - N = 16 with save_ready at 0.3, ``stop`` once six beats are taken and a beat waits
+     - N = 16 with save_ready at 0.3, ``stop`` (the scheduler's ``save_abort``) once six beats are taken and
+       a beat waits
      - ``save_abort_valid`` with the context in the next cycle and no beat in it, no beat and no block_ready
        in the 20 cycles after, then a save at N = 8 equal to the model's image
    * - restore_header_accepted (``svd_restore``)
@@ -1229,8 +1230,8 @@ that, and every Gram entry must equal the model's.
      - contexts 0 and 1 as above, one ensemble each
      - context 0 suspended at least once and resumed as often, no cut, context 1 never suspended, both
        contexts' outputs equal to the reference, a save area of save_chunks(8) = 5 chunks whose header holds
-       CONTEXT, ENSEMBLE 0, FRAMES 8, SWEEPS from 1 to below the sweep limit and zero words past EQUAL, the
-       model, PREEMPT_STATUS clear at the end
+       CONTEXT, ENSEMBLE 0, FRAMES 8, SWEEPS from 1 to below the sweep limit and zero words past EQUAL, both
+       contexts against the model, PREEMPT_STATUS clear at the end
      -
    * - PreemptSeveralTest
      - context 0 at LO 2 and HI 8 without the cutoff tests, tolerance 0 and 8 sweeps, beside context 1 of
@@ -1244,7 +1245,7 @@ that, and every Gram entry must equal the model's.
        contexts 2 and 3 (neither preemptible) with it set. PreemptOffFixedTest runs both contexts at LO 1 and
        12 sweeps without the cutoff tests and the filter enables, and PreemptOffTest leaves the filter
        enables off on its weight-2 context.
-     - the order of the first ten jobs equal in both runs, the first five outputs of each context equal, no
+     - the order of the first ten jobs of each run equal, the first five outputs of each context equal, no
        suspension, cut or save. The two runs are compared with each other, not with a run that leaves the
        extension's settings untouched (known issues). Both tests are known failures.
      -
@@ -1293,7 +1294,7 @@ that, and every Gram entry must equal the model's.
        with ready always high and a fixed latency L of 40 cycles
      - the save from the solver's held pulse to job_suspended within
        beats_s x max(1, (L + 4) / (4 W)) + 2 L + 64, and the restore from the Gram start in ModeRestore to
-       the solver's entry into the first step between B^2 and
+       the solver's entry into the first step (StParam, before its diagonal reads) between B^2 and
        max(beats_s x max(1, (L + 4) / (4 R)) + L, B (B + 1) / 2 + B^2) + 2 L + 128, the figures of section
        Timing with R = 16, because the tile port has no read limit. The save side is the testbench's model
        (known issues).
