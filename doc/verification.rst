@@ -1073,11 +1073,11 @@ The eigensolver's part is tested in the suite ``jacobi_hold`` (``dv/jacobi/test_
 the hold, save and restore ports of ysr_eigensolver in the harness of the suite ``jacobi`` at 16 lanes. The
 testbench takes the block beats of a hold and gives them back as the restore stream of the same job, with the
 solver's own ``held_state`` as ``start_state``, so the header, the SVD scheduler and the DMA engine take no
-part. Each test first runs its job without a hold from reset and checks the result against float64 as the
-suite ``jacobi`` does. A held job must then end with done_sweeps, done_offdiag, stat_steps, stat_skips,
-stat_equal, every eigenvalue and every entry of V read through the projection port equal to that job bit for
-bit. Where a test checks the image of a hold, the reference is ``dv/jacobi/jacobi_ref.py``, and the checks are
-these:
+part. Every test but SaveRestoreCycles first runs its job without a hold from reset and checks the result
+against float64 as the suite ``jacobi`` does. A held job must then end with done_sweeps, done_offdiag,
+stat_steps, stat_skips, stat_equal, every eigenvalue and every entry of V read through the projection port equal
+to that job bit for bit. Where a test checks the image of a hold, the reference is ``dv/jacobi/jacobi_ref.py``,
+and the checks are these:
 
 * the image has ceil(blocks / 2) beats, the high half of the last beat is zero when the block count is odd,
   and the spare quarter of every diagonal block of A is zero,
