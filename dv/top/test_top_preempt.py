@@ -452,6 +452,7 @@ class AbortTest(PreemptTest):
     point = None
     event = None
     kill = True
+    restore_expected = False
     counters = (0, 0, 0)
     long_angles = 1
 
@@ -512,6 +513,8 @@ class AbortTest(PreemptTest):
             await self.host.write_context(long.ctx, "CONTROL_CLEAR", REGMAP.field("CONTROL_SET", "DEAD").mask)
             if (await self.host.control(long.ctx))["dead"]:
                 self.errors.append(f"context {long.ctx}: dead did not clear")
+        if not self.restore_expected and self.restores(long):
+            self.errors.append(f"context {long.ctx}: save area read for a job that ends without a restore")
 
     def save_area(self, long, first=0, last=None):
         last = preempt.save_chunks(long.frames) if last is None else last
@@ -532,10 +535,6 @@ class AbortTest(PreemptTest):
         await self.wait_requests(lambda: len(self.save_responses(long.ctx)) >= chunks, "save answered", 20_000,
                                  step=1)
 
-    def no_restore(self, long):
-        if self.restores(long):
-            self.errors.append(f"context {long.ctx}: the save area was read after the abort")
-
 
 @pyuvm.test()
 class KillInSave(AbortTest):
@@ -551,10 +550,6 @@ class KillInSave(AbortTest):
         self.faults.append("save_write")
         return self.memory.cycle
 
-    async def settle(self, long):
-        await super().settle(long)
-        self.no_restore(long)
-
 
 @pyuvm.test()
 class ClearInSave(AbortTest):
@@ -569,7 +564,6 @@ class ClearInSave(AbortTest):
 
     async def settle(self, long):
         await super().settle(long)
-        self.no_restore(long)
         if len(self.saves(long)[0]) >= preempt.save_chunks(long.frames):
             self.logger.info("every save burst was issued before the clear took effect")
 
@@ -590,10 +584,6 @@ class KillSuspendedUnanswered(AbortTest):
         await self.wait_suspended(long)
         self.faults.append("save_write")
         return self.memory.cycle
-
-    async def settle(self, long):
-        await super().settle(long)
-        self.no_restore(long)
 
 
 @pyuvm.test()
@@ -620,7 +610,6 @@ class ClearSuspendedUnanswered(AbortTest):
         if len(answers) < preempt.save_chunks(long.frames) or inactive < answers[-1]:
             self.errors.append(f"context {long.ctx} inactive at cycle {inactive} before its save was answered")
         await super().settle(long)
-        self.no_restore(long)
 
 
 @pyuvm.test()
@@ -631,18 +620,16 @@ class KillSuspendedAnswered(AbortTest):
     counters = (1, 0, 0)
     long_angles = 4
 
+    # a restore read here means the long job resumed before the frame write failed, so the kill never met the
+    # job while it was suspended
+    restore_expected = False
+
     async def act(self, long):
         await self.wait_answered(long)
         self.arm_cycle = self.memory.cycle
         self.memory.error_ranges.append((long.ring[0].address, long.ring[-1].address + long.ring[-1].req_count,
                                          "write"))
         return self.memory.cycle
-
-    async def settle(self, long):
-        await super().settle(long)
-        if self.restores(long):
-            self.errors.append("the long job resumed before a frame write failed, so the kill did not meet a "
-                               "suspended job")
 
 
 @pyuvm.test()
@@ -657,16 +644,13 @@ class ClearSuspendedAnswered(AbortTest):
         await self.host.stop(long.ctx)
         return self.memory.cycle
 
-    async def settle(self, long):
-        await super().settle(long)
-        self.no_restore(long)
-
 
 @pyuvm.test()
 class KillInRestore(AbortTest):
     expected_cycles = 40_000
     point = "kill_restore"
     event = preempt.EVENT_RESTORE_READ
+    restore_expected = True
     counters = (1, 1, 0)
 
     def arm(self, long):
@@ -683,6 +667,7 @@ class ClearInRestore(AbortTest):
     expected_cycles = 40_000
     point = "clear_restore"
     kill = False
+    restore_expected = True
     counters = (1, 1, 0)
 
     async def act(self, long):
@@ -696,6 +681,7 @@ class SaveAreaOverwritten(AbortTest):
     expected_cycles = 40_000
     point = "kill_restore"
     event = preempt.EVENT_SAVE_HEADER
+    restore_expected = True
     counters = (1, 1, 0)
 
     async def act(self, long):
