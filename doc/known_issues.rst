@@ -376,8 +376,8 @@ Weaknesses found by reasoning
    * - top-level tests of Jacobi save and restore
      - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
        engines of the extension were connected at the top level. Every test of ``top_preempt`` has since run
-       and passed on the integrated RTL, with the save area chunk count at 12 bits, and the cycle watchdogs
-       come from those runs. The ``top.preempt`` bins have not yet been merged by ``make coverage``.
+       and passed on the integrated RTL, and again on the present RTL, and the cycle watchdogs come from the
+       first of those runs. The ``top.preempt`` bins have not yet been merged by ``make coverage``.
    * - save image against a bit-exact solver
      - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
        rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram

@@ -1001,9 +1001,10 @@ On the RTL with the register block of the extension and the SVD and DMA engines 
 cycles with the short context's first job still waiting behind the long one. A resumed job that takes a tag with returns
 outstanding has no top-level test, because the ports show no tag.
 
-On the integrated RTL every test of ``dv/run.py top_preempt`` passes, the abort and fault tests and
-WaitWithinBound among them (the latter with a longest wait of 4,702 cycles against a bound of 8,416, and 19,386
-cycles with preemption off). The results of the preemption tests are given below.
+On the present RTL all 20 tests of ``dv/run.py top_preempt --jobs 2`` pass, in 681 s with two simulators,
+the abort and fault tests and WaitWithinBound among them (the latter with a longest wait of 4,702 cycles
+against a bound of 8,416, and 19,386 cycles with preemption off). The results of the preemption tests are
+given below.
 
 .. list-table::
    :header-rows: 1
@@ -1013,20 +1014,23 @@ cycles with preemption off). The results of the preemption tests are given below
      - cycles
      - result
    * - PreemptOnce
-     - 84,269
-     - one save and one restore, outputs identical to the run alone
+     - 84,256
+     - one save and one restore, outputs identical to the run alone, save 205 cycles from its first to its
+       last burst (figure 284 at the longest write latency of 10 cycles), restore 188 cycles from its first
+       to its last read (figure 540)
    * - PreemptTwice
-     - 120,921
+     - 120,908
      - two saves and two restores, outputs identical to the run alone
    * - PreemptEverySweep
-     - 157,573
-     - three saves and three restores, outputs identical to the run alone
+     - 157,560
+     - three saves and three restores, outputs identical to the run alone, the second and third saves 196
+       cycles each
    * - SaveAtLongLatency
-     - 25,149
+     - 25,136
      - write latency 106, save 670 cycles from its first to its last burst (figure 964), restore 773 cycles
        from its first read to its last answer (figure 1134), at most 8 save writes open, no cut
    * - ResumeWithoutEnsemble
-     - 20,605
+     - 20,592
      - the suspended job resumed with no second ensemble of its context
 
 The register block's part of preemption is tested in the suite ``regs``. Expected refusals come from the
