@@ -377,7 +377,9 @@ Weaknesses found by reasoning
      - ``top_preempt`` and ``top_preempt_slow`` were written from the specification before the SVD and DMA
        engines of the extension were connected at the top level. Every test of ``top_preempt`` has since run
        and passed on the integrated RTL, and again on the present RTL, and the cycle watchdogs come from the
-       first of those runs. The ``top.preempt`` bins have not yet been merged by ``make coverage``.
+       first of those runs. PreemptFairnessFull of ``top_preempt_slow`` has run once, on the present RTL, and
+       passes, and its watchdog comes from that run. The ``top.preempt`` bins have not yet been merged by
+       ``make coverage``.
    * - save image against a bit-exact solver
      - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
        rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram

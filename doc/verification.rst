@@ -1003,7 +1003,8 @@ outstanding has no top-level test, because the ports show no tag.
 
 On the present RTL all 20 tests of ``dv/run.py top_preempt --jobs 2`` pass, in 681 s with two simulators,
 the abort and fault tests and WaitWithinBound among them (the latter with a longest wait of 4,702 cycles
-against a bound of 8,416, and 19,386 cycles with preemption off). The results of the preemption tests are
+against a bound of 8,416, and 19,386 cycles with preemption off). PreemptFairnessFull passes on the same RTL
+(``dv/run.py top_preempt_slow --testcase PreemptFairnessFull``, 477 s). The results of the preemption tests are
 given below.
 
 .. list-table::
@@ -1032,6 +1033,15 @@ given below.
    * - ResumeWithoutEnsemble
      - 20,592
      - the suspended job resumed with no second ensemble of its context
+   * - PreemptFairnessShort
+     - 260,648
+     - SVD_CYCLES shares +1.30%, -2.84%, -0.55% and +0.82% from 1:2:4:8 over 101 jobs (7, 13, 27 and 54),
+       6 and 12 jobs suspended in contexts 0 and 1, no save cut
+   * - PreemptFairnessFull (``top_preempt_slow``)
+     - 667,736
+     - SVD_CYCLES shares +1.66%, -1.12%, +0.15% and 0.00% from 1:2:4:8 over 301 jobs (20, 38, 81 and 162)
+       in a window of 612,796 cycles with SVD_BUSY 99.5%, 19 and 38 jobs suspended in contexts 0 and 1, no
+       save cut
 
 The register block's part of preemption is tested in the suite ``regs``. Expected refusals come from the
 save area size computed in the testbench from the formula of the chapter Jacobi save and restore (section

@@ -5,4 +5,4 @@ import test_top_preempt
 
 @pyuvm.test()
 class PreemptFairnessFull(test_top_preempt.PreemptFairness):
-    expected_cycles = 600_000
+    expected_cycles = 668_000
