@@ -1704,7 +1704,10 @@ The harnesses assume the following interface rules. A slot or a ring frame is re
 holds it, and a context's run is set only when it is inactive. FIRE_TIMEOUT is held at one value from 1 to 6
 in the ingress proof. The SVD scheduler sees an ensemble size from 1 to 4, a hop from 1 to the ensemble size,
 a ring of at least N + H frames, settings that do not change while the context is active, and a kill that sets
-dead until run is set again. The DMA proof holds the window, limit and save area registers constant, drives dead as the
+dead until run is set again. Both scheduler harnesses take the scheduler instance, the model of the ring and
+these rules from one include file, ``formal/ysr_formal_svd_env.svh``. The harness of svd_sched and svd_kill ties
+the preemption inputs to zero, and that of svd_preempt and svd_preempt_cover adds that every save pulse names
+one of the contexts. The DMA proof holds the window, limit and save area registers constant, drives dead as the
 register block does, and has a memory that answers only open transactions and holds a response until it is
 taken. The data of a waiting read response, frame beat or image beat is left free, which only widens the
 proof. The bus proof holds the window registers constant and leaves every request source free. The filtered

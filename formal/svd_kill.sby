@@ -18,4 +18,5 @@ rtl/ysr_svd_ring.sv
 rtl/ysr_svd_phase.sv
 rtl/ysr_svd_suspend.sv
 rtl/ysr_svd_sched.sv
+formal/ysr_formal_svd_env.svh
 formal/ysr_formal_svd_sched.sv
