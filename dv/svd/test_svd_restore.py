@@ -8,11 +8,14 @@ for path in (HERE, HERE.parent):
         sys.path.insert(0, str(path))
 
 import cocotb  # noqa: E402
-from cocotb.clock import Clock  # noqa: E402
-from cocotb.triggers import FallingEdge, Timer  # noqa: E402
+from cocotb.triggers import FallingEdge  # noqa: E402
 
 from cycle_watchdog import watched  # noqa: E402
+from save_bench import random_header, reset, run  # noqa: E402
 from svd_models import save_block_beats, save_image, solver_state_fields  # noqa: E402
+
+INPUTS = ("start", "cancel", "job_ctx", "job_first_frame", "job_frames", "resume_sweeps", "in_valid", "in_data",
+          "out_ready")
 
 
 class Source:
@@ -67,17 +70,6 @@ class Solver:
             self.kills.append((cycle, int(dut.header_kill_ctx.value)))
 
 
-async def reset(dut):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    for name in ("start", "cancel", "job_ctx", "job_first_frame", "job_frames", "resume_sweeps", "in_valid", "in_data",
-                 "out_ready"):
-        getattr(dut, name).value = 0
-    dut.rst_n.value = 0
-    for _ in range(3):
-        await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-
-
 async def start(dut, ctx, first_frame, frames, sweeps):
     await FallingEdge(dut.clk)
     dut.job_ctx.value = ctx
@@ -90,25 +82,8 @@ async def start(dut, ctx, first_frame, frames, sweeps):
     dut.start.value = 0
 
 
-async def run(dut, models, until, limit, counts):
-    for _ in range(limit):
-        await FallingEdge(dut.clk)
-        for model in models:
-            model.drive(counts["cycle"])
-        await Timer(1, unit="ns")
-        for model in models:
-            model.sample(counts["cycle"])
-        counts["cycle"] += 1
-        if until():
-            return
-    raise AssertionError(f"cycle watchdog: no end within {limit} cycles, state {dut.state_q.value}, "
-                         f"{int(dut.forwarded_q.value)} of {int(dut.beats_q.value)} beats forwarded")
-
-
-def random_record(rng, ctx, frames):
-    return dict(context=ctx, ensemble=rng.getrandbits(32), frames=frames, sweeps=rng.randrange(1, 31),
-                trace=rng.getrandbits(32), skip_level=rng.getrandbits(32), stop_level=rng.getrandbits(32),
-                steps=rng.getrandbits(32), skips=rng.getrandbits(32), equal=rng.getrandbits(32))
+def progress(dut):
+    return f"state {dut.state_q.value}, {int(dut.forwarded_q.value)} of {int(dut.beats_q.value)} beats forwarded"
 
 
 @cocotb.test()
@@ -116,10 +91,10 @@ def random_record(rng, ctx, frames):
 async def restore_header_accepted(dut):
     # the header is taken off, the block beats go to the solver and the padding is dropped
     rng = random.Random(21)
-    await reset(dut)
+    await reset(dut, INPUTS)
     counts = {"cycle": 0}
     for frames, ctx in ((8, 4), (11, 1), (16, 7)):
-        record = random_record(rng, ctx, frames)
+        record = random_header(rng, ctx, frames)
         blocks = [rng.getrandbits(512) for _ in range(save_block_beats(frames))]
         image = save_image(record, blocks)
         # the padding of an image as the memory holds it need not be zero
@@ -127,7 +102,7 @@ async def restore_header_accepted(dut):
         source = Source(dut, rng, image, 0.8)
         solver = Solver(dut, rng, 0.6)
         await start(dut, ctx, record["ensemble"], frames, record["sweeps"])
-        await run(dut, [source, solver], lambda: not source.beats, 400, counts)
+        await run(dut, [source, solver], lambda: not source.beats, 400, counts, progress)
         assert len(solver.ok) == 1 and not solver.bad and not solver.kills
         state = solver.ok[0]
         for name in ("sweeps", "trace", "skip_level", "stop_level", "steps", "skips", "equal"):
@@ -140,20 +115,20 @@ async def restore_header_accepted(dut):
 async def restore_header_mismatch(dut):
     # each compared word, changed in one bit anywhere in its 32 bits, refuses the restore and asks for a kill
     rng = random.Random(22)
-    await reset(dut)
+    await reset(dut, INPUTS)
     counts = {"cycle": 0}
     cases = [("context", 1 << 3), ("context", 1), ("ensemble", 1 << 31), ("frames", 1 << 20), ("sweeps", 1 << 5),
              ("sweeps", 1)]
     for field, flip in cases:
         frames, ctx = 8, rng.randrange(8)
-        record = random_record(rng, ctx, frames)
+        record = random_header(rng, ctx, frames)
         stored = dict(record)
         stored[field] ^= flip
         image = save_image(stored, [rng.getrandbits(512) for _ in range(save_block_beats(frames))])
         source = Source(dut, rng, image, 1.0)
         solver = Solver(dut, rng, 1.0)
         await start(dut, ctx, record["ensemble"], frames, record["sweeps"])
-        await run(dut, [source, solver], lambda: solver.kills, 40, counts)
+        await run(dut, [source, solver], lambda: solver.kills, 40, counts, progress)
         assert not solver.ok and len(solver.bad) == 1, f"{field}: no refusal"
         assert solver.kills == [(solver.bad[0] + 1, ctx)]
         for _ in range(10):

@@ -8,11 +8,14 @@ for path in (HERE, HERE.parent):
         sys.path.insert(0, str(path))
 
 import cocotb  # noqa: E402
-from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
 from cycle_watchdog import watched  # noqa: E402
+from save_bench import random_header, reset, run  # noqa: E402
 from svd_models import save_block_beats, save_chunks, save_image, solver_state_value  # noqa: E402
+
+INPUTS = ("start", "stop", "cancel", "job_ctx", "job_first_frame", "job_frames", "held_state", "block_valid",
+          "block_data", "block_last", "save_ready")
 
 BEAT_MASK = (1 << 512) - 1
 
@@ -84,46 +87,16 @@ class Dma:
                 self.open = None
 
 
-async def reset(dut):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    for name in ("start", "stop", "cancel", "job_ctx", "job_first_frame", "job_frames", "held_state", "block_valid",
-                 "block_data", "block_last", "save_ready"):
-        getattr(dut, name).value = 0
-    dut.rst_n.value = 0
-    for _ in range(3):
-        await FallingEdge(dut.clk)
-        assert int(dut.save_valid.value) == 0 and int(dut.save_start_valid.value) == 0
-    dut.rst_n.value = 1
-
-
-async def run(dut, models, until, limit, state):
-    for _ in range(limit):
-        await FallingEdge(dut.clk)
-        for model in models:
-            model.drive(state["cycle"])
-        await Timer(1, unit="ns")
-        for model in models:
-            model.sample(state["cycle"])
-        state["cycle"] += 1
-        if until():
-            return
-    raise AssertionError(f"cycle watchdog: no end within {limit} cycles")
-
-
-def random_fields(rng, ctx, frames):
-    state = dict(sweeps=rng.randrange(1, 31), trace=rng.getrandbits(32), skip_level=rng.getrandbits(32),
-                 stop_level=rng.getrandbits(32), steps=rng.getrandbits(32), skips=rng.getrandbits(32),
-                 equal=rng.getrandbits(32))
-    fields = dict(state, context=ctx, ensemble=rng.getrandbits(32), frames=frames)
-    return state, fields
+def quiet_in_reset(dut):
+    assert int(dut.save_valid.value) == 0 and int(dut.save_start_valid.value) == 0
 
 
 class Starter:
     """One start pulse with the job and the held registers, which are cleared after it."""
 
-    def __init__(self, dut, ctx, frames, fields, state):
+    def __init__(self, dut, ctx, frames, fields):
         self.dut = dut
-        self.job = (ctx, frames, fields["ensemble"], solver_state_value(state))
+        self.job = (ctx, frames, fields["ensemble"], solver_state_value(fields))
         self.cycles = 0
 
     def drive(self, cycle):
@@ -146,14 +119,14 @@ class Starter:
 async def save_framing(dut):
     # header, blocks and padding for every padding count, against random valid and ready
     rng = random.Random(11)
-    await reset(dut)
+    await reset(dut, INPUTS, quiet_in_reset)
     dma = Dma(dut, rng, 0.6)
     counts = {"cycle": 0}
     for frames, ctx in ((8, 1), (9, 7), (16, 3), (2, 5), (13, 0)):
-        state, fields = random_fields(rng, ctx, frames)
+        fields = random_header(rng, ctx, frames)
         blocks = [rng.getrandbits(512) for _ in range(save_block_beats(frames))]
         solver = Solver(dut, rng, blocks, 0.7)
-        starter = Starter(dut, ctx, frames, fields, state)
+        starter = Starter(dut, ctx, frames, fields)
         done = len(dma.saves) + 1
         await run(dut, [starter, solver, dma], lambda: len(dma.saves) == done, 1_000, counts)
         expected = save_image(fields, blocks)
@@ -172,13 +145,13 @@ async def save_framing(dut):
 async def save_abort_flushes(dut):
     # a stop in mid-save ends the stream at once, the next save is whole
     rng = random.Random(12)
-    await reset(dut)
+    await reset(dut, INPUTS, quiet_in_reset)
     dma = Dma(dut, rng, 0.3)
     counts = {"cycle": 0}
     frames, ctx = 16, 6
-    state, fields = random_fields(rng, ctx, frames)
+    fields = random_header(rng, ctx, frames)
     solver = Solver(dut, rng, [rng.getrandbits(512) for _ in range(save_block_beats(frames))], 1.0)
-    starter = Starter(dut, ctx, frames, fields, state)
+    starter = Starter(dut, ctx, frames, fields)
     await run(dut, [starter, solver, dma], lambda: dma.open is not None and len(dma.open["beats"]) >= 6, 200, counts)
     assert int(dut.save_valid.value), "no beat waiting at the stop"
     await FallingEdge(dut.clk)
@@ -193,9 +166,9 @@ async def save_abort_flushes(dut):
         assert int(dut.save_valid.value) == 0 and int(dut.block_ready.value) == 0, "stream went on after the stop"
     dma.open = None
     frames, ctx = 8, 2
-    state, fields = random_fields(rng, ctx, frames)
+    fields = random_header(rng, ctx, frames)
     blocks = [rng.getrandbits(512) for _ in range(save_block_beats(frames))]
     solver = Solver(dut, rng, blocks, 0.8)
-    starter = Starter(dut, ctx, frames, fields, state)
+    starter = Starter(dut, ctx, frames, fields)
     await run(dut, [starter, solver, dma], lambda: len(dma.saves) == 1, 400, counts)
     assert dma.saves[0]["beats"] == save_image(fields, blocks)
