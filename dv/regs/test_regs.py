@@ -10,6 +10,7 @@ from pyuvm import uvm_test
 
 from cycle_watchdog import WatchedTest
 import ysr_regmap as regmap
+from ysr_model.preempt import refuse_save, save_bytes
 
 OKAY, SLVERR, DECERR = 0, 2, 3
 GLOBAL = regmap.GLOBAL_REGISTERS
@@ -33,7 +34,6 @@ EVT_WINDOW = 0x05
 EVT_PREEMPT = {"EvtSaveWrite": 0x07, "EvtRestoreRead": 0x08, "EvtSaveWindow": 0x09, "EvtRestoreWindow": 0x0A,
                "EvtSaveHeader": 0x0B}
 PREEMPT_COUNTERS = {"JOBS_SUSPENDED": "job_suspended", "JOBS_RESUMED": "job_resumed", "SAVES_CUT": "save_cut_count"}
-SAVE_WRITES_MIN = 2
 
 # build limits of the default configuration, as the specification states them
 BUILD = dict(frames=256, channels=128, samples=384, angles=16, ring=512, pixels=32768, min_pixels=64,
@@ -84,20 +84,11 @@ def expected_refuse(config, dead=False, active=False):
     if active:
         bits |= 1 << REFUSE["ACTIVE"]
     if config.get("PREEMPT_CFG", {}).get("PREEMPTIBLE", 0):
-        save_base = config["SAVE_BASE"]
         window_base = config["WINDOW_BASE"]["ADDR"] << 8
         window_limit = config["WINDOW_LIMIT"]["ADDR"] << 8
-        if (save_base % 256 or save_base < window_base or save_base + save_bytes(frames) > window_limit
-                or config["BUS_LIMITS"]["WRITES"] < SAVE_WRITES_MIN):
+        if refuse_save(True, config["SAVE_BASE"], frames, window_base, window_limit, config["BUS_LIMITS"]["WRITES"]):
             bits |= 1 << REFUSE["SAVE"]
     return bits
-
-
-def save_bytes(frames):
-    # header, then the upper triangle of A and the whole of V in 2 x 2 blocks of 32 bytes, padded to 256 bytes
-    half = (frames + 1) // 2
-    blocks = half * (half + 1) // 2 + half * half
-    return 256 + 256 * -(-blocks // 8)
 
 
 def good_config():
