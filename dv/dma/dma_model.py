@@ -1,5 +1,8 @@
 """Reference behaviour of the descriptor programs, written from the interface description."""
 
+from ysr_model.preempt import (EVENT_RESTORE_READ, EVENT_RESTORE_WINDOW, EVENT_SAVE_HEADER, EVENT_SAVE_WINDOW,
+                               EVENT_SAVE_WRITE, HOLD_LIMIT, RESTORE_CLASS, SAVE_CLASS, save_bytes)
+
 COMPLETE = 1 << 24
 DROP_BEFORE = 1 << 25
 GAP = 1 << 26
@@ -252,19 +255,9 @@ def ensemble_gap(gap_by_number, first, frames):
     return any(gap_by_number.get(number, False) for number in range(first + 1, first + frames))
 
 
-# save and restore of a preempted job, from the chapter Jacobi save and restore
-SAVE_CLASS = 6
-RESTORE_CLASS = 7
-SAVE_EVENTS = dict(save_write=0x07, restore_read=0x08, save_window=0x09, restore_window=0x0A, save_header=0x0B)
-HOLD_LIMIT = 256
-
-
-def save_bytes(frames):
-    """Bytes of the save area of an ensemble of N frames: a 256-byte header, then the upper blocks of A and
-    every block of V, 32 bytes each, padded to whole 256-byte pages."""
-    half = (frames + 1) // 2
-    blocks = half * (half + 1) // 2 + half * half
-    return 256 + 256 * ((blocks + 7) // 8)
+# save and restore of a preempted job
+SAVE_EVENTS = dict(save_write=EVENT_SAVE_WRITE, restore_read=EVENT_RESTORE_READ, save_window=EVENT_SAVE_WINDOW,
+                   restore_window=EVENT_RESTORE_WINDOW, save_header=EVENT_SAVE_HEADER)
 
 
 def save_bursts(base, beats):
