@@ -51,22 +51,21 @@ async def configure_save(env, ctx, write_limit=8, base=None):
     await env.run_context(ctx)
 
 
+async def pulse(dut, name, ctx):
+    getattr(dut, f"{name}_valid").value = 1
+    getattr(dut, f"{name}_ctx").value = ctx
+    await RisingEdge(dut.clk)
+    getattr(dut, f"{name}_valid").value = 0
+
+
 async def save_start(env, ctx):
-    dut = env.dut
-    await RisingEdge(dut.clk)
-    dut.save_start_valid.value = 1
-    dut.save_start_ctx.value = ctx
-    await RisingEdge(dut.clk)
-    dut.save_start_valid.value = 0
+    await RisingEdge(env.dut.clk)
+    await pulse(env.dut, "save_start", ctx)
 
 
 async def save_abort(env, ctx):
-    dut = env.dut
-    dut.save_valid.value = 0
-    dut.save_abort_valid.value = 1
-    dut.save_abort_ctx.value = ctx
-    await RisingEdge(dut.clk)
-    dut.save_abort_valid.value = 0
+    env.dut.save_valid.value = 0
+    await pulse(env.dut, "save_abort", ctx)
 
 
 async def send_save(env, ctx, beats, count=None, ends=True):
@@ -90,12 +89,8 @@ async def send_save(env, ctx, beats, count=None, ends=True):
 
 
 async def header_kill(env, ctx):
-    dut = env.dut
-    await RisingEdge(dut.clk)
-    dut.header_kill_valid.value = 1
-    dut.header_kill_ctx.value = ctx
-    await RisingEdge(dut.clk)
-    dut.header_kill_valid.value = 0
+    await RisingEdge(env.dut.clk)
+    await pulse(env.dut, "header_kill", ctx)
 
 
 async def restore_read(env, ctx, tag, tile, row):
@@ -127,6 +122,28 @@ async def wait_for(env, condition, limit, what):
     raise AssertionError(f"{what} did not happen within {limit} cycles")
 
 
+async def save(env, ctx, beats, limit):
+    """A whole save from its start pulse, then the bus settles; returns the cycle of each beat taken."""
+    await save_start(env, ctx)
+    taken = await send_save(env, ctx, beats)
+    await env.settle(ctx, limit=limit)
+    return taken
+
+
+def check_saved(env, saves, ctx, beats):
+    assert env.ram.read(save_area(ctx), 64 * len(beats)) == beats_to_bytes(beats)
+    assert [c for _, c in saves.pulses["issued"]] == [ctx], saves.pulses
+    assert [c for _, c in saves.pulses["done"]] == [ctx], saves.pulses
+
+
+async def expect_kill(env, ctx, event, wait, limit):
+    """The context's one kill, with its event code, within wait cycles; the context is then marked dead."""
+    await wait_for(env, lambda: env.kills, wait, "the kill")
+    mark_dead(env, ctx)
+    await env.settle(ctx, limit=limit)
+    assert [(c, e) for _, c, e in env.kills] == [(ctx, SAVE_EVENTS[event])], env.kills
+
+
 @cocotb.test()
 @watched(400)
 async def test_save_write(dut):
@@ -137,18 +154,14 @@ async def test_save_write(dut):
     await configure_save(env, ctx, write_limit=16)
     # the save image of an ensemble of 12 frames
     beats = env.random_beats(save_bytes(12) // 64)
-    await save_start(env, ctx)
-    taken = await send_save(env, ctx, beats)
-    await env.settle(ctx, limit=2000)
+    taken = await save(env, ctx, beats, 2000)
 
     writes = save_writes(env, ctx)
     assert [t.address for t in writes] == save_bursts(save_area(ctx), len(beats)), writes
     assert all(t.length == 3 and t.size == 6 for t in writes), writes
-    assert env.ram.read(save_area(ctx), 64 * len(beats)) == beats_to_bytes(beats)
+    check_saved(env, saves, ctx, beats)
     # a beat every cycle while the bus keeps up
     assert taken[-1] - taken[0] == len(beats) - 1, taken
-    assert [c for _, c in saves.pulses["issued"]] == [ctx], saves.pulses
-    assert [c for _, c in saves.pulses["done"]] == [ctx], saves.pulses
     assert saves.pulses["cut"] == [] and env.kills == []
     issued, done = saves.pulses["issued"][0][0], saves.pulses["done"][0][0]
     assert issued - writes[-1].cycle == 2, (writes[-1].cycle, issued)
@@ -168,16 +181,12 @@ async def test_save_pacing_slow_responses(dut):
     ctx = 5
     await configure_save(env, ctx, write_limit=2)
     beats = env.random_beats(64)
-    await save_start(env, ctx)
-    await send_save(env, ctx, beats)
-    await env.settle(ctx, limit=3000)
+    await save(env, ctx, beats, 3000)
 
     writes = save_writes(env, ctx)
     assert [t.address for t in writes] == save_bursts(save_area(ctx), len(beats))
-    assert env.ram.read(save_area(ctx), 64 * len(beats)) == beats_to_bytes(beats)
+    check_saved(env, saves, ctx, beats)
     assert saves.pulses["cut"] == [], saves.pulses
-    assert [c for _, c in saves.pulses["issued"]] == [ctx]
-    assert [c for _, c in saves.pulses["done"]] == [ctx]
     # each burst's wait at the limit, from the beat that completed it to its address, per the model
     ends = [t.cycle for t in writes]
     waits = [max(0, ends[i] - ends[i - 2] - 100) for i in range(2, len(ends))]
@@ -200,9 +209,7 @@ async def test_save_cut_held_response(dut):
     held_address = save_area(ctx) + 256 * held_burst
     env.writer.slow_ranges.append((held_address, held_address + 256, (900, 900)))
     beats = env.random_beats(48)
-    await save_start(env, ctx)
-    taken = await send_save(env, ctx, beats)
-    await env.settle(ctx, limit=2000)
+    taken = await save(env, ctx, beats, 2000)
 
     writes = save_writes(env, ctx)
     # bursts 4 and 5 hold the two write slots, and burst 6 waits
@@ -220,11 +227,8 @@ async def test_save_cut_held_response(dut):
     # the next save of the context is written in full
     env.writer.slow_ranges.clear()
     beats = env.random_beats(16)
-    await save_start(env, ctx)
-    await send_save(env, ctx, beats)
-    await env.settle(ctx, limit=2000)
-    assert env.ram.read(save_area(ctx), 64 * len(beats)) == beats_to_bytes(beats)
-    assert [c for _, c in saves.pulses["done"]] == [ctx]
+    await save(env, ctx, beats, 2000)
+    check_saved(env, saves, ctx, beats)
 
 
 @cocotb.test()
@@ -240,10 +244,7 @@ async def test_save_error_response(dut):
     beats = env.random_beats(32)
     await save_start(env, ctx)
     await send_save(env, ctx, beats)
-    await wait_for(env, lambda: env.kills, 400, "the kill")
-    mark_dead(env, ctx)
-    await env.settle(ctx, limit=2000)
-    assert [(c, e) for _, c, e in env.kills] == [(ctx, SAVE_EVENTS["save_write"])], env.kills
+    await expect_kill(env, ctx, "save_write", 400, 2000)
     assert saves.pulses["done"] == [] and saves.pulses["cut"] == []
     env.check_clean()
 
@@ -261,10 +262,7 @@ async def test_save_window_violation(dut):
     beats = env.random_beats(24)
     await save_start(env, ctx)
     await send_save(env, ctx, beats)
-    await wait_for(env, lambda: env.kills, 200, "the kill")
-    mark_dead(env, ctx)
-    await env.settle(ctx, limit=1000)
-    assert [(c, e) for _, c, e in env.kills] == [(ctx, SAVE_EVENTS["save_window"])], env.kills
+    await expect_kill(env, ctx, "save_window", 200, 1000)
     writes = save_writes(env, ctx)
     assert [t.address for t in writes] == save_bursts(base, 12), writes
     assert saves.pulses["issued"] == [] and saves.pulses["done"] == []
@@ -293,12 +291,8 @@ async def test_save_abort(dut):
     assert saves.pulses == dict(issued=[], cut=[], done=[]), saves.pulses
 
     beats = env.random_beats(16)
-    await save_start(env, ctx)
-    await send_save(env, ctx, beats)
-    await env.settle(ctx, limit=1500)
-    assert env.ram.read(save_area(ctx), 64 * len(beats)) == beats_to_bytes(beats)
-    assert [c for _, c in saves.pulses["issued"]] == [ctx]
-    assert [c for _, c in saves.pulses["done"]] == [ctx]
+    await save(env, ctx, beats, 1500)
+    check_saved(env, saves, ctx, beats)
     assert env.kills == []
     env.check_clean()
 
@@ -416,10 +410,7 @@ async def test_restore_error_and_window(dut):
     env.reader.error_ranges.append((bad, bad + 256))
     for row in range(6):
         await restore_read(env, failing, 9, 0, row)
-    await wait_for(env, lambda: env.kills, 300, "the read error kill")
-    mark_dead(env, failing)
-    await env.settle(failing, limit=1000)
-    assert [(c, e) for _, c, e in env.kills] == [(failing, SAVE_EVENTS["restore_read"])], env.kills
+    await expect_kill(env, failing, "restore_read", 300, 1000)
     by_row = {}
     for response in env.tile_responses:
         if response["tag"] == 9:
@@ -471,17 +462,11 @@ async def test_save_window_meets_header_kill(dut):
         if int(select.take.value) and int(select.take_ctx.value) == ctx:
             takes += 1
             if takes == 2:
-                dut.header_kill_valid.value = 1
-                dut.header_kill_ctx.value = ctx
-                await RisingEdge(dut.clk)
-                dut.header_kill_valid.value = 0
+                await pulse(dut, "header_kill", ctx)
                 await RisingEdge(dut.clk)
                 met = bool(int(window.out_valid.value) and int(window.out_violation.value))
                 break
     assert met, "the window violation did not meet the header kill"
     await sender
-    await wait_for(env, lambda: env.kills, 50, "the kill")
-    mark_dead(env, ctx)
-    await env.settle(ctx, limit=1000)
-    assert [(c, e) for _, c, e in env.kills] == [(ctx, SAVE_EVENTS["save_window"])], env.kills
+    await expect_kill(env, ctx, "save_window", 50, 1000)
     env.check_clean()
