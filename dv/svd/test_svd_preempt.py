@@ -133,6 +133,19 @@ class PreemptTest(SvdTest):
         sched = self.sched()
         return int(sched.job_active.value) == 1 and int(sched.job_ctx.value) == ctx
 
+    async def start_pair(self, victim, victim_frames, other, other_frames):
+        # the other context starts once the victim's job runs, so that its job can preempt the victim's
+        self.env.set_preempt(True, 0)
+        await self.start_context(victim, fixed(victim_frames), limit=len(victim_frames))
+        await self.env.run_until(lambda: self.running(victim.ctx), 200, "victim job")
+        await self.start_context(other, fixed(other_frames), limit=len(other_frames))
+
+    async def release_victim(self):
+        self.env.control.clear_run(0)
+        self.env.source.stop(0)
+        await self.env.run_until(lambda: not int(self.dut.busy.value) & 1 and self.env.source.held(0) == 0, 300,
+                                 "victim released")
+
 
 @pyuvm.test()
 class PreemptOnceTest(PreemptTest):
@@ -144,10 +157,7 @@ class PreemptOnceTest(PreemptTest):
         victim_frames = self.make_frames(victim)
         other_frames = self.make_frames(other)
         reference = await self.reference([(job_setup(2), victim_frames), (job_setup(3), other_frames)], 9_000)
-        self.env.set_preempt(True, 0)
-        await self.start_context(victim, fixed(victim_frames), limit=8)
-        await self.env.run_until(lambda: self.running(0), 200, "victim job")
-        await self.start_context(other, fixed(other_frames), limit=8)
+        await self.start_pair(victim, victim_frames, other, other_frames)
         await self.env.run_until(lambda: self.finished(0) and self.finished(1),
                                  12_000, "both jobs")
         preempt = self.env.preempt
@@ -175,10 +185,7 @@ class PreemptSeveralTest(PreemptTest):
         victim_frames = self.make_frames(victim)
         other_frames = self.make_frames(other, 12)
         reference = await self.reference([(job_setup(2, **fixed_cutoffs), victim_frames)], 8_000)
-        self.env.set_preempt(True, 0)
-        await self.start_context(victim, fixed(victim_frames), limit=8)
-        await self.env.run_until(lambda: self.running(0), 200, "victim job")
-        await self.start_context(other, fixed(other_frames), limit=len(other_frames))
+        await self.start_pair(victim, victim_frames, other, other_frames)
         await self.env.run_until(lambda: self.finished(0), 40_000, "victim job")
         preempt = self.env.preempt
         assert preempt.suspended[0] >= 2, f"{preempt.suspended[0]} suspensions"
@@ -245,10 +252,7 @@ class SaveCutTest(PreemptTest):
         other_frames = self.make_frames(other, 6)
         reference = await self.reference([(job_setup(2, **fixed_cutoffs), victim_frames)], 8_000)
         self.env.save_dma.latency = (600, 700)
-        self.env.set_preempt(True, 0)
-        await self.start_context(victim, fixed(victim_frames), limit=8)
-        await self.env.run_until(lambda: self.running(0), 200, "victim job")
-        await self.start_context(other, fixed(other_frames), limit=len(other_frames))
+        await self.start_pair(victim, victim_frames, other, other_frames)
         await self.env.run_until(lambda: self.finished(0), 20_000, "victim job")
         preempt = self.env.preempt
         assert len(self.env.save_dma.cuts) == 1, f"{len(self.env.save_dma.cuts)} cut saves"
@@ -270,10 +274,7 @@ class HeaderMismatchTest(PreemptTest):
         victim_frames = self.make_frames(victim)
         other_frames = self.make_frames(other)
         reference = await self.reference([(job_setup(3), other_frames)], 8_000)
-        self.env.set_preempt(True, 0)
-        await self.start_context(victim, fixed(victim_frames), limit=8)
-        await self.env.run_until(lambda: self.running(0), 200, "victim job")
-        await self.start_context(other, fixed(other_frames), limit=8)
+        await self.start_pair(victim, victim_frames, other, other_frames)
         await self.env.run_until(lambda: int(self.dut.suspended.value) & 1, 6_000, "victim suspended")
         area = self.env.port.save_areas[0]
         area[0] ^= 1 << 32
@@ -283,10 +284,7 @@ class HeaderMismatchTest(PreemptTest):
         assert not self.outputs(0)["power"], "the killed job wrote an image"
         assert (self.env.control.dead & 1) == 1
         self.compare(self.outputs(1), reference[3], "other job")
-        self.env.control.clear_run(0)
-        self.env.source.stop(0)
-        await self.env.run_until(lambda: not int(self.dut.busy.value) & 1 and self.env.source.held(0) == 0, 300,
-                                 "victim released")
+        await self.release_victim()
         assert not int(self.dut.suspended.value) & 1
         record("svd_header_mismatch", "restore refused with a header kill, other context bit-identical")
 
@@ -312,10 +310,7 @@ class StopTest(PreemptTest):
         victim_frames = self.make_frames(victim)
         other_frames = self.make_frames(other)
         reference = await self.reference([(job_setup(3), other_frames)], 8_000)
-        self.env.set_preempt(True, 0)
-        await self.start_context(victim, fixed(victim_frames), limit=8)
-        await self.env.run_until(lambda: self.running(0), 200, "victim job")
-        await self.start_context(other, fixed(other_frames), limit=8)
+        await self.start_pair(victim, victim_frames, other, other_frames)
         await self.env.run_until(self.reached, 8_000, f"victim {self.point}")
         if self.action == "kill":
             self.env.save_dma.kill(0, 0x02)
@@ -381,10 +376,7 @@ class ErrorTest(PreemptTest):
             self.env.save_dma.error_bursts.add((0, 2))
         else:
             self.env.port.read_errors.add((0, 1))
-        self.env.set_preempt(True, 0)
-        await self.start_context(victim, fixed(victim_frames), limit=8)
-        await self.env.run_until(lambda: self.running(0), 200, "victim job")
-        await self.start_context(other, fixed(other_frames), limit=8)
+        await self.start_pair(victim, victim_frames, other, other_frames)
         await self.env.run_until(lambda: self.env.control.dead & 1 and self.finished(1), 12_000,
                                  "kill and other job")
         assert not self.outputs(0)["power"], "the killed job wrote an image"
@@ -392,10 +384,7 @@ class ErrorTest(PreemptTest):
             assert not any(save.get("done") for save in self.env.save_dma.saves if save["ctx"] == 0)
         else:
             assert self.env.preempt.resumed[0] == 1 and not self.env.port.read_errors
-        self.env.control.clear_run(0)
-        self.env.source.stop(0)
-        await self.env.run_until(lambda: not int(self.dut.busy.value) & 1 and self.env.source.held(0) == 0, 300,
-                                 "victim released")
+        await self.release_victim()
         assert not int(self.dut.suspended.value) & 1
         self.compare(self.outputs(1), reference[3], "other job")
         record(f"svd_{self.kind}_error", "victim killed and released, other context bit-identical")
@@ -468,11 +457,8 @@ class SuspendedReadyTest(PreemptTest):
         victim_frames = self.make_frames(victim)
         other_frames = self.make_frames(other)
         reference = await self.reference([(job_setup(2), victim_frames)], 8_000)
-        self.env.set_preempt(True, 0)
         # exactly one ensemble each, so that the victim has no ready ensemble once it is suspended
-        await self.start_context(victim, fixed(victim_frames), limit=8)
-        await self.env.run_until(lambda: self.running(0), 200, "victim job")
-        await self.start_context(other, fixed(other_frames), limit=8)
+        await self.start_pair(victim, victim_frames, other, other_frames)
         await self.env.run_until(lambda: int(self.dut.suspended.value) & 1, 6_000, "victim suspended")
         await self.env.run_until(lambda: self.finished(0) and self.finished(1),
                                  12_000, "both jobs")
