@@ -3,6 +3,21 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 
+class RandomReady:
+    """Drives a ready input high in each cycle with the given probability."""
+
+    def __init__(self, dut, rng, rate, ready):
+        self.dut = dut
+        self.rng = rng
+        self.rate = rate
+        self.port = getattr(dut, ready)
+        self.ready = 0
+
+    def drive(self, cycle):
+        self.ready = int(self.rng.random() < self.rate)
+        self.port.value = self.ready
+
+
 async def reset(dut, inputs, check=None):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in inputs:

@@ -11,7 +11,7 @@ import cocotb  # noqa: E402
 from cocotb.triggers import FallingEdge  # noqa: E402
 
 from cycle_watchdog import watched  # noqa: E402
-from save_bench import random_header, reset, run  # noqa: E402
+from save_bench import RandomReady, random_header, reset, run  # noqa: E402
 from svd_models import save_block_beats, save_image, solver_state_fields  # noqa: E402
 
 INPUTS = ("start", "cancel", "job_ctx", "job_first_frame", "job_frames", "resume_sweeps", "in_valid", "in_data",
@@ -42,20 +42,13 @@ class Source:
             self.beats.pop(0)
 
 
-class Solver:
+class Solver(RandomReady):
     def __init__(self, dut, rng, rate):
-        self.dut = dut
-        self.rng = rng
-        self.rate = rate
-        self.ready = 0
+        super().__init__(dut, rng, rate, "out_ready")
         self.beats = []
         self.ok = []
         self.bad = []
         self.kills = []
-
-    def drive(self, cycle):
-        self.ready = int(self.rng.random() < self.rate)
-        self.dut.out_ready.value = self.ready
 
     def sample(self, cycle):
         dut = self.dut

@@ -11,7 +11,7 @@ import cocotb  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
 from cycle_watchdog import watched  # noqa: E402
-from save_bench import random_header, reset, run  # noqa: E402
+from save_bench import RandomReady, random_header, reset, run  # noqa: E402
 from svd_models import save_block_beats, save_chunks, save_image, solver_state_value  # noqa: E402
 
 INPUTS = ("start", "stop", "cancel", "job_ctx", "job_first_frame", "job_frames", "held_state", "block_valid",
@@ -41,22 +41,15 @@ class Solver:
             self.beats.pop(0)
 
 
-class Dma:
+class Dma(RandomReady):
     """Save stream sink with random ready; checks the start pulse, the beat hold and the abort."""
 
     def __init__(self, dut, rng, rate):
-        self.dut = dut
-        self.rng = rng
-        self.rate = rate
-        self.ready = 0
+        super().__init__(dut, rng, rate, "save_ready")
         self.saves = []
         self.aborts = []
         self.open = None
         self.waiting = None
-
-    def drive(self, cycle):
-        self.ready = int(self.rng.random() < self.rate)
-        self.dut.save_ready.value = self.ready
 
     def sample(self, cycle):
         dut = self.dut
