@@ -1,4 +1,5 @@
 import numpy as np
+from ysr_model.preempt import save_chunks, store_blocks  # noqa: F401
 
 TILE_PIXELS = 64
 BEAT_PIXELS = 16
@@ -33,13 +34,6 @@ def pack_pixels(pixels):
 def tile_req_fields(value):
     return dict(tile=value & 0x1FF, row=(value >> 9) & 0xFF, ring_index=(value >> 17) & 0x1FF,
                 tag=(value >> 26) & 0xF, ctx=(value >> 30) & 0x7, restore=(value >> 33) & 1)
-
-
-def save_chunks(frames):
-    # 256-byte chunks of a save area: header, A blocks with a <= b, every V block, padded to 256 bytes
-    half = (frames + 1) // 2
-    blocks = half * (half + 1) // 2 + half * half
-    return 1 + (blocks + 7) // 8
 
 
 def tile_rsp_value(tag, row, beat, flushed, data):
@@ -174,9 +168,8 @@ SAVE_HEADER_WORDS = ("context", "ensemble", "frames", "sweeps", "trace", "skip_l
 
 
 def save_block_beats(frames):
-    half = (frames + 1) // 2
-    blocks = half * (half + 1) // 2 + half * half
-    return (blocks + 1) // 2
+    # two 32-byte blocks a beat
+    return (store_blocks(frames) + 1) // 2
 
 
 def save_header(fields):
