@@ -599,6 +599,7 @@ class SvdEnv(uvm_env):
         self.models = [self.control, self.port, self.source, self.sink, self.gram, self.jobs, self.filtered,
                        self.vectors, self.save_dma, self.preempt]
         self.preempt_on = False
+        self.preemptible_mask = 0
         self.cycle = 0
         self.watchers = []
 
@@ -611,8 +612,9 @@ class SvdEnv(uvm_env):
         dut.ring_frames[setup.ctx].value = setup.ring
         dut.filter_cfg[setup.ctx].value = filter_cfg_value(setup.ensemble, setup.velocity, setup.shift)
         dut.adapt_cfg[setup.ctx].value = adapt_cfg_value(**setup.adapt)
-        mask = int(dut.preemptible.value) & ~(1 << setup.ctx)
-        dut.preemptible.value = mask | (int(setup.preemptible) << setup.ctx)
+        # keep the mask here, because a write to the port is seen there only after the time step
+        self.preemptible_mask = (self.preemptible_mask & ~(1 << setup.ctx)) | (int(setup.preemptible) << setup.ctx)
+        dut.preemptible.value = self.preemptible_mask
         self.save_dma.writes[setup.ctx] = setup.writes
         self.preempt_on = self.preempt_on or setup.preemptible
 
@@ -629,6 +631,7 @@ class SvdEnv(uvm_env):
         for name in ("preemptible", "preempt_enable", "preempt_slack", "save_ready", "save_issued_valid",
                      "save_issued_ctx", "save_cut_valid", "save_cut_ctx", "save_done_valid", "save_done_ctx"):
             getattr(dut, name).value = 0
+        self.preemptible_mask = 0
         for ctx in range(CONTEXTS):
             self.configure(ContextSetup(ctx))
         for name in ("run", "dead", "run_set", "run_clear", "kill_valid", "kill_ctx", "kill_event", "frame_valid",
