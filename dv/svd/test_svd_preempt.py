@@ -550,3 +550,25 @@ class SaveRestoreTimingTest(PreemptTest):
             await self.env.run_until(lambda: not int(self.dut.busy.value) >> ctx & 1, 200, "contexts idle")
         env.watchers.clear()
         record("svd_save_restore_cycles", f"L = {self.latency}, W = {self.writes}: " + ", ".join(lines))
+
+
+@pyuvm.test()
+class SuspendedCountTest(PreemptTest):
+    """Four contexts of weights 1 to 8 with ensembles always ready, as in the top-level fairness run, and
+    contexts 1 and 2 preemptible. A suspended context holds one ready ensemble fewer than the others, and its
+    count must not fall until its job resumes (scheduler assertion suspended_takes_no_ensemble)."""
+
+    async def scenario(self):
+        env = self.env
+        env.set_preempt(True, 0)
+        weights = {0: 1, 1: 2, 2: 4, 3: 8}
+        for ctx, weight in weights.items():
+            setup = ContextSetup(ctx, frames=8, hop=4, lo=1, hi=8, cols=8, rows=8, ring=32, weight=weight, sweeps=2,
+                                 tolerance=0, preemptible=ctx in (1, 2))
+            await self.start_context(setup, synthetic(self.np_rng, setup), period=60)
+        preempt = env.preempt
+        await env.run_until(lambda: sum(preempt.resumed[1:3]) >= 2, 20_000, "two resumed jobs")
+        assert preempt.suspended[0] == 0 and preempt.suspended[3] == 0, f"suspensions {preempt.suspended}"
+        assert sum(preempt.cut) == 0
+        record("svd_suspended_count", f"suspensions {preempt.suspended[1:3]} and resumptions {preempt.resumed[1:3]} "
+               f"of contexts 1 and 2 beside two contexts that are not preemptible")
