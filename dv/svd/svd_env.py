@@ -618,6 +618,11 @@ class SvdEnv(uvm_env):
         self.save_dma.writes[setup.ctx] = setup.writes
         self.preempt_on = self.preempt_on or setup.preemptible
 
+    def reseed(self, seed):
+        self.rng.seed(seed)
+        self.filtered.rng.seed(seed + 1)
+        self.save_dma.rng.seed(seed + 2)
+
     def set_preempt(self, enable, slack=0):
         self.dut.preempt_enable.value = int(enable)
         self.dut.preempt_slack.value = slack

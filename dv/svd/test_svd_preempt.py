@@ -199,6 +199,9 @@ class PreemptOffTest(PreemptTest):
         runs = []
         frames = None
         for enable, contexts, preemptible in ((False, (0, 1), True), (True, (2, 3), False)):
+            # Reseed the bus and sink models at each run set, so that both runs see the same stimulus and a
+            # difference in job order comes from the design.
+            self.env.reseed(self.seed)
             self.env.set_preempt(enable, 0)
             setups = [job_setup(contexts[0], preemptible=preemptible, hop=4, **self.options[0]),
                       job_setup(contexts[1], weight=2, hop=4, **self.options[1])]
@@ -207,21 +210,23 @@ class PreemptOffTest(PreemptTest):
             for setup, data in zip(setups, frames):
                 await self.start_context(setup, fixed(data), limit=len(data) - 4)
             count = len(self.env.jobs.order)
-            await self.env.run_until(lambda: len(self.env.jobs.order) - count >= 10, 45_000, "ten jobs")
+            cycles = await self.env.run_until(lambda: len(self.env.jobs.order) - count >= 10, 45_000, "ten jobs")
             order = [contexts.index(ctx) for ctx in self.env.jobs.order[count:count + 10]]
-            runs.append((order, [self.outputs(ctx) for ctx in contexts]))
+            runs.append((order, [self.outputs(ctx) for ctx in contexts], cycles))
             for ctx in contexts:
                 self.env.control.clear_run(ctx)
                 self.env.source.stop(ctx)
             await self.env.run_until(lambda: not any(int(self.dut.busy.value) >> c & 1 for c in contexts), 100,
                                      "contexts idle")
         assert runs[0][0] == runs[1][0], f"job order {runs[0][0]} against {runs[1][0]}"
+        assert runs[0][2] == runs[1][2], f"ten jobs in {runs[0][2]} cycles against {runs[1][2]}"
         for first, second in zip(runs[0][1], runs[1][1]):
             self.compare({key: value[:5] for key, value in second.items()},
                          {key: value[:5] for key, value in first.items()}, "second run")
         assert not any(self.env.preempt.suspended) and not any(self.env.preempt.cut)
         assert not self.env.save_dma.saves and not self.env.save_dma.aborts
-        record(f"svd_{type(self).__name__}", f"job order {runs[0][0]} in both runs, outputs equal, no save")
+        record(f"svd_{type(self).__name__}", f"job order {runs[0][0]} in both runs, outputs equal, no save, ten jobs "
+               f"in {runs[0][2]} and {runs[1][2]} cycles")
 
 
 @pyuvm.test()
@@ -567,7 +572,7 @@ class SuspendedCountTest(PreemptTest):
                                  tolerance=0, preemptible=ctx in (1, 2))
             await self.start_context(setup, synthetic(self.np_rng, setup), period=60)
         preempt = env.preempt
-        await env.run_until(lambda: sum(preempt.resumed[1:3]) >= 2, 20_000, "two resumed jobs")
+        await env.run_until(lambda: sum(preempt.resumed[1:3]) >= 2, 9_907, "two resumed jobs")
         assert preempt.suspended[0] == 0 and preempt.suspended[3] == 0, f"suspensions {preempt.suspended}"
         assert sum(preempt.cut) == 0
         record("svd_suspended_count", f"suspensions {preempt.suspended[1:3]} and resumptions {preempt.resumed[1:3]} "
