@@ -25,14 +25,6 @@ Failing tests
        With exact float64 eigenvectors in place of the solver's, the integer chain reaches 0.16 x 2^-8 pi on the
        same scene (N = 32, 47 pixels, shift 7) and 0.03 x 2^-8 pi at N = 8, measured by
        ``python -m pytest dv/model/test_model.py -k small_grid_scene -s``.
-   * - ``svd_preempt`` PreemptOffTest, PreemptOffFixedTest
-     - Both tests fail at the comparison of the job order. With PREEMPT clear, contexts 0 and 1 run in the
-       order 0, 1, 1, 0, 1, 1, 1, 0, 1, 0 (PreemptOffTest) and 0, 1, 1, 0, 1, 1, 0, 1, 1, 0
-       (PreemptOffFixedTest). With PREEMPT set, contexts 2 and 3 run in the order 1, 1, 0, 1, 1, 0, 1, 1, 0, 0
-       in both tests, so the weight-2 context goes first. Whether the scheduler or the stimulus causes the
-       difference has not been analysed. No job hangs. The ten jobs of one run take 42,211 to 44,623 cycles
-       (``dv/run.py svd_preempt --testcase PreemptOffTest`` and ``--testcase PreemptOffFixedTest``), and the
-       eigensolver runs four sweeps of about 825 cycles for each job of context 0.
 
 Targets not met
 ---------------
@@ -378,6 +370,12 @@ Weaknesses found by reasoning
        engines of the extension were connected at the top level. Every test of ``top_preempt`` has since run
        and passed on the integrated RTL, with the save area chunk count at 12 bits, and the cycle watchdogs
        come from those runs. The ``top.preempt`` bins have not yet been merged by ``make coverage``.
+   * - PREEMPT off against the RTL before the extension
+     - PreemptOffIdentical of ``top_preempt`` and PreemptOffTest and PreemptOffFixedTest of ``svd_preempt``
+       take their reference from a run of the same RTL with PREEMPT.ENABLE clear. A change of the extension
+       that also acts with ENABLE clear, such as the selection tree that now leaves out the running context,
+       is therefore not seen by them. No test compares the scheduler with ENABLE clear
+       against the RTL before the extension.
    * - save image against a bit-exact solver
      - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
        rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram

@@ -1029,6 +1029,48 @@ cycles with preemption off). The results of the preemption tests are given below
      - 20,605
      - the suspended job resumed with no second ensemble of its context
 
+The SVD-level tests are in ``dv/svd/test_svd_preempt.py`` (suite ``svd_preempt``). PreemptOffTest and
+PreemptOffFixedTest check that nothing changes while no job can be preempted. Two contexts of weights 1 and 2
+(N = 8, H = 4, 28 frames each, so six ensembles) run twice on the same frames, first with PREEMPT.ENABLE clear
+and the weight-1 context preemptible (contexts 0 and 1), then with ENABLE set and neither context preemptible
+(contexts 2 and 3). The bus, frame and sink models are reseeded at each run set, so both runs see the same
+stimulus and the first run is the reference. The first ten jobs of the second run must complete in the same
+order and the same number of cycles as in the first, the first five outputs of each kind of each context
+(power, velocity and record beats, filtered blocks, JACOBI_RESULT, chosen cutoffs and the eigenvector entries
+read by the projection) must be identical, and no job may be suspended, saved or cut. In
+PreemptOffTest the weight-1 context has the filtered ensemble, the velocity image and the adaptive cutoffs and
+the weight-2 context the adaptive cutoffs alone. In PreemptOffFixedTest both run 12 sweeps at fixed cutoffs
+(LO = 1) with neither filter output.
+
+SuspendedCountTest repeats the setting of the top-level fairness run in the SVD testbench. Four contexts of
+weights 1, 2, 4 and 8 (N = 8, H = 4, two sweeps, tolerance 0, a frame of each context every 60 cycles) run with
+ENABLE set, SLACK 0 and contexts 1 and 2 preemptible until two suspended jobs have resumed. Contexts 0 and 3 must count no suspension, and no save
+may be cut. The scheduler assertion suspended_takes_no_ensemble is checked in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - test
+     - cycles
+     - result
+   * - PreemptOffTest
+     - 44,006 in each run
+     - job order 0, 1, 1, 0, 1, 1, 1, 0, 1, 0 in both runs, outputs identical, no save
+   * - PreemptOffFixedTest
+     - 42,211 in each run
+     - job order 0, 1, 1, 0, 1, 1, 0, 1, 1, 0 in both runs, outputs identical, no save
+   * - SuspendedCountTest
+     - 9,907
+     - one suspension and one resumption each of contexts 1 and 2, none of contexts 0 and 3, no cut
+
+The figures were measured by ``dv/run.py svd_preempt --testcase
+PreemptOffTest,PreemptOffFixedTest,SuspendedCountTest``. Before the SVD testbench kept the PREEMPTIBLE mask
+itself, the context settings built it from the port's value, which a write changes only after the time step.
+The mask thus kept the port's random initial value (contexts 2, 3 and 5 with seed 1) and lost the bits that
+were set in the same time step. In the PREEMPT off tests context 0 was then not preemptible in the first run
+and context 2 was preemptible in the second, and both tests failed on the job order.
+
 The register block's part of preemption is tested in the suite ``regs``. Expected refusals come from the
 save area size computed in the testbench from the formula of the chapter Jacobi save and restore (section
 Save image), which the test checks against the chapter's figures of 482,048 bytes at N = 200 and 788,736 at
