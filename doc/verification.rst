@@ -1043,9 +1043,13 @@ the weight-2 context the adaptive cutoffs alone. In PreemptOffFixedTest both run
 (LO = 1) with neither filter output.
 
 SuspendedCountTest repeats the setting of the top-level fairness run in the SVD testbench. Four contexts of
-weights 1, 2, 4 and 8 (N = 8, H = 4, two sweeps, tolerance 0, a frame of each context every 60 cycles) run with
-ENABLE set, SLACK 0 and contexts 1 and 2 preemptible until two suspended jobs have resumed. Contexts 0 and 3 must count no suspension, and no save
-may be cut. The scheduler assertion suspended_takes_no_ensemble is checked in every cycle.
+weights 1, 2, 4 and 8 (N = 8, H = 4, two sweeps, tolerance 0, a frame of each context every 60 cycles) run
+with ENABLE set, SLACK 0 and contexts 1 and 2 preemptible until two suspended jobs have resumed. Contexts 0
+and 3 must count no suspension, and no save may be cut. The scheduler assertion suspended_takes_no_ensemble is
+checked in every cycle. Its earlier form compared the ready count with ``$past`` of a signal declared in the
+assertion's generate loop, and stopped PreemptFairnessShort of ``top_preempt`` after a suspension although the
+suspended context's count had not changed. On a copy of rtl/ with that form the test stops at the assertion of
+context 1 about 3,500 cycles after reset.
 
 .. list-table::
    :header-rows: 1
