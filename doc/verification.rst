@@ -1073,7 +1073,9 @@ PreemptOffTest,PreemptOffFixedTest,SuspendedCountTest``. Before the SVD testbenc
 itself, the context settings built it from the port's value, which a write changes only after the time step.
 The mask thus kept the port's random initial value (contexts 2, 3 and 5 with seed 1) and lost the bits that
 were set in the same time step. In the PREEMPT off tests context 0 was then not preemptible in the first run
-and context 2 was preemptible in the second, and both tests failed on the job order.
+and context 2 was preemptible in the second, and both tests failed on the job order. With the mask kept by
+the testbench, every one of the 18 tests of ``dv/run.py svd_preempt`` passes, and so do the 10 tests of
+``dv/run.py svd``.
 
 The register block's part of preemption is tested in the suite ``regs``. Expected refusals come from the
 save area size computed in the testbench from the formula of the chapter Jacobi save and restore (section
