@@ -206,6 +206,9 @@ class PreemptOffTest(PreemptTest):
         runs = []
         frames = None
         for enable, contexts, preemptible in ((False, (0, 1), True), (True, (2, 3), False)):
+            # Reseed the bus and sink models at each run set, so that both runs see the same stimulus and a
+            # difference in job order comes from the design.
+            self.env.reseed(self.seed)
             self.env.set_preempt(enable, 0)
             setups = [job_setup(contexts[0], preemptible=preemptible, hop=4, **self.options[0]),
                       job_setup(contexts[1], weight=2, hop=4, **self.options[1])]
@@ -214,21 +217,23 @@ class PreemptOffTest(PreemptTest):
             for setup, data in zip(setups, frames):
                 await self.start_context(setup, fixed(data), limit=len(data) - 4)
             count = len(self.env.jobs.order)
-            await self.env.run_until(lambda: len(self.env.jobs.order) - count >= 10, 45_000, "ten jobs")
+            cycles = await self.env.run_until(lambda: len(self.env.jobs.order) - count >= 10, 45_000, "ten jobs")
             order = [contexts.index(ctx) for ctx in self.env.jobs.order[count:count + 10]]
-            runs.append((order, [self.outputs(ctx) for ctx in contexts]))
+            runs.append((order, [self.outputs(ctx) for ctx in contexts], cycles))
             for ctx in contexts:
                 self.env.control.clear_run(ctx)
                 self.env.source.stop(ctx)
             await self.env.run_until(lambda: not any(int(self.dut.busy.value) >> c & 1 for c in contexts), 100,
                                      "contexts idle")
         assert runs[0][0] == runs[1][0], f"job order {runs[0][0]} against {runs[1][0]}"
+        assert runs[0][2] == runs[1][2], f"ten jobs in {runs[0][2]} cycles against {runs[1][2]}"
         for first, second in zip(runs[0][1], runs[1][1]):
             self.compare({key: value[:5] for key, value in second.items()},
                          {key: value[:5] for key, value in first.items()}, "second run")
         assert not any(self.env.preempt.suspended) and not any(self.env.preempt.cut)
         assert not self.env.save_dma.saves and not self.env.save_dma.aborts
-        record(f"svd_{type(self).__name__}", f"job order {runs[0][0]} in both runs, outputs equal, no save")
+        record(f"svd_{type(self).__name__}", f"job order {runs[0][0]} in both runs, outputs equal, no save, ten jobs "
+               f"in {runs[0][2]} and {runs[1][2]} cycles")
 
 
 @pyuvm.test()
@@ -536,3 +541,25 @@ class SaveRestoreTimingTest(PreemptTest):
             await self.env.run_until(lambda: not int(self.dut.busy.value) >> ctx & 1, 200, "contexts idle")
         env.watchers.clear()
         record("svd_save_restore_cycles", f"L = {self.latency}, W = {self.writes}: " + ", ".join(lines))
+
+
+@pyuvm.test()
+class SuspendedCountTest(PreemptTest):
+    """Four contexts of weights 1 to 8 with ensembles always ready, as in the top-level fairness run, and
+    contexts 1 and 2 preemptible. A suspended context holds one ready ensemble fewer than the others, and its
+    count must not fall until its job resumes (scheduler assertion suspended_takes_no_ensemble)."""
+
+    async def scenario(self):
+        env = self.env
+        env.set_preempt(True, 0)
+        weights = {0: 1, 1: 2, 2: 4, 3: 8}
+        for ctx, weight in weights.items():
+            setup = ContextSetup(ctx, frames=8, hop=4, lo=1, hi=8, cols=8, rows=8, ring=32, weight=weight, sweeps=2,
+                                 tolerance=0, preemptible=ctx in (1, 2))
+            await self.start_context(setup, synthetic(self.np_rng, setup), period=60)
+        preempt = env.preempt
+        await env.run_until(lambda: sum(preempt.resumed[1:3]) >= 2, 9_907, "two resumed jobs")
+        assert preempt.suspended[0] == 0 and preempt.suspended[3] == 0, f"suspensions {preempt.suspended}"
+        assert sum(preempt.cut) == 0
+        record("svd_suspended_count", f"suspensions {preempt.suspended[1:3]} and resumptions {preempt.resumed[1:3]} "
+               f"of contexts 1 and 2 beside two contexts that are not preemptible")
