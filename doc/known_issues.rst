@@ -385,6 +385,16 @@ Weaknesses found by reasoning
      - The rule that a resumed job takes a fresh tag with no returns outstanding has no top-level test. Tags
        are not seen at the ports, and a faulty reuse shows only when the tag counter (four bits) wraps onto a
        killed job with tile reads still flushing, which the test cannot place from the ports.
+   * - reused tag in FreshTagTest
+     - FreshTagTest sees a reused tag only in its comparison of the scheduler's internal tags. With planted
+       fault 55 (a resumed job takes no new tag) the resumed job kept the tag of the killed job, the suspended
+       job's first tag, and five reads of the killed job were late at the resume. The restore took its 20 beats
+       in 48 cycles, the late returns came 5 to 30 cycles after its last one, and the outputs were bit-identical
+       to the job run alone. This was seen on a copy with a probe that logs these cycles and compares the
+       outputs before the tags. To show the fault at the outputs, the late returns would have to arrive between
+       the first request and the last return of the restore, for example held until the restore has issued its
+       first read. The test would then expect the header kill or differing outputs, or count the beats that the
+       tile fetch takes during the restore against 4 x save_chunks(N).
    * - backlog of a context with a suspended job
      - That a suspended job keeps its context backlogged changes only the lift of another context's virtual
        time, which the ports do not show (as for the lift on restart above). ResumeWithoutEnsemble checks
@@ -421,7 +431,7 @@ Weaknesses found by reasoning
 Planted faults
 --------------
 
-The 44 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, later draws over the filtered
+The 47 planted faults of ``dv/mutants.tsv`` (the first 30 drawn across the units, later draws over the filtered
 stream, the reconstruction, the velocity unit and the cutoff unit, and replacements for rows whose lines were
 removed) are all of units listed in ``dv/mutants_enabled.txt`` and run by ``make mutants``. Rows 42 to 44 are drawn over
 the cutoff unit, whose unit suite ``svd_cutoff`` passes. Rows 42 and 44 are killed by it on the present unit. Row
@@ -434,8 +444,11 @@ test_save_pacing_slow_responses of ``dma`` kills it (run on a copy of rtl/ with 
 ``make mutants`` run). Rows 47 to 50 were chosen by hand for the save pacing rule and the save run check and not drawn by the
 script. Rows 51 to 53 were drawn by the script over the scheduler's phase logic, the eigensolver's save
 read-out and the DMA's save stream, and each was killed by its test in a run of those three rows on a copy of
-the checkout. Row 29 left the table because its line left the scheduler when the scheduler was split, and no
-replacement was drawn. Rows 24, 25 and 30 follow their text to new lines. Since the reconstruction path
+the checkout. Rows 54 to 56 were chosen by hand. Each removes the fix of one row of the design review (rows 28
+to 30), and each made its named test fail in a run of that test alone on a copy of rtl/ with the row applied,
+not yet in a ``make mutants`` run. Row 55 gives a resumed job no new tag, so it keeps the tag of the job before
+it, which is the suspended job's first tag only in the scenario of FreshTagTest. Row 29 left the table
+because its line left the scheduler when the scheduler was split, and no replacement was drawn. Rows 24, 25 and 30 follow their text to new lines. Since the reconstruction path
 was added, the start that row 30 moves clears the reconstruction and image units as well as the power unit. Its
 reasoning was checked again against that path by reading the RTL, and the SVD testbench now checks in every test
 that the three units are idle at each Gram start. No proof covers the row, because the equivalence rests on the
