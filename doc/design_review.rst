@@ -239,7 +239,9 @@ Jacobi save and restore
 
 The plan's section on Jacobi save and restore was reviewed in the same way before its design work. The rows
 continue the numbering above. Tests named ``make model`` are configurations of the credit model (chapter
-Protocol models).
+Protocol models). A planted fault named in the last column is the row of the planted faults of ``make
+mutants`` that removes the fix. It was applied to a copy of the RTL, and the named test was run alone on that
+copy with seed 1 (``dv/run.py <suite> --testcase <test> --seed 1``).
 
 .. list-table::
    :header-rows: 1
@@ -281,14 +283,20 @@ Protocol models).
      - A resumable suspended job makes its context selectable as a ready ensemble does, its selection resumes
        the job before any ready ensemble, and the context counts as backlogged while it holds the job.
      - make model credit, credit-preempt (no deadlock and every ensemble filtered at R = N + H), credit-stuck
-       (the selection without the fix starves); svd_preempt SuspendedReadyTest
+       (the selection without the fix starves); svd_preempt SuspendedReadyTest (fails with planted fault 54,
+       which lets a resumable suspended job count for selection only beside a ready ensemble of its context.
+       The engine stays idle with the job's frames held until the cycle watchdog stops the test.) The backlog
+       half of the fix is not observed by the test (known issues).
    * - 29
      - A resumed job kept the tag it had before its suspension. Tile returns of another job with that tag,
        still outstanding after a kill, could then be taken as restore data.
      - medium
      - A resumed job takes a fresh tag under the rule of a start, that is only a tag with no returns
        outstanding.
-     - svd_preempt FreshTagTest
+     - svd_preempt FreshTagTest (fails with planted fault 55, which gives a resumed job no new tag, so that it
+       resumes under the tag of the killed job before it, the suspended job's first tag. The test fails only on
+       its comparison of the internal tags, and the outputs stayed bit-identical, a weakness listed in the
+       known issues.)
    * - 30
      - The plan gave no budget for the cycles of a save and a restore, so the cost of a preemption and the
        SLACK that keeps it small could not be checked.
@@ -296,5 +304,6 @@ Protocol models).
      - The specification bounds the save and the restore in cycles from the save size, the bus limits and
        the latency (chapter Jacobi save and restore, section Timing), about 49,600 engine cycles for one
        preemption at N = 200 with both limits at 8 and a latency of 100 cycles.
-     - jacobi_hold SaveRestoreCycles (fails with a read-out of one block per cycle); top_preempt PreemptOnce
-       logs the save and restore spans against the figures
+     - jacobi_hold SaveRestoreCycles (fails with planted fault 56, a read-out of one block per cycle. Its save
+       took 397 cycles at N = 32 against the limit of 264, where the RTL takes 201, and stayed within the limit
+       at N = 8 and 16.); top_preempt PreemptOnce logs the save and restore spans against the figures
