@@ -239,9 +239,9 @@ Jacobi save and restore
 
 The plan's section on Jacobi save and restore was reviewed in the same way before its design work. The rows
 continue the numbering above. Tests named ``make model`` are configurations of the credit model (chapter
-Protocol models). A planted fault named in the last column is the row of the planted faults of ``make
-mutants`` that removes the fix. It was applied to a copy of the RTL, and the named test was run alone on that
-copy with seed 1 (``dv/run.py <suite> --testcase <test> --seed 1``).
+Protocol models). Planted faults 54 to 56 of ``make mutants`` each remove the fix of one row. Each was applied
+to a copy of the RTL, and the row's test was run alone on that copy with seed 1 (``dv/run.py <suite>
+--testcase <test> --seed 1``).
 
 .. list-table::
    :header-rows: 1
@@ -286,7 +286,9 @@ copy with seed 1 (``dv/run.py <suite> --testcase <test> --seed 1``).
        (the selection without the fix starves); svd_preempt SuspendedReadyTest (fails with planted fault 54,
        which lets a resumable suspended job count for selection only beside a ready ensemble of its context.
        The engine stays idle with the job's frames held until the cycle watchdog stops the test.) The backlog
-       half of the fix is not observed by the test (known issues).
+       half of the fix is checked by the assertion suspended_backlogged and make formal svd_preempt, not by a
+       test's own checks. With that half removed on a copy, the assertion stopped the same test (known
+       issues).
    * - 29
      - A resumed job kept the tag it had before its suspension. Tile returns of another job with that tag,
        still outstanding after a kill, could then be taken as restore data.
@@ -295,8 +297,9 @@ copy with seed 1 (``dv/run.py <suite> --testcase <test> --seed 1``).
        outstanding.
      - svd_preempt FreshTagTest (fails with planted fault 55, which gives a resumed job no new tag, so that it
        resumes under the tag of the killed job before it, the suspended job's first tag. The test fails only on
-       its comparison of the internal tags, and the outputs stayed bit-identical, a weakness listed in the
-       known issues.)
+       its comparison of the internal tags, and the outputs stayed bit-identical.) The test passed with the
+       wait for a tag without outstanding returns removed for a resume on a copy. Both weaknesses are listed in
+       the known issues.
    * - 30
      - The plan gave no budget for the cycles of a save and a restore, so the cost of a preemption and the
        SLACK that keeps it small could not be checked.

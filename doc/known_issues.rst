@@ -395,6 +395,13 @@ Weaknesses found by reasoning
        the first request and the last return of the restore, for example held until the restore has issued its
        first read. The test would then expect the header kill or differing outputs, or count the beats that the
        tile fetch takes during the restore against 4 x save_chunks(N).
+   * - tag rule of a resume in FreshTagTest
+     - The other half of the fix, that a resume waits like a start until its new tag has no returns
+       outstanding, is not tested. With that wait left out for a resume on a copy (not a row of the planted
+       faults), FreshTagTest passed, because the tag after the killed job's had no returns outstanding when
+       the job resumed. A test of it would have to resume a job while the next tag still has returns
+       outstanding and check that the restore's first request comes only after they are in. Outside the test,
+       the assertion fresh_tag checks every selection in every SVD testbench run.
    * - backlog of a context with a suspended job
      - That a suspended job keeps its context backlogged changes only the lift of another context's virtual
        time, which the ports do not show (as for the lift on restart above). ResumeWithoutEnsemble checks
@@ -406,7 +413,9 @@ Weaknesses found by reasoning
    * - suspended context kept backlogged
      - The SVD testbench shows that a context whose only work is a suspended job is selected again
        (svd_preempt SuspendedReadyTest). That it counts as backlogged while suspended, which only changes the
-       lift of a virtual time, is not observed there.
+       lift of a virtual time, is not observed by the test's own checks. With the suspended term taken out of
+       the backlog mask on a copy (not a row of the planted faults), the RTL assertion suspended_backlogged
+       stopped SuspendedReadyTest at the hand-over, so the rule is checked only in runs with assertions on.
    * - kill and run clear of a resumable suspended job
      - KillSuspendedTest and RunClearSuspendedTest act when PREEMPT_STATUS.SUSPENDED rises, at the hand-over,
        when the write responses of the save are still outstanding. The row of a suspended job whose save has
