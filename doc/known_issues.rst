@@ -459,6 +459,7 @@ not yet in a ``make mutants`` run. Row 55 gives a resumed job no new tag, so it 
 it, which is the suspended job's first tag only in the scenario of FreshTagTest. Row 29 left the table
 because its line left the scheduler when the scheduler was split, and no replacement was drawn. Rows 24, 25
 and 30 follow their text to new lines. Since the reconstruction path was added, the start that row 30 moves
-clears the reconstruction and image units as well as the power unit. Its reasoning was checked again against that path by reading the RTL, and the SVD testbench now checks in every test
-that the three units are idle at each Gram start. No proof covers the row, because the equivalence rests on the
+clears the reconstruction and image units as well as the power unit. Its reasoning was checked again against
+that path by reading the RTL, and the SVD testbench now checks in every test that the three units are idle at
+each Gram start. No proof covers the row, because the equivalence rests on the
 job sequencing of the scheduler and the Gram unit, which a proof of ``ysr_pd`` alone does not see.
