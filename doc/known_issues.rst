@@ -102,6 +102,10 @@ Targets not met
        netlist is checked instead by a replay of EndToEnd's ports, recorded on the RTL of the layout build,
        which passes with no mismatch over 22,251 cycles (``make pnr-top``). It compares with the RTL at the
        ports only, and timing is not simulated.
+   * - CI time
+     - The requirement is a ``.ci/run`` of at most 60 minutes on 8 cores, and the run of the version before
+       the present order of ``make ci`` took 73 minutes (4,402 s). The whole of ``.ci/run`` has not been run
+       in the present order (test plan, section CI run), so the figure is not measured.
 
 Deviations from the plan
 ------------------------
@@ -410,6 +414,14 @@ Weaknesses found by reasoning
    * - timing of the restore read-out
      - The restore path from the solver's restore_ready through the header check to the read enable of the
        tile buffer has not been synthesized.
+   * - order of a large build with short tests
+     - ``dv/run.py`` ranks a build by the test seconds behind it and not by its own compile time, because the
+       run times table holds no build times. A large build with short tests (``jacobi_lanes4``) can therefore
+       start after the long tests of other builds and end ``make test`` later than it needs to.
+   * - compiler cache across planted faults
+     - Each row of ``make mutants`` builds from its own copy of ``rtl/``, and the assertion locations in the
+       generated code name that copy. The generated files that hold assertions therefore miss the cache even
+       where the planted fault leaves them unchanged.
 
 Planted faults
 --------------
@@ -423,8 +435,7 @@ the cutoff unit, whose unit suite ``svd_cutoff`` passes. Rows 42 and 44 are kill
 image intakes into the shared intake, and rows 45 and 46 were drawn over the shared intake in their place. Rows 9,
 15 and 25 are proved equivalent and rows 21 and 30 are waived with their reasons. Row 47 counts the hold of the
 save stream over the whole save instead of per burst, the fault that the save pacing rule removes, and
-test_save_pacing_slow_responses of ``dma`` kills it (run on a copy of rtl/ with that row applied, not yet in a
-``make mutants`` run). Rows 47 to 50 were chosen by hand for the save pacing rule and the save run check and not drawn by the
+test_save_pacing_slow_responses of ``dma`` kills it. Rows 47 to 50 were chosen by hand for the save pacing rule and the save run check and not drawn by the
 script. Rows 51 to 53 were drawn by the script over the scheduler's phase logic, the eigensolver's save
 read-out and the DMA's save stream, and each was killed by its test in a run of those three rows on a copy of
 the checkout. Row 29 left the table because its line left the scheduler when the scheduler was split, and no
@@ -432,4 +443,6 @@ replacement was drawn. Rows 24, 25 and 30 follow their text to new lines. Since 
 was added, the start that row 30 moves clears the reconstruction and image units as well as the power unit. Its
 reasoning was checked again against that path by reading the RTL, and the SVD testbench now checks in every test
 that the three units are idle at each Gram start. No proof covers the row, because the equivalence rests on the
-job sequencing of the scheduler and the Gram unit, which a proof of ``ysr_pd`` alone does not see.
+job sequencing of the scheduler and the Gram unit, which a proof of ``ysr_pd`` alone does not see. In a run of
+every enabled row on this version (``scripts/mutants.py run --jobs 2``, the rows of ``make mutants`` two at a
+time), all 38 rows run were killed by their tests, the relocated rows 14, 24, 45 and 46 among them.

@@ -1442,18 +1442,18 @@ FairnessSvdCutoff at 260 s of simulation. SlowNeighbourBacklog took 55 s. The ro
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/``, at most three at a time, and prints one line per
-proof with its kind, result and run time. Each proof reads the RTL with its properties, and a harness module
-in ``formal/`` that instantiates the unit with the configuration ``YsrFormalCfg`` of the package (two
-contexts, three RF slots, a six-frame ring, ensembles of up to four frames, grids up to 64 pixels). The
-harness constrains the inputs to the interface rules of the unit, with a comment on each rule, and states the
-induction helpers that the proof needs. A full proof is k-induction (smtbmc with Yices) or PDR (abc pdr) and
-holds in every reachable state. A bounded proof checks every input sequence up to its depth from reset. A
+``make formal`` runs the SymbiYosys proofs in ``formal/``, at most three at a time and the longest first (section
+CI run), and prints one line per proof with its kind, result and run time. Each proof reads the RTL with its
+properties, and a harness module in ``formal/`` that instantiates the unit with the configuration ``YsrFormalCfg``
+of the package (two contexts, three RF slots, a six-frame ring, ensembles of up to four frames, grids up to 64
+pixels). The harness constrains the inputs to the interface rules of the unit, with a comment on each rule, and
+states the induction helpers that the proof needs. A full proof is k-induction (smtbmc with Yices) or PDR (abc
+pdr) and holds in every reachable state. A bounded proof checks every input sequence up to its depth from reset. A
 cover run (smtbmc with Yices) searches up to its depth for a trace to each cover statement of a harness, and
 passes only when every one is reached, so that it shows which behaviour a proof actually exercises. The target
-fails on a proof that is not proved, a cover statement not reached, a missing tool, an error or a log it
-cannot read. A proof that finds a real fault is listed in ``formal/run.py`` and in the known issues, is
-reported as a known failure, and must keep failing by a counterexample. No proof is listed at present.
+fails on a proof that is not proved, a cover statement not reached, a missing tool, an error or a log it cannot
+read. A proof that finds a real fault is listed in ``formal/run.py`` and in the known issues, is reported as a
+known failure, and must keep failing by a counterexample. No proof is listed at present.
 
 .. list-table::
    :header-rows: 1
@@ -1968,17 +1968,69 @@ firing faults of every context. These figures were read from the cover point fil
 of ``make test`` in a run of the design before the three tests were added, and from the files of the three
 tests. ``make coverage`` in the run of section Status reads every bin as hit.
 
-Run time
-~~~~~~~~
+CI run
+------
+
+``.ci/run`` installs its packages, makes a virtual environment of ``dv/requirements.txt`` outside HOME and runs
+``make ci`` on a clean clone. ``make ci`` runs the same targets as before in three steps, and a target that
+fails stops the run after the step it belongs to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - step
+     - targets
+     - how they share the cores
+   * - 1
+     - ``make lint``, ``make elab``, ``make test``
+     - side by side (``make -j3``): lint and the gate-level elaboration take one core each, and the suites
+       take ``TEST_JOBS`` slots, the number of cores
+   * - 2
+     - ``make coverage``
+     - alone, on the data of step 1
+   * - 3
+     - ``make formal``, ``make mutants``
+     - side by side (``make -j2``): three proofs at a time, and four planted faults at a time with two slots
+       each
+
+Every suite, seed, test, proof, cover run and planted fault of the earlier order is run, and each is judged
+exactly as before. Only the order and the overlap changed. A test that starts earlier or later checks the same
+things, because every test runs in a simulator process of its own.
+
+Suites and builds
+~~~~~~~~~~~~~~~~~
 
 ``dv/run.py`` builds each build folder once and then runs every test of every seed in a simulator process of
-its own on that build, so the tests of the four top-level suites, and those of the three SVD suites, run side
-by side. ``--jobs`` sets how many processes run at once, and ``make test`` passes the number of cores
-(``TEST_JOBS``). A build takes as many of these slots as it has compile jobs: the build shared by the most
-suites (``ysr_top_tb``) takes half of them and every other build a quarter. Builds start ahead of tests, but
-hold at most half the slots while built tests wait. Tests start longest first by their time in the last
-results of the same build folder, and tests without such a time start first. The longest test then bounds the
-wall time of its suite, where the suite's total bounded it before.
+its own on that build, so the tests of the top-level suites, and those of the SVD suites, run side by side.
+``--jobs`` sets how many processes run at once. A build takes as many of these slots as it has compile jobs:
+the build shared by the most suites (``ysr_top_tb``) takes half of them and every other build a quarter.
+
+Builds and tests wait in one queue, and the one with the most work behind it starts whenever a slot is free.
+The work of a test is its time in the last results of the same build folder, or else the mean test of its
+suite in ``dv/run_times.tsv``, scaled by the expected cycles of the test (the figure of its cycle watchdog)
+over the mean figure of its suite. The work behind a build is the summed seconds of its suites in that table
+over the number of slots, plus the mean test of its slowest suite. A suite that the table does not list counts
+as long, so its build and tests start early. The SVD harness build therefore starts first, because FairnessTest
+and IntermittentTest of ``svd_fairness`` are the longest tests, then the top-level build and the Jacobi
+build, and the unit builds start as slots come free while the long tests run. No build waits for the tests of
+another build.
+
+``dv/run_times.tsv`` holds the process seconds of each suite summed over its tests and the number of its runs
+(tests times seeds). ``dv/run.py --write-times FILE`` writes it after a run, keeping the rows of suites that
+were not run, and with ``--times-from-log LOG`` it takes the suite lines of a ``make test`` log instead. The
+table in the repository was taken from the log of a ``.ci/run`` on the build machine while other jobs loaded
+it. The figures only order the work, so their scale does not matter.
+
+Every model build compiles through ccache, which ``.ci/run`` installs. The cache is ``ccache`` in the build
+folder, so every build of one run shares it. The runtime library of the simulator and of cocotb is the same in
+every build and compiles once, and a build of the same model again compiles nothing. ccache hashes the
+precompiled header of a model as one of its inputs, so the builds set the sloppiness that ccache needs for
+precompiled headers. Without ccache on the path the builds compile everything, as before. The model's make is
+started without the job server of ``make ci`` and keeps its own job count.
+
+Run time
+~~~~~~~~
 
 Each process writes its own results and coverage data. When the last test of a suite and seed has run,
 ``dv/run.py`` merges them into ``results_<suite>_<seed>.xml`` and ``coverage_<suite>_<seed>.dat``, the files
@@ -2006,14 +2058,37 @@ tests, ``top_layout_record`` keeps the 400,000 cycles of the top-level testbench
 measured on the simulation build and not the layout build, and ``jacobi_slow`` keeps 3,000,000 cycles for each
 solve.
 
-The last ``.ci/run`` measured before this scheme took 98 minutes on 8 cores. ``make test`` took 60 of them,
+Proofs and planted faults
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make formal`` starts the proofs longest first by their seconds in ``formal/run_times.tsv``, three at a time,
+and a proof that the table does not list starts first. ``formal/run.py --write-times FILE`` writes the table
+after a run, and with ``--from-summary`` it takes the times from the ``summary.txt`` of an earlier run. The
+summary lists the proofs by name whatever order they ran in.
+
+``make mutants`` runs four rows at a time, and each row builds and runs its suite with two slots. The rows start
+longest first by their seconds in ``dv/mutant_times.tsv``, which ``scripts/mutants.py run --write-times FILE``
+writes after a run, and a row that the table does not list starts first. Each row runs ``dv/run.py`` with
+``--first-failure``: after the first test that fails and is not a known failure of its suite, no further
+build or test starts, the tests already running finish, and the tests left are reported as not run. A
+row is killed by a failing test, so the verdict of every row is the one that a run of every test would give.
+A row whose tests all pass still runs every one of them. The rows share the compiler cache of ``make test``
+(``build/ccache``). The runtime library comes from the cache, and so does every generated file of a model that
+neither the planted fault nor the folder of the row's copy of ``rtl/`` changes (the location of each assertion
+names its source file) once another row has built that model. A build error and a wall-clock time-out are
+still no kill.
+
+Measured times
+~~~~~~~~~~~~~~
+
+Before every test ran in a process of its own, ``.ci/run`` took 98 minutes on 8 cores. ``make test`` took 60 of them,
 mostly with one simulator running, because the four top-level suites ran one after another on their shared
 build and the ``svd`` suite ran for about 30 minutes. ``make mutants`` took 33 minutes, 25 of them on row 38,
 whose hang in FilteredEnsembleTest of ``svd`` ran to a wait limit of 400,000 cycles. That wait now stops at
 39,600 cycles, three times the 13,200 expected, and every other planted fault that hangs stops at three times
 the measured cycles of the test or wait it hangs in.
 
-``.ci/run`` on a clean clone of this version, with an empty HOME, took 44.4 minutes (2,665 s) on the 8-core
+``.ci/run`` on a clean clone of an earlier version, with an empty HOME, took 44.4 minutes (2,665 s) on the 8-core
 build machine, while a layout run, a full-size synthesis and two other test runs shared it for most of that
 time. ``make test`` took 27 minutes (1,625 s of wall-clock time, 8,967 s summed over its processes), ``make
 formal`` 3.3 minutes and ``make mutants`` 12.7 minutes (761 s). The longest test was FairnessTest of
@@ -2026,6 +2101,46 @@ which makes the top-level build larger than the plain one. Built alone beside on
 with ``--output-groups 0``, which lets the rotation units of the top level compile in parallel and is
 therefore used. The instrumented unit builds cost about the same as the plain ones (``regs``: 58 s against
 68 s).
+
+A partial ``.ci/run`` of the version before the present order, on the build machine while other jobs loaded
+it, shows where the time of ``make test`` went. ``make test`` took 4,550 s of wall-clock time for 27,008 s
+summed over its processes. The top-level build was done after 1,872 s, and because builds then held at most
+half the slots while built tests waited, the 24 unit builds were done only between 1,917 s and 3,112 s. The
+suite times of that run are the rows of ``dv/run_times.tsv``. The whole ``.ci/run`` of that version, on the
+machine without other jobs, took 73 minutes (4,402 s).
+
+The figures below were measured on the build machine while other jobs (a layout run, a synthesis and other
+test runs) kept its load average between 6 and 25, so the wall-clock times are longer than on an idle machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - run
+     - result
+   * - ``make lint``
+     - 50 s
+   * - ``make elab``
+     - 5 s
+   * - ``formal/run.py --jobs 1``, every proof one after another
+     - 948 s, all 24 proofs and cover runs pass. The longest are dma (254 s), svd_preempt (180 s) and
+       dma_filtered_abort (128 s). These are the times of ``formal/run_times.tsv``.
+   * - ``scripts/mutants.py run --jobs 2`` (two rows at a time, four slots each), with the first-failure stop
+       and the compiler cache, in table order
+     - 2,009 s, 4,803 s of processor time over its processes. Every one of the 38 rows run is killed and the
+       other 6 are settled without a run. The longest rows are the three that build the SVD harness (38 at
+       594 s, 37 at 556 s and 51 at 459 s). These are the times of ``dv/mutant_times.tsv``.
+   * - rows 18, 19 and 20 (``delay_gen``) in that run
+     - 241 s, 238 s and 67 s. The third found the model of the first two in the cache.
+   * - the same three rows before the change (``scripts/mutants.py run --jobs 1``, one row at a time with eight
+       compile jobs)
+     - 292 s, 253 s and 225 s
+   * - coverage build of ``common_sync`` with an empty cache, then of ``common_fifo``, then of ``common_sync``
+       in another build folder (``dv/run.py``, one build at a time)
+     - 49 s (48 s of processor time), 8 s (8 s) and 1.6 s (1.4 s). The runtime library of the first build
+       serves the second, and the third compiles nothing.
+
+The whole of ``.ci/run`` has not been run in the present order of ``make ci``, so its time is not measured.
 
 Not covered
 -----------
@@ -2064,7 +2179,7 @@ float64 chain over 20 draws at 64 pixels and N = 8, -67.5 dB at 64 pixels and N 
 256 pixels with either N (test_fixed_chain_nrmse_at_ordinary_level).
 
 ``.ci/run`` was run on a clean clone of the design with an empty HOME, on the RTL with the registered store
-ports of the eigensolver, and passed (44.4 minutes, section Run time). Every suite of ``make test`` passes
+ports of the eigensolver, and passed (44.4 minutes, section Measured times). Every suite of ``make test`` passes
 apart from its listed known failures: FilteredSmallGridTest of ``svd_filtered`` (the phase at 64 pixels and
 N = 32) and CutoffRandom and CutoffBesideOthers of ``top_cutoff`` (the NRMSE of one-rank selections at small
 eigenvalue gaps). ``make coverage`` gives 99.5% of lines and 98.7% of branches and reads every top-level cover
