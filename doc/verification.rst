@@ -1972,7 +1972,7 @@ CI run
 ------
 
 ``.ci/run`` installs its packages, makes a virtual environment of ``dv/requirements.txt`` outside HOME and runs
-``make ci`` on a clean clone. ``make ci`` runs the same targets as before in three steps, and a target that
+``make ci`` on a clean clone. ``make ci`` runs the same targets as before in two steps, and a target that
 fails stops the run after the step it belongs to.
 
 .. list-table::
@@ -1987,12 +1987,9 @@ fails stops the run after the step it belongs to.
      - side by side (``make -j3``): lint and the gate-level elaboration take one core each, and the suites
        take ``TEST_JOBS`` slots, the number of cores
    * - 2
-     - ``make coverage``
-     - alone, on the data of step 1
-   * - 3
-     - ``make formal``, ``make mutants``
-     - side by side (``make -j2``): three proofs at a time, and four planted faults at a time with two slots
-       each
+     - ``make coverage``, ``make formal``, ``make mutants``
+     - side by side (``make -j3``): the coverage report takes one core on the data of step 1, the proofs run
+       three at a time, and the planted faults four at a time with two slots each
 
 Every suite, seed, test, proof, cover run and planted fault of the earlier order is run, and each is judged
 exactly as before. Only the order and the overlap changed. A test that starts earlier or later checks the same
