@@ -12,7 +12,7 @@ BUILDS = ysr_top:rtl/ysr_top.f
 all: lint test elab
 
 # lint and the gate-level elaboration run beside the suites, and the coverage report and the proofs beside the
-# planted faults; a target that fails still stops the run
+# planted faults
 ci:
 	$(MAKE) --no-print-directory -j3 --output-sync=line lint elab test
 	$(MAKE) --no-print-directory -j3 --output-sync=line coverage formal mutants
