@@ -418,10 +418,6 @@ Weaknesses found by reasoning
      - ``dv/run.py`` ranks a build by the test seconds behind it and not by its own compile time, because the
        run times table holds no build times. A large build with short tests (``jacobi_lanes4``) can therefore
        start after the long tests of other builds and end ``make test`` later than it needs to.
-   * - compiler cache across planted faults
-     - Each row of ``make mutants`` builds from its own copy of ``rtl/``, and the assertion locations in the
-       generated code name that copy. The generated files that hold assertions therefore miss the cache even
-       where the planted fault leaves them unchanged.
 
 Planted faults
 --------------

@@ -2065,15 +2065,18 @@ summary lists the proofs by name whatever order they ran in.
 
 ``make mutants`` runs four rows at a time, and each row builds and runs its suite with two slots. The rows start
 longest first by their seconds in ``dv/mutant_times.tsv``, which ``scripts/mutants.py run --write-times FILE``
-writes after a run, and a row that the table does not list starts first. Each row runs ``dv/run.py`` with
+writes after a run, and a row that the table does not list starts first. Rows whose suites share a build (the
+same model) take turns, each in the one folder of that model (``build/mutants/<build>``, with the log of each
+row beside it as ``build/mutants/<id>.log``). Each row runs ``dv/run.py`` with
 ``--first-failure``: after the first test that fails and is not a known failure of its suite, no further
 build or test starts, the tests already running finish, and the tests left are reported as not run. A
 row is killed by a failing test, so the verdict of every row is the one that a run of every test would give.
 A row whose tests all pass still runs every one of them. The rows share the compiler cache of ``make test``
-(``build/ccache``). The runtime library comes from the cache, and so does every generated file of a model that
-neither the planted fault nor the folder of the row's copy of ``rtl/`` changes (the location of each assertion
-names its source file) once another row has built that model. A build error and a wall-clock time-out are
-still no kill.
+(``build/ccache``). The runtime library comes from the cache, and because the rows of a model use the same
+folder, the location of each assertion names the same source file in every row, so every generated file of the
+model that the planted fault leaves unchanged comes from the cache once one row has built it. Verilating the SVD
+harness with rows 37, 38 and 51 applied in turn to one copy of ``rtl/`` changed 1, 1 and 7 of its 50 generated
+files against the unchanged copy. A build error and a wall-clock time-out are still no kill.
 
 Measured times
 ~~~~~~~~~~~~~~
@@ -2123,7 +2126,8 @@ test runs) kept its load average between 6 and 25, so the wall-clock times are l
      - 948 s, all 24 proofs and cover runs pass. The longest are dma (254 s), svd_preempt (180 s) and
        dma_filtered_abort (128 s). These are the times of ``formal/run_times.tsv``.
    * - ``scripts/mutants.py run --jobs 2`` (two rows at a time, four slots each), with the first-failure stop
-       and the compiler cache, in table order
+       and the compiler cache, in table order and with a folder for each row, before the rows of a model took
+       turns in one folder
      - 2,009 s, 4,803 s of processor time over its processes. Every one of the 38 rows run is killed and the
        other 6 are settled without a run. The longest rows are the three that build the SVD harness (38 at
        594 s, 37 at 556 s and 51 at 459 s). These are the times of ``dv/mutant_times.tsv``.
@@ -2132,6 +2136,9 @@ test runs) kept its load average between 6 and 25, so the wall-clock times are l
    * - the same three rows before the change (``scripts/mutants.py run --jobs 1``, one row at a time with eight
        compile jobs)
      - 292 s, 253 s and 225 s
+   * - ``scripts/mutants.py run --units fire_sched compound --jobs 2``, the rows of a model taking turns
+     - 20 s, all 5 rows killed, and 25 of the 30 compiler calls found in the cache (its runtime library was
+       cached by the run above)
    * - coverage build of ``common_sync`` with an empty cache, then of ``common_fifo``, then of ``common_sync``
        in another build folder (``dv/run.py``, one build at a time)
      - 49 s (48 s of processor time), 8 s (8 s) and 1.6 s (1.4 s). The runtime library of the first build

@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import csv
+import importlib.util
 import os
 import re
 import shutil
@@ -182,13 +183,23 @@ def write_times(path, measured):
     path.write_text(TIMES_HEADER + "id\tseconds\n" + "\n".join(rows) + "\n")
 
 
+def build_names():
+    # the build folder of each suite, which suites of one model share
+    spec = importlib.util.spec_from_file_location("ysr_run", ROOT / "dv" / "run.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return {suite["name"]: suite["build_name"] for suite in module.discover()}
+
+
 def timed(function, *arguments):
     start = time.time()
     return (*function(*arguments), time.time() - start)
 
 
-def run_one(row, python, wall, build_jobs):
-    work = ROOT / "build" / "mutants" / row["id"]
+def run_one(row, model, python, wall, build_jobs):
+    # the rows of one model take turns in one folder, so that the generated code of every file the fault leaves
+    # alone, assertion locations included, is the same for each and comes from the compiler cache
+    work = ROOT / "build" / "mutants" / model
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -212,7 +223,7 @@ def run_one(row, python, wall, build_jobs):
         runner.communicate()
         return row, "wall-clock time-out (not a kill)"
     result = subprocess.CompletedProcess(command, runner.returncode, output, "")
-    (work / "run.log").write_text(result.stdout + result.stderr)
+    (ROOT / "build" / "mutants" / f"{row['id']}.log").write_text(result.stdout + result.stderr)
     if result.returncode == 3:
         return row, "does not build"
     if result.returncode == 1:
@@ -240,18 +251,28 @@ def run(args):
     rows = [row for row in rows if not row["waiver"]]
     # the longest rows start first, and a row without a time counts as long
     times = read_times(Path(args.times))
-    rows.sort(key=lambda row: -times.get(row["id"], float("inf")))
+    pending = sorted(rows, key=lambda row: -times.get(row["id"], float("inf")))
+    models = build_names()
     outcome = []
     seconds = {}
+    running = {}
     # the mutants that run at once share the cores between their model builds
     build_jobs = max(1, (os.cpu_count() or 2) // max(1, min(args.jobs, len(rows))))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(timed, run_one, row, sys.executable, args.wall, build_jobs) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, status, took = future.result()
-            outcome.append((int(row["id"]), row, status))
-            seconds[row["id"]] = took
-            print(f"mutant {row['id']:>3} {row['unit']:<12} {status} in {took:.0f} s", flush=True)
+        while pending or running:
+            # a row waits while another row of its model runs
+            for row in list(pending):
+                model = models.get(row["suite"], row["suite"])
+                if len(running) < args.jobs and model not in running.values():
+                    pending.remove(row)
+                    running[pool.submit(timed, run_one, row, model, sys.executable, args.wall, build_jobs)] = model
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                running.pop(future)
+                row, status, took = future.result()
+                outcome.append((int(row["id"]), row, status))
+                seconds[row["id"]] = took
+                print(f"mutant {row['id']:>3} {row['unit']:<12} {status} in {took:.0f} s", flush=True)
     if args.write_times:
         write_times(Path(args.write_times), seconds)
     failures = 0
