@@ -2130,7 +2130,7 @@ test runs) kept its load average between 6 and 25, so the wall-clock times are l
        turns in one folder
      - 2,009 s, 4,803 s of processor time over its processes. Every one of the 38 rows run is killed and the
        other 6 are settled without a run. The longest rows are the three that build the SVD harness (38 at
-       594 s, 37 at 556 s and 51 at 459 s). These are the times of ``dv/mutant_times.tsv``.
+       594 s, 37 at 556 s and 51 at 459 s).
    * - rows 18, 19 and 20 (``delay_gen``) in that run
      - 241 s, 238 s and 67 s. The third found the model of the first two in the cache.
    * - the same three rows before the change (``scripts/mutants.py run --jobs 1``, one row at a time with eight
@@ -2139,6 +2139,13 @@ test runs) kept its load average between 6 and 25, so the wall-clock times are l
    * - ``scripts/mutants.py run --units fire_sched compound --jobs 2``, the rows of a model taking turns
      - 20 s, all 5 rows killed, and 25 of the 30 compiler calls found in the cache (its runtime library was
        cached by the run above)
+   * - ``scripts/mutants.py run --jobs 2`` as ``make mutants`` runs it now, longest first by the times of the
+       first run and the rows of a model taking turns, with an empty cache
+     - 1,306 s, 3,459 s of processor time over its processes. Every one of the 38 rows run is killed and the
+       other 6 are settled without a run. The rows that build a model first are the longest (38 at 520 s, 52
+       at 212 s, 18 at 183 s), and the later rows of the same models took 58 s (37), 55 s and 39 s (22, 23),
+       and 45 s and 41 s (19, 20). Row 51 of the SVD harness took 449 s. These are the times of
+       ``dv/mutant_times.tsv``.
    * - coverage build of ``common_sync`` with an empty cache, then of ``common_fifo``, then of ``common_sync``
        in another build folder (``dv/run.py``, one build at a time)
      - 49 s (48 s of processor time), 8 s (8 s) and 1.6 s (1.4 s). The runtime library of the first build
