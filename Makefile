@@ -11,7 +11,11 @@ BUILDS = ysr_top:rtl/ysr_top.f
 
 all: lint test elab
 
-ci: lint test elab coverage formal mutants
+# lint and the gate-level elaboration run beside the suites, and the coverage report and the proofs beside the
+# planted faults
+ci:
+	$(MAKE) --no-print-directory -j3 --output-sync=line lint elab test
+	$(MAKE) --no-print-directory -j3 --output-sync=line coverage formal mutants
 
 lint:
 	@mkdir -p $(BUILD)/lint
