@@ -459,8 +459,7 @@ Weaknesses found by reasoning
    * - ready count of a suspended context
      - SuspendedCountTest of ``svd_preempt`` checks that the two contexts that are not preemptible are never
        suspended and that no save is cut. That a suspended context starts no fresh ensemble is checked only
-       by the scheduler assertion suspended_takes_no_ensemble, and no output is compared. The test has not
-       been run.
+       by the scheduler assertion suspended_takes_no_ensemble, and no output is compared.
    * - header bits in ``svd_restore``
      - restore_header_mismatch changes six chosen bits (bits 0 and 3 of CONTEXT, bit 31 of ENSEMBLE, bit 20
        of FRAMES, bits 0 and 5 of SWEEPS), so a comparison that left out other bits of these words would

@@ -2599,10 +2599,9 @@ and ``jacobi_slow`` passes on the RTL with the registered read word (design chap
 ``top_layout_record`` passed in the run of ``make pnr-top`` on the RTL before Jacobi save and restore (timing
 chapter, section Netlist of the reduced top). No other seed was run.
 
-On the RTL with Jacobi save and restore, every test of ``top_preempt`` passes (section Jacobi save and
-restore), and ``svd_preempt`` passes apart from PreemptOffTest and PreemptOffFixedTest, which are listed as
-known failures. The slow suites above have not been run on it, and no complete run of ``.ci/run`` on it is
-recorded. SuspendedCountTest of ``svd_preempt`` has not been run.
+On the RTL with Jacobi save and restore, every test of ``top_preempt`` and of ``svd_preempt`` passes (section
+Jacobi save and restore), and so does PreemptFairnessFull of ``top_preempt_slow``. The other slow suites above
+have not been run on it.
 
 Of the unit suites of save and restore, ``dma`` passed with the save stream and restore reads (120 test runs
 over two seeds, section Formal proofs), and a run of ``jacobi_hold`` measured the cycles of SaveRestoreCycles
