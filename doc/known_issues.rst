@@ -55,10 +55,10 @@ Targets not met
        run of ``make pnr``. No layout has been made of the RTL with save and restore.
        ysr_svd and ``ysr_top`` are not laid out whole (see the row on the netlist of the reduced top).
    * - netlist of the reduced top
-     - ``make pnr-top`` passed on the RTL before Jacobi save and restore and has not been rerun since. Its
-       netlist is synthesized and not laid out. The synthesis estimates a miss of 29 ps on the low half of a projection accumulator of the Gram multiply
-       array (``acc_low_im``), which meets when ysr_gram is synthesized alone (timing chapter, section Netlist of
-       the reduced top).
+     - The netlist of ``make pnr-top`` is synthesized and not laid out. On the RTL with save and restore the
+       synthesis estimates a miss of 11 ps on the low half of a projection accumulator of the Gram multiply
+       array (``acc_low_im``), which meets when ysr_gram is synthesized or laid out alone (timing chapter,
+       section Netlist of the reduced top).
    * - hold buffers of the unit layouts
      - The target is a share under 5% of the cells of every unit. ysr_rf_ingress has 512 hold buffers (6.0%),
        each between a bit of ``beat_data`` and the same bit of ``wr_data``, two registers joined by one
@@ -149,8 +149,8 @@ Weaknesses found by reasoning
    * - slow suites on the RTL with save and restore
      - The slow suites ``top_targets`` and ``top_isolation_backlog`` pass on the RTL before Jacobi save and
        restore, and ``jacobi_slow`` on the RTL before the store ports of the eigensolver were registered.
-       ``top_layout_record`` passes on the RTL before save and restore (``make pnr-top``). None of them has been
-       run since, and the slow suite ``top_preempt_slow`` (PreemptFairnessFull) has not been run.
+       None of them has been run since. ``top_layout_record`` passes on the RTL with save and restore (``make
+       pnr-top``), and so does PreemptFairnessFull of ``top_preempt_slow``.
    * - unknown values in two-state runs
      - Verilator gives every register a value, so a request that carries a register no job has written passes
        the unit and top-level suites. The column of a projection slot past the selection count was such a case,

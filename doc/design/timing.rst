@@ -1429,6 +1429,18 @@ testbench's count), but FilteredEndToEnd ran after it on the same build, failed 
 context 0 was refused (cause 0x4), and left a record of only 399 cycles. ``pnr-top-replay-rtl`` replayed that
 record on the RTL with no mismatch, but found no cycle after 5,000 in which to plant a change, and failed.
 
+On the RTL with Jacobi save and restore, ``make pnr-top`` first stopped in synthesis, because the beat buffer
+of the eigensolver's save read-out held 8 beats of 513 bits in flops, 4,104 bits, over the limit of 4,096 bits
+for a memory that synthesis keeps in registers. The last flags now have a buffer of their own beside the 512-bit
+beats (assertion beat_buffers_in_step). The run after that change passed every step in 102.5 minutes on a
+machine loaded far beyond its cores. Synthesis gives 2,425,928 cells, of which 493,488 are registers, and
+estimates a miss of 11 ps on the low half of a projection accumulator (``acc_low_im``). The reset check passes
+with the same 11 AXI payloads unknown, and the netlist runs 110.0 cycles per second out of reset.
+``top_layout_record`` passes and records 22,251 cycles. The replay on the RTL matches every cycle with no
+assertion failure (30 s, 0.7 GB), the planted change on ``m_axi_wdata`` is reported in cycle 5083, and the short
+and the missing record are refused. The replay on the netlist runs all 22,251 cycles with no mismatch, in
+1,006 s at a peak of 4.1 GB.
+
 The synthesis step of the layout flow gives 2,494,188 cells, of which 449,631 are registers, and 249 macros
 (240 fakeram7_256x32 and 9 fakeregfile_128x64), in 448,418.0 square micrometres. It estimates that the netlist
 misses the clock by 89 ps, on the low half of a projection accumulator in ysr_mac_array (``s3_re`` to
