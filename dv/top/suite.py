@@ -15,6 +15,8 @@ SUITES = [
          parameters={}, ports_only=True, timeout_minutes=30),
     dict(name="top_preempt", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_top_preempt",
          parameters={}, ports_only=True, timeout_minutes=60),
+    dict(name="top_preempt_before", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
+         test_module="test_top_preempt_before", parameters={}, ports_only=True, timeout_minutes=60),
     dict(name="top_preempt_slow", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
          test_module="test_top_preempt_slow", parameters={}, ports_only=True, timeout_minutes=60, slow=True),
     dict(name="top_isolation_backlog", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
