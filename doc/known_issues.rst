@@ -370,12 +370,12 @@ Weaknesses found by reasoning
        first of those runs. PreemptFairnessFull of ``top_preempt_slow`` has run once, on the present RTL, and
        passes, and its watchdog comes from that run. The ``top.preempt`` bins have not yet been merged by
        ``make coverage``.
-   * - PREEMPT off against the RTL before the extension
-     - PreemptOffIdentical of ``top_preempt`` and PreemptOffTest and PreemptOffFixedTest of ``svd_preempt``
-       take their reference from a run of the same RTL with PREEMPT.ENABLE clear. A change of the extension
-       that also acts with ENABLE clear, such as the selection tree that now leaves out the running context,
-       is therefore not seen by them. No test compares the scheduler with ENABLE clear
-       against the RTL before the extension.
+   * - scope of the comparison with the RTL before the extension
+     - ``top_preempt_before`` compares one scenario of three contexts, with no fault, kill, run clear or
+       restart, against the record of the RTL before the extension (section Jacobi save and restore of the
+       test plan). Registers are not compared with the old RTL, only the outputs in host memory and the job
+       order, and PreemptOffTest and PreemptOffFixedTest of ``svd_preempt`` still take their reference from
+       the present RTL.
    * - save image against a bit-exact solver
      - The eigensolver model ``dv/jacobi/jacobi_ref.py`` is a float64 model of the ordering, skip and stop
        rules, not of the FP32 arithmetic, so the A and V blocks of a save image are checked against the Gram
