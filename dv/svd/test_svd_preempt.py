@@ -35,8 +35,8 @@ def job_setup(ctx, **options):
 class PreemptTest(SvdTest):
     """Preemption scenarios on two contexts against the same ensembles run alone without preemption."""
 
-    def make_frames(self, setup, count=1):
-        generate = synthetic(self.np_rng, setup)
+    def make_frames(self, setup, count=1, cbr_db=50.0):
+        generate = synthetic(self.np_rng, setup, cbr_db)
         frames = []
         for _ in range(count):
             frames += generate(setup.ctx)
@@ -60,6 +60,8 @@ class PreemptTest(SvdTest):
         return min(len(outputs["power"]), len(outputs["filtered"]), len(outputs["chosen"])) >= count
 
     def compare(self, got, reference, name):
+        empty = [key for key in ("power", "result", "chosen", "vectors") if not reference[key]]
+        assert not empty, f"{name}: the job run alone gave no {', '.join(empty)}"
         for key, values in reference.items():
             assert got[key] == values, f"{name}: {key} differs from the job run alone"
 
@@ -84,7 +86,8 @@ class PreemptTest(SvdTest):
         # The images against the float64 model at the cutoffs each job chose. A selection whose edge eigenvalues
         # lie closer than twice the solver's resolution of 2^-20 lambda_0 to their neighbours has no stated
         # accuracy (known issues, failing test top_cutoff), so its image is not compared.
-        compared = skipped = 0
+        compared = dict.fromkeys(setups, 0)
+        skipped = 0
         for image in self.env.sink.images:
             setup = setups.get(image["ctx"])
             if setup is None:
@@ -106,16 +109,20 @@ class PreemptTest(SvdTest):
                                       rows=setup.rows)
             error, _, _ = self.env.image_error(image, at_cutoffs)
             assert error <= -50.0, f"context {image['ctx']} image {error:.1f} dB from the model"
-            compared += 1
-        assert compared + skipped > 0, "no image to compare"
-        self.model_figures = f"{compared} images within -50 dB of the model, {skipped} unresolved"
-        index = {}
+            compared[setup.ctx] += 1
+        # every context of the test must have at least one job checked against the model
+        missing = [ctx for ctx, count in compared.items() if count == 0]
+        assert not missing, f"contexts {missing} have no image compared with the model ({skipped} unresolved)"
+        self.model_figures = f"{sum(compared.values())} images within -50 dB of the model, {skipped} unresolved"
+        index = dict.fromkeys(setups, 0)
         for job in self.env.gram.jobs:
             if job["done"] and job["ctx"] in setups:
                 setup = setups[job["ctx"]]
-                count = index.get(job["ctx"], 0)
+                count = index[job["ctx"]]
                 index[job["ctx"]] = count + 1
                 self.env.check_gram(job, setup, count * setup.hop)
+        missing = [ctx for ctx, count in index.items() if count == 0]
+        assert not missing, f"contexts {missing} have no Gram matrix compared with the model"
 
     def check_save_image(self, ctx, setup, first_frame):
         area = self.env.port.save_areas[ctx]
@@ -154,8 +161,11 @@ class PreemptOnceTest(PreemptTest):
     async def scenario(self):
         victim = job_setup(0, preemptible=True)
         other = job_setup(1)
-        victim_frames = self.make_frames(victim)
-        other_frames = self.make_frames(other)
+        # At 50 dB the last selected eigenvalue of each job lies within twice the resolution of the next, so
+        # neither image would be compared with the model. At 35 dB both jobs select ranks 2 to 6, clear of
+        # their neighbours.
+        victim_frames = self.make_frames(victim, cbr_db=35.0)
+        other_frames = self.make_frames(other, cbr_db=35.0)
         reference = await self.reference([(job_setup(2), victim_frames), (job_setup(3), other_frames)], 9_000)
         await self.start_pair(victim, victim_frames, other, other_frames)
         await self.env.run_until(lambda: self.finished(0) and self.finished(1),
