@@ -71,6 +71,7 @@ class HoldTest(JacobiTest):
         assert len(image) == (blocks + 1) // 2, f"{len(image)} beats for {blocks} blocks"
         if a_words is not None:
             expected = jacobi_ref.save_image(a_words, v_words, size)
+            assert len(expected) == len(image), f"{len(image)} beats, the store gives {len(expected)}"
             for index, (got, want) in enumerate(zip(image, expected)):
                 assert got == want, f"save beat {index} differs from the store read through the ports"
         if blocks % 2:
@@ -159,6 +160,7 @@ class HoldEverySweep(HoldTest):
         gram = self.ensemble(self.size)
         other = self.ensemble(self.size)
         want = await self.reference(gram)
+        assert want["sweeps"] >= 3, f"the unheld job ends after {want['sweeps']} sweeps, too few to hold twice"
         # backpressure on both streams
         pattern = self.rng.integers(0, 2, size=4096)
         result, holds = await self.hold_and_resume(gram, lambda sweeps: True, other=other,
