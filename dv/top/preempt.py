@@ -240,6 +240,7 @@ class PreemptMixin(CutoffMixin):
     def compare_outputs(self, setup, number, seen, alone, what="its run without preemption"):
         for name, value in alone.items():
             if name not in seen:
+                self.errors.append(f"context {setup.ctx} job {number}: {name} not captured")
                 continue
             if seen[name] != value:
                 detail = ""

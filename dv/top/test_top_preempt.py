@@ -208,6 +208,8 @@ class PreemptOffIdentical(PreemptTest):
             if variant is not None and variant[0] and variant[2]:
                 self.outcomes.append("slack")
             if reference is None:
+                if (LONG, 0) not in images:
+                    self.errors.append(f"{name}: no image of context {LONG} to compare the other runs with")
                 reference = (order, trace, images)
                 continue
             if order != reference[0]:
@@ -217,7 +219,9 @@ class PreemptOffIdentical(PreemptTest):
                              min(len(trace), len(reference[1])))
                 self.errors.append(f"{name}: bus request {first} differs from the untouched run")
             for key, data in reference[2].items():
-                if images.get(key, data) != data:
+                if key not in images:
+                    self.errors.append(f"{name}: context {key[0]} image {key[1]} not written")
+                elif images[key] != data:
                     self.errors.append(f"{name}: context {key[0]} image {key[1]} differs from the untouched run")
 
 
