@@ -448,6 +448,23 @@ Weaknesses found by reasoning
    * - tile read beside restore reads in ``dma``
      - The description of test_restore_reads names a tile read of another context beside the restore reads,
        which keeps the tile class, but the test makes restore reads only.
+   * - model check of ``svd_preempt`` outside the image accuracy condition
+     - The model check skips an image only when an edge of its selection lies within twice 2^-20 lambda_0 of
+       its neighbour or its last selected eigenvalue lies below 2^-20 lambda_0. That is looser than the
+       condition of section Power image accuracy of the adaptive cutoffs chapter (edge g_min = 9.29e-5),
+       so the images of PreemptOnceTest, PreemptSeveralTest and SaveCutTest are held to -50 dB where the
+       specification states no accuracy (at 0.11 and 0.07 of the condition's edge in PreemptOnceTest, from
+       float64). They pass, but a miss there would not by itself show a departure from the specification.
+   * - jobs run alone in ``top_preempt``
+     - PreemptOnce, PreemptTwice, PreemptEverySweep and SaveCut compare the preempted job byte for byte with
+       the same job run alone, whose frames and record decision are checked but whose power image is not
+       compared with float64. A fault shared by both runs is seen at the SVD level only (PreemptOnceTest of
+       ``svd_preempt`` compares both images with the model).
+   * - images compared by PreemptOffIdentical
+     - The image set of the first run holds only context 1 image 0. With the other runs' images removed
+       locally, the only errors were for that image, so no image of the short context is compared between
+       the runs, although its bus requests are. Why the short context counts no complete image there has not
+       been analysed.
 
 Planted faults
 --------------

@@ -924,14 +924,17 @@ classes only in these tests, so every other test still fails on a request of cla
        the save_chunks(32) = 50 chunks in address order, every restore reads them in order and only after
        the save's last response, each save image passes the checks above with SWEEPS 1, 2 and 3, the record
        passes the decision rerun, and JOBS_SUSPENDED and JOBS_RESUMED equal the saves, SAVES_CUT and
-       PREEMPT_STATUS read 0.
+       PREEMPT_STATUS read 0. An output of the run alone that the preempted run did not capture is an
+       error.
    * - PreemptOffIdentical
      - the long context (no extension) and the short one (hop 2) run four times after a reset each: with
        the feature's registers untouched, with ENABLE set and no context preemptible, with the long context
        preemptible and ENABLE clear, and with both and SLACK at its largest value. Against the first run,
        the job order (from the image starts), every bus request relative to the first run set (cycle, ID,
        address, length) and every image are identical, no class 6 or 7 request is seen and the counters read
-       0. The board and the memory draw from generators reseeded at the run set.
+       0. An image of the first run that another run has not written is an error, and the first run must hold
+       the long context's image (each shown to fail the test by a local change that was not kept). The board
+       and the memory draw from generators reseeded at the run set.
    * - WaitWithinBound
      - the long context with six sweeps and weight 1 beside the short one (weight 8, hop 8), once with
        ENABLE clear and once set. For each ensemble of the short context that becomes ready while the long job
@@ -1167,8 +1170,10 @@ and the checks are these:
    * - HoldEverySweep
      - N = 10, held at every sweep boundary and resumed each time after another job on the store, with
        save_ready and restore_valid from a random pattern
-     - one hold fewer than the sweeps of the unheld job, every image (against the store words at the first
-       hold only), the result equal
+     - the unheld job runs at least three sweeps, one hold fewer than its sweeps, every image (against the
+       store words at the first hold only, as many beats as the store gives), the result equal. With the
+       store's beat list emptied HoldAndResume fails, and with the unheld job limited to one sweep
+       HoldEverySweep fails (``dv/run.py jacobi_hold``, local changes not kept).
      -
    * - HoldThenContinue
      - N = 12, save_ready one cycle in three, hold_continue after three beats at the end of sweep 1 and at
@@ -1278,7 +1283,15 @@ eigenvector entry read through the projection port. Suspensions, resumptions and
 ``job_suspended``, ``job_resumed`` and ``save_cut_count``. Where a test checks against the model, every image
 of the context must lie within -50 dB of the float64 reference at the cutoffs that its job chose, unless an
 edge of the selection lies within twice 2^-20 lambda_0 of its neighbour or its last selected eigenvalue below
-that, and every Gram entry must equal the model's.
+that, and every Gram entry must equal the model's. Each context of the check must have at least one image
+compared with the model and one Gram matrix checked, so the check fails when every image is unresolved. The
+outputs compared with the reference must include at least one image, eigensolver result, chosen cutoff pair
+and eigenvector read.
+In PreemptOnceTest both jobs choose ranks 2 to 6 and both images are compared with the model. With the
+model check changed locally to mark every image unresolved, PreemptOnceTest, PreemptSeveralTest and
+SaveCutTest fail on the image count, with the Gram check skipped PreemptOnceTest fails on the Gram count,
+and with an empty reference HeaderMismatchTest fails (``dv/run.py svd_preempt``, each change run once and
+not kept).
 
 .. list-table::
    :header-rows: 1
@@ -1289,7 +1302,9 @@ that, and every Gram entry must equal the model's.
      - checks
      - design review faults
    * - PreemptOnceTest
-     - contexts 0 and 1 as above, one ensemble each
+     - contexts 0 and 1 as above, one ensemble each, at 35 dB clutter-to-blood. At 50 dB the last selected
+       eigenvalue of each job lies within twice the resolution of the next, so neither image could be
+       compared with the model.
      - context 0 suspended at least once and resumed as often, no cut, context 1 never suspended, both
        contexts' outputs equal to the reference, a save area of save_chunks(8) = 5 chunks whose header holds
        CONTEXT, ENSEMBLE 0, FRAMES 8, SWEEPS from 1 to below the sweep limit and zero words past EQUAL, both
