@@ -1403,7 +1403,7 @@ not kept).
        enables off on its weight-2 context.
      - the order of the first ten jobs of each run equal, the first five outputs of each context equal, no
        suspension, cut or save. The two runs are compared with each other, not with a run that leaves the
-       extension's settings untouched (known issues). Both tests are known failures.
+       extension's settings untouched (known issues). Both runs now see the same stimulus, and both tests pass.
      -
    * - SaveCutTest
      - context 0 at WRITES 2, LO 2, HI 8 and 6 sweeps beside context 1 of weight 8 with six ensembles, every
