@@ -47,13 +47,12 @@ Targets not met
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
        exchange of the odd-even ordering travels with its data.
    * - layout of the units and of the top
-     - ``make pnr LAYOUT_CORES=3 -j2`` was run to its end over every unit of the layout build but
-       ysr_eigensolver, which is laid out by its own target. Ten units passed every check, and ysr_pd missed setup
-       at WC by 56.8 ps from the input ``adaptive`` to the output ``image_beat``. The image stream settings of
-       ysr_pd are now registered, and its second run by its own target passes (timing chapter, section Layouts
-       that miss), so every unit of the list passed on the RTL before Jacobi save and restore, but not all in one
-       run of ``make pnr``. No layout has been made of the RTL with save and restore.
-       ysr_svd and ``ysr_top`` are not laid out whole (see the row on the netlist of the reduced top).
+     - ``make pnr BUILD=build LAYOUT_CORES=3 -j3`` ran to its end on the RTL with Jacobi save and restore, over
+       every unit of the default list. Every unit is routed with no violation and proved equal to its RTL, and
+       eleven units meet every condition of timing. ysr_eigensolver misses hold at WC by 1.1 ps on an input
+       (row below). The reset check of ysr_gram failed in the run on ``restore_data``, a data output that the
+       list of data outputs did not yet name, and passed by its own target once the list named it. ysr_svd and
+       ``ysr_top`` are not laid out whole (see the row on the netlist of the reduced top).
    * - netlist of the reduced top
      - The netlist of ``make pnr-top`` is synthesized and not laid out. On the RTL with save and restore the
        synthesis estimates a miss of 11 ps on the low half of a projection accumulator of the Gram multiply
@@ -68,7 +67,7 @@ Targets not met
        (5.2%), on its write data port into the macros, because the 50 ps minimum input delay falls short of the
        macros' 50 ps hold time together with their clock skew against the register that the minimum port
        delays refer to (``make pnr``). The other units
-       of ``make pnr`` have 0.0% to 2.0% (timing chapter, section Layout results).
+       of ``make pnr`` have 0.0% to 2.5% (timing chapter, section Layout results).
    * - layout of ysr_jacobi
      - The last layout of the unit alone (``make -f tools/pnr.mk pnr-unit-ysr_jacobi``), at 4 lanes, was routed
        with no violation and equal to its RTL, but missed setup by 152.3 ps at WC through the read crossbar, the
@@ -78,16 +77,13 @@ Targets not met
        30% with pins on every track, and its store ports are laid out as internal nets in ysr_eigensolver, so
        ``make pnr`` leaves ysr_jacobi out.
    * - layout of ysr_eigensolver
-     - The second run (``make -f tools/pnr.mk pnr-unit-ysr_eigensolver LAYOUT_CORES=4``), on the RTL with the
-       registered store ports, is routed with no violation, meets setup at WC with 32.6 ps and hold at BC with
-       8.2 ps to spare, has 10,722 hold buffers (0.9%) and passes the reset check. Its equivalence check ends
-       undecided (exit 2), because the checker's control rule finds no partner of its own in the reference for
-       the second stage of the solver's reset copy (``u_jacobi.u_bank_reset``, a ysr_sync). The routed netlist
-       holds no copy of that stage, and a small design with one ysr_sync that clears other flops ends the same
-       way against its synthesized netlist, so the layout is not the cause. No job setting that decides the
-       strict check has been found. With the control rule off the same job proves the netlists equal, without
-       the check for glitches on clocks and clears. The third run, in ``make pnr``, misses setup at WC by
-       10.5 ps on the projection return of the store (timing chapter, section Layouts that miss).
+     - The fourth layout, in ``make pnr`` on the RTL with save and restore, is routed with no violation, is proved
+       equal to its RTL by the strict equivalence check and passes the reset check. It meets setup at WC with
+       32.2 ps and hold at BC with 7.9 ps to spare, but misses hold at WC by 1.1 ps from the input
+       ``g_wr_data[126]`` into ``u_store.gram_wr_data_q[0][30]``. This is the best of four layouts of the unit:
+       the second met setup with 32.6 ps and its equivalence check ended undecided, the third missed setup by
+       10.5 ps. A hold repair margin of 20 ps for the unit, as ysr_pd takes, has not been tried (timing chapter,
+       section Layouts that miss).
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The

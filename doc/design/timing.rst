@@ -605,18 +605,20 @@ the cells, but a share above the target does not fail the unit.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives the run of ``make pnr BUILD=build LAYOUT_CORES=3 -j2`` on the RTL of commit 436d1d3, with
-``LAYOUT_UNITS`` set to every unit of its default list but ysr_eigensolver, which is laid out by its own target
-after a change to its RTL that was not part of this run. Every unit of the run was routed with no open net and no
-DRC violation. Ten units met every condition of routing and timing, and ysr_pd missed setup at WC by 56.8 ps on
-a path from an input port to an output port (section Layouts that miss). The row of ysr_pd comes from its second
-run, by its own target on the RTL with the registered image stream settings, and ysr_eigensolver from its second
-run by its own target, on the RTL with the registered store ports (same section). Cells are standard cells
-after repair (port and hold buffers included, fillers, taps and decaps left out). Hold buffers are the cells that hold repair
-added, with their share of the cells, and the target for every unit is a share under 5%. Area is the
-standard-cell area and the die area in square micrometres. Slack is in picoseconds after extraction of the
-routed layout. The run time is that of the layout flow from floorplan to final report, on three cores of a
-shared machine.
+The table gives the run of ``make pnr BUILD=build LAYOUT_CORES=3 -j3`` on the RTL with Jacobi save and
+restore, over every unit of the default list. Every unit was routed with no open net and no DRC violation, and
+every routed netlist was proved equal to its RTL. Eleven units met every condition of timing. ysr_eigensolver
+met setup at WC with 32.2 ps to spare but missed hold at WC by 1.1 ps, from the input ``g_wr_data[126]`` to the
+first port stage of the store (``u_store.gram_wr_data_q[0][30]``), while hold at BC, where hold repair works,
+met with 7.9 ps to spare (section Layouts that miss). The reset check of ysr_gram failed in the run on the
+output ``restore_data``, the data of the restore beat beside ``restore_valid``, which the list of data outputs
+did not yet name. The list now names it and the save beat of ysr_eigensolver, and the reset check of ysr_gram
+(``make -f tools/pnr.mk pnr-reset-ysr_gram``) then passed on the routed netlist of the run. Every other unit
+passed its reset check in the run. Cells are standard cells after repair (port and hold buffers included,
+fillers, taps and decaps left out). Hold buffers are the cells that hold repair added, with their share of the
+cells, and the target for every unit is a share under 5%. Area is the standard-cell area and the die area in
+square micrometres. Slack is in picoseconds after extraction of the routed layout. The run time is that of the
+layout flow from floorplan to final report, on three cores of a machine loaded by other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -634,30 +636,42 @@ shared machine.
      - DRC
      - nets routed
      - minutes
+   * - ysr_eigensolver
+     - 1,291,023
+     - 32,411 (2.5%)
+     - 0
+     - 124,961 / 234,396
+     - +32.2
+     - +7.9
+     - +256.5
+     - -1.1
+     - 0
+     - 855,319
+     - 89.4
    * - ysr_pd
-     - 952,507
-     - 9,800 (1.0%)
+     - 971,416
+     - 11,115 (1.1%)
      - 96
-     - 90,090 / 221,450
-     - +63.2
-     - +16.0
-     - +278.4
-     - +29.5
+     - 91,344 / 221,848
+     - +52.3
+     - +14.5
+     - +262.6
+     - +21.3
      - 0
-     - 640,582
-     - 29
+     - 646,794
+     - 73.1
    * - ysr_gram
-     - 350,966
-     - 2,637 (0.8%)
+     - 352,670
+     - 1,214 (0.3%)
      - 32
-     - 33,396 / 91,390
-     - +70.1
+     - 33,652 / 91,588
+     - +71.6
      - +9.4
-     - +204.3
-     - +22.7
+     - +206.6
+     - +21.3
      - 0
-     - 259,198
-     - 22.4
+     - 262,284
+     - 28.6
    * - ysr_bf_datapath
      - 191,637
      - 3,879 (2.0%)
@@ -669,7 +683,7 @@ shared machine.
      - +18.3
      - 0
      - 143,369
-     - 9.7
+     - 18.9
    * - ysr_delay_gen
      - 268,204
      - 1,320 (0.5%)
@@ -681,31 +695,31 @@ shared machine.
      - +28.8
      - 0
      - 187,754
-     - 12.3
+     - 19.1
    * - ysr_dma
-     - 149,166
-     - 115 (0.1%)
+     - 177,663
+     - 156 (0.1%)
      - 0
-     - 15,140 / 30,822
-     - +149.7
-     - +10.9
-     - +334.6
-     - +23.8
+     - 17,984 / 36,426
+     - +182.1
+     - +11.8
+     - +343.4
+     - +17.5
      - 0
-     - 100,403
-     - 6.4
+     - 118,984
+     - 8.8
    * - ysr_regs
-     - 40,623
-     - 2 (0.0%)
+     - 44,858
+     - 11 (0.0%)
      - 0
-     - 3,936 / 8,229
-     - +151.8
-     - +14.1
-     - +470.6
-     - +24.7
+     - 4,346 / 9,001
+     - +165.3
+     - +14.0
+     - +418.3
+     - +24.3
      - 0
-     - 26,876
-     - 2.1
+     - 29,552
+     - 3.2
    * - ysr_compound
      - 22,146
      - 247 (1.1%)
@@ -717,7 +731,7 @@ shared machine.
      - +24.6
      - 0
      - 13,224
-     - 1.8
+     - 2.5
    * - ysr_rf_store
      - 28,228
      - 1,479 (5.2%)
@@ -729,19 +743,19 @@ shared machine.
      - +16.1
      - 0
      - 11,517
-     - 2.5
+     - 3.0
    * - ysr_svd_sched
-     - 8,302
-     - 0 (0.0%)
+     - 12,681
+     - 32 (0.3%)
      - 0
-     - 769 / 1,703
-     - +178.4
-     - +14.9
-     - +528.3
-     - +32.5
+     - 1,258 / 2,729
+     - +127.4
+     - +10.5
+     - +527.7
+     - +14.5
      - 0
-     - 6,155
-     - 1.7
+     - 9,251
+     - 2.1
    * - ysr_fire_sched
      - 6,711
      - 8 (0.1%)
@@ -753,7 +767,7 @@ shared machine.
      - +16.0
      - 0
      - 4,747
-     - 1.6
+     - 2.1
    * - ysr_rf_ingress
      - 8,530
      - 512 (6.0%)
@@ -765,24 +779,11 @@ shared machine.
      - +10.7
      - 0
      - 6,217
-     - 1.5
-   * - ysr_eigensolver
-     - 1,255,656
-     - 10,722 (0.9%)
-     - 0
-     - 124,151 / 227,308
-     - +32.6
-     - +8.2
-     - +374.2
-     - +28.1
-     - 0
-     - 814,124
-     - 56.2
+     - 2.0
 
-The run took 71 minutes with two units at a time. The memory in use on the machine, other jobs included, was
-at most 13 GB whenever it was read during the run. ysr_pd took 65 minutes for its whole target (54 minutes of
-layout flow at a peak of 7.8 GB and 7 minutes of equivalence check), ysr_gram 28, ysr_delay_gen 16,
-ysr_bf_datapath 12 and ysr_dma 8, and each of the other units 3 minutes or less.
+The run took 113 minutes with three units at a time, and its largest process reached 13.4 GB. The equivalence
+check of ysr_eigensolver took about 10 minutes. The strict equivalence check of ysr_eigensolver now decides, since no
+register of the unit drives an asynchronous clear (section Layouts that miss).
 
 ysr_jacobi is no longer in the default list of ``make pnr``. ysr_eigensolver lays out the solver together with
 its store, so the 27,726 store port bits of ysr_jacobi are internal nets there, while a layout of ysr_jacobi
@@ -1339,6 +1340,17 @@ returns of the Gram and projection ports of ysr_svd_store now hold their bank as
 return, registered one cycle before the data and kept apart in synthesis, in place of one bank index in front
 of the 64-to-1 select of every bit. The select is an AND-OR of the bank words with their pick flags, and the
 return latency is unchanged.
+
+The fourth layout, in ``make pnr`` on the RTL with these changes and with Jacobi save and restore, is routed
+with no violation and meets setup at WC with 32.2 ps to spare, from a lane adder of the apply unit. Hold repair
+added 32,411 buffers (2.5%), and hold at BC is met with 7.9 ps to spare. Hold at WC misses by 1.1 ps on the
+input ``g_wr_data[126]`` into the first port stage of the store (``u_store.gram_wr_data_q[0][30]``), a path
+from a port into a register whose minimum input delay refers to the clock pin of one flop. Why repair left
+this path short at WC while BC met has not been looked into. The reset check passes,
+with ``save_data`` and ``save_last`` unknown after reset beside the other store read data. The strict
+equivalence check now decides and proves the routed netlist equal to its RTL (exit 0). The layout flow took
+89.4 minutes. A larger hold repair margin for this unit, such as the 20 ps that ysr_pd takes, would be the
+next step, and it has not been run.
 
 In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
 and returns are registered before they reach the pending count of their tag, so no port reaches
