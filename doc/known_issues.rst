@@ -466,10 +466,6 @@ Weaknesses found by reasoning
    * - tile read beside restore reads in ``dma``
      - The description of test_restore_reads names a tile read of another context beside the restore reads,
        which keeps the tile class, but the test makes restore reads only.
-   * - order of a large build with short tests
-     - ``dv/run.py`` ranks a build by the test seconds behind it and not by its own compile time, because the
-       run times table holds no build times. A large build with short tests (``jacobi_lanes4``) can therefore
-       start after the long tests of other builds and end ``make test`` later than it needs to.
    * - model check of ``svd_preempt`` outside the image accuracy condition
      - The model check skips an image only when an edge of its selection lies within twice 2^-20 lambda_0 of
        its neighbour or its last selected eigenvalue lies below 2^-20 lambda_0. That is looser than the

@@ -2486,15 +2486,16 @@ its own on that build, so the tests of the top-level suites, and those of the SV
 ``--jobs`` sets how many processes run at once. A build takes as many of these slots as it has compile jobs:
 the build shared by the most suites (``ysr_top_tb``) takes half of them and every other build a quarter.
 
-Builds and tests wait in one queue, and the one with the most work behind it starts whenever a slot is free.
-The work of a test is its time in the last results of the same build folder, or else the mean test of its
-suite in ``dv/run_times.tsv``, scaled by the expected cycles of the test (the figure of its cycle watchdog)
-over the mean figure of its suite. The work behind a build is the summed seconds of its suites in that table
-over the number of slots, plus the mean test of its slowest suite. A suite that the table does not list counts
-as long, so its build and tests start early. The SVD harness build therefore starts first, because FairnessTest
-and IntermittentTest of ``svd_fairness`` are the longest tests, then the top-level build and the Jacobi
-build, and the unit builds start as slots come free while the long tests run. No build waits for the tests of
-another build.
+Every build starts before the tests, the one with the most work behind it first, and the tests then start
+whenever a slot is free, the one with the most work first. Builds go first because the table holds no compile
+times, and a large unit build with short tests (``bf_datapath``, ``delay_gen``) ranked by its tests alone
+started last and held up the end of ``make test``. The work of a test is its time in the last results of the
+same build folder, or else the mean test of its suite in ``dv/run_times.tsv``, scaled by the expected cycles
+of the test (the figure of its cycle watchdog) over the mean figure of its suite. The work behind a build is
+the summed seconds of its suites in that table over the number of slots, plus the mean test of its slowest
+suite. A suite that the table does not list counts as long. The SVD harness build therefore starts first,
+because FairnessTest and IntermittentTest of ``svd_fairness`` are the longest tests, then the top-level build
+and the Jacobi build, and the tests of each build start once every build has started.
 
 ``dv/run_times.tsv`` holds the process seconds of each suite summed over its tests and the number of its runs
 (tests times seeds). ``dv/run.py --write-times FILE`` writes it after a run, keeping the rows of suites that

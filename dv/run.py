@@ -463,10 +463,11 @@ def run_scheduled(suites, args, durations):
     stopped = False
     with concurrent.futures.ThreadPoolExecutor(max_workers=cores + len(groups)) as pool:
         while pending_builds or pending_runs or running:
-            # the build or test with the most work behind it starts first
+            # every build starts before the tests, the one with the most work behind it first, because the table
+            # holds no compile times and a large build with short tests would otherwise start last
             pending_runs.sort(key=lambda item: -item[0])
             while free >= 1 and (pending_builds or pending_runs) and not stopped:
-                if pending_builds and (not pending_runs or priority[pending_builds[0]] >= pending_runs[0][0]):
+                if pending_builds:
                     build = pending_builds.pop(0)
                     jobs = args.build_jobs or min(free, max(1, cores // (2 if build == largest else 4)))
                     tokens = min(jobs, free)
