@@ -121,8 +121,14 @@ SVD engine, section Scheduler). The whole design is synthesized in section Full-
 Full-size synthesis
 -------------------
 
-``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the RTL before
-Jacobi save and restore, with the registered store ports of the eigensolver and the registered image stream
+``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the RTL with
+Jacobi save and restore, the whole design has 4,784,797 cells, of which 841,936 are registers and 2,658 are
+macros (64 fakeram7_2048x39, 897 fakeram7_256x32, 1,688 fakeregfile_128x64 and 9 fakeregfile_64x64). The
+estimate meets the clock with 23 ps to spare, on a path from the delay generator's pitch register into a lane's
+lateral product (``u_load.dx_pitch`` to ``lateral_product`` of lane 99). The run took 17.6 minutes with four
+threads at a peak of 16.6 GB, beside other jobs.
+
+On the RTL before Jacobi save and restore, with the registered store ports of the eigensolver and the registered image stream
 settings of ysr_pd, the whole design has 4,744,229 cells, of which 826,257 are registers and 2,658 are macros
 (64 fakeram7_2048x39, 897 fakeram7_256x32, 1,688 fakeregfile_128x64 and 9 fakeregfile_64x64). The estimate
 meets the clock with 21 ps to spare. The latest path runs in the Gram multiply array, from a high partial
