@@ -2547,10 +2547,13 @@ and a proof that the table does not list starts first. ``formal/run.py --write-t
 after a run, and with ``--from-summary`` it takes the times from the ``summary.txt`` of an earlier run. The
 summary lists the proofs by name whatever order they ran in.
 
-``make mutants`` runs four rows at a time, and each row builds and runs its suite with two slots. The rows start
-longest first by their seconds in ``dv/mutant_times.tsv``, which ``scripts/mutants.py run --write-times FILE``
-writes after a run, and a row that the table does not list starts first. Rows whose suites share a build (the
-same model) take turns, each in the one folder of that model (``build/mutants/<build>``, with the log of each
+``make mutants`` runs up to four rows at a time, and the cores are shared between the builds of the models
+that still have rows, so the last model's rows build on every core. The rows of the model whose rows take
+longest together start first, and within a model the longest row, by their seconds in ``dv/mutant_times.tsv``,
+which ``scripts/mutants.py run --write-times FILE`` writes after a run. A row that the table does not list
+counts as long. In the run of ``.ci/run`` on this version the three rows of the SVD harness that start
+preempted jobs (51, 54 and 55) took 26 minutes in turn on two cores each, the tail of the run. Rows whose suites
+share a build (the same model) take turns, each in the one folder of that model (``build/mutants/<build>``, with the log of each
 row beside it as ``build/mutants/<id>.log``). Each row runs ``dv/run.py`` with
 ``--first-failure``: after the first test that fails and is not a known failure of its suite, no further
 build or test starts, the tests already running finish, and the tests left are reported as not run. A

@@ -251,20 +251,26 @@ def run(args):
     rows = [row for row in rows if not row["waiver"]]
     # the longest rows start first, and a row without a time counts as long
     times = read_times(Path(args.times))
-    pending = sorted(rows, key=lambda row: -times.get(row["id"], float("inf")))
     models = build_names()
+    model_of = {row["id"]: models.get(row["suite"], row["suite"]) for row in rows}
+    # the rows of one model run in turn, so the model with the longest turn starts first
+    turn = {}
+    for row in rows:
+        turn[model_of[row["id"]]] = turn.get(model_of[row["id"]], 0.0) + times.get(row["id"], float("inf"))
+    pending = sorted(rows, key=lambda row: (-turn[model_of[row["id"]]], -times.get(row["id"], float("inf"))))
     outcome = []
     seconds = {}
     running = {}
-    # the mutants that run at once share the cores between their model builds
-    build_jobs = max(1, (os.cpu_count() or 2) // max(1, min(args.jobs, len(rows))))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         while pending or running:
-            # a row waits while another row of its model runs
+            # a row waits while another row of its model runs, and the models that still have rows share the
+            # cores between their builds
             for row in list(pending):
-                model = models.get(row["suite"], row["suite"])
+                model = model_of[row["id"]]
                 if len(running) < args.jobs and model not in running.values():
                     pending.remove(row)
+                    left = {model_of[other["id"]] for other in pending} | set(running.values()) | {model}
+                    build_jobs = max(1, (os.cpu_count() or 2) // max(1, min(args.jobs, len(left))))
                     running[pool.submit(timed, run_one, row, model, sys.executable, args.wall, build_jobs)] = model
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
