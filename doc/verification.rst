@@ -2589,6 +2589,14 @@ with ``--output-groups 0``, which lets the rotation units of the top level compi
 therefore used. The instrumented unit builds cost about the same as the plain ones (``regs``: 58 s against
 68 s).
 
+``.ci/run`` on a clean clone with an empty HOME passed in 93 minutes (5,586 s) on the version before the last
+two changes of the order (every build before the tests, and the planted faults by model) and before the suite
+``top_preempt_before``, while ``make pnr``, ``make pnr-top`` and the full-size synthesis ran beside it. ``make
+test`` took 3,760 s of wall-clock time for 21,643 s summed over its processes, ``make formal`` 268 s and
+``make mutants`` 1,723 s, of which the rows 54, 55 and 51 of the SVD harness took 1,556 s in turn. Every
+suite passed apart from the listed known failure, coverage passed at 99.6% of lines and 98.7% of branches, all
+24 proofs and cover runs passed and all 41 planted faults run were killed.
+
 A partial ``.ci/run`` of the version before the present order, on the build machine while other jobs loaded
 it, shows where the time of ``make test`` went. ``make test`` took 4,550 s of wall-clock time for 27,008 s
 summed over its processes. The top-level build was done after 1,872 s, and because builds then held at most
