@@ -373,8 +373,8 @@ Weaknesses found by reasoning
        engines of the extension were connected at the top level. Every test of ``top_preempt`` has since run
        and passed on the integrated RTL, and again on the present RTL, and the cycle watchdogs come from the
        first of those runs. PreemptFairnessFull of ``top_preempt_slow`` has run once, on the present RTL, and
-       passes, and its watchdog comes from that run. The ``top.preempt`` bins have not yet been merged by
-       ``make coverage``.
+       passes, and its watchdog comes from that run. ``make coverage`` in the run of ``.ci/run`` on the RTL
+       with save and restore read every ``top.preempt`` bin as hit.
    * - scope of the comparison with the RTL before the extension
      - ``top_preempt_before`` compares one scenario of three contexts, with no fault, kill, run clear or
        restart, against the record of the RTL before the extension (section Jacobi save and restore of the
