@@ -47,6 +47,12 @@ export CORE_UTILIZATION = 30
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# ysr_eigensolver missed hold at WC by 1.1 ps with the 10 ps margin, on an input into the Gram write data
+# register of the store, so its hold is repaired 20 ps past zero like that of ysr_pd.
+ifeq ($(LAYOUT_TOP),ysr_eigensolver)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # hold is repaired 10 ps past zero to cover the step from estimated to extracted wires
 export HOLD_SLACK_MARGIN ?= 10
 
