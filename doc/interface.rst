@@ -74,10 +74,11 @@ Reset
 at the second rising edge of ``clk`` with ``rst_n`` high. Until then ``irq`` and every ready and valid output
 of the block are low, so no port accepts or offers a transfer. All registers return to their reset values,
 every context is stopped with run, active and dead clear, and every credit and count is at its initial value.
-TREADY of the RF stream and the readies of the register port rise at the third rising edge with ``rst_n``
-high, so a beat or register request presented earlier is taken at the fourth. No context runs after reset,
-so no grant and no bus request is offered until software sets run. Reset is the only way to clear the block
-as a whole. There is one clock domain, so no part of the block is reset alone.
+TREADY of the RF stream rises at the third rising edge with ``rst_n`` high, and a beat or register request
+presented at the third edge or earlier is taken at the fourth. The readies of the register port are high only
+in the cycle that takes a request. No context runs after reset, so no grant and no bus request is offered
+until software sets run. Reset is the only way to clear the block as a whole. There is one clock domain, so no
+part of the block is reset alone.
 
 .. include:: interface/registers.rst
 

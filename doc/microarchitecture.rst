@@ -36,8 +36,12 @@ block holds the context table that both read.
 Shared types, the configuration struct ``ysr_cfg_t`` and the fixed latencies that units agree on are in
 ``ysr_pkg``. Memories sit behind ``ysr_ram_sp`` and ``ysr_ram_1r1w``, which map arrays above 4,096 bits to the
 PDK's SRAM macros at synthesis (through ``ysr_sram_sp_tiles`` and ``ysr_sram_1r1w_tiles``) and use behavioural
-arrays in simulation. The other common cells are the reset synchronizer ``ysr_sync``, the FIFO ``ysr_fifo``,
-the skid buffer ``ysr_skid`` and the round robin arbiter ``ysr_rr_arb``.
+arrays in simulation. In both forms the read data is valid after the edge that takes the read, and a read and
+a write of one address in one cycle of ``ysr_ram_1r1w`` or ``ysr_sram_1r1w_tiles`` return the data before the
+write. The other common cells are the reset synchronizer ``ysr_sync``, the FIFO ``ysr_fifo``, the skid buffer
+``ysr_skid`` and the round robin arbiter ``ysr_rr_arb``. The skid buffer holds two entries behind registered
+outputs, passes one transfer per cycle and offers an entry at its output in the cycle after the one that takes
+it.
 
 .. include:: design/fire_sched.rst
 

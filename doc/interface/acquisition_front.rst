@@ -185,6 +185,12 @@ earlier than three cycles after its last beat, when every beat of the firing is 
 full token is returned by the delay generator after its last read, and the slot of an empty token was
 already returned by the ingress.
 
+A group closes, and counts in GROUPS_DONE, when the token of its last angle has passed the delay generator,
+the beamformer and the compound accumulator. When the last firing of a group is lost, no earlier token waits
+in the ingress or the delay generator and the frame stream is not held, the group is counted within 50 cycles
+of the retire, or within 150 cycles when that firing also starts the group, because its empty token then waits
+for the delay generator's parameter load.
+
 Counters
 --------
 

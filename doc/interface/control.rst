@@ -59,11 +59,12 @@ REFUSE_CAUSE unchanged.
 Run checks
 ----------
 
-A run set is refused when any check below fails. RUN then stays clear, no run_set pulse is given,
-REFUSE_CAUSE holds every failing check of that attempt, and IRQ_CAUSE bit 6 (run refused) is set. N is
-ENSEMBLE.FRAMES, H is ENSEMBLE.HOP, R is RING_FRAMES and P is COLS x ROWS. The build limits are those of the
-configuration struct, which at full size are 256 frames, 128 channels, 384 samples, 16 angles, 512 ring
-frames and 32,768 pixels.
+A run set is refused when any check below fails. RUN then stays clear, no run_set pulse is given, REFUSE_CAUSE
+holds every failing check of that attempt, and IRQ_CAUSE bit 6 (run refused) is set. N is ENSEMBLE.FRAMES, H
+is ENSEMBLE.HOP, R is RING_FRAMES and P is COLS x ROWS. The build limits are those of the configuration
+struct. At full size they are 8 contexts, 256 frames, 128 channels, 384 samples, 16 angles, 512 ring frames
+and 32,768 pixels, and in the reduced layout build 2 contexts, 16 frames, 16 channels, 384 samples, 4 angles,
+32 ring frames and 1,024 pixels.
 
 .. list-table::
    :header-rows: 1
@@ -110,13 +111,14 @@ frames and 32,768 pixels.
 Configuration writes
 --------------------
 
-Registers and tables marked cfg belong to the context's configuration. A write to them while the context's
-RUN or ACTIVE bit is set is answered with SLVERR and changes nothing. Other registers of the context
-(IRQ_CAUSE, IRQ_ENABLE, CONTROL_SET, CONTROL_CLEAR) and every other context's registers are written as
-usual. Byte strobes apply to registers. Table entries must be written whole: a table write with any strobe
-bit clear is answered with SLVERR and changes nothing. Table entries read back zero-extended from their
-width. Addresses outside the register map, including word 3 of an angle entry and contexts above the build,
-answer DECERR, and reads of them return zero. Writes to read-only registers are ignored and answered OKAY.
+Registers and tables marked cfg belong to the context's configuration. A write to them while the context's RUN
+or ACTIVE bit is set is answered with SLVERR and changes nothing. Other registers of the context (IRQ_CAUSE,
+IRQ_ENABLE, CONTROL_SET, CONTROL_CLEAR) and every other context's registers are written as usual. Byte strobes
+apply to registers. Table entries must be written whole: a table write with any strobe bit clear is answered
+with SLVERR and changes nothing. Table entries read back zero-extended from their width. Addresses outside the
+register map, including word 3 of an angle entry, angle entries at or above the build's angle count and
+contexts above the build, answer DECERR, and reads of them return zero. Writes to read-only registers are
+ignored and answered OKAY.
 
 While the context is inactive, RING_CMDPTR, IMAGE_CMDPTR and FILTER_CMDPTR read the DMA engine's current command pointer of
 that program once the context has run. After a write to a command pointer and before the next accepted run
@@ -197,10 +199,11 @@ Bus timing
 ----------
 
 The register port takes a write when AWVALID and WVALID are both high, and holds one write and one read in
-flight. A write is executed in the cycle after its handshake and its response is valid from the next edge.
-The next write is taken in the cycle after the B handshake. A register read returns RVALID at the edge after
-its handshake. A table read returns RVALID at least one edge later than a register read, and later still
-while the delay generator uses the table port. Reads and writes proceed independently.
+flight. A write is executed in the cycle after its handshake and its response is valid from the next edge. The
+next write is taken in the cycle after the B handshake. A register read samples the register in the cycle
+after its handshake, so a read taken in a write's execute cycle returns the value written. RVALID rises at the
+edge that ends that cycle. A table read returns RVALID at least one edge later than a register read, and later
+still while the delay generator uses the table port. Reads and writes proceed independently.
 
 Reset
 -----
@@ -209,6 +212,7 @@ While the block is in reset (rst_n low and the two cycles of its synchronizer), 
 are low, BVALID and RVALID are low, irq is low, and every control output (run, dead, active and the pulses) is
 low. A transfer in flight when reset is asserted is lost and gets no response. Every register takes its reset
 value from the register tables. The angle and window tables are not reset and must be written before a context
-that uses them is run. The readies stay low in the first cycle after the block leaves reset and rise at the
-edge that ends it, so a request presented in that cycle is taken at the second edge. CYCLES counts the rising
-edges from the first one after the block leaves reset.
+that uses them is run. The port takes no request in the first cycle after the block leaves reset, so a request
+presented in that cycle is taken at the second edge. AWREADY and WREADY are high only in a cycle that takes a
+write, and ARREADY only in a cycle that takes a read. CYCLES counts the rising edges from the first one after
+the block leaves reset.

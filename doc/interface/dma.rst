@@ -72,12 +72,14 @@ The error is raised when the descriptor becomes the program's current buffer, or
    * - 31:29
      - zero
 
-CommandPtr is {block address [31:4], Z [3:0]}. RING_CMDPTR, IMAGE_CMDPTR and FILTER_CMDPTR give the first block when run is
-set. While the context is inactive they read back the program's position, which is the block that holds
-its current buffer, or the branch word of its last block (Z = 0) once the last buffer of the program has
-been retired. After a kill they read the block in which the error occurred. That is the block being fetched
-for a descriptor read error, the block of the faulty descriptor or branch for a program error, and otherwise
-the block of the current buffer.
+CommandPtr is {block address [31:4], Z [3:0]}. When run is set, a program starts at the block given by the
+value last written to its command pointer (RING_CMDPTR, IMAGE_CMDPTR or FILTER_CMDPTR), not at the position
+that the register reads back. While the context is inactive they read back the program's position, which is
+the block that holds its current buffer, or the branch word of its last block (Z = 0) once the last buffer of
+the program has been retired. When run is cleared after the last buffer of a block was retired and before the
+next block was fetched, that block is read. After a kill they read the block in which the error occurred. That
+is the block being fetched for a descriptor read error, the block of the faulty descriptor or branch for a
+program error, and otherwise the block of the current buffer.
 
 Ring program
 ------------
@@ -85,7 +87,8 @@ Ring program
 A frame occupies frame_bytes = 256 * ceil(P / 64) bytes for a grid of P pixels, in walk order, 4 bytes per
 pixel. A ring buffer must hold a whole number of frames. Frames fill the current buffer in order from its
 start. When a buffer is full its status is written (res_count 0, complete) and the next descriptor becomes
-current. A frame that would not fit in the space left is a program error.
+current. A frame that would not fit in the space left is a program error, raised by the first frame that does
+not fit, after the frames that fit have been written.
 
 The next descriptor becomes current as soon as the bursts of the buffer's last frame have been handed to the
 bus. It does not wait for their write responses or for the buffer's status word. A program error in that
@@ -107,13 +110,14 @@ is in flight waits for it, within the stream hold limit below.
 Image program
 -------------
 
-An image has the same size as a frame of the context's grid. Each image takes the current buffer of the
-image program. If the buffer is at least image-sized, the image is written from the buffer's start and the
-status is res_count = req_count - image bytes, complete, drop-before and gap. If the buffer is smaller, the
-image is dropped and the buffer is retired with res_count = req_count and complete clear. If the program has
-no current buffer and has ended or run is clear, the image is dropped. A dropped image is counted in
-IMAGES_DROPPED and raises the image-dropped cause. An image is counted in IMAGES_WRITTEN, and raises
-image-done if w0.irq is set, when the write response of its status has arrived.
+An image has the same size as a frame of the context's grid. Each image takes the current buffer of the image
+program. If the buffer is at least image-sized, the image is written from the buffer's start and the status is
+res_count = req_count - image bytes, complete, drop-before and gap. If the buffer is smaller, the image is
+dropped and the buffer is retired with res_count = req_count and complete clear, and drop-before of that drop
+is set in the program's next status word. If the program has no current buffer and has ended or run is clear,
+the image is dropped. A dropped image is counted in IMAGES_DROPPED and raises the image-dropped cause. An
+image is counted in IMAGES_WRITTEN, and raises image-done if w0.irq is set, when the write response of its
+status has arrived.
 
 An image whose start announces a cutoff record (``image_start_record``, with its length in
 ``image_start_record_beats``) carries the record's beats after all its power and velocity beats. Where the
@@ -176,9 +180,11 @@ frame or image has held its stream for 256 such cycles, it is dropped:
   program's next status word.
 
 A frame or image of one context therefore delays the frames or images of other contexts behind it by at most
-256 cycles beyond the pace of the bus. A frame or image of a context that is below its write limit, has its
-current buffer and has record room waits only for the bus. A context whose descriptor reads or write
-responses are slower than the limit loses its own frames and images and no other context's.
+256 cycles beyond the pace of the bus for each frame or image of the held context ahead of it. Frames of all
+contexts leave the compound accumulator in group order through one queue, and the frame stream holds up to 64
+beats, so several frames of a held context can be ahead. A frame or image of a context that is below its write
+limit, has its current buffer and has record room waits only for the bus. A context whose descriptor reads or
+write responses are slower than the limit loses its own frames and images and no other context's.
 
 A save holds the save stream under a rule of its own, counted per burst, which is given in the chapter Jacobi
 save and restore, section Save pacing.
@@ -293,7 +299,7 @@ No request of a dead context is presented later. Pending work ends as follows:
 * Status words, frame events and interrupt causes that were still waiting are dropped.
 
 Busy falls once the context holds no work and no outstanding bus transaction. Dead is cleared by software.
-Setting run again restarts every program from their CommandPtr.
+Setting run again restarts every program from its CommandPtr.
 
 Reset
 -----
