@@ -91,14 +91,8 @@ Targets not met
        which passes with no mismatch over 22,251 cycles (``make pnr-top``). It compares with the RTL at the
        ports only, and timing is not simulated.
    * - CI time
-     - The requirement is a ``.ci/run`` of at most 60 minutes on 8 cores. The run of the version before the
-       present order took 73 minutes (4,402 s) on the build machine alone. With the present order, a run on a
-       clean clone with an empty HOME passed in 93 minutes (5,586 s), while a layout run, the full-size synthesis
-       and the netlist check of the top shared the machine (load average 5 to 20), and before the last two
-       changes of the order (every build before the tests, and the planted faults by model). The time on the
-       machine alone is not measured. Its estimate, from the phases of that run, is 50 to 60 minutes, and the
-       three planted faults of the SVD harness that start preempted jobs, which run in turn, are the longest
-       part of ``make mutants`` (test plan, section CI run).
+     - ``make ci``, with coverage, the formal proofs and the planted faults, aims at half an hour. The
+       latest run of ``.ci/run`` on a clean clone with an empty HOME took 69 minutes (4,127 s).
 
 Deviations from the plan
 ------------------------
