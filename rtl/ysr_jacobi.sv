@@ -486,8 +486,10 @@ module ysr_jacobi #(
         default: state <= StIdle;
       endcase
 
+      // a kill in StFinish ends the job stopped, without its done
       if (kill && state != StIdle) begin
         state <= StIdle;
+        done <= 1'b0;
         stopped <= 1'b1;
         held <= 1'b0;
         drain_count <= '0;

@@ -160,6 +160,41 @@ class EigenBench:
         assert int(dut.busy.value) == 0
         return result
 
+    async def endings(self, size, tolerance=DEFAULT_TOLERANCE, sweep_limit=8, kill_at=None, after=8):
+        """Runs one job with a one-cycle kill driven in cycle kill_at of it. Returns every done, stopped and held
+        pulse as (kind, cycle) up to `after` cycles past both the first pulse and the kill, and the sweeps and
+        off-diagonal of the first done."""
+        dut = self.dut
+        dut.start_size.value = size
+        dut.start_threshold.value = 0
+        dut.start_tolerance.value = tolerance if isinstance(tolerance, int) else fp32(tolerance)
+        dut.start_sweep_limit.value = sweep_limit
+        dut.start_valid.value = 1
+        while not int(dut.start_ready.value):
+            await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.start_valid.value = 0
+        begin = self.cycle
+        pulses = []
+        result = None
+        until = None
+        while until is None or self.cycle - begin < until:
+            dut.kill.value = int(self.cycle - begin == kill_at)
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            for kind in ("done", "stopped", "held"):
+                if int(getattr(dut, kind).value):
+                    pulses.append((kind, self.cycle - begin))
+            if result is None and int(dut.done.value):
+                result = dict(sweeps=int(dut.done_sweeps.value), offdiag=int(dut.done_offdiag.value))
+            if pulses and until is None:
+                until = max(pulses[0][1], -1 if kill_at is None else kill_at + 1) + after
+            assert self.cycle - begin < WATCHDOG_CYCLES, "watchdog: no ending within the cycle limit"
+            await FallingEdge(dut.clk)
+        dut.kill.value = 0
+        assert int(dut.busy.value) == 0, "busy after the job ended"
+        return pulses, result
+
     async def read_results(self, size):
         dut = self.dut
         diag = []

@@ -6,6 +6,8 @@ from jacobi_env import DEFAULT_TOLERANCE, MASK48, JacobiTest, from_fp32
 
 # eigenvalue resolution of the solver, relative to the largest eigenvalue
 RESOLUTION = 2.0 ** -20
+# cycles from a run clear to the kill of the solver
+RUN_CLEAR_DELAY = 2
 
 
 @pyuvm.test()
@@ -222,6 +224,50 @@ class KillAndRestart(JacobiTest):
         assert result["kind"] == "done"
         diag, vectors = await self.bench.read_results(size)
         self.env.scoreboard.decomposition(matrix, diag, vectors, result["sweeps"], from_fp32(result["offdiag"]))
+
+
+@pyuvm.test()
+class StopAtTheEnd(JacobiTest):
+    """a kill or a run clear swept cycle by cycle across the end of a job: exactly one ending, the one of the
+    rule"""
+
+    seed = 31
+
+    async def scenario(self):
+        problems = []
+        for size, sweep_limit in ((2, 2), (2, 3), (3, 2), (3, 3)):
+            re, im = jacobi_ref.ensemble(self.rng, 64, size, "random")
+            g_re, g_im = jacobi_ref.gram(re, im)
+            matrix = jacobi_ref.as_complex(g_re, g_im)
+            name = f"{size} frames, {sweep_limit} sweeps"
+
+            async def job(kill_at=None):
+                await self.bench.start()
+                await self.bench.load_gram(g_re, g_im, size)
+                pulses, result = await self.bench.endings(size, tolerance=0, sweep_limit=sweep_limit,
+                                                          kill_at=kill_at)
+                if result is not None:
+                    diag, vectors = await self.bench.read_results(size)
+                    self.env.scoreboard.decomposition(matrix, diag, vectors, result["sweeps"],
+                                                      from_fp32(result["offdiag"]))
+                return pulses
+
+            pulses = await job()
+            assert [kind for kind, _ in pulses] == ["done"], f"{name}: {pulses} with no stop"
+            done_at = pulses[0][1]
+            last = done_at - 1
+
+            # The scheduler takes a run clear in the cycle after it and aborts the solver one cycle later, in
+            # ranking as in the Jacobi phase, so a run clear reaches the solver as a kill two cycles late.
+            for action, delay in (("kill", 0), ("run clear", RUN_CLEAR_DELAY)):
+                for at in range(last - 8, last + 3):
+                    kill_at = at + delay
+                    want = [("stopped", kill_at + 1)] if kill_at <= last else [("done", done_at)]
+                    got = await job(kill_at)
+                    if got != want:
+                        problems.append(f"{name}, {action} {at - last:+d} cycles from the last cycle: {got}, "
+                                        f"{want} expected")
+        assert not problems, "; ".join(problems)
 
 
 @pyuvm.test()
