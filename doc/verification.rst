@@ -182,7 +182,9 @@ slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or
 ``top_isolation_backlog`` of the one test SlowNeighbourBacklog. The random fault test is in
 ``dv/top/test_random_faults.py`` (suite ``top_random_faults``, which ``make test`` runs). Their helpers
 (looped programs, counter windows, the round robin bound, the stream stall and the flood) are in
-``dv/top/targets.py``. The fault numbers refer to the table in the design review document.
+``dv/top/targets.py``. The group close latency is measured in ``dv/top/test_top_group_close.py`` (suite
+``top_group_close``, which ``make test`` runs). The fault numbers refer to the table in the design review
+document.
 
 The suite ``top_layout_record`` runs EndToEnd on the layout build (``YSR_LAYOUT_BUILD`` in the testbench and
 ``YSR_TOP_BUILD=layout`` for the test). Under ``YSR_RECORD`` the testbench writes every port of ``ysr_top``,
@@ -280,6 +282,22 @@ The replay of the synthesized netlist of the reduced top is run by ``make pnr-to
        the frame before it, so that beat and the broken group's ring release can meet in one cycle, but the
        ports do not show whether they did.
      - 1
+   * - GroupCloseThreeAngles, GroupCloseOneAngle (top_group_close)
+     - one context on an 8x8 grid with 32 channels, 32 samples and FIRE_TIMEOUT 1,500, groups of three
+       angles and of one angle. The last firing of a group is lost by a short packet ended by TLAST, a short
+       packet ended by a TUSER change, an overlong packet, a grant that no packet takes, and a packet that
+       stops after 10 beats. With three angles the last grant is also retired by a packet of angle 0 that
+       takes the next group's grant. With one angle a packet of an angle beyond ANGLES matches nothing and the
+       grant times out. The earlier firings of the group are sent 1,000 cycles before the loss, so that no
+       earlier token waits (the intact group before the cases writes its frame 215 cycles after its last
+       beat). GROUPS_DONE is read back to back, and the increment must be seen within 50 cycles of the retire
+       cycle that the ingress model gives (150 for a one-angle group), counting a read as sampling the
+       register in the cycle after its handshake. Frames, FRAMES_DROPPED 0, the frame write bursts,
+       FIRINGS_LOST and PACKETS_DISCARDED (with the stray context 7) equal the ingress model's, GROUPS_DONE
+       counts every granted group, and the one-angle run passes a ring of 4 only because broken groups
+       return their ring frames. In ``dv/run.py top_group_close`` the count follows the retire by 43 to 47
+       cycles in the three-angle cases and by 138 to 142 in the one-angle cases.
+     -
    * - ResetRegisterValues
      - contexts 0 and 4 running with irq high, reset in mid-traffic: irq and every port quiet in reset, no
        ready high in the two synchronizer cycles, and the first read, write and RF packet after the release

@@ -5,6 +5,8 @@ SUITES = [
          parameters={}, ports_only=True, timeout_minutes=30),
     dict(name="top_cutoff", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_top_cutoff",
          parameters={}, ports_only=True, timeout_minutes=30),
+    dict(name="top_group_close", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_top_group_close",
+         parameters={}, ports_only=True, timeout_minutes=30),
     dict(name="top_targets", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_targets",
          parameters={}, ports_only=True, timeout_minutes=120, slow=True),
     dict(name="top_targets_ci", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_targets_ci",
