@@ -1584,6 +1584,16 @@ projection the job must complete. Nothing may be announced for a stop before the
 witness job of context 7 (N = 8, 8x16 grid) then runs, and its image must be bit-identical to that of its
 solo run at the start of the test, which is checked against float64 at -50 dB.
 
+The eigensolver's last cycle lies a few cycles ahead of the last cycle of the Jacobi phase, and StopAtTheEnd
+of the eigensolver testbench (suites ``jacobi`` and ``jacobi_lanes4``) places stops there. The jobs have
+N = 2 and 3 with sweep limits 2 and 3, a tolerance of 0 and a Gram matrix of a random 8x8 grid. The last cycle
+is the one before done in a run of the same job without a stop. A kill is driven in each cycle from eight
+before the last cycle to two after it, and must give stopped in the next cycle and no done up to the last
+cycle, and the done of the plain run after it. A run clear reaches the solver as a kill two cycles later,
+because the scheduler takes it in the next cycle and registers the abort, so the same sweep is repeated with
+that delay and a run clear in the last cycle must leave the done. Each job must show exactly one pulse of
+done, stopped or held, and each done job is checked against float64.
+
 Random faults
 -------------
 
