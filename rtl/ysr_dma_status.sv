@@ -180,11 +180,17 @@ module ysr_dma_status
   issue_t head_issue[Contexts];
   issue_t issued;
   logic [Contexts-1:0] issued_hot;
+  logic [Contexts-1:0] issued_live;
   logic data_held;
+  logic [PendingPtrW:0] granted_count[Contexts];
+  logic [CtxIndexW-1:0] b_ctx;
+  logic b_hit;
 
+  // The limit is checked against the words granted and not answered, because the response record of a grant is
+  // written a cycle later and pending_count would let a second grant through in that cycle.
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      wr_valid[c] = (queue_count[c] != '0) && data_ready && (32'(pending_count[c]) < PendingDepth);
+      wr_valid[c] = (queue_count[c] != '0) && data_ready && (32'(granted_count[c]) < PendingDepth);
       wr_req[c] = '0;
       wr_req[c].ctx = ctx_t'(c);
       wr_req[c].cls = TcStatus;
@@ -200,11 +206,13 @@ module ysr_dma_status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_hot <= '0;
+      issued_live <= '0;
       for (int c = 0; c < Contexts; c++) begin
         head_issue[c] <= '0;
       end
     end else begin
       issued_hot <= queue_pop;
+      issued_live <= queue_pop & ~dead;
       for (int c = 0; c < Contexts; c++) begin
         head_issue[c] <= '{
             word: queue[c][queue_head[c]].word,
@@ -257,8 +265,6 @@ module ysr_dma_status
   );
 
   // write responses in issue order per context
-  logic [CtxIndexW-1:0] b_ctx;
-  logic b_hit;
   pending_t answered;
 
   assign b_ctx = b_info.ctx[CtxIndexW-1:0];
@@ -279,14 +285,32 @@ module ysr_dma_status
           pending_tail[c]  <= '0;
           pending_count[c] <= '0;
         end else begin
-          if (issued_hot[c] && !dead[c]) begin
+          if (issued_live[c]) begin
             pending_tail[c] <= pending_tail[c] + 1'b1;
           end
           if (b_hit && (b_ctx == CtxIndexW'(c))) begin
             pending_head[c] <= pending_head[c] + 1'b1;
           end
           pending_count[c] <= pending_count[c]
-              + (PendingPtrW + 1)'(issued_hot[c] && !dead[c])
+              + (PendingPtrW + 1)'(issued_live[c])
+              - (PendingPtrW + 1)'(b_hit && (b_ctx == CtxIndexW'(c)));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        granted_count[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (kill[c]) begin
+          granted_count[c] <= '0;
+        end else begin
+          granted_count[c] <= granted_count[c]
+              + (PendingPtrW + 1)'(queue_pop[c] && !dead[c])
               - (PendingPtrW + 1)'(b_hit && (b_ctx == CtxIndexW'(c)));
         end
       end
@@ -295,7 +319,7 @@ module ysr_dma_status
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < Contexts; c++) begin
-      if (issued_hot[c] && !dead[c]) begin
+      if (issued_live[c]) begin
         pending[c][pending_tail[c]] <= '{
             irq: head_issue[c].irq,
             image: head_issue[c].image,
@@ -333,6 +357,11 @@ module ysr_dma_status
     assert property (@(posedge clk) disable iff (!rst_n)
         queue_pop[c] |=> data_held && (issued == head_issue[c]))
     else $error("ysr_dma_status: issued word differs from the word granted on context %0d", c);
+
+    granted_counts_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(granted_count[c]) == 32'(pending_count[c]) + 32'(issued_live[c]))
+    else $error("ysr_dma_status: granted words and response records differ on context %0d", c);
 
     pending_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_count[c]) <= PendingDepth)
