@@ -79,6 +79,7 @@ module ysr_dma_filtered
   logic [RecordPtrW-1:0] record_slot;
   logic [CtxIndexW-1:0] complete_index;
   logic complete_valid;
+  logic [Contexts-1:0] status_held;
 
   // intake and burst assembly
   logic [PageW-1:0] burst_page;
@@ -318,13 +319,16 @@ module ysr_dma_filtered
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_valid <= 1'b0;
+      status_held <= '0;
       status <= '0;
     end else begin
       if (status_ready) begin
         status_valid <= 1'b0;
+        status_held <= '0;
       end
       if (complete_valid && done.is_status) begin
         status_valid <= 1'b1;
+        status_held <= Contexts'(1) << complete_index;
         status <= '{
             ctx: ctx_t'(complete_index),
             desc: done.desc,
@@ -420,12 +424,17 @@ module ysr_dma_filtered
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      busy[c] = (record_count[c] != '0) || burst_holding[c] || end_due[c] ||
+      busy[c] = (record_count[c] != '0) || status_held[c] || burst_holding[c] || end_due[c] ||
           ((intake != IntakeIdle) && (cur == CtxIndexW'(c)));
     end
   end
 
 `ifndef SYNTHESIS
+  status_held_names_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_held == (status_valid ? Contexts'(1) << status.ctx[CtxIndexW-1:0] : '0))
+  else $error("ysr_dma_filtered: held status word not counted for its context");
+
   one_context_per_block :
   assert property (@(posedge clk) disable iff (!rst_n)
       filt_valid && (intake != IntakeIdle) && (intake != IntakeDrain) && !abort_hit |->

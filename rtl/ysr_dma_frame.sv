@@ -79,6 +79,7 @@ module ysr_dma_frame
   logic [RecordPtrW-1:0] record_slot;
   logic [CtxIndexW-1:0] complete_index;
   logic complete_valid;
+  logic [Contexts-1:0] status_held;
   logic [RingW-1:0] ring_next[Contexts];
   logic [CountW-1:0] fill[Contexts];
   logic [Contexts-1:0] gap_pending;
@@ -291,11 +292,13 @@ module ysr_dma_frame
       event_valid <= 1'b0;
       frame_event <= '0;
       status_valid <= 1'b0;
+      status_held <= '0;
       status <= '0;
     end else begin
       event_valid <= 1'b0;
       if (status_ready) begin
         status_valid <= 1'b0;
+        status_held <= '0;
       end
       if (complete_valid && !done_cut) begin
         event_valid <= 1'b1;
@@ -303,6 +306,7 @@ module ysr_dma_frame
       end
       if (complete_valid && done.status_due && !done_cut) begin
         status_valid <= 1'b1;
+        status_held <= Contexts'(1) << complete_index;
         status <= '{
             ctx: ctx_t'(complete_index),
             desc: done.desc,
@@ -435,10 +439,24 @@ module ysr_dma_frame
     end
   end
 
+  // frame events and releases on the output registers
+  logic [Contexts-1:0] presented;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      presented <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        presented[c] <= (complete_valid && !done_cut && (complete_index == CtxIndexW'(c))) ||
+            (release_any && (release_index == CtxIndexW'(c)));
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      busy[c] = (record_count[c] != '0) || (release_pending[c] != '0) || cut_done[c] || decide_release[c] ||
-          burst_holding[c] ||
+      busy[c] = (record_count[c] != '0) || status_held[c] || presented[c] || (release_pending[c] != '0) ||
+          cut_done[c] || decide_release[c] || burst_holding[c] ||
           ((intake != IntakeIdle) && (cur == CtxIndexW'(c)));
     end
   end
@@ -455,6 +473,11 @@ module ysr_dma_frame
       frame_beat
   ))
   else $error("ysr_dma_frame: beat withdrawn");
+
+  status_held_names_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_held == (status_valid ? Contexts'(1) << status.ctx[CtxIndexW-1:0] : '0))
+  else $error("ysr_dma_frame: held status word not counted for its context");
 
   ring_index_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)

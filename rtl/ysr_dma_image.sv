@@ -80,6 +80,7 @@ module ysr_dma_image
   logic [RecordPtrW-1:0] record_slot;
   logic [CtxIndexW-1:0] complete_index;
   logic complete_valid;
+  logic [Contexts-1:0] status_held;
   logic [Contexts-1:0] drop_pending;
   logic [Contexts-1:0] record_on;
   logic [RecordBeatsW-3:0] record_pages[Contexts];
@@ -296,13 +297,16 @@ module ysr_dma_image
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_valid <= 1'b0;
+      status_held <= '0;
       status <= '0;
     end else begin
       if (status_ready) begin
         status_valid <= 1'b0;
+        status_held <= '0;
       end
       if (complete_valid && !done_aborted) begin
         status_valid <= 1'b1;
+        status_held <= Contexts'(1) << complete_index;
         status <= '{
             ctx: ctx_t'(complete_index),
             desc: done.desc,
@@ -378,12 +382,17 @@ module ysr_dma_image
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      busy[c] = (record_count[c] != '0) || burst_holding[c] ||
+      busy[c] = (record_count[c] != '0) || status_held[c] || burst_holding[c] ||
           ((intake != IntakeIdle) && (cur == CtxIndexW'(c)));
     end
   end
 
 `ifndef SYNTHESIS
+  status_held_names_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_held == (status_valid ? Contexts'(1) << status.ctx[CtxIndexW-1:0] : '0))
+  else $error("ysr_dma_image: held status word not counted for its context");
+
   one_context_per_image :
   assert property (@(posedge clk) disable iff (!rst_n)
       image_valid && (intake != IntakeIdle) && (intake != IntakeDrain) && !abort_hit |->

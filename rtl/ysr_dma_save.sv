@@ -236,6 +236,8 @@ module ysr_dma_save
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
       busy[c] = burst_holding[c] || answering[c] || (outstanding[c] != '0) ||
+          (issued_q && (issued_ctx == ctx_t'(c))) || (cut_q && (cut_ctx == ctx_t'(c))) ||
+          (done_q && (done_ctx == ctx_t'(c))) ||
           ((intake != IntakeIdle) && (cur == CtxIndexW'(c))) ||
           (open_live && (open_ctx == ctx_t'(c)));
     end

@@ -304,9 +304,25 @@ module ysr_dma_tile
     end
   end
 
+  // a completion on the output register still belongs to its context
+  logic [Contexts-1:0] presented;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      presented <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        presented[c] <= (forward && (r_ctx == CtxIndexW'(c))) ||
+            (flush_fifo && (flush_index == CtxIndexW'(c))) ||
+            (flush_slot && (flush_slot_index == CtxIndexW'(c))) ||
+            (s1_flush && (s1_ctx == CtxIndexW'(c)));
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      busy[c] = (tag_count[c] != '0) || flushing[c] ||
+      busy[c] = (tag_count[c] != '0) || flushing[c] || presented[c] ||
           (s1_valid && (s1_ctx == CtxIndexW'(c))) || slot_valid[c];
     end
   end
