@@ -180,7 +180,8 @@ Weaknesses found by reasoning
        Three later changes to the queued count and the page counters of the burst packer missed by 27 to 58 ps,
        each on another path, and were not kept (timing chapter, section Changes for timing). The layout of the
        RTL before the save stream (``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``) meets setup at WC
-       with 113.5 ps to spare.
+       with 113.5 ps to spare. Neither figure was measured again after the count of granted status words and
+       the registered busy terms of status words and output registers were added.
    * - synthesis of ysr_svd alone
      - ``make synth TOP=ysr_svd LIST=rtl/svd.f`` misses the clock by 56 ps on a path inside the eigensolver
        (``read_odd`` into a multiplier of a rotation lane, timing chapter), which ysr_jacobi alone meets. The

@@ -1545,6 +1545,35 @@ The save area lies 0x24000 into the context's window unless stated.
        beat 3.
      -
 
+The status words of the DMA engine are tested by ``dv/dma/test_dma_status.py`` in the suite ``dma`` (seeds
+1 and 2), with the write responder that answers each ID on its own and the model of the descriptor programs.
+The grid is 8x8, so a job has one block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 32 8
+
+   * - test
+     - stimulus
+     - checks
+     - design review faults
+   * - test_status_busy_after_run_clear
+     - filtered buffers of one and two blocks at N = 4, write responses after 40 to 140 cycles, run cleared
+       inside a job's block, once for a context idle before the job and once for a context behind two jobs
+       whose status words are still queued
+     - busy, sampled in every cycle from the first cycle without run, is set while a status word of the jobs
+       is unanswered, falls once and stays clear. The status words, their order and the counters equal the
+       model's.
+     -
+   * - test_status_small_buffers
+     - a filtered program of 60 descriptors of 256 bytes in blocks of eight, N = 4 on one context and
+       N = 8 on another, write responses after 30 to 60 cycles, jobs of one block until the program ends
+     - every buffer retired empty with a status word equal to the model's, in program order, 60 status
+       writes answered, filter-done and BLOCKS_DROPPED as the model counts them, no image pulse. A block
+       left with a buffer after its walk was held for at least the hold limit, and the model drops it
+       there.
+     -
+
 The credit model (``make model``, chapter Protocol models) holds a suspended job that keeps its N frames in
 a ring of N + H frames, with two contexts, N = 2 and H = 1, the smallest size at which one context's
 suspended ensemble and another's ready one compete for the engine. It shows no deadlock and that every

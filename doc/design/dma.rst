@@ -399,7 +399,14 @@ every context is registered in every cycle beside the one-hot pop, so the beat a
 that cycle from registers alone and never from the write grant. A word held for that cycle counts as queued
 when the next issue checks the queue for room. Issued status writes are remembered per context in a
 four-entry queue, entered in the same cycle as the data, and the write response pops it and raises
-image-done and IMAGES_WRITTEN.
+image-done and IMAGES_WRITTEN. The limit of four issued words per context is checked against a count that
+rises at the grant and falls at the response, because the response record of a grant is entered a cycle
+later.
+
+A status word keeps its context busy in the completion register of its path from the cycle it leaves the
+record queue, then in the status queue, in the cycle after its issue and in the response record until its
+write response. Frame events, ring releases, tile responses and save pulses keep their context busy for the
+cycle in which they stand on the output registers.
 
 Tiles
 -----
@@ -651,6 +658,12 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
    * - test_write_round_robin
      - frames of a context beside a filtered stream of the same context and then of another one, each
        offering a beat in every cycle, take at most one filtered burst more per frame burst than alone
+   * - test_status_busy_after_run_clear
+     - run cleared inside a job's block with write responses of 40 to 140 cycles: busy set in every cycle
+       until the last status word is answered, then clear
+   * - test_status_small_buffers
+     - 60 filtered descriptors of 256 bytes in blocks of eight, retired empty, with write responses of 30 to
+       60 cycles: every status word and counter against the model
    * - test_save_write
      - the 36 beats of a save at N = 12 land at SAVE_BASE + 64 b in bursts of the save class at a beat per cycle,
        save_issued follows the last burst's AW by 2 cycles and save_done its last write response by 3
