@@ -3,6 +3,8 @@ SUITES = [
          ports_only=True, timeout_minutes=30),
     dict(name="top_multi", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_top_multi",
          parameters={}, ports_only=True, timeout_minutes=30),
+    dict(name="top_active", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_top_active",
+         parameters={}, ports_only=True, timeout_minutes=30),
     dict(name="top_cutoff", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_top_cutoff",
          parameters={}, ports_only=True, timeout_minutes=30),
     dict(name="top_targets", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f", test_module="test_targets",
