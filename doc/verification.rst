@@ -182,7 +182,8 @@ slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or
 ``top_isolation_backlog`` of the one test SlowNeighbourBacklog. The random fault test is in
 ``dv/top/test_random_faults.py`` (suite ``top_random_faults``, which ``make test`` runs). Their helpers
 (looped programs, counter windows, the round robin bound, the stream stall and the flood) are in
-``dv/top/targets.py``. The fault numbers refer to the table in the design review document.
+``dv/top/targets.py``. The fault numbers refer to the table in the design review document. The run clear
+tests of section Context stop are in ``dv/top/test_top_active.py`` (suite ``top_active``).
 
 The suite ``top_layout_record`` runs EndToEnd on the layout build (``YSR_LAYOUT_BUILD`` in the testbench and
 ``YSR_TOP_BUILD=layout`` for the test). Under ``YSR_RECORD`` the testbench writes every port of ``ysr_top``,
@@ -1647,6 +1648,83 @@ of granted groups by up to two. The counters are checked in these tests.
    * - ``top_targets_faults``
      - StalledPacket, KillDuringTileRead, KillDuringImageWrite and KillDuringSolve (the killed context),
        RefusedRun
+
+Context stop
+------------
+
+The suite ``top_active`` (``dv/top/test_top_active.py``, on the build of ``top``) checks the rule of ACTIVE at
+run clear (chapter Context control and interrupts, section Normal operation). Every test of the suite runs a
+monitor (``dv/top/active.py``) on the contexts it watches. The monitor reads CONTROL_SET of each of them back
+to back over ``s_axil``, because the testbench has no probe inside the block, and takes every read of
+CONTROL_SET, the test's own included, as a sample of ACTIVE at the cycle of the read's address handshake. One
+context is then sampled every three to four cycles. Only the stopped cause is enabled in the watched contexts,
+so a rise of ``irq`` gives the cycle in which a stopped cause was set. With one watched context every rise is
+its stopped cause. With two, the monitor reads IRQ_STATUS and IRQ_CAUSE to find the context and clears the
+cause, so that a second stopped cause of the same fall shows as a new rise. The monitor also records every
+request presented on AW and AR, every write beat (given to its burst in AW order), every B and R response of
+the context in the AXI ID, every grant offered on the fire port, and every configuration write with its
+response.
+
+A run set of the context starts a new period. The first rise of the stopped cause in a period marks the fall
+of ACTIVE to the cycle, and the first sample that reads ACTIVE clear marks it where no cause was seen. In every
+period the monitor fails the test if any of the following occurs:
+
+* ACTIVE reads set after it has read clear.
+* The stopped cause is set more than once, is set more than two cycles before the last sample that reads
+  ACTIVE set, or is not set within 200 cycles of the first sample that reads ACTIVE clear.
+* A request, write beat or grant of the context is presented, or a response of the context arrives, in the
+  cycle after the rise of the stopped cause or later.
+* A configuration write of the context is refused after one was taken, is taken more than two cycles before
+  the rise of the stopped cause, or is refused in the cycle after that rise or later.
+
+After each run clear the tests also read GROUPS_DONE, PIXEL_FIRINGS, FRAMES_WRITTEN, FRAMES_DROPPED,
+JOBS_DONE, IMAGES_WRITTEN and BLOCKS_WRITTEN once ACTIVE reads clear and again 600 cycles later (400 in
+ClearWithoutWork), and fail if any of them has moved. Every context has an 8x8 grid, 16 channels and 96
+samples, and N = H = 8 unless given below. Each test sweeps the point of its run clear over a few cycles or
+phases, and runs the context again after each fall.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it checks
+   * - ClearBehindNeighbour
+     - context 0 with four-angle groups and context 1 with one-angle groups, QUANTUM the cost of one group of
+       context 0 (256), looped programs. RUN of context 1 is cleared 2, 30 and 90 cycles after angle 0 of a
+       group of context 0 is granted, so that the group of context 1 admitted behind it is granted after the
+       clear. At most two groups of context 1 may be granted after the clear, and at least one clear must
+       have one.
+   * - KilledBehindNeighbour
+     - the same pair. RUN of context 1 is set 2, 20 and 60 cycles after angle 0 of a group of context 0 is
+       granted. Its descriptor reads are answered 500 cycles after issue, so that it is admitted first, and
+       the ring block read is answered with SLVERR. DEAD must be set, RUN is cleared four cycles after that
+       response, and dead is cleared after the fall. At least one run must close a group.
+   * - ClearWithoutWork
+     - context 2 with WEIGHT.ACQ = 0 beside a running context 0 (three angles, interrupts masked). It is
+       cleared twice with every command pointer at Z = 0, where it must present no bus request, then 300
+       cycles after a run with its programs, in the write after its run set, and twice more with the stopped
+       cause cleared in the eight writes after the run clear. Every run must give exactly one stopped cause.
+   * - FilteredClearOneBlock, FilteredClearTwoBlocks
+     - FILTER.ENSEMBLE with N = H = 4, LO = 1, HI = 4, a ring of 8 frames and filtered buffers of one or two
+       blocks. Every write response takes 40 to 140 cycles (one figure per 4 KB of the window, drawn from the
+       seed). RUN is cleared 0 to 30 cycles after the first projection read of job 0, 1 or 2.
+   * - FilteredClearAtRingStatus
+     - the same context with one frame per ring buffer and no bus stall. RUN is cleared 0, 2, 5 and 9 cycles
+       after the seventh frame burst, while ring status words are due.
+   * - ConfigWriteAtStop
+     - a context with WEIGHT.ACQ = 0 whose descriptor reads are answered 300 cycles after issue. RUN is
+       cleared while the first read is held, and DEMOD is written once per run, timed from a first run so
+       that the writes land from 5 cycles before to 9 cycles after the rise of ``irq``, which covers 2 before
+       to 6 after. Refused writes (SLVERR) must all come before taken ones, a write whose handshake is 3 or
+       more cycles before the rise must be refused, one 1 cycle before it or later must be taken, and DEMOD
+       must read the value written exactly when the write was taken.
+   * - ClearWithSlowDescriptors
+     - one-angle groups, looped ring program of sixteen one-descriptor blocks, every descriptor read answered
+       700 cycles after issue, so that frames are dropped under the stream hold limit. After 3,000 cycles of
+       each run, RUN is cleared 400, 60 and 4 cycles before the answer of a held ring descriptor read and 3,
+       12 and 40 cycles after it. At least one frame of each run must have been dropped before the clear.
+       Any assertion of the design fails the test.
 
 Performance and fairness
 ------------------------
