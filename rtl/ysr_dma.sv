@@ -428,6 +428,7 @@ module ysr_dma
   logic filtered_status_valid;
   logic filtered_status_ready;
   status_req_t filtered_status;
+  logic [Contexts-1:0] status_handover;
 
   ysr_dma_frame #(
       .Cfg(Cfg)
@@ -673,8 +674,18 @@ module ysr_dma
   assign irq_image_dropped = images_dropped;
   assign irq_block_dropped = blocks_dropped;
   assign irq_velocity_skipped = velocities_skipped;
+  // a status word on its way to the status unit is counted here, because the path that sends it is idle
+  // from the cycle it is offered and the status unit counts it only once it is queued
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      status_handover[c] = (frame_status_valid && (frame_status.ctx == ctx_t'(c))) ||
+          (image_status_valid && (image_status.ctx == ctx_t'(c))) ||
+          (filtered_status_valid && (filtered_status.ctx == ctx_t'(c)));
+    end
+  end
+
   assign busy = program_busy | frame_busy | image_busy | filtered_busy | tile_busy | status_busy |
-      save_busy | bus_busy | kill_pending;
+      save_busy | bus_busy | kill_pending | status_handover;
 
 `ifndef SYNTHESIS
   kill_once :

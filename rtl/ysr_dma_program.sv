@@ -59,6 +59,7 @@ module ysr_dma_program
   logic [DescZW-1:0] slot_index[Programs];
   logic [AxiAddrW-1:0] slot_branch[Programs];
   logic [Programs-1:0] loading;
+  logic [Programs-1:0] load_due;
   logic [Programs-1:0] at_end;
   logic [Programs-1:0] last_valid;
   logic [DescAddrW-1:0] last_desc[Programs];
@@ -376,6 +377,25 @@ module ysr_dma_program
       .grant_valid(load_take)
   );
 
+  // load_due mirrors load_want from a register, so that busy covers a ready slot waiting for its head load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_due <= '0;
+    end else begin
+      for (int p = 0; p < Programs; p++) begin
+        if (load_grant[p] || kill[p/ProgramKinds] || run_set[p/ProgramKinds] || dead[p/ProgramKinds]) begin
+          load_due[p] <= 1'b0;
+        end else if (r1_valid && r1_final && !op_branch[r1_ctx] && (r1_prog == ProgramW'(p)) &&
+                     (!head_valid[p] || head_pop[p])) begin
+          load_due[p] <= 1'b1;
+        end else if ((slot_state[p] == SlotReady) && (head_pop[p] ||
+                     (ld_valid && (ld_prog == ProgramW'(p)) && ld_entry.bad))) begin
+          load_due[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
   assign load_last = |(load_grant & slot_last);
   assign load_branch_z = slot_branch[load_index][DescZW-1:0];
   assign ld_entry = bank_rdata[ld_bank];
@@ -605,6 +625,7 @@ module ysr_dma_program
       image_cmdptr_rb[c] = view[ProgramKinds*c+ProgramImage];
       filter_cmdptr_rb[c] = view[ProgramKinds*c+ProgramFiltered];
       busy[c] = op_busy[c] || (loading[ProgramKinds*c+:ProgramKinds] != '0) ||
+          (load_due[ProgramKinds*c+:ProgramKinds] != '0) ||
           (a_valid && (a_ctx == CtxIndexW'(c))) ||
           b_valid[c] || (r1_valid && (r1_ctx == CtxIndexW'(c)));
     end
@@ -638,6 +659,12 @@ module ysr_dma_program
   fetch_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n) a_valid && !dead[a_ctx] |-> a_move)
   else $error("ysr_dma_program: fetch stage held by another fetch of its context");
+
+  for (genvar p = 0; p < Programs; p++) begin : g_load_due
+    load_due_exact :
+    assert property (@(posedge clk) disable iff (!rst_n) !dead[p/ProgramKinds] |-> load_due[p] == load_want[p])
+    else $error("ysr_dma_program: load_due of program %0d differs from a waiting head load", p);
+  end
 
   load_from_ready_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

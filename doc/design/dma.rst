@@ -228,6 +228,13 @@ at once. A zero branch marks the block as the last one. A set wake flag then sta
 branch word, and the flag is cleared when that read is granted, so a wake that arrives during the read is
 kept.
 
+The programs' busy covers a descriptor read from its grant to its last beat, a ready slot that waits for the
+load arbiter with its head empty, and the head load. The wait is kept in a register per program that is set by
+the events that raise the load request (the last beat of a block read, a head pop or a malformed descriptor in
+front of a ready slot) and cleared by the load grant, so it follows the request without decoding the slot, and busy
+has no idle cycle between a read and its load. A block read that is answered after run has fallen is still
+loaded into the head, because a frame that waits for the fetch is written or dropped as that block decides.
+
 A block fetch is split in stage A, which computes the aligned beat address, the beat count and the 4 KB
 split, and stage B, which presents one or two bursts to the arbiter. Stage B is one issue slot per context,
 offered as its own read source, so a fetch that waits for its context's read limit, such as the second
@@ -399,7 +406,9 @@ every context is registered in every cycle beside the one-hot pop, so the beat a
 that cycle from registers alone and never from the write grant. A word held for that cycle counts as queued
 when the next issue checks the queue for room. Issued status writes are remembered per context in a
 four-entry queue, entered in the same cycle as the data, and the write response pops it and raises
-image-done and IMAGES_WRITTEN.
+image-done and IMAGES_WRITTEN. A path is idle from the cycle in which it offers a status word, and the status
+unit counts the word only once it is queued, so ysr_dma adds every offered word to the busy output of its
+context.
 
 Tiles
 -----

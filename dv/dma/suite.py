@@ -1,4 +1,5 @@
 SUITES = [
     dict(name="dma", toplevel="ysr_dma_tb", filelist="dv/dma/dma_tb.f",
-         test_module="test_dma,test_dma_filtered,test_dma_save", seeds=[1, 2], timeout_minutes=15),
+         test_module="test_dma,test_dma_filtered,test_dma_save,test_dma_program_busy",
+         seeds=[1, 2], timeout_minutes=15),
 ]
