@@ -73,6 +73,8 @@ module ysr_dma_burst
     request.addr = {second_now ? second_page : page, 8'h00};
     request.len = burst_end ? 8'(partial) : 8'(partial - 1'b1);
     request.size = BeatSize;
+    // a flushed partial burst is never written, because every data burst must be four beats
+    request.discard = !burst_end;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,9 +149,11 @@ module ysr_dma_burst
     end
   end
 
+  // every queued request is of the cut context while discarding (discard_alone), so the flag is used without
+  // a compare, which keeps the added discard bit of a flushed burst off the depth of the write grant
   always_comb begin
     wr_req = queue_head;
-    wr_req.discard = discarding && (queue_head.ctx == discard_ctx);
+    wr_req.discard = queue_head.discard || discarding;
   end
 
   assign skip_valid = wr_valid && wr_ready && wr_req.discard;
@@ -223,6 +227,10 @@ module ysr_dma_burst
   cut_once :
   assert property (@(posedge clk) disable iff (!rst_n) cut |-> !discarding)
   else $error("ysr_dma_burst: cut while a cut is draining");
+
+  whole_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_req.discard |-> wr_req.len == 8'd3)
+  else $error("ysr_dma_burst: data burst of %0d beats", wr_req.len + 1);
 
   for (genvar c = 0; c < Contexts; c++) begin : g_discard
     discard_alone :

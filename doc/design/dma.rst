@@ -231,8 +231,8 @@ kept.
 The programs' busy covers a descriptor read from its grant to its last beat, a ready slot that waits for the
 load arbiter with its head empty, and the head load. The wait is kept in a register per program that is set by
 the events that raise the load request (the last beat of a block read, a head pop or a malformed descriptor in
-front of a ready slot) and cleared by the load grant, so it follows the request without decoding the slot, and busy
-has no idle cycle between a read and its load. A block read that is answered after run has fallen is still
+front of a ready slot) and cleared by the load grant. It follows the request without decoding the slot, and
+busy has no idle cycle between a read and its load. A block read that is answered after run has fallen is still
 loaded into the head, because a frame that waits for the fetch is written or dropped as that block decides.
 
 A block fetch is split in stage A, which computes the aligned beat address, the beat count and the 4 KB
@@ -257,7 +257,8 @@ The frame intake decides a frame on the cycle after its first beat appears, from
 its fill offset and the frame size. A written frame gets a record (ring index, address, gap-before, status
 due, descriptor address, drop-before) in a four-entry queue of its context. The burst packer gathers four
 beats, requests a 256-byte burst and counts the bursts of the frame, and the record is closed with that count
-at the frame's last beat. After the last beat the intake stays in a drain state until every burst of the
+at the frame's last beat. A partial burst that the packer flushes at an abort, a cut or a kill leaves as a
+discard, so every data burst on the bus has four beats and the partial burst counts as answered. After the last beat the intake stays in a drain state until every burst of the
 frame has left the packer, so the packer never holds bursts of two frames and a burst waiting for its
 context's write limit never stands in front of another context's data. Only then is the head buffer retired
 when the frame was its last, and the next frame is decided. The frame path has no abort. A frame leaves the

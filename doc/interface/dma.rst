@@ -127,10 +127,10 @@ before frame f flags the ensembles whose frames after the first include f (for N
 after frame 249, ensembles 1 and 2 but not 0).
 
 An image that the SVD engine abandons after some of its beats ends at the abort. No status is written, and
-the same buffer receives the next image. The bursts of its beats are still written, and while they wait for
-the context's write limit they hold the image stream on the context's own account. When that wait reaches
-the stream hold limit below, the bursts not yet issued are never issued. An abandoned image is not counted
-in IMAGES_DROPPED.
+the same buffer receives the next image. The bursts of its beats are still written, and beats that do not
+fill a four-beat burst are not. While the bursts wait for the context's write limit they hold the image
+stream on the context's own account. When that wait reaches the stream hold limit below, the bursts not yet
+issued are never issued. An abandoned image is not counted in IMAGES_DROPPED.
 
 End of program and wake
 -----------------------
