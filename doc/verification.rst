@@ -1584,6 +1584,45 @@ projection the job must complete. Nothing may be announced for a stop before the
 witness job of context 7 (N = 8, 8x16 grid) then runs, and its image must be bit-identical to that of its
 solo run at the start of the test, which is checked against float64 at -50 dB.
 
+DMA hand-overs and abandoned bursts
+-----------------------------------
+
+The suite ``dma`` checks the busy output of ysr_dma across the hand-overs of a stopped context
+(``dv/dma/test_dma_program_busy.py``) and the bursts of an abandoned velocity image
+(``dv/dma/test_dma_abandoned_bursts.py``). The DMA testbench has no register block, so ACTIVE and the
+refusal of configuration writes are not seen there. The busy output is sampled in every cycle from the edge
+that clears run, and it must be set at that edge, fall exactly once after the last descriptor read beat and
+then stay clear for 100 cycles. Expected buffers, statuses and readbacks come from the descriptor program model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 32 8
+
+   * - test
+     - stimulus
+     - checks
+     - design review faults
+   * - test_busy_over_held_descriptor_read
+     - contexts 2, 5 and 6 each start one program (ring, image, filtered) whose first block read is answered
+       300 cycles after its request, and run is cleared 20 cycles after run set
+     - busy falls once and after the read's last beat, and the command pointer readback is the block that the
+       model makes current
+     -
+   * - test_busy_over_retire_and_prefetch
+     - a one-buffer ring block whose branch to a two-buffer block has been prefetched, then a frame that fills
+       the buffer with run cleared after half its beats
+     - busy falls once, after the status word and the head load of the next block, the frame and status word
+       equal to the ring model and the readback the next block
+     -
+   * - test_abandoned_velocity_bursts
+     - an 8x24 grid (three tiles, six velocity beats) with velocity on, images aborted after one, two and
+       three tiles, the velocity beats sent in groups of four and the two of an unfinished group before the
+       abort
+     - every image write has AWLEN 3, the written pages and their data are the whole four-beat groups of
+       each kind at the buffer start and at frame_bytes, every other page keeps its fill, no status, and then
+       a complete image in the same buffer equal to the image model with its status and counts
+     -
+
 Random faults
 -------------
 

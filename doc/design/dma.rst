@@ -593,6 +593,16 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
        bursts queued. The next image of a fast context is held at most the hold limit beyond its pace and is
        written, the aborted image writes no status and is not counted, and the slow context's next image
        takes the same buffer.
+   * - test_busy_over_held_descriptor_read
+     - the first block read of a ring, an image and a filtered program held for 300 cycles past a run clear:
+       busy stays set through the read and the head load, then falls once, and the readback is the block
+   * - test_busy_over_retire_and_prefetch
+     - a frame across a run clear retires the last buffer of a block whose branch was prefetched: busy stays
+       set through the frame, its status word and the next head load, then falls once
+   * - test_abandoned_velocity_bursts
+     - velocity images on an 8x24 grid abandoned after each of the three tiles: only four-beat bursts, at the
+       model's pages with the beats sent, the two velocity beats of a partial burst not written, no status,
+       then a complete image in the same buffer
    * - test_slow_status_beside_fast
      - status words of a slow context wait behind its own bursts while three fast contexts, which retire
        a buffer with every frame, keep their solo pace
