@@ -258,10 +258,11 @@ its fill offset and the frame size. A written frame gets a record (ring index, a
 due, descriptor address, drop-before) in a four-entry queue of its context. The burst packer gathers four
 beats, requests a 256-byte burst and counts the bursts of the frame, and the record is closed with that count
 at the frame's last beat. A partial burst that the packer flushes at an abort, a cut or a kill leaves as a
-discard, so every data burst on the bus has four beats and the partial burst counts as answered. After the last beat the intake stays in a drain state until every burst of the
-frame has left the packer, so the packer never holds bursts of two frames and a burst waiting for its
-context's write limit never stands in front of another context's data. Only then is the head buffer retired
-when the frame was its last, and the next frame is decided. The frame path has no abort. A frame leaves the
+discard, so every data burst on the bus has four beats and the partial burst counts as answered. After the
+last beat the intake stays in a drain state until every burst of the frame has left the packer, so the packer
+never holds bursts of two frames and a burst waiting for its context's write limit never stands in front of
+another context's data. Only then is the head buffer retired when the frame was its last, and the next frame
+is decided. The frame path has no abort. A frame leaves the
 write state with bursts still queued only when it is cut or its context is dead, and those bursts pass the
 write select without waiting for a write slot, as discards or as requests of a dead context.
 
