@@ -228,6 +228,13 @@ at once. A zero branch marks the block as the last one. A set wake flag then sta
 branch word, and the flag is cleared when that read is granted, so a wake that arrives during the read is
 kept.
 
+The programs' busy covers a descriptor read from its grant to its last beat, a ready slot that waits for the
+load arbiter with its head empty, and the head load. The wait is kept in a register per program that is set by
+the events that raise the load request (the last beat of a block read, a head pop or a malformed descriptor in
+front of a ready slot) and cleared by the load grant. It follows the request without decoding the slot, and
+busy has no idle cycle between a read and its load. A block read that is answered after run has fallen is still
+loaded into the head, because a frame that waits for the fetch is written or dropped as that block decides.
+
 A block fetch is split in stage A, which computes the aligned beat address, the beat count and the 4 KB
 split, and stage B, which presents one or two bursts to the arbiter. Stage B is one issue slot per context,
 offered as its own read source, so a fetch that waits for its context's read limit, such as the second
@@ -250,10 +257,12 @@ The frame intake decides a frame on the cycle after its first beat appears, from
 its fill offset and the frame size. A written frame gets a record (ring index, address, gap-before, status
 due, descriptor address, drop-before) in a four-entry queue of its context. The burst packer gathers four
 beats, requests a 256-byte burst and counts the bursts of the frame, and the record is closed with that count
-at the frame's last beat. After the last beat the intake stays in a drain state until every burst of the
-frame has left the packer, so the packer never holds bursts of two frames and a burst waiting for its
-context's write limit never stands in front of another context's data. Only then is the head buffer retired
-when the frame was its last, and the next frame is decided. The frame path has no abort. A frame leaves the
+at the frame's last beat. A partial burst that the packer flushes at an abort, a cut or a kill leaves as a
+discard, so every data burst on the bus has four beats and the partial burst counts as answered. After the
+last beat the intake stays in a drain state until every burst of the frame has left the packer, so the packer
+never holds bursts of two frames and a burst waiting for its context's write limit never stands in front of
+another context's data. Only then is the head buffer retired when the frame was its last, and the next frame
+is decided. The frame path has no abort. A frame leaves the
 write state with bursts still queued only when it is cut or its context is dead, and those bursts pass the
 write select without waiting for a write slot, as discards or as requests of a dead context.
 
@@ -590,6 +599,16 @@ from the interface description (dv/dma/dma_model.py). Every test starts from a r
        bursts queued. The next image of a fast context is held at most the hold limit beyond its pace and is
        written, the aborted image writes no status and is not counted, and the slow context's next image
        takes the same buffer.
+   * - test_busy_over_held_descriptor_read
+     - the first block read of a ring, an image and a filtered program held for 300 cycles past a run clear:
+       busy stays set through the read and the head load, then falls once, and the readback is the block
+   * - test_busy_over_retire_and_prefetch
+     - a frame across a run clear retires the last buffer of a block whose branch was prefetched: busy stays
+       set through the frame, its status word and the next head load, then falls once
+   * - test_abandoned_velocity_bursts
+     - velocity images on an 8x24 grid abandoned after each of the three tiles: only four-beat bursts, at the
+       model's pages with the beats sent, the two velocity beats of a partial burst not written, no status,
+       then a complete image in the same buffer
    * - test_slow_status_beside_fast
      - status words of a slow context wait behind its own bursts while three fast contexts, which retire
        a buffer with every frame, keep their solo pace
