@@ -329,11 +329,25 @@ module ysr_fire_sched #(
     end
   end
 
+  // a group admitted in the cycle that clears run is held only from the next edge, and the ingress shows an
+  // issue record in its busy two edges after the record leaves, so both count here until then
+  logic [Contexts-1:0] eligible_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eligible_seen <= '0;
+    end else begin
+      eligible_seen <= eligible;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < int'(Contexts); c++) begin
-      busy[c] = (current_valid && 32'(current_ctx) == 32'(c)) ||
+      busy[c] = eligible_seen[c] ||
+          (current_valid && 32'(current_ctx) == 32'(c)) ||
           (next_valid && 32'(next_ctx) == 32'(c)) ||
-          (fire_valid && 32'(fire.ctx) == 32'(c));
+          (fire_valid && 32'(fire.ctx) == 32'(c)) ||
+          (issue_valid && 32'(issue.ctx) == 32'(c));
     end
   end
 
@@ -422,6 +436,14 @@ module ysr_fire_sched #(
       accept
   ))
   else $error("ysr_fire_sched: issue record without a grant");
+
+  admit_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) admit_valid |-> busy[admit_ctx])
+  else $error("ysr_fire_sched: group admitted for a context not reported busy");
+
+  issue_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> busy[issue.ctx])
+  else $error("ysr_fire_sched: issue record for a context not reported busy");
 
   empty_issue_only_dead :
   assert property (@(posedge clk) disable iff (!rst_n) push_empty |-> dead[current_ctx])

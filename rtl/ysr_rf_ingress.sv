@@ -417,7 +417,7 @@ module ysr_rf_ingress #(
     for (int c = 0; c < int'(Contexts); c++) begin
       discard_next[c] = '0;
       lost_next[c] = '0;
-      busy_next[c] = 1'b0;
+      busy_next[c] = issue_valid && 32'(issue.ctx) == 32'(c);
       if (starts && !matched && 32'(beat_ctx) == 32'(c)) begin
         discard_next[c] = discard_next[c] + 1'b1;
       end
@@ -467,6 +467,11 @@ module ysr_rf_ingress #(
       entry_active[s] = entry_state[s] == EntryActive;
     end
   end
+
+  // an issue record is covered by the scheduler in its own cycle, and from the next edge by this busy
+  issue_then_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |=> busy[$past(issue.ctx)])
+  else $error("ysr_rf_ingress: issue record not shown in busy at the next edge");
 
   issue_into_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -67,7 +67,7 @@ Ports
      - per context, 32 bits, for GROUP_WAIT_MAX
    * - busy
      - out
-     - per context, an admitted group is not fully granted
+     - per context, an admitted group is not fully granted, or a grant or issue record is presented
 
 Group choice
 ------------
@@ -112,6 +112,11 @@ The issue record and the served pulse are registered in the cycle after the hand
 When the current context is dead, one empty issue record per remaining angle is pushed instead, one per
 cycle, and only while no grant is presented, so that the issue records stay in angle order.
 
+busy covers a context while its group is next or current, while its grant or issue record is presented, and
+in the cycle after the context was eligible. The ingress shows an issue record in its own busy from the edge
+after the record, and a group admitted in the cycle that clears RUN is in the next-group register only from
+the next edge, so the OR of the two units' busy never drops while a context's work passes between them.
+
 Credits
 -------
 
@@ -152,3 +157,5 @@ Assertions
      - a stored deficit stays below the cost, and the work deficit does not overflow
    * - ineligible_without_deficit
      - when no context is eligible, every deficit is zero
+   * - admit_while_busy, issue_while_busy
+     - busy is set for the context of every admission and every issue record

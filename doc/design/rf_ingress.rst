@@ -40,7 +40,7 @@ Ports
      - per context, 2-bit increments for PACKETS_DISCARDED and FIRINGS_LOST
    * - busy
      - out
-     - per context, a grant outstanding or a token queued
+     - per context, registered, an issue record in the cycle before, a grant outstanding or a token queued
 
 Pipeline
 --------
@@ -129,6 +129,10 @@ one cycle later still, so that the last beat's write is in the arrays before the
 the token. The head is presented when it is resolved. issue_ready is registered from the next count and
 leaves room for the three records that can be in flight from the scheduler.
 
+busy is registered, so it includes an issue record from the edge after the record is presented, in the
+cycle before the record's token entry and grant table entry are seen. The scheduler covers the record's own
+cycle.
+
 RF store
 --------
 
@@ -166,6 +170,8 @@ Assertions
      - property
    * - issue_into_free_entry
      - an issue record never lands on an outstanding grant
+   * - issue_then_busy
+     - busy is set for the context of an issue record from the next edge
    * - token_queue_no_overflow, token_held_until_taken
      - the queue has room for every issue record, and a presented token is stable
    * - one_outcome_per_grant, retire_only_outstanding, resolve_pending_token
