@@ -212,6 +212,10 @@ Weaknesses found by reasoning
        the ports do not show whether a frame's last beat and a ring release ever met in one cycle, and the
        kill allowance can hide a lost count in KillDuringImageWrite and KillDuringSolve. No unit-level or
        formal check covers the count.
+   * - bound of the group count
+     - GroupsInFlightMax (122 groups) is derived from stage counts and FIFO depths, not proven, and
+       ``top_groups_in_flight`` SlowDescriptorsManyGroups reaches only about 20 groups in flight. The
+       assertion groups_within_bound would report a larger count in any test.
    * - kill in the Jacobi sweeps
      - The ports do not show the eigensolver's sweeps. ``top_targets_faults`` KillDuringSolve arms its error
        once a solo run with sweep limit 1 would have left the eigensolver, and shows by JACOBI_RESULT that the

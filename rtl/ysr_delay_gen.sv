@@ -290,4 +290,12 @@ module ysr_delay_gen
   assert property (@(posedge clk) disable iff (!rst_n) start_value[0].valid |-> !start_in_flight)
   else $error("start values overwritten while in use");
 
+`ifndef SYNTHESIS
+  initial begin
+    output_within_budget :
+    assert (OutputLatency <= BfPipeMax)
+    else $fatal(1, "ysr_delay_gen: output latency %0d above %0d", OutputLatency, BfPipeMax);
+  end
+`endif
+
 endmodule

@@ -82,7 +82,18 @@ module ysr_top
 );
 
   localparam int unsigned BusyPorts = 5;
-  localparam int unsigned GroupCountW = 4;
+
+  // most groups of one context between the token queue and the frame stream: the waiting and the walked token
+  // of the delay generator, one group per stage of the tag pipeline (the delay generator's output and the
+  // datapath are each at most BfPipeMax deep, and the compound stages follow), both accumulator buffers, and
+  // one-tile frames filling the output FIFO
+  localparam int unsigned WalkGroups = 2;
+  localparam int unsigned CompoundStages = 6;
+  localparam int unsigned AccumulatorGroups = 2;
+  localparam int unsigned FifoGroups = Cfg.out_fifo_depth / TileBeats;
+  localparam int unsigned GroupsInFlightMax = WalkGroups + 2 * BfPipeMax + CompoundStages + AccumulatorGroups +
+      FifoGroups;
+  localparam int unsigned GroupCountW = $clog2(GroupsInFlightMax + 1);
   localparam int unsigned HalfAddrW = $clog2(Cfg.num_samples / 2);
 
   logic rst_n_sync;
@@ -855,6 +866,11 @@ module ysr_top
     assert property (@(posedge clk) disable iff (!rst_n_sync)
         32'(frame_closed[c]) + 32'(group_released[c]) <= 32'(acq_groups[c]) + 32'(group_opened[c]))
     else $error("ysr_top: context %0d closed a compound group it never opened", c);
+
+    groups_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        32'(acq_groups[c]) + 32'(group_opened[c]) <= GroupsInFlightMax)
+    else $error("ysr_top: context %0d has more compound groups in flight than its count can hold", c);
   end
 
   for (genvar c = 0; c < Contexts; c++) begin : g_event_backlog

@@ -179,6 +179,14 @@ Parameters are Cfg (ysr_cfg_t), axil_req_t, axil_rsp_t, BusyPorts (4) and KillPo
 BusyPorts to 5 (scheduler, ingress, DMA engine, SVD engine and the group count of the acquisition path) and
 KillPorts to 1, because every kill comes from the DMA engine.
 
+The group count of a context rises when the delay generator takes the token of a group's first angle and
+falls when the DMA engine takes the last beat of the group's frame, or when the compound accumulator returns
+the ring frame of a broken group. The DMA engine counts a frame as its own from the cycle after the frame is
+first offered, so the two overlap. The count is sized in ysr_top for GroupsInFlightMax groups: the two tokens
+of the delay generator, one group per stage of a tag pipeline of at most twice BfPipeMax stages plus six
+compound stages, both accumulator buffers and the one-tile frames that fill the output FIFO (122 groups and
+7 bits at every build with a 64-beat FIFO). The assertion groups_within_bound checks the bound.
+
 Assertions
 ----------
 

@@ -19,6 +19,8 @@ SUITES = [
          test_module="test_top_preempt_before", parameters={}, ports_only=True, timeout_minutes=60),
     dict(name="top_preempt_slow", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
          test_module="test_top_preempt_slow", parameters={}, ports_only=True, timeout_minutes=60, slow=True),
+    dict(name="top_groups_in_flight", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
+         test_module="test_top_groups_in_flight", parameters={}, ports_only=True, timeout_minutes=30),
     dict(name="top_isolation_backlog", toplevel="ysr_top_tb", filelist="dv/top/top_tb.f",
          test_module="test_isolation_backlog", parameters={}, ports_only=True, timeout_minutes=30, slow=True),
     # EndToEnd on the layout build, with every port written to a record for the replay of the netlist
