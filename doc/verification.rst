@@ -179,7 +179,8 @@ design review are in ``dv/top/test_targets_faults.py`` (suite ``top_targets_faul
 ``make test`` includes are in ``dv/top/test_targets_ci.py`` (suite ``top_targets_ci``), and the full
 performance and fairness runs are in ``dv/top/test_targets.py`` (suite ``top_targets``). That suite is marked
 slow, so ``make test`` leaves it out, and it is run with ``dv/run.py --slow`` or by name, as is the slow suite
-``top_isolation_backlog`` of the one test SlowNeighbourBacklog. The random fault test is in
+``top_isolation_backlog`` of the one test SlowNeighbourBacklog. The suite ``top_groups_in_flight``
+(``dv/top/test_top_groups_in_flight.py``) holds the one test SlowDescriptorsManyGroups. The random fault test is in
 ``dv/top/test_random_faults.py`` (suite ``top_random_faults``, which ``make test`` runs). Their helpers
 (looped programs, counter windows, the round robin bound, the stream stall and the flood) are in
 ``dv/top/targets.py``. The fault numbers refer to the table in the design review document.
@@ -241,6 +242,13 @@ The replay of the synthesized netlist of the reduced top is run by ``make pnr-to
      - ring program ends and drops frames while the one-buffer image program waits at its end, one wake
        after appending a block to each program, both continue, image 1 status has drop-before and no gap
      - 5, 8
+   * - SlowDescriptorsManyGroups (top_groups_in_flight)
+     - 8x8 one-angle groups, one ring buffer per block, every descriptor read answered 700 cycles late, and
+       only the stopped cause enabled. Frames are dropped under the stream hold limit until 17 granted groups
+       are neither written nor dropped, and run is then cleared. irq rises once, no request of the context
+       follows it, FRAMES_WRITTEN plus FRAMES_DROPPED equals the granted groups when irq rises and later,
+       the written frames are exact with the dropped ones skipped, and GROUPS_DONE counts every group.
+     -
    * - WindowViolation
      - ring buffer outside the window: dead with event 5, no request outside the window, frames before the
        kill exact, dead cause raised, dead clears only with run clear and active low
@@ -1617,6 +1625,32 @@ one timeout after the grant of the group behind the last broken one. The phase i
 logged, and a kill outside its drawn phase is reported but not failed, because the test cannot force the scheduling of the
 other contexts' jobs. In seed 1 the two malformed descriptors drawn for the sweeps came before the first tile
 read of the next job, and every other fault of both seeds came in its drawn phase.
+
+Busy between units
+------------------
+
+The unit suite ``acq_handover`` (``dv/rf_ingress/test_acq_handover.py``) joins the scheduler and the ingress
+as in ``ysr_top``, with a delay generator that takes tokens at random and no RF data, so every grant is
+retired after FIRE_TIMEOUT (24 cycles). A firing is work of its context from its fire handshake, and an
+empty issue record from the cycle it is presented, until the delay generator takes its token. In every such
+cycle the OR of the two units' busy outputs must be set for that context, and the tokens must come in the
+order of the handshakes and records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - RunClearedDuringNeighbourGroup
+     - groups of eight angles and of one angle take turns, run of the one-angle context is cleared during
+       the other's group, and its admitted group is granted after the clear
+   * - KilledAdmittedGroup
+     - a one-angle context is killed behind a four-angle group of a neighbour and its run is cleared five
+       cycles later, its admitted group leaves as empty issue records, and no cycle after the kill drops
+   * - RandomTurns
+     - four contexts of random group sizes and weights, each stopped once by a run clear or a kill, with
+       tokens taken in 40% of cycles
 
 Group counters
 --------------
