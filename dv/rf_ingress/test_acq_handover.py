@@ -174,7 +174,7 @@ class RunClearedDuringNeighbourGroup(HandoverTest):
     """Groups of eight angles and of one angle take turns; run of the one-angle context is cleared while the
     other's group is granted, and its admitted group is granted after it."""
 
-    expected_cycles = 2_000
+    expected_cycles = 970
     seed_offset = 21
 
     async def scenario(self, dut, bench):
@@ -205,7 +205,7 @@ class KilledAdmittedGroup(HandoverTest):
     """A context is killed with a group admitted behind a four-angle group of a neighbour; its admitted angles
     leave as empty issue records and its run is cleared a few cycles later."""
 
-    expected_cycles = 2_000
+    expected_cycles = 620
     seed_offset = 22
 
     async def scenario(self, dut, bench):
@@ -238,7 +238,7 @@ class KilledAdmittedGroup(HandoverTest):
 class RandomTurns(HandoverTest):
     """Four contexts of random group sizes, with random run clears and kills and slow token intake."""
 
-    expected_cycles = 6_000
+    expected_cycles = 2_250
     seed_offset = 23
 
     async def scenario(self, dut, bench):
