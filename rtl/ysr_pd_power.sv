@@ -102,6 +102,7 @@ module ysr_pd_power
   logic [Fp32W-1:0] power_q         [Pixels];
   logic [Fp32W-1:0] out_q           [Pixels];
   logic             copy_pending_q;
+  logic             copy_last_tile_q;
   logic             out_busy_q;
   logic             out_last_tile_q;
   logic [      1:0] beat_q;
@@ -123,6 +124,7 @@ module ysr_pd_power
       power_free_q <= 1'b1;
       proj_bank_free <= 1'b0;
       copy_pending_q <= 1'b0;
+      copy_last_tile_q <= 1'b0;
       out_busy_q <= 1'b0;
       out_last_tile_q <= 1'b0;
       beat_q <= '0;
@@ -165,14 +167,16 @@ module ysr_pd_power
       end
 
       // a finished tile moves to the output registers once they are empty
+      // the last-tile flag moves with the powers, because the output registers may still hold the tile before
       if (tile_written) begin
-        copy_pending_q  <= 1'b1;
-        out_last_tile_q <= tag[WriteStage].last_tile;
+        copy_pending_q   <= 1'b1;
+        copy_last_tile_q <= tag[WriteStage].last_tile;
       end
       if (copy_pending_q && !out_busy_q) begin
         copy_pending_q <= 1'b0;
         power_free_q <= 1'b1;
         out_busy_q <= 1'b1;
+        out_last_tile_q <= copy_last_tile_q;
         beat_q <= '0;
       end
 
@@ -336,6 +340,12 @@ module ysr_pd_power
       image_valid && !image_ready && !cancel |=> cancel || (image_valid && $stable(
       image_beat
   )));
+
+  copy_free_at_tile_end :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_written |-> !copy_pending_q);
+
+  last_with_its_tile :
+  assert property (@(posedge clk) disable iff (!rst_n) out_busy_q |=> !out_busy_q || $stable(out_last_tile_q));
 
   first_pass_after_copy :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -259,7 +259,7 @@ Projection and power
 
 For every tile, the selected columns are taken in pairs, and each pair is one pass over the frames t = 0 to N-1. The Gram unit requests the coefficients of (pair, t) and reads tile row t six cycles later. The coefficient supply looks up the two columns in the selected list, reads V[t][a] and V[t][b] from the store, converts them to 24-bit fixed point and zeroes a column past the end of the list. The coefficients arrive seven cycles after the request, together with the tile row: one cycle for the request register, four for the store read and two for the conversion. An empty selection makes one pass with zero coefficients.
 
-At the end of a pass the 128 accumulators are copied into one of two projection banks in the power unit, and the next pass starts at once. The Gram unit holds a credit per bank. Four power lanes drain a bank in 16 cycles. Each lane converts the four 48-bit parts of one pixel to FP32 (with the exponent lowered by 22), squares them, adds the four squares and adds the result into the pixel's FP32 power. The first pass of a tile adds into zero. The accumulator add of a pixel happens every 16 cycles at most, well beyond the three-cycle add latency. When the last pass of a tile has been written, the 64 powers move to the output registers, which stream four beats, and the next tile's first pass cannot start draining before that move.
+At the end of a pass the 128 accumulators are copied into one of two projection banks in the power unit, and the next pass starts at once. The Gram unit holds a credit per bank. Four power lanes drain a bank in 16 cycles. Each lane converts the four 48-bit parts of one pixel to FP32 (with the exponent lowered by 22), squares them, adds the four squares and adds the result into the pixel's FP32 power. The first pass of a tile adds into zero. The accumulator add of a pixel happens every 16 cycles at most, well beyond the three-cycle add latency. When the last pass of a tile has been written, the 64 powers move to the output registers, which stream four beats, and the next tile's first pass cannot start draining before that move. The tile's last-tile flag waits in a register of its own and moves with the powers, because the next tile can finish while the output registers still wait for ready, and ``last`` must belong to the tile that is sent.
 
 The two projection banks are held in 16 instances of ysr_ram_1r1w, one per drain slot. Each instance has two words of 768 bits, one per bank, and a word holds the four pixels of its slot with both operand sets. At the end of a pass all 16 instances are written at the address of the write bank, and during a drain one instance is read per cycle. SRAM macros cannot serve here, because a pass hands over all 128 accumulators in one cycle and the next pass reuses them at once, while a macro takes one word per cycle. At 1,536 bits each, the instances are built from registers by the wrapper. The registered read adds one cycle between the drain counter and the lanes. A bank is written only while it is empty and read only while it is full, and an assertion checks that no pass writes the bank being drained.
 
