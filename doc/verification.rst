@@ -1584,6 +1584,34 @@ projection the job must complete. Nothing may be announced for a stop before the
 witness job of context 7 (N = 8, 8x16 grid) then runs, and its image must be bit-identical to that of its
 solo run at the start of the test, which is checked against float64 at -50 dB.
 
+The suite ``svd_backpressure`` (``dv/svd/test_svd_backpressure.py``) holds the ready of the image stream low
+for 50 to 300 cycles at a time, a hold starting with a chance of 2% in every cycle outside a hold, and checks
+every beat of every image against the image format (SVD engine chapter, section Image stream). The model gives
+the number of power, velocity and record beats. Beats come in groups of four of one kind, the record follows
+every power and velocity beat, and ``last`` is set on the final beat alone. Power beat b holds pixels 16b to
+16b + 15, so each tile is compared with the float64 reference of its own 64 pixels, with its error taken
+relative to the whole image's reference, and must stay at or below -50 dB. A tile sent in the place of
+another fails this by far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - test
+     - what it checks
+     - design review faults
+   * - HeldFixedTest
+     - fixed cutoffs LO 1 and HI N with N = 3, 4 and 5 on 16x16 and 16x32 grids, two jobs per context
+     -
+   * - HeldRecordTest
+     - the Doppler and floor tests with LO_MAX 2 at N = 4 on 16x16 and 16x32 grids: the record passes the
+       model's record check, and the image is compared at the record's cutoffs
+     -
+   * - HeldVelocityTest
+     - the filtered ensemble and the velocity image at N = 3 and 4 on 16x32 grids, three jobs per context:
+       every phase within 2 LSB of the exact R(1) of the written samples
+     -
+
 Random faults
 -------------
 

@@ -14,6 +14,8 @@ SUITES = [
          timeout_minutes=5),
     dict(name="svd_restore", toplevel="ysr_svd_restore", filelist="rtl/svd.f", test_module="test_svd_restore",
          seeds=[1], timeout_minutes=5),
+    dict(name="svd_backpressure", toplevel="ysr_svd_harness", filelist="dv/svd/harness.f",
+         test_module="test_svd_backpressure", seeds=[1], timeout_minutes=10),
     dict(name="svd_pd", toplevel="ysr_pd", filelist="rtl/svd.f", test_module="test_pd", seeds=[1],
          timeout_minutes=10),
 ]
