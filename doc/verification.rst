@@ -1601,6 +1601,43 @@ The grid is 8x8, so a job has one block.
        there.
      -
 
+
+The suite ``dma`` checks the busy output of ysr_dma across the hand-overs of a stopped context
+(``dv/dma/test_dma_program_busy.py``) and the bursts of an abandoned velocity image
+(``dv/dma/test_dma_abandoned_bursts.py``). The DMA testbench has no register block, so ACTIVE and the
+refusal of configuration writes are not seen there. The busy output is sampled in every cycle from the edge
+that clears run, and it must be set at that edge, fall exactly once after the last descriptor read beat and
+then stay clear for 100 cycles. Expected buffers, statuses and readbacks come from the descriptor program model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 32 8
+
+   * - test
+     - stimulus
+     - checks
+     - design review faults
+   * - test_busy_over_held_descriptor_read
+     - contexts 2, 5 and 6 each start one program (ring, image, filtered) whose first block read is answered
+       300 cycles after its request, and run is cleared 20 cycles after run set
+     - busy falls once and after the read's last beat, and the command pointer readback is the block that the
+       model makes current
+     -
+   * - test_busy_over_retire_and_prefetch
+     - a one-buffer ring block whose branch to a two-buffer block has been prefetched, then a frame that fills
+       the buffer with run cleared after half its beats
+     - busy falls once, after the status word and the head load of the next block, the frame and status word
+       equal to the ring model and the readback the next block
+     -
+   * - test_abandoned_velocity_bursts
+     - an 8x24 grid (three tiles, six velocity beats) with velocity on, images aborted after one, two and
+       three tiles, the velocity beats sent in groups of four and the two of an unfinished group before the
+       abort
+     - every image write has AWLEN 3, the written pages and their data are the whole four-beat groups of
+       each kind at the buffer start and at frame_bytes, every other page keeps its fill, no status, and then
+       a complete image in the same buffer equal to the image model with its status and counts
+     -
+
 The credit model (``make model``, chapter Protocol models) holds a suspended job that keeps its N frames in
 a ring of N + H frames, with two contexts, N = 2 and H = 1, the smallest size at which one context's
 suspended ensemble and another's ready one compete for the engine. It shows no deadlock and that every
@@ -1650,43 +1687,32 @@ because the scheduler takes it in the next cycle and registers the abort, so the
 that delay and a run clear in the last cycle must leave the done. Each job must show exactly one pulse of
 done, stopped or held, and each done job is checked against float64.
 
-DMA hand-overs and abandoned bursts
------------------------------------
-
-The suite ``dma`` checks the busy output of ysr_dma across the hand-overs of a stopped context
-(``dv/dma/test_dma_program_busy.py``) and the bursts of an abandoned velocity image
-(``dv/dma/test_dma_abandoned_bursts.py``). The DMA testbench has no register block, so ACTIVE and the
-refusal of configuration writes are not seen there. The busy output is sampled in every cycle from the edge
-that clears run, and it must be set at that edge, fall exactly once after the last descriptor read beat and
-then stay clear for 100 cycles. Expected buffers, statuses and readbacks come from the descriptor program model.
+The suite ``svd_backpressure`` (``dv/svd/test_svd_backpressure.py``) holds the ready of the image stream low
+for 50 to 300 cycles at a time, a hold starting with a chance of 2% in every cycle outside a hold, and checks
+every beat of every image against the image format (SVD engine chapter, section Image stream). The model gives
+the number of power, velocity and record beats. Beats come in groups of four of one kind, the record follows
+every power and velocity beat, and ``last`` is set on the final beat alone. Power beat b holds pixels 16b to
+16b + 15, so each tile is compared with the float64 reference of its own 64 pixels, with its error taken
+relative to the whole image's reference, and must stay at or below -50 dB. A tile sent in the place of
+another fails this by far.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 34 32 8
+   :widths: 26 50 24
 
    * - test
-     - stimulus
-     - checks
+     - what it checks
      - design review faults
-   * - test_busy_over_held_descriptor_read
-     - contexts 2, 5 and 6 each start one program (ring, image, filtered) whose first block read is answered
-       300 cycles after its request, and run is cleared 20 cycles after run set
-     - busy falls once and after the read's last beat, and the command pointer readback is the block that the
-       model makes current
+   * - HeldFixedTest
+     - fixed cutoffs LO 1 and HI N with N = 3, 4 and 5 on 16x16 and 16x32 grids, two jobs per context
      -
-   * - test_busy_over_retire_and_prefetch
-     - a one-buffer ring block whose branch to a two-buffer block has been prefetched, then a frame that fills
-       the buffer with run cleared after half its beats
-     - busy falls once, after the status word and the head load of the next block, the frame and status word
-       equal to the ring model and the readback the next block
+   * - HeldRecordTest
+     - the Doppler and floor tests with LO_MAX 2 at N = 4 on 16x16 and 16x32 grids: the record passes the
+       model's record check, and the image is compared at the record's cutoffs
      -
-   * - test_abandoned_velocity_bursts
-     - an 8x24 grid (three tiles, six velocity beats) with velocity on, images aborted after one, two and
-       three tiles, the velocity beats sent in groups of four and the two of an unfinished group before the
-       abort
-     - every image write has AWLEN 3, the written pages and their data are the whole four-beat groups of
-       each kind at the buffer start and at frame_bytes, every other page keeps its fill, no status, and then
-       a complete image in the same buffer equal to the image model with its status and counts
+   * - HeldVelocityTest
+     - the filtered ensemble and the velocity image at N = 3 and 4 on 16x32 grids, three jobs per context:
+       every phase within 2 LSB of the exact R(1) of the written samples
      -
 
 Random faults
