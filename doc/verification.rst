@@ -1601,7 +1601,6 @@ The grid is 8x8, so a job has one block.
        there.
      -
 
-
 The suite ``dma`` checks the busy output of ysr_dma across the hand-overs of a stopped context
 (``dv/dma/test_dma_program_busy.py``) and the bursts of an abandoned velocity image
 (``dv/dma/test_dma_abandoned_bursts.py``). The DMA testbench has no register block, so ACTIVE and the
