@@ -54,6 +54,7 @@ module ysr_regs_ctx #(
 
   logic run_next;
   logic active_next;
+  logic [StopHoldW-1:0] stop_hold_q;
   logic run_attempt;
   logic run_accepted;
   logic dead_clearing;
@@ -174,7 +175,8 @@ module ysr_regs_ctx #(
     end
   end
 
-  assign active_next = run_next || (|busy);
+  // units learn of a run clear from the registered pulse, so ACTIVE holds until their busy can arrive
+  assign active_next = run || run_next || (|busy) || (stop_hold_q != '0);
 
   // causes; a new cause wins over a clear in the same cycle
   always_comb begin
@@ -217,6 +219,7 @@ module ysr_regs_ctx #(
       enable <= '0;
       run_set <= 1'b0;
       run_clear <= 1'b0;
+      stop_hold_q <= '0;
       wake <= 1'b0;
       sweeps <= '0;
       offdiag <= '0;
@@ -228,6 +231,12 @@ module ysr_regs_ctx #(
       run_set <= run_accepted;
       run_clear <= clear_run && run;
       wake <= set_wake;
+
+      if (run && !run_next) begin
+        stop_hold_q <= StopHoldW'(StopBusyLatency);
+      end else if (stop_hold_q != '0) begin
+        stop_hold_q <= stop_hold_q - 1'b1;
+      end
 
       if (run_attempt) begin
         refuse <= refuse_now;
@@ -307,6 +316,10 @@ module ysr_regs_ctx #(
 
   event_only_when_dead :
   assert property (@(posedge clk) disable iff (!rst_n) !dead |-> event_code == EvtNone);
+
+  no_busy_after_stop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(active) && $past(run, StopBusyLatency + 2) && !run_next |-> busy == '0);
 
   cfg_write_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_write |-> !active);

@@ -93,6 +93,12 @@ package ysr_regs_pkg;
   localparam int unsigned DeadBit = 11;
   localparam int unsigned ActiveBit = 10;
 
+  // ACTIVE hold after a run clear. The SVD engine is the only unit that answers run_clear with busy of its own,
+  // from its stopping flag one edge after the pulse, so ACTIVE is held at the edge that clears RUN and for
+  // StopBusyLatency edges after it. A unit that adds a stage to that path must raise the latency.
+  localparam int unsigned StopBusyLatency = 1;
+  localparam int unsigned StopHoldW = $clog2(StopBusyLatency + 1);
+
   // interrupt cause bits raised here
   localparam int unsigned CauseDead = 3;
   localparam int unsigned CauseRefused = 6;
