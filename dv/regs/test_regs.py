@@ -29,6 +29,8 @@ RUN = 1 << CONTEXT["CONTROL_SET"]["fields"]["RUN"]["lsb"]
 WAKE = 1 << CONTEXT["CONTROL_SET"]["fields"]["WAKE"]["lsb"]
 DEAD = 1 << CONTEXT["CONTROL_CLEAR"]["fields"]["DEAD"]["lsb"]
 ACTIVE = 1 << CONTEXT["CONTROL_SET"]["fields"]["ACTIVE"]["lsb"]
+# ACTIVE is set for at least this many cycles from the run_clear pulse, the pulse cycle included
+STOP_HOLD = 2
 EVT_DATA_WRITE = 0x03
 EVT_WINDOW = 0x05
 EVT_PREEMPT = {"EvtSaveWrite": 0x07, "EvtRestoreRead": 0x08, "EvtSaveWindow": 0x09, "EvtRestoreWindow": 0x0A,
@@ -641,6 +643,87 @@ class ContextControl(RegsTest):
         await ClockCycles(dut.clk, 2)
         await bench.write(clear_address, DEAD)
         assert await bench.read(set_address) == 0
+
+
+@pyuvm.test()
+class ActiveFallsOnce(RegsTest):
+    expected_cycles = 900
+    use_master = False
+
+    async def body(self):
+        bench = self.bench
+        dut = cocotb.top
+        ctx = 5
+        bit = 1 << ctx
+        await bench.write_config(ctx, good_config())
+        failures = []
+
+        # busy from the cycle of the run_clear pulse or later, within the window, for short and long stretches
+        cases = [(None, 0)]
+        cases += [(delay, length) for delay in range(STOP_HOLD) for length in (1, 2, 6)]
+        for delay, length in cases:
+            label = "no busy" if delay is None else f"busy {delay} after the pulse for {length}"
+            await bench.write(regmap.address("IRQ_CAUSE", ctx), CAUSE_ALL)
+            await bench.write(regmap.address("CONTROL_SET", ctx), RUN)
+
+            samples = []
+            executed = []
+
+            # sampled mid-cycle, after the busy inputs of the cycle have been driven
+            async def watch():
+                for _ in range(60):
+                    await FallingEdge(dut.clk)
+                    await ReadOnly()
+                    if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                        executed.append(len(samples) + 1)
+                    samples.append((int(dut.run_clear.value) & bit, int(dut.active.value) & bit,
+                                    int(dut.stopped_set.value) & bit))
+
+            async def drive():
+                while True:
+                    await RisingEdge(dut.clk)
+                    await ReadOnly()
+                    if int(dut.run_clear.value) & bit:
+                        break
+                if delay is None:
+                    return
+                if delay:
+                    await ClockCycles(dut.clk, delay)
+                await Timer(1, unit="ns")
+                bench.set_busy(delay % BUSY_PORTS, ctx, True)
+                await ClockCycles(dut.clk, length)
+                await Timer(1, unit="ns")
+                bench.set_busy(delay % BUSY_PORTS, ctx, False)
+
+            watcher = cocotb.start_soon(watch())
+            driver = cocotb.start_soon(drive())
+            await bench.write(regmap.address("CONTROL_CLEAR", ctx), RUN)
+            weight = await bench.raw_write(regmap.address("WEIGHT", ctx), 0x0505)
+            await driver
+            await watcher
+
+            pulse = next(index for index, sample in enumerate(samples) if sample[0])
+            fall = STOP_HOLD if delay is None else max(STOP_HOLD, delay + length + 1)
+            got = [1 if sample[1] else 0 for sample in samples[pulse - 1:]]
+            want = [1] * (fall + 1) + [0] * (len(got) - fall - 1)
+            if got != want:
+                failures.append(f"{label}: ACTIVE from the clear {got[:fall + 6]}, expected {want[:fall + 6]}")
+            raised = [index - pulse for index, sample in enumerate(samples) if sample[2]]
+            if raised != [fall - 1]:
+                failures.append(f"{label}: stopped raised at {raised} after the pulse, expected [{fall - 1}]")
+
+            # the WEIGHT write after the clear is checked against ACTIVE in its execute cycle
+            execute = executed[-1] - pulse
+            expect = SLVERR if execute < fall else OKAY
+            if weight != expect:
+                failures.append(f"{label}: WEIGHT write executed {execute} after the pulse answered {weight}")
+            if (await bench.read(regmap.address("CONTROL_SET", ctx))) & (RUN | ACTIVE):
+                failures.append(f"{label}: context still running or active")
+            if not (await bench.read(regmap.address("IRQ_CAUSE", ctx))) & (1 << CAUSE["STOPPED"]):
+                failures.append(f"{label}: IRQ_CAUSE.STOPPED clear")
+            await bench.write(regmap.address("WEIGHT", ctx), 0)
+
+        assert not failures, "\n".join(failures)
 
 
 @pyuvm.test()

@@ -37,6 +37,7 @@ module ysr_regs_tb #(
     output logic [          NumCtx-1:0] run_set,
     output logic [          NumCtx-1:0] run_clear,
     output logic [          NumCtx-1:0] wake,
+    output logic [          NumCtx-1:0] stopped_set,
     input  logic [BusyPorts*NumCtx-1:0] unit_busy,
     input  logic [       KillPorts-1:0] kill_valid,
     input  logic [     KillPorts*3-1:0] kill_ctx,
@@ -167,6 +168,11 @@ module ysr_regs_tb #(
     assign adapt_cfg[c*AdaptW+:AdaptW] = adapt_cfg_array[c];
     assign group_wait_max_array[c] = group_wait_max[c*32+:32];
     assign save_base[c*32+:32] = save_base_array[c];
+  end
+
+  // the stopped cause is sticky, so the test watches it being raised
+  for (genvar c = 0; c < NumCtx; c++) begin : g_stopped
+    assign stopped_set[c] = u_regs.g_ctx[c].u_ctx.cause_raise[ysr_regs_pkg::CauseStopped];
   end
 
   assign tbl_rd_angle = angle;
