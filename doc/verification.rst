@@ -1584,6 +1584,16 @@ projection the job must complete. Nothing may be announced for a stop before the
 witness job of context 7 (N = 8, 8x16 grid) then runs, and its image must be bit-identical to that of its
 solo run at the start of the test, which is checked against float64 at -50 dB.
 
+ActiveFallsOnce of the register testbench (suite ``regs``) clears RUN of a running context and drives a busy
+input as a unit would answer the run_clear pulse: not at all, or from the pulse cycle or the cycle after it,
+for 1, 2 or 6 cycles. ACTIVE and the raising of the stopped cause are sampled in every cycle. ACTIVE must stay
+set up to the second edge after the one that clears RUN and then until busy has been low for one edge, fall
+exactly once, and the stopped cause must be raised exactly once, at that edge. A WEIGHT write issued right
+after the clear must be answered SLVERR exactly when ACTIVE is set in its execute cycle. Busy that arrives two
+cycles after the pulse, once ACTIVE has fallen, fails the assertion of ysr_regs_ctx that no unit reports busy
+in the cycle after ACTIVE falls at the end of the hold. That case stops the simulation, so it is not part of
+the test.
+
 Random faults
 -------------
 

@@ -42,6 +42,12 @@ compares SAVE_BASE / 256 plus that size with WINDOW_LIMIT / 256 in 25 bits, so t
 2^32 is refused and not wrapped into the window. The check is two cycles old at a run set, which the two idle
 cycles between executed writes allow. An assertion in ysr_regs holds the front end to that gap.
 
+A unit learns of a run clear only from the registered run_clear pulse, and the SVD engine answers it with
+busy from its stopping flag one cycle later. ACTIVE is therefore held at the edge that clears RUN and for
+``StopBusyLatency`` (1) further edges by a small down-counter in ysr_regs_ctx, so that it falls once and the
+stopped cause is set once. Run sets, wakes and dead clears need no hold, because RUN already keeps ACTIVE set
+or the units ignore them while the context is stopped.
+
 Storage
 -------
 
@@ -186,7 +192,8 @@ ysr_regs checks that irq equals the OR of IRQ_STATUS, that a run_set pulse only 
 implies ACTIVE, that two idle cycles follow every executed write, and that a configuration write to an active
 context is answered with SLVERR. ysr_regs_ctx
 checks that run_set only follows a clear RUN, that DEAD only clears while RUN and ACTIVE were clear, that
-EVENT is zero while DEAD is clear, and that no configuration word is written while the context is active. The
+EVENT is zero while DEAD is clear, that no unit reports busy in the cycle after ACTIVE falls at the end of the
+run clear hold, and that no configuration word is written while the context is active. The
 front end checks that B and R hold while not accepted, that executed writes are never back to back, and that
 no ready or valid is high in reset. The table block checks the unit's table index and that a host read is
 issued once.

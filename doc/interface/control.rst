@@ -51,10 +51,11 @@ whatever the state of RUN. The DMA engine ignores a wake pulse of a context that
 RUN and WAKE together gives both pulses.
 
 To stop, software writes RUN to CONTROL_CLEAR. RUN clears and the run_clear output pulses. Units finish the
-context's admitted work, and ACTIVE stays set until every unit reports the context idle. When ACTIVE falls,
-IRQ_CAUSE bit 7 (stopped) is set. A write of RUN to CONTROL_CLEAR while RUN is already clear has no effect and
-gives no pulse. A write of RUN to CONTROL_SET while RUN is set has no effect, gives no pulse and leaves
-REFUSE_CAUSE unchanged.
+context's admitted work, and ACTIVE stays set until every unit reports the context idle. ACTIVE falls at the
+second rising edge after the one that clears RUN at the earliest, which gives a unit the cycle after the
+run_clear pulse to report busy. When ACTIVE falls, IRQ_CAUSE bit 7 (stopped) is set. A write of RUN to
+CONTROL_CLEAR while RUN is already clear has no effect and gives no pulse. A write of RUN to CONTROL_SET while
+RUN is set has no effect, gives no pulse and leaves REFUSE_CAUSE unchanged.
 
 Run checks
 ----------
