@@ -201,14 +201,6 @@ Weaknesses found by reasoning
        because it differs from the floor only after the least backlogged context has left the backlogged set,
        which the ports do not show. With unequal weights its effect on the job order can exceed one job of
        the restarted context.
-   * - ACTIVE set again after it fell at a run clear
-     - In ``top`` RunClearedMidEnsemble and ConfigWriteWhileActive (seed 1), ACTIVE of context 0 falls 2,290
-       and 2,009 cycles after the run clear, and the SVD engine's busy, in the second test with the DMA
-       engine's, rises in the next cycle. EndToEnd stops on the same check. ACTIVE is then set again and the
-       stopped cause is set twice. This was found
-       with an assertion that no unit reports busy in the cycle after any fall of ACTIVE, and comes from the
-       hand-over of busy between units, which was not traced further. The assertion kept in ysr_regs_ctx
-       covers only a fall at the end of the run clear hold, and the tests poll ACTIVE, so they pass.
    * - group count behind ACTIVE and GROUPS_DONE
      - GROUPS_DONE is compared with the granted groups in most top-level tests, exactly without a kill and
        within two after one. ``top`` BrokenGroupsBetweenFrames places broken groups right behind frames, but

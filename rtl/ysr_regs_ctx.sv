@@ -321,6 +321,10 @@ module ysr_regs_ctx #(
   assert property (@(posedge clk) disable iff (!rst_n)
       $fell(active) && $past(run, StopBusyLatency + 2) && !run_next |-> busy == '0);
 
+  busy_only_while_active :
+  assert property (@(posedge clk) disable iff (!rst_n) !active && !run_next |-> busy == '0)
+  else $error("ysr_regs_ctx: a unit reports busy for an inactive context");
+
   cfg_write_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_write |-> !active);
 `endif

@@ -200,8 +200,9 @@ ysr_regs checks that irq equals the OR of IRQ_STATUS, that a run_set pulse only 
 implies ACTIVE, that two idle cycles follow every executed write, and that a configuration write to an active
 context is answered with SLVERR. ysr_regs_ctx
 checks that run_set only follows a clear RUN, that DEAD only clears while RUN and ACTIVE were clear, that
-EVENT is zero while DEAD is clear, that no unit reports busy in the cycle after ACTIVE falls at the end of the
-run clear hold, and that no configuration word is written while the context is active. The
+EVENT is zero while DEAD is clear, that no unit reports busy for a context that is not active unless a run
+set is being taken (with a separate check for the cycle after the run clear hold), and that no configuration
+word is written while the context is active. The
 front end checks that B and R hold while not accepted, that executed writes are never back to back, and that
 no ready or valid is high in reset. The table block checks the unit's table index and that a host read is
 issued once.
