@@ -970,7 +970,7 @@ class ResetInTraffic(RegsTest):
         await FallingEdge(dut.clk)
         dut.cause_set.value = 0x1
         dut.count_inc.value = (1 << (CONTEXTS * len(COUNTER_NAMES))) - 1
-        dut.unit_busy.value = 0xF
+        dut.unit_busy.value = sum(1 << (port * CONTEXTS + ctx) for port in range(BUSY_PORTS))
 
         # a write waiting for its response and a read waiting for its data
         dut.s_axil_bready.value = 0
