@@ -47,12 +47,12 @@ Targets not met
      - A pair below the threshold is applied as an identity rotation and costs apply cycles, because the index
        exchange of the odd-even ordering travels with its data.
    * - layout of the units and of the top
-     - ``make pnr BUILD=build LAYOUT_CORES=3 -j3`` ran to its end on the RTL with Jacobi save and restore, over
-       every unit of the default list. Every unit is routed with no violation and proved equal to its RTL, and
-       eleven units meet every condition of timing. ysr_eigensolver misses hold at WC by 1.1 ps on an input
-       (row below). The reset check of ysr_gram failed in the run on ``restore_data``, a data output that the
-       list of data outputs did not yet name, and passed by its own target once the list named it. ysr_svd and
-       ``ysr_top`` are not laid out whole (see the row on the netlist of the reduced top).
+     - The seven units whose RTL changed since the run of ``make pnr BUILD=build LAYOUT_CORES=3 -j3`` on the
+       RTL with Jacobi save and restore were laid out again by their own targets (``make -f tools/pnr.mk
+       pnr-unit-UNIT``), and the other five keep the figures of that run, because their RTL has not changed.
+       Every unit is routed with no violation, proved equal to its RTL, passes its reset check and meets every
+       condition of timing. No run of ``make pnr`` over all twelve units has been made on the present RTL.
+       ysr_svd and ``ysr_top`` are not laid out whole (see the row on the netlist of the reduced top).
    * - netlist of the reduced top
      - The netlist of ``make pnr-top`` is synthesized and not laid out. On the RTL with save and restore the
        synthesis estimates a miss of 11 ps on the low half of a projection accumulator of the Gram multiply
@@ -66,8 +66,8 @@ Targets not met
        and the best figure stays 512 (``make -f tools/pnr.mk pnr-unit-ysr_rf_ingress``). ysr_rf_store has 1,479
        (5.2%), on its write data port into the macros, because the 50 ps minimum input delay falls short of the
        macros' 50 ps hold time together with their clock skew against the register that the minimum port
-       delays refer to (``make pnr``). The other units
-       of ``make pnr`` have 0.0% to 2.5% (timing chapter, section Layout results).
+       delays refer to (``make pnr``). The other ten units have 0.0% to 4.0% (timing chapter, section Layout
+       results).
    * - layout of ysr_jacobi
      - The last layout of the unit alone (``make -f tools/pnr.mk pnr-unit-ysr_jacobi``), at 4 lanes, was routed
        with no violation and equal to its RTL, but missed setup by 152.3 ps at WC through the read crossbar, the
@@ -76,14 +76,6 @@ Targets not met
        copy, and the unit alone has not been laid out since. Its 27,726 port bits need a core utilization of
        30% with pins on every track, and its store ports are laid out as internal nets in ysr_eigensolver, so
        ``make pnr`` leaves ysr_jacobi out.
-   * - layout of ysr_eigensolver
-     - The fourth layout, in ``make pnr`` on the RTL with save and restore, is routed with no violation, is proved
-       equal to its RTL by the strict equivalence check and passes the reset check. It meets setup at WC with
-       32.2 ps and hold at BC with 7.9 ps to spare, but misses hold at WC by 1.1 ps from the input
-       ``g_wr_data[126]`` into ``u_store.gram_wr_data_q[0][30]``. This is the best of four layouts of the unit:
-       the second met setup with 32.6 ps and its equivalence check ended undecided, the third missed setup by
-       10.5 ps. A hold repair margin of 20 ps for the unit, as ysr_pd takes, has not been tried (timing chapter,
-       section Layouts that miss).
    * - netlist simulation of the top
      - EndToEnd cannot run on the synthesized netlist of ``ysr_top`` with its Python testbench, because the
        simulator runs out of memory once the interpreter starts (``make -f tools/pnr.mk pnr-top-test``). The

@@ -611,20 +611,31 @@ the cells, but a share above the target does not fail the unit.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives the run of ``make pnr BUILD=build LAYOUT_CORES=3 -j3`` on the RTL with Jacobi save and
-restore, over every unit of the default list. Every unit was routed with no open net and no DRC violation, and
-every routed netlist was proved equal to its RTL. Eleven units met every condition of timing. ysr_eigensolver
-met setup at WC with 32.2 ps to spare but missed hold at WC by 1.1 ps, from the input ``g_wr_data[126]`` to the
-first port stage of the store (``u_store.gram_wr_data_q[0][30]``), while hold at BC, where hold repair works,
-met with 7.9 ps to spare (section Layouts that miss). The reset check of ysr_gram failed in the run on the
-output ``restore_data``, the data of the restore beat beside ``restore_valid``, which the list of data outputs
-did not yet name. The list now names it and the save beat of ysr_eigensolver, and the reset check of ysr_gram
-(``make -f tools/pnr.mk pnr-reset-ysr_gram``) then passed on the routed netlist of the run. Every other unit
-passed its reset check in the run. Cells are standard cells after repair (port and hold buffers included,
-fillers, taps and decaps left out). Hold buffers are the cells that hold repair added, with their share of the
-cells, and the target for every unit is a share under 5%. Area is the standard-cell area and the die area in
-square micrometres. Slack is in picoseconds after extraction of the routed layout. The run time is that of the
-layout flow from floorplan to final report, on three cores of a machine loaded by other jobs.
+Seven units were laid out again on the present RTL, each by its own target (``make -f tools/pnr.mk
+pnr-unit-UNIT BUILD=build``). ysr_eigensolver and ysr_pd took ``LAYOUT_CORES=3`` and ysr_regs
+``LAYOUT_CORES=2``, and ysr_dma, ysr_delay_gen, ysr_fire_sched and ysr_rf_ingress were run through
+``make -k -j2 -f tools/pnr.mk pnr BUILD=build LAYOUT_CORES=3`` with ``LAYOUT_UNITS`` naming those four. The other five
+units (ysr_gram, ysr_bf_datapath, ysr_compound, ysr_rf_store and ysr_svd_sched) keep the figures of the run of
+``make pnr BUILD=build LAYOUT_CORES=3 -j3`` on the RTL with Jacobi save and restore, and their RTL has not
+changed since. The present RTL adds the busy hand-overs of the firing scheduler, the RF ingress, the DMA
+engine and the register block, the status write limit and the whole-burst rule of the DMA engine, the
+last-tile flag of the power unit and the single ending of the eigensolver. ysr_delay_gen gained only an
+elaboration check under the simulation guard, so its netlist and its figures, the run time aside, are those of
+the earlier run. No run of ``make pnr`` over all twelve units has been made on the present RTL.
+
+Every unit is routed with no open net and no DRC violation, its routed netlist is proved equal to its RTL by
+the equivalence check, it passes the reset check, and it meets every condition of timing. The reset check of
+ysr_gram failed in the run of ``make pnr`` on the output ``restore_data``, which the list of data outputs did
+not yet name, and it passed on the same routed netlist by its own target (``make -f tools/pnr.mk
+pnr-reset-ysr_gram``) once the list named it.
+
+Cells are standard cells after repair (port and hold buffers included, fillers, taps and decaps left out).
+Hold buffers are the cells that hold repair added, with their share of the cells, and the target for every
+unit is a share under 5%. Area is the standard-cell area and the die area in square micrometres. Slack is in
+picoseconds after extraction of the routed layout. The run time is that of the layout flow from floorplan to
+final report. Every layout ran on a machine loaded by other jobs, and the seven units of the present RTL
+shared it with test runs and other layouts, so their times compare with those of the other five only as a
+rough guide.
 
 .. list-table::
    :header-rows: 1
@@ -643,29 +654,29 @@ layout flow from floorplan to final report, on three cores of a machine loaded b
      - nets routed
      - minutes
    * - ysr_eigensolver
-     - 1,291,023
-     - 32,411 (2.5%)
+     - 1,335,033
+     - 53,600 (4.0%)
      - 0
-     - 124,961 / 234,396
-     - +32.2
-     - +7.9
-     - +256.5
-     - -1.1
+     - 128,234 / 234,692
+     - +10.0
+     - +11.5
+     - +184.2
+     - +22.4
      - 0
-     - 855,319
-     - 89.4
+     - 878,000
+     - 20.4
    * - ysr_pd
-     - 971,416
-     - 11,115 (1.1%)
+     - 974,616
+     - 21,617 (2.2%)
      - 96
-     - 91,344 / 221,848
-     - +52.3
-     - +14.5
-     - +262.6
-     - +21.3
+     - 91,306 / 221,485
+     - +47.5
+     - +13.9
+     - +239.4
+     - +26.4
      - 0
-     - 646,794
-     - 73.1
+     - 658,795
+     - 13.1
    * - ysr_gram
      - 352,670
      - 1,214 (0.3%)
@@ -701,31 +712,31 @@ layout flow from floorplan to final report, on three cores of a machine loaded b
      - +28.8
      - 0
      - 187,754
-     - 19.1
+     - 3.5
    * - ysr_dma
-     - 177,663
-     - 156 (0.1%)
+     - 177,024
+     - 134 (0.1%)
      - 0
-     - 17,984 / 36,426
-     - +182.1
-     - +11.8
-     - +343.4
-     - +17.5
+     - 17,991 / 36,470
+     - +211.9
+     - +13.3
+     - +363.1
+     - +28.0
      - 0
-     - 118,984
-     - 8.8
+     - 118,782
+     - 2.4
    * - ysr_regs
-     - 44,858
-     - 11 (0.0%)
+     - 45,020
+     - 1 (0.0%)
      - 0
-     - 4,346 / 9,001
-     - +165.3
+     - 4,356 / 9,032
+     - +166.0
      - +14.0
-     - +418.3
-     - +24.3
+     - +447.2
+     - +25.6
      - 0
-     - 29,552
-     - 3.2
+     - 29,673
+     - 1.2
    * - ysr_compound
      - 22,146
      - 247 (1.1%)
@@ -763,33 +774,34 @@ layout flow from floorplan to final report, on three cores of a machine loaded b
      - 9,251
      - 2.1
    * - ysr_fire_sched
-     - 6,711
-     - 8 (0.1%)
+     - 6,613
+     - 4 (0.1%)
      - 0
-     - 676 / 1,598
-     - +96.5
-     - +10.1
-     - +592.9
-     - +16.0
+     - 674 / 1,600
+     - +101.3
+     - +9.6
+     - +593.0
+     - +14.5
      - 0
-     - 4,747
-     - 2.1
+     - 4,721
+     - 0.6
    * - ysr_rf_ingress
-     - 8,530
+     - 8,566
      - 512 (6.0%)
      - 0
-     - 818 / 1,671
-     - +141.4
-     - +12.7
-     - +609.0
-     - +10.7
+     - 827 / 1,684
+     - +209.1
+     - +12.6
+     - +643.2
+     - +11.9
      - 0
-     - 6,217
-     - 2.0
+     - 6,283
+     - 0.5
 
-The run took 113 minutes with three units at a time, and its largest process reached 13.4 GB. The equivalence
-check of ysr_eigensolver took about 10 minutes. The strict equivalence check of ysr_eigensolver now decides, since no
-register of the unit drives an asynchronous clear (section Layouts that miss).
+The run of ``make pnr`` on the RTL with save and restore took 113 minutes with three units at a time, and its
+largest process reached 13.4 GB. Of its units, the table keeps ysr_gram, ysr_bf_datapath, ysr_compound,
+ysr_rf_store and ysr_svd_sched. The strict equivalence check of ysr_eigensolver decides, since no register of
+the unit drives an asynchronous clear (section Layouts that miss).
 
 ysr_jacobi is no longer in the default list of ``make pnr``. ysr_eigensolver lays out the solver together with
 its store, so the 27,726 store port bits of ysr_jacobi are internal nets there, while a layout of ysr_jacobi
@@ -837,9 +849,8 @@ reaches its sinks between 245.5 and 539.1 ps at WC after clock tree synthesis. O
 the clock 34.9 ps after the register that the minimum input delays refer to, at BC, so the 50 ps minimum input
 delay falls short of the hold time, that skew and the 20 ps uncertainty together. Before repair, hold missed by
 50.6 ps into the write data of a macro, and after repair hold at BC is tightest from ``wr_data`` into a macro, with
-15.7 ps to spare. The other nine units stay between 0.0% and 2.0%. ysr_pd has 11,190 hold buffers (1.2%) in this run and 9,800 (1.0%)
-in its second run, against 113,243 in its last layout under the earlier port constraints, and ysr_dma 115
-(0.1%) against 16,224.
+15.7 ps to spare. The other ten units stay between 0.0% and 4.0%. ysr_pd has 21,617 hold buffers (2.2%),
+against 113,243 in its last layout under the earlier port constraints, and ysr_dma 134 (0.1%) against 16,224.
 
 A unit's target, with synthesis, the equivalence check and the reset check, took from under 2 minutes
 (ysr_rf_ingress, ysr_fire_sched) to 65 minutes (ysr_pd). The routed netlist of each unit was checked as follows.
@@ -851,6 +862,9 @@ A unit's target, with synthesis, the equivalence check and the reset check, took
    * - unit
      - equivalence
      - reset from X
+   * - ysr_eigensolver
+     - equal
+     - pass
    * - ysr_pd
      - equal
      - pass
@@ -1311,9 +1325,8 @@ edge short of tracks, and the flow reports 11.2% of the die above what detailed 
 Detailed routing took 6.0 minutes at a peak of 10.7 GB and left no violation from its sixth iteration on. After
 extraction of the routed layout setup meets at WC with 32.6 ps to spare, from ``u_jacobi.u_issue.read_entry[30]``
 to the read register of a V bank (``u_store.g_bank[20].u_v.rdata[45]``), and hold at BC with 8.2 ps, inside the
-reciprocal square root of the parameter unit. The figures are in the layout results table. The layout flow took
-56.2 minutes. The reset check passes, with ``g_rd_data``, ``p_rd_a``, ``p_rd_b`` and ``p_diag`` unknown after
-reset and listed as data. The equivalence check ends undecided (exit 2) on its control rule. It finds no
+reciprocal square root of the parameter unit. The layout flow took 56.2 minutes. The reset check passes, with
+``g_rd_data``, ``p_rd_a``, ``p_rd_b`` and ``p_diag`` unknown after reset and listed as data. The equivalence check ends undecided (exit 2) on its control rule. It finds no
 partner of its own in the reference for ``u_jacobi.u_bank_reset.stages[1]``, the second stage of the reset copy
 of ysr_jacobi (a ysr_sync), whose first stage the routed netlist holds twice, one copy added in layout. The
 same job with the control rule off, run by hand on the same netlists, proves the routed netlist equal to its RTL
@@ -1347,16 +1360,15 @@ return, registered one cycle before the data and kept apart in synthesis, in pla
 of the 64-to-1 select of every bit. The select is an AND-OR of the bank words with their pick flags, and the
 return latency is unchanged.
 
-The fourth layout, in ``make pnr`` on the RTL with these changes and with Jacobi save and restore, is routed
-with no violation and meets setup at WC with 32.2 ps to spare, from a lane adder of the apply unit. Hold repair
-added 32,411 buffers (2.5%), and hold at BC is met with 7.9 ps to spare. Hold at WC misses by 1.1 ps on the
-input ``g_wr_data[126]`` into the first port stage of the store (``u_store.gram_wr_data_q[0][30]``), a path
-from a port into a register whose minimum input delay refers to the clock pin of one flop. Why repair left
-this path short at WC while BC met has not been looked into. The reset check passes,
-with ``save_data`` and ``save_last`` unknown after reset beside the other store read data. The strict
-equivalence check now decides and proves the routed netlist equal to its RTL (exit 0). The layout flow took
-89.4 minutes. A larger hold repair margin for this unit, such as the 20 ps that ysr_pd takes, would be the
-next step, and it has not been run.
+Hold of ysr_eigensolver is repaired 20 ps past zero, as for ysr_pd (``HOLD_SLACK_MARGIN`` in
+``pnr/config.mk``), because with the common margin of 10 ps an input into the Gram write data register of the
+store (``g_wr_data`` to ``u_store.gram_wr_data_q``) fell short of hold at WC. The layout on the present RTL
+(``make -f tools/pnr.mk pnr-unit-ysr_eigensolver BUILD=build LAYOUT_CORES=3``) is routed with no violation and
+meets hold at WC with 22.4 ps and setup at WC with 10.0 ps to spare. Its latest path at WC lies inside the
+FP32 adder of a rotation lane (``u_add.s1_shift`` to ``s2_sum``), and hold repair adds 53,600 buffers (4.0%).
+The strict equivalence check proves the routed netlist equal to its RTL (exit 0). The reset check passes with
+``g_rd_data``, ``p_diag``, ``p_rd_a``, ``p_rd_b``, ``save_data`` and ``save_last`` unknown after reset, which
+are listed as data outputs, each qualified by its valid.
 
 In the tile fetch of ysr_gram, the tile count is now taken into a register at the start of a job, and issues
 and returns are registered before they reach the pending count of their tag, so no port reaches
