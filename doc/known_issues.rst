@@ -52,12 +52,8 @@ Targets not met
        pnr-unit-UNIT``), and the other five keep the figures of that run, because their RTL has not changed.
        Every unit is routed with no violation, proved equal to its RTL, passes its reset check and meets every
        condition of timing. No run of ``make pnr`` over all twelve units has been made on the present RTL.
-       ysr_svd and ``ysr_top`` are not laid out whole (see the row on the netlist of the reduced top).
-   * - netlist of the reduced top
-     - The netlist of ``make pnr-top`` is synthesized and not laid out. On the RTL with save and restore the
-       synthesis estimates a miss of 11 ps on the low half of a projection accumulator of the Gram multiply
-       array (``acc_low_im``), which meets when ysr_gram is synthesized or laid out alone (timing chapter,
-       section Netlist of the reduced top).
+       ysr_svd and ``ysr_top`` are not laid out whole. The netlist of the reduced top is synthesized, checked from
+       reset and replayed at its ports by ``make pnr-top``, which passes on the present RTL.
    * - hold buffers of the unit layouts
      - The target is a share under 5% of the cells of every unit. ysr_rf_ingress has 512 hold buffers (6.0%),
        each between a bit of ``beat_data`` and the same bit of ``wr_data``, two registers joined by one
@@ -157,17 +153,6 @@ Weaknesses found by reasoning
      - A context whose descriptor reads or write responses are slower than the hold limit loses its own frames
        and images. Frame records stay at four and image records at two per context, so a context whose write
        responses are slower than its frame pace waits for record room on its own account.
-   * - timing of the DMA engine
-     - ``make synth TOP=ysr_dma LIST=rtl/dma.f`` misses the clock by 1 ps on the RTL with the save stream and
-       restore reads (151,149 cells), from the dead state of context 7 to frame_ready. Before the save stream
-       it missed by 17 ps (137,401 cells), from the read pointer of the frame packer's request queue into its
-       per-context queued count. The best figure, 4 ps to spare at 136,316 cells, was reached on the RTL with
-       the shared intake and the corrected hold rule, before the registered status beat and the cutoff record.
-       Three later changes to the queued count and the page counters of the burst packer missed by 27 to 58 ps,
-       each on another path, and were not kept (timing chapter, section Changes for timing). The layout of the
-       RTL before the save stream (``make -f tools/pnr.mk pnr-unit-ysr_dma LAYOUT_CORES=4``) meets setup at WC
-       with 113.5 ps to spare. Neither figure was measured again after the count of granted status words and
-       the registered busy terms of status words and output registers were added.
    * - synthesis of ysr_svd alone
      - ``make synth TOP=ysr_svd LIST=rtl/svd.f`` misses the clock by 56 ps on a path inside the eigensolver
        (``read_odd`` into a multiplier of a rotation lane, timing chapter), which ysr_jacobi alone meets. The

@@ -121,12 +121,14 @@ SVD engine, section Scheduler). The whole design is synthesized in section Full-
 Full-size synthesis
 -------------------
 
-``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the RTL with
-Jacobi save and restore, the whole design has 4,784,797 cells, of which 841,936 are registers and 2,658 are
-macros (64 fakeram7_2048x39, 897 fakeram7_256x32, 1,688 fakeregfile_128x64 and 9 fakeregfile_64x64). The
-estimate meets the clock with 23 ps to spare, on a path from the delay generator's pitch register into a lane's
-lateral product (``u_load.dx_pitch`` to ``lateral_product`` of lane 99). The run took 17.6 minutes with four
-threads at a peak of 16.6 GB, beside other jobs.
+``make synth`` synthesizes ``ysr_top`` at full size with the same libraries and constraints. On the present
+RTL, the whole design has 4,814,604 cells, of which 842,081 are registers and 2,658 are macros (64
+fakeram7_2048x39, 897 fakeram7_256x32, 1,688 fakeregfile_128x64 and 9 fakeregfile_64x64). The estimate meets
+the clock with 10 ps to spare, on a path in a rotation unit of the eigensolver from a sine register into a
+partial product of a lane's multiplier (``second_sin`` to ``s1_low_low``). The run took 11.9 minutes with
+three threads, beside other jobs. On the RTL with Jacobi save and restore, before the busy hand-overs and the
+DMA engine's status count, it had 4,784,797 cells and met the clock with 23 ps to spare, on a path from the
+delay generator's pitch register into a lane's lateral product.
 
 On the RTL before Jacobi save and restore, with the registered store ports of the eigensolver and the registered image stream
 settings of ysr_pd, the whole design has 4,744,229 cells, of which 826,257 are registers and 2,658 are macros
@@ -165,9 +167,11 @@ has not been run, is needed to judge it.
 Paths that miss
 ---------------
 
-Of the units of the table, only ysr_dma misses the clock in its latest synthesis, by 1 ps with the save stream
-and the restore reads and by 17 ps before them (section Changes for timing), and ysr_svd synthesized whole
-misses by 56 ps (section Results). The whole design meets the clock on the RTL before Jacobi save and restore
+Of the units of the table, ysr_svd synthesized whole misses the clock by 56 ps (section Results). ysr_dma
+meets it on the present RTL with 13 ps to spare in 152,327 cells, with its latest path from an image status
+register into the write enable of a frame table macro (``make synth TOP=ysr_dma LIST=rtl/dma.f``), after
+misses of 1 ps with the save stream and the restore reads and of 17 ps before them (section Changes for
+timing). The whole design meets the clock on the RTL before Jacobi save and restore
 (section Full-size synthesis). The margins of the other units are small, from 1 to 45 ps, and the estimate
 moved by tens of picoseconds between runs of the same unit, so the layouts of the reduced build (section
 Layout results) remain the better judge of a path.
@@ -1470,6 +1474,14 @@ with the same 11 AXI payloads unknown, and the netlist runs 110.0 cycles per sec
 assertion failure (30 s, 0.7 GB), the planted change on ``m_axi_wdata`` is reported in cycle 5083, and the short
 and the missing record are refused. The replay on the netlist runs all 22,251 cycles with no mismatch, in
 1,006 s at a peak of 4.1 GB.
+
+On the present RTL, with the busy hand-overs, the wider group count of ``ysr_top`` and the mends of the DMA
+engine, the power unit and the eigensolver, ``make pnr-top BUILD=build TOP_CORES=3`` passed every step.
+Synthesis gives 2,443,530 cells, of which 493,350 are registers, and meets the clock with 17 ps to spare by its
+estimate, on the same projection accumulator (``acc_low_im``). The reset check passes with the same 11 AXI
+payloads unknown. ``top_layout_record`` passes and records 22,251 cycles, the replay on the RTL matches every
+cycle, the planted change on ``m_axi_wdata`` is reported in cycle 5083, the short and the missing record are
+refused, and the replay on the netlist runs all 22,251 cycles with no mismatch (286 s at a peak of 5.0 GB).
 
 The synthesis step of the layout flow gives 2,494,188 cells, of which 449,631 are registers, and 249 macros
 (240 fakeram7_256x32 and 9 fakeregfile_128x64), in 448,418.0 square micrometres. It estimates that the netlist
