@@ -18,8 +18,9 @@ ysr_svd_sched and ysr_pd once more with two and four threads after the filter sh
 conversion and a run clear was made to wait for the reconstruction of its tile. ysr_gram was synthesized once
 more, with four threads, after the Gram write-back and the projection accumulators were split (section Changes
 for timing). ysr_svd_sched and ysr_dma were synthesized once more after save and restore were added,
-ysr_svd_sched with two threads. Before the save stream and the restore reads, ysr_dma missed the clock by
-17 ps with 137,401 cells in 29,786.4 square micrometres, and the area of its later run was not recorded.
+ysr_svd_sched with two threads, and ysr_dma again, with two threads, on the present RTL. Before the save
+stream and the restore reads, ysr_dma missed the clock by 17 ps with 137,401 cells in 29,786.4 square
+micrometres, and with them by 1 ps with 151,149 cells.
 
 .. list-table::
    :header-rows: 1
@@ -61,9 +62,9 @@ ysr_svd_sched with two threads. Before the save stream and the restore reads, ys
      - +45
      - ``make synth TOP=ysr_delay_gen LIST=rtl/delay_gen.f``
    * - ysr_dma
-     - 151,149
-     - not recorded
-     - -1
+     - 152,327
+     - 32,084.0
+     - +13
      - ``make synth TOP=ysr_dma LIST=rtl/dma.f``
    * - ysr_regs
      - 67,879
