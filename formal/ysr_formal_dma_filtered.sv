@@ -298,6 +298,7 @@ module ysr_formal_dma_filtered
 `ifndef CHECK_ONLY
   logic [FrameCountW-1:0] open_frames;
   logic flushed;
+  logic flush_skipped;
   logic cut_seen;
   logic [1:0] queued;
   logic queue_ptr;
@@ -317,14 +318,20 @@ module ysr_formal_dma_filtered
     if (!rst_n) begin
       open_frames <= '0;
       flushed <= 1'b0;
+      flush_skipped <= 1'b0;
       cut_seen <= 1'b0;
     end else if (dut.decide_write) begin
       open_frames <= check.frames[check.open_ctx];
       flushed <= 1'b0;
+      flush_skipped <= 1'b0;
       cut_seen <= 1'b0;
     end else begin
       if (dut.u_intake.u_burst.flush_now && dut.u_intake.u_burst.partial != '0) begin
         flushed <= 1'b1;
+      end
+      // a flushed partial burst leaves as a discard and takes no page of the port
+      if (dut.u_intake.u_burst.skip_valid && !cut_seen && !dut.cut) begin
+        flush_skipped <= 1'b1;
       end
       if (dut.cut) begin
         cut_seen <= 1'b1;
@@ -337,12 +344,12 @@ module ysr_formal_dma_filtered
       queue_first_in_place :
       assert (queued == '0 || (check.port_open && queue_first.ctx == check.port_ctx && cut_seen) ||
               (check.port_open && queue_first.ctx == check.port_ctx &&
-                               queue_first.addr == {check.port_page, 8'h00} && !queue_first.discard));
+                               queue_first.addr == {check.port_page, 8'h00} && (!queue_first.discard || (flushed && queued == 2'd1))));
       queue_second_in_place :
       assert (queued != 2'd2 || (queue_second.ctx == check.port_ctx && cut_seen) ||
               (queue_second.ctx == check.port_ctx &&
                                  queue_second.addr == {check.port_page + 1'b1, 8'h00} &&
-                                 !queue_second.discard));
+                                 (!queue_second.discard || flushed)));
       burst_in_step :
       assert (!burst_busy || (check.port_open && dut.u_intake.u_burst.active_ctx == check.port_ctx &&
                               (cut_seen || dut.u_intake.u_burst.page == check.port_page + PageW'(queued)) &&
@@ -350,7 +357,10 @@ module ysr_formal_dma_filtered
       bursts_counted :
       assert (!check.port_open || cut_seen ||
               (32'(check.port_left) + 32'(dut.u_intake.u_burst.bursts) + 32'(flushed) ==
-               32'(open_frames) + 32'(queued) && 32'(queued) <= 32'(dut.u_intake.u_burst.bursts) + 32'(flushed)));
+               32'(open_frames) + 32'(queued) + 32'(flush_skipped) &&
+               32'(queued) <= 32'(dut.u_intake.u_burst.bursts) + 32'(flushed)));
+      flush_skip_after_flush :
+      assert (!flush_skipped || (flushed && queued == '0 && !burst_busy));
       cut_block_discarded :
       assert (!cut_seen || ((queued == '0 || dut.u_intake.u_burst.discarding) &&
                             (!dut.u_intake.u_burst.active || dut.u_intake.u_burst.abort_pending)));
