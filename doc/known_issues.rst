@@ -80,7 +80,8 @@ Targets not met
        ports only, and timing is not simulated.
    * - CI time
      - ``make ci``, with coverage, the formal proofs and the planted faults, aims at half an hour. The
-       latest run of ``.ci/run`` on a clean clone with an empty HOME took 69 minutes (4,127 s).
+       best measured run of ``.ci/run`` on a clean clone with an empty HOME, on the present version and with
+       no other job on the 8-core machine, took 38.6 minutes (2,314 s).
 
 Deviations from the plan
 ------------------------

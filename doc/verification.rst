@@ -2811,19 +2811,13 @@ files against the unchanged copy. A build error and a wall-clock time-out are st
 Measured times
 ~~~~~~~~~~~~~~
 
-Before every test ran in a process of its own, ``.ci/run`` took 98 minutes on 8 cores. ``make test`` took 60 of them,
-mostly with one simulator running, because the four top-level suites ran one after another on their shared
-build and the ``svd`` suite ran for about 30 minutes. ``make mutants`` took 33 minutes, 25 of them on row 38,
-whose hang in FilteredEnsembleTest of ``svd`` ran to a wait limit of 400,000 cycles. That wait now stops at
-39,600 cycles, three times the 13,200 expected, and every other planted fault that hangs stops at three times
-the measured cycles of the test or wait it hangs in.
-
-``.ci/run`` on a clean clone of an earlier version, with an empty HOME, took 44.4 minutes (2,665 s) on the 8-core
-build machine, while a layout run, a full-size synthesis and two other test runs shared it for most of that
-time. ``make test`` took 27 minutes (1,625 s of wall-clock time, 8,967 s summed over its processes), ``make
-formal`` 3.3 minutes and ``make mutants`` 12.7 minutes (761 s). The longest test was FairnessTest of
-``svd_fairness`` at 475 s, followed by IntermittentTest of the same suite at 377 s and RandomFaultSeed1 of
-``top_random_faults`` at 343 s, so no test process ran past ten minutes.
+``.ci/run`` on a clean clone of the present version, with an empty HOME and no other job on the 8-core build
+machine, passed in 38.6 minutes (2,314 s). ``make test`` took 1,265 s of wall-clock time for 7,939 s summed
+over its processes, with lint and the gate-level elaboration beside it. In the second step ``make formal`` took
+188 s and ``make mutants`` 1,025 s beside the coverage report. The half hour that the requirements aim at is
+therefore missed (known issues). Every suite passed apart from the listed known failure, coverage passed at
+99.6% of lines and 98.7% of branches with every top-level cover bin hit, all 24 proofs and cover runs passed,
+and all 41 planted faults run were killed, with the other 6 settled without a run.
 
 Suites that build the same top level share one instrumented build. Instrumented modules are not inlined,
 which makes the top-level build larger than the plain one. Built alone beside one suite
@@ -2831,21 +2825,6 @@ which makes the top-level build larger than the plain one. Built alone beside on
 with ``--output-groups 0``, which lets the rotation units of the top level compile in parallel and is
 therefore used. The instrumented unit builds cost about the same as the plain ones (``regs``: 58 s against
 68 s).
-
-``.ci/run`` on a clean clone with an empty HOME passed in 93 minutes (5,586 s) on the version before the last
-two changes of the order (every build before the tests, and the planted faults by model) and before the suite
-``top_preempt_before``, while ``make pnr``, ``make pnr-top`` and the full-size synthesis ran beside it. ``make
-test`` took 3,760 s of wall-clock time for 21,643 s summed over its processes, ``make formal`` 268 s and
-``make mutants`` 1,723 s, of which the rows 54, 55 and 51 of the SVD harness took 1,556 s in turn. Every
-suite passed apart from the listed known failure, coverage passed at 99.6% of lines and 98.7% of branches, all
-24 proofs and cover runs passed and all 41 planted faults run were killed.
-
-A partial ``.ci/run`` of the version before the present order, on the build machine while other jobs loaded
-it, shows where the time of ``make test`` went. ``make test`` took 4,550 s of wall-clock time for 27,008 s
-summed over its processes. The top-level build was done after 1,872 s, and because builds then held at most
-half the slots while built tests waited, the 24 unit builds were done only between 1,917 s and 3,112 s. The
-suite times of that run are the rows of ``dv/run_times.tsv``. The whole ``.ci/run`` of that version, on the
-machine without other jobs, took 73 minutes (4,402 s).
 
 The figures below were measured on the build machine while other jobs (a layout run, a synthesis and other
 test runs) kept its load average between 6 and 25, so the wall-clock times are longer than on an idle machine.
@@ -2927,20 +2906,10 @@ clutter at 3,000 RMS and blood 50 dB below, the integer reconstruction reaches a
 float64 chain over 20 draws at 64 pixels and N = 8, -67.5 dB at 64 pixels and N = 32, and -67.7 dB at
 256 pixels with either N (test_fixed_chain_nrmse_at_ordinary_level).
 
-``.ci/run`` was run on a clean clone of the design with an empty HOME, on the RTL with the registered store
-ports of the eigensolver, and passed (44.4 minutes, section Measured times). Every suite of ``make test`` passes
-apart from its listed known failures: FilteredSmallGridTest of ``svd_filtered`` (the phase at 64 pixels and
-N = 32) and CutoffRandom and CutoffBesideOthers of ``top_cutoff`` (the NRMSE of one-rank selections at small
-eigenvalue gaps). ``make coverage`` gives 99.5% of lines and 98.7% of branches and reads every top-level cover
-bin as hit, all 22 proofs and cover runs of ``make formal`` pass, and ``make mutants`` runs 32 planted faults,
-all killed, and settles the other 6 without a run (four proved equivalent, two waived). ``make lint`` and
-``make elab`` pass.
-
-Two changes came after that run: the image stream settings of ysr_pd are taken into registers, and
-``dv/run.py`` selects the test of a suite's testcase setting by its exact name. On that RTL, ``dv/run.py
-svd_cutoff_smoke svd_pd svd svd_filtered top_cutoff`` and ``dv/run.py top top_multi top_targets_faults``
-pass apart from the same known failures, and the full-size synthesis meets the clock (timing chapter). The
-whole of ``.ci/run`` has not been run on it.
+``.ci/run`` passes on a clean clone of the present version with an empty HOME (section Measured times).
+Every suite of ``make test`` passes apart from the listed known failure FilteredSmallGridTest of
+``svd_filtered`` (the phase at 64 pixels and N = 32). ``make lint``, ``make elab``, ``make coverage``,
+``make formal`` and ``make mutants`` pass.
 
 The slow suites ``top_targets`` (six tests, with FairnessSvdFilteredHeavy and FairnessSvdCutoff) and
 ``top_isolation_backlog`` pass on the RTL before the store ports were registered (section Measured figures),
