@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from pyuvm import ConfigDB, uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber, uvm_test
 
+from bitpack import pack, pack_array, unpack_array
 from cycle_watchdog import WatchedTest
 
 CONTEXTS = 8
@@ -18,24 +19,6 @@ ACQ_FIELDS = [("channels", 8), ("samples", 10), ("cols", 9), ("rows", 9), ("angl
 ACQ_BITS = sum(width for _, width in ACQ_FIELDS)
 RING_COUNT_BITS = 10
 RING_RECORD_BITS = 3 + RING_COUNT_BITS
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
-
-
-def pack_array(items, bits):
-    word = 0
-    for index, item in enumerate(items):
-        word |= (item & ((1 << bits) - 1)) << (index * bits)
-    return word
-
-
-def unpack_array(word, bits, count):
-    return [(word >> (index * bits)) & ((1 << bits) - 1) for index in range(count)]
 
 
 @dataclass

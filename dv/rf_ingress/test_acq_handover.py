@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 from pyuvm import uvm_test
 
+from bitpack import pack, pack_array
 from cycle_watchdog import WatchedTest
 
 CONTEXTS = 8
@@ -17,20 +18,6 @@ ACQ_FIELDS = [("channels", 8), ("samples", 10), ("cols", 9), ("rows", 9), ("angl
               ("elem_pitch", 8), ("fnum", 8), ("demod_step", 16), ("sum_shift", 3), ("out_shift", 4)]
 ACQ_BITS = sum(width for _, width in ACQ_FIELDS)
 FIRE_TIMEOUT = 24
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
-
-
-def pack_array(items, bits):
-    word = 0
-    for index, item in enumerate(items):
-        word |= (item & ((1 << bits) - 1)) << (index * bits)
-    return word
 
 
 @dataclass

@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from pyuvm import uvm_analysis_port, uvm_component, uvm_env, uvm_subscriber, uvm_test
 
+from bitpack import pack, pack_array, unpack_array
 from cycle_watchdog import WatchedTest
 from ysr_model import ingress as reference
 
@@ -23,24 +24,6 @@ ACQ_FIELDS = [("channels", 8), ("samples", 10), ("cols", 9), ("rows", 9), ("angl
               ("grid_x0", 16), ("grid_z0", 16), ("grid_dx", 5), ("grid_dz", 5), ("elem_x0", 16),
               ("elem_pitch", 8), ("fnum", 8), ("demod_step", 16), ("sum_shift", 3), ("out_shift", 4)]
 ACQ_BITS = sum(width for _, width in ACQ_FIELDS)
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-    return word
-
-
-def pack_array(items, bits):
-    word = 0
-    for index, item in enumerate(items):
-        word |= (item & ((1 << bits) - 1)) << (index * bits)
-    return word
-
-
-def unpack_array(word, bits, count):
-    return [(word >> (index * bits)) & ((1 << bits) - 1) for index in range(count)]
 
 
 def issue_word(ctx, angle, first=0, last=0, empty=0, slot=0):
