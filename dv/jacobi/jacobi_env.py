@@ -123,7 +123,8 @@ class EigenBench:
         dut.g_rd_valid.value = 0
         return words
 
-    async def run(self, size, threshold=0.0, tolerance=DEFAULT_TOLERANCE, sweep_limit=8, kill_after=None):
+    async def start_job(self, size, threshold, tolerance, sweep_limit):
+        """Starts one job and returns the cycle of its start handshake's falling edge."""
         dut = self.dut
         dut.start_size.value = size
         dut.start_threshold.value = fp32(threshold)
@@ -134,7 +135,11 @@ class EigenBench:
             await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         dut.start_valid.value = 0
-        begin = self.cycle
+        return self.cycle
+
+    async def run(self, size, threshold=0.0, tolerance=DEFAULT_TOLERANCE, sweep_limit=8, kill_after=None):
+        dut = self.dut
+        begin = await self.start_job(size, threshold, tolerance, sweep_limit)
         result = {}
         while True:
             dut.kill.value = int(kill_after is not None and self.cycle - begin == kill_after)
@@ -165,16 +170,7 @@ class EigenBench:
         pulse as (kind, cycle) up to `after` cycles past both the first pulse and the kill, and the sweeps and
         off-diagonal of the first done."""
         dut = self.dut
-        dut.start_size.value = size
-        dut.start_threshold.value = 0
-        dut.start_tolerance.value = tolerance if isinstance(tolerance, int) else fp32(tolerance)
-        dut.start_sweep_limit.value = sweep_limit
-        dut.start_valid.value = 1
-        while not int(dut.start_ready.value):
-            await FallingEdge(dut.clk)
-        await FallingEdge(dut.clk)
-        dut.start_valid.value = 0
-        begin = self.cycle
+        begin = await self.start_job(size, 0.0, tolerance, sweep_limit)
         pulses = []
         result = None
         until = None
